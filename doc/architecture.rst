@@ -1,0 +1,262 @@
+Ansbach-SGM architecture
+========================
+
+The engine is one pipeline in raster order of the rectified left image, from
+two source images in memory to a disparity plane and a confidence plane in
+memory. It runs on one clock with one synchronous reset, so there is no clock
+domain crossing. What the ports show is specified in the interface
+specification. This note fixes the units, the streams between them, the RAMs
+and the schedules. Each unit has a short note of its own under ``doc/units/``.
+
+.. code-block:: text
+
+   APB4 --> asg_regs --(active parameters, job_start, job_stop, job_clear)--> every unit
+              ^  counters, ends of job
+   AXI AR/R <--> asg_rd <--- grid rows ------ asg_warp --(coordinates L, R)--+
+                   |    <--- strips / rows -- asg_rcache L --(pixels L)--+    |
+                   |    <--- strips / rows -- asg_rcache R --(pixels R)--+ <--+
+                                                                         v
+      asg_census L, R --(descriptors, gradients)--> asg_cost --(LANES costs)-->
+      asg_sgm --(LANES path sums)--> asg_select --(disparity, margin)-->
+      asg_post --(disparity, confidence)--> asg_wr --> AXI AW/W/B
+   asg_pwr: unit clock enables through asg_clock_gate, SECDED event routing
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+     - RAM in the default build
+   * - asg_regs
+     - APB registers, validation, queue, active parameters, job sequencing,
+       completion FIFO, interrupt, counters
+     - flops
+   * - asg_rd
+     - AXI read manager for three clients, bursts of up to 16 beats, 8 in
+       flight, realignment
+     - flops
+   * - asg_warp
+     - three grid rows as a ring, 12.4 source coordinates per output pixel
+     - 3 x 65 nodes x 64 bits
+   * - asg_rcache (x2)
+     - 16 KiB 4-way cache of 8x8 blocks, bilinear interpolation, row
+       streaming without rectify
+     - 16 KiB data
+   * - asg_census (x2)
+     - 9x7 census, left path gradients
+     - 6 pixel lines
+   * - asg_cost
+     - descriptor lines, right descriptor window, Hamming and box sums
+     - 4 descriptor lines per camera
+   * - asg_sgm
+     - four path recurrences, adaptive P2, path sums
+     - 3 x 1024 x 128 bytes of path rows
+   * - asg_select
+     - winner, second best, uniqueness, subpixel, right disparity, left-right
+       check
+     - flops
+   * - asg_post
+     - 3x3 median, confidence byte
+     - 2 disparity lines, 1 flag line
+   * - asg_wr
+     - AXI write manager for both planes, 8 writes in flight
+     - flops
+   * - asg_pwr
+     - clock enables, clock gates, SECDED event counting
+     - none
+
+The top, ``asg_top``, holds instances and wires only.
+
+Conventions
+-----------
+
+- Every stream is a valid/ready handshake. A transfer happens on a cycle with
+  both high. The payload is stable and valid stays high until the transfer.
+- Every stream carries ``eol`` (last pixel of a row) and ``eof`` (last pixel of
+  the job) with its last item. Units count x and y themselves from W and H and
+  check the markers with assertions.
+- The group streams carry one group of LANES disparities per transfer, lane l
+  of group g being disparity g LANES + l, packed from bit 0 upward. ``first``
+  marks group 0 and ``last`` group G - 1 of a pixel.
+- ``job_clear`` is a one-cycle pulse after every job end, done or not. Every
+  unit returns all job state to idle on it, exactly as on reset.
+- Register names end in ``_reg``, their next values in ``_next``. Reset is
+  synchronous and active low on ``rst_n``.
+
+Job control signals
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Meaning
+   * - job_start
+     - regs
+     - one-cycle pulse, the active parameters are stable from this cycle
+   * - job_active
+     - regs
+     - high from job_start to job_clear
+   * - job_stop
+     - regs
+     - high from the end of a job to job_clear, asg_rd and asg_wr issue no new
+       burst
+   * - job_clear
+     - regs
+     - one-cycle pulse, all job state returns to idle
+   * - par_*
+     - regs
+     - active parameter set, stable from job_start to job_clear
+   * - wr_done
+     - wr
+     - every pixel of both planes written and answered OKAY
+   * - rd_idle, wr_idle
+     - rd, wr
+     - no burst outstanding
+   * - rd_resp, wr_resp
+     - rd, wr
+     - an R beat or B was accepted this cycle
+   * - rd_bus_err, rd_prot_err, wr_bus_err, wr_prot_err
+     - rd, wr
+     - a response of that class was accepted this cycle
+   * - cache_miss_l, cache_miss_r
+     - rcache
+     - a strip fill was requested this cycle
+   * - ecc_corr_inc, ecc_uncorr_inc
+     - pwr
+     - per RAM class, number of reads this cycle with that outcome
+
+The active parameter ports are ``par_left_addr``, ``par_right_addr``,
+``par_grid_addr``, ``par_disp_addr``, ``par_conf_addr``, the five
+``par_*_stride``, ``par_width``, ``par_height``, ``par_ndisp``, ``par_p1``,
+``par_p2``, ``par_shift``, ``par_window``, ``par_thresh``, ``par_ratio``,
+``par_pix12`` and ``par_rectify``, with the widths of the register fields.
+
+Job sequence in asg_regs: IDLE, then LOAD (head of the queue to the active
+set), RUN (job_start, then wait for wr_done, an error or an abort), DRAIN
+(job_stop, wait for rd_idle and wr_idle, bounded by the drain timeout), CLEAR
+(job_clear, records pushed), and back to IDLE.
+
+Streams
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Fields
+   * - read request, client to rd
+     - ``req_addr`` [31:0] byte address, ``req_bytes`` [12:0] 1 to 4096
+   * - read response, rd to client
+     - ``rsp_data`` [63:0], ``rsp_last``, no ready
+   * - read credit, client to rd
+     - ``rsp_credit`` pulse, one response word freed
+   * - coordinates, warp to rcache
+     - ``sx``, ``sy`` signed 12.4, ``poison``, ``eol``, ``eof``
+   * - pixels, rcache to census
+     - ``pix`` [11:0], ``poison``, ``eol``, ``eof``
+   * - descriptors, census to cost
+     - ``desc`` [61:0], ``grads`` [47:0] (left only), ``poison``, ``eol``,
+       ``eof``
+   * - costs, cost to sgm
+     - ``cost`` [7 LANES - 1:0], ``grads`` [47:0], ``flag``, ``first``,
+       ``last``, ``eol``, ``eof``
+   * - sums, sgm to select
+     - ``sum`` [10 LANES - 1:0], ``flag``, ``first``, ``last``, ``eol``,
+       ``eof``
+   * - selected pixels, select to post
+     - ``disp`` [15:0] (12.4 or 0xFFFF), ``margin`` [5:0], ``flag``, ``eol``,
+       ``eof``
+   * - output pixels, post to wr
+     - ``disp`` [15:0], ``conf`` [7:0], ``eol``, ``eof``
+
+The read client interface packs bytes. The first byte of a request lands in
+bits 7:0 of its first response word, and the last word of a request, marked by
+``rsp_last``, holds ((bytes - 1) mod 8) + 1 valid bytes from bit 0. asg_rd
+starts each client with the credit given by its ``CLIENT_WORDS`` parameter
+after reset and job_clear, and issues a burst only when the client's credit
+covers every word the burst can produce. asg_rd splits a request into bursts
+at 16 beats and at 4 KiB boundaries. The clients use ARID 0 (left), 1 (right)
+and 2 (grid).
+
+The gradients bus holds g_left, g_upleft, g_up and g_upright, in that order
+from bit 0, 12 bits each. ``flag`` is the pre-median memory-error flag of the
+interface specification, and ``poison`` marks a pixel or descriptor damaged by
+an uncorrectable error.
+
+Rates and the group schedule
+----------------------------
+
+A job with D disparities has G = D / LANES groups, and asg_cost, asg_sgm and
+asg_select advance one group per cycle, so the ideal pixel period is G cycles.
+asg_rcache and asg_census can deliver one pixel per cycle per camera and run
+ahead under back-pressure, so the back end is never starved at two or more
+groups per pixel. asg_post and asg_wr handle one pixel per transfer.
+
+Rows flow back to back through every unit. A unit that replicates a border
+does so without stalling the group stream. A stall of the group stream
+freezes every stage together, and an SRAM read is never repeated because of a
+stall: a unit that reads ahead buffers the read data.
+
+RAMs
+----
+
+Every RAM is an instance of ``asg_ram_1p`` (one port) or, only where one port
+cannot carry the traffic, ``asg_ram_2p`` (one write and one read port). Both
+add SECDED and have a read latency of two cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - en (1p), wen and ren (2p)
+     - access this cycle, the only condition under which the memory is
+       selected
+   * - we (1p)
+     - write when en is high
+   * - addr, waddr, raddr
+     - word address
+   * - wdata
+     - data word, WIDTH bits, always written whole
+   * - rdata, rvalid
+     - read data and a one-cycle valid, two cycles after the request
+   * - corr, uncorr
+     - SECDED outcome of that read, valid with rvalid
+
+A read requested at rising edge t (en high, we low) has rdata and rvalid
+during the cycle after edge t + 1, for the consumer to sample at edge t + 2.
+rdata then holds until the next read. Arrays over 4,096 stored bits map to the
+IHP SG13G2 one-port or two-port SRAM macros, tiled in width and depth, with
+the macro output registered and decoded in the second cycle, A_DLY tied to 1
+and the BIST pins tied off. Smaller arrays are flops.
+
+The behavioural array under both wrappers, used in simulation, has a testbench
+task ``arm_flip(addr, writes, mask)``: after ``writes`` further writes to
+``addr`` (0 means now), the stored word is XORed with ``mask``, which covers
+data and check bits. A bound assertion checks that a one-port RAM never gets
+two accesses in a cycle and that a two-port RAM never reads and writes one
+address in the same cycle.
+
+Each unit's note lists its RAMs with class, word layout, address map and the
+schedule of reads, so the effect of an injection can be reproduced.
+
+Power
+-----
+
+asg_pwr drives one gated clock per unit through ``asg_clock_gate`` (a latch
+open while the clock is low, and an AND), the only intended latch. asg_regs
+and asg_pwr run on the free clock. A unit's enable is high while rst_n is low,
+in the job_clear cycle, and while the running job needs the unit (asg_warp only
+with rectify). asg_rd's enable is also high while ``m_axi_rvalid`` is high and
+while halted, and asg_wr's while ``m_axi_bvalid`` is high and while halted, so
+every response is classified and counted. With the queue empty every unit clock
+and every RAM select is off, which bound assertions check outside reset.
+
+Inside a unit, pipeline registers load only with valid data, and lanes, rows
+and window entries outside the job's range hold their inputs, so energy per
+frame follows the number of group cycles.

@@ -1,0 +1,793 @@
+Ansbach-SGM interface specification
+===================================
+
+The engine reads a left and a right image from memory, optionally rectifies
+them through a warp grid, and writes a disparity plane and a confidence plane
+back to memory. Software programs a job descriptor through the APB port,
+submits it into a four-entry queue and is told of its end by a completion
+record and an interrupt. Everything the ports and registers show is specified
+here, fully enough to build a reference model and tests from it. The unit
+structure behind the ports is described in the architecture notes.
+
+Names in capitals (MAX_WIDTH, LANES) are build parameters. Every field
+constant named here is also defined in ``rtl/asg_defs.vh`` and in the
+register header ``sw/asg_regs.h``.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - MAX_WIDTH
+     - 1024
+     - 16, 256 to 1024
+     - largest image width in pixels
+   * - MAX_DISP
+     - 128
+     - 8, 64 to 128
+     - largest disparity range
+   * - LANES
+     - 16
+     - 4, 8, 16, 32
+     - disparities handled per cycle
+
+MAX_DISP is a multiple of LANES. Two bounds follow from them:
+MIN_WIDTH = min(64, MAX_WIDTH) and MIN_DISP = min(32, MAX_DISP). The sizes 16,
+8 and 4 exist only for the formal proof build.
+
+Ports
+-----
+
+The block has one clock and one synchronous, active-low reset. Every port is
+sampled on the rising edge of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk
+     - in
+     - 1
+     - clock, 96 MHz target
+   * - rst_n
+     - in
+     - 1
+     - synchronous reset, active low
+   * - s_apb_paddr
+     - in
+     - 12
+     - APB4 byte address
+   * - s_apb_psel, s_apb_penable, s_apb_pwrite
+     - in
+     - 1
+     - APB4 control
+   * - s_apb_pwdata
+     - in
+     - 32
+     - write data
+   * - s_apb_pstrb
+     - in
+     - 4
+     - write byte strobes
+   * - s_apb_pprot
+     - in
+     - 3
+     - protection, ignored
+   * - s_apb_prdata
+     - out
+     - 32
+     - read data
+   * - s_apb_pready
+     - out
+     - 1
+     - transfer done
+   * - s_apb_pslverr
+     - out
+     - 1
+     - transfer error
+   * - m_axi_awid, m_axi_arid
+     - out
+     - 4
+     - write and read IDs
+   * - m_axi_awaddr, m_axi_araddr
+     - out
+     - 32
+     - byte addresses, 8-byte aligned
+   * - m_axi_awlen, m_axi_arlen
+     - out
+     - 8
+     - beats minus one, 0 to 15
+   * - m_axi_awsize, m_axi_arsize
+     - out
+     - 3
+     - always 3 (8 bytes)
+   * - m_axi_awburst, m_axi_arburst
+     - out
+     - 2
+     - always INCR (1)
+   * - m_axi_awlock, m_axi_arlock
+     - out
+     - 1
+     - always 0
+   * - m_axi_awcache, m_axi_arcache
+     - out
+     - 4
+     - always 4'b0011
+   * - m_axi_awprot, m_axi_arprot
+     - out
+     - 3
+     - always 3'b000
+   * - m_axi_awqos, m_axi_arqos
+     - out
+     - 4
+     - always 0
+   * - m_axi_awvalid, m_axi_awready
+     - out, in
+     - 1
+     - write address handshake
+   * - m_axi_wdata
+     - out
+     - 64
+     - write data
+   * - m_axi_wstrb
+     - out
+     - 8
+     - write byte strobes
+   * - m_axi_wlast, m_axi_wvalid, m_axi_wready
+     - out, out, in
+     - 1
+     - write data handshake
+   * - m_axi_bid
+     - in
+     - 4
+     - write response ID
+   * - m_axi_bresp
+     - in
+     - 2
+     - write response
+   * - m_axi_bvalid, m_axi_bready
+     - in, out
+     - 1
+     - write response handshake
+   * - m_axi_arvalid, m_axi_arready
+     - out, in
+     - 1
+     - read address handshake
+   * - m_axi_rid
+     - in
+     - 4
+     - read data ID
+   * - m_axi_rdata
+     - in
+     - 64
+     - read data
+   * - m_axi_rresp
+     - in
+     - 2
+     - read response
+   * - m_axi_rlast, m_axi_rvalid, m_axi_rready
+     - in, in, out
+     - 1
+     - read data handshake
+   * - irq
+     - out
+     - 1
+     - level interrupt, active high
+
+Reset
+-----
+
+While ``rst_n`` is low, ``s_apb_pready``, ``irq``, every AXI valid output and
+every AXI ready output are low, so no port accepts a transfer. Reset clears all
+control state: the queue, the completion FIFO, the counters, the interrupt
+status and enable, the descriptor registers and the job tag counter. AXI
+transactions outstanding when reset is asserted are abandoned. The memory
+subsystem must be reset together with the block, because responses to them
+would otherwise arrive as stray responses.
+
+The first clock edge with ``rst_n`` high is an ordinary cycle. An APB setup
+phase in that cycle, followed by its access phase, completes normally with the
+reset values, and a SUBMIT written then is handled like any other.
+
+APB port
+--------
+
+Every access completes in its access phase with no wait state
+(``s_apb_pready`` high whenever ``rst_n`` is high). ``s_apb_pslverr`` is
+asserted for an address that is not in the register map and for a write to a
+read-only register. Such writes have no effect, and such reads return 0.
+Writes honour ``s_apb_pstrb`` byte by byte. Bits marked reserved read as 0 and
+ignore writes.
+
+A register read returns the value the register holds at the start of the
+access phase. A counter that increments in the same cycle is read before the
+increment.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4153474D
+     - identification
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - register map version
+   * - 0x008
+     - BUILD
+     - RO
+     - build
+     - [15:0] MAX_WIDTH, [23:16] MAX_DISP, [29:24] LANES
+   * - 0x010
+     - CMD
+     - WO
+     - 0
+     - [0] SUBMIT, [1] ABORT, [2] CLEAR_COUNTERS, write 1 to act, reads 0
+   * - 0x014
+     - SUBMIT_TAG
+     - RO
+     - 0
+     - [7:0] tag of the last accepted job, [8] last SUBMIT accepted
+   * - 0x018
+     - STATUS
+     - RO
+     - 0
+     - [0] RUNNING, [1] ABORTING, [2] HALTED, [6:4] queued jobs, [11:8] unread records
+   * - 0x01C
+     - REFUSE
+     - RW1C
+     - 0
+     - sticky refusal reasons, see below
+   * - 0x020
+     - COMPLETION
+     - RO, pops
+     - 0
+     - [7:0] tag, [11:8] status, [12] MEMERR, [31] VALID
+   * - 0x024
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - [0] COMPLETE, [1] ABORT_DONE, [2] ERROR, [3] ECC, [4] HALT
+   * - 0x028
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x040
+     - LEFT_ADDR
+     - RW
+     - 0
+     - left image base address
+   * - 0x044
+     - RIGHT_ADDR
+     - RW
+     - 0
+     - right image base address
+   * - 0x048
+     - GRID_ADDR
+     - RW
+     - 0
+     - warp grid base address
+   * - 0x04C
+     - DISP_ADDR
+     - RW
+     - 0
+     - disparity plane base address
+   * - 0x050
+     - CONF_ADDR
+     - RW
+     - 0
+     - confidence plane base address
+   * - 0x054
+     - LEFT_STRIDE
+     - RW
+     - 0
+     - [15:0] bytes from one row to the next
+   * - 0x058
+     - RIGHT_STRIDE
+     - RW
+     - 0
+     - [15:0]
+   * - 0x05C
+     - GRID_STRIDE
+     - RW
+     - 0
+     - [15:0]
+   * - 0x060
+     - DISP_STRIDE
+     - RW
+     - 0
+     - [15:0]
+   * - 0x064
+     - CONF_STRIDE
+     - RW
+     - 0
+     - [15:0]
+   * - 0x068
+     - SIZE
+     - RW
+     - 0
+     - [15:0] width W, [31:16] height H
+   * - 0x06C
+     - DISPARITY
+     - RW
+     - 0
+     - [7:0] number of disparities D
+   * - 0x070
+     - PENALTY
+     - RW
+     - 0
+     - [7:0] P1, [15:8] P2, [19:16] gradient shift
+   * - 0x074
+     - MATCH
+     - RW
+     - 0
+     - [2:0] window, [19:8] census threshold, [31:24] uniqueness ratio
+   * - 0x078
+     - MODE
+     - RW
+     - 0
+     - [0] 12-bit pixels, [1] rectify
+   * - 0x100
+     - CNT_DONE
+     - RO
+     - 0
+     - jobs ended with status done
+   * - 0x104
+     - CNT_ABORTED
+     - RO
+     - 0
+     - jobs ended with status aborted
+   * - 0x108
+     - CNT_BUS_ERR
+     - RO
+     - 0
+     - R beats and B responses with SLVERR or DECERR
+   * - 0x10C
+     - CNT_PROT_ERR
+     - RO
+     - 0
+     - responses a correct memory never sends
+   * - 0x110
+     - CNT_CYCLES
+     - RO
+     - 0
+     - cycles of the last job that ended
+   * - 0x114
+     - CNT_MISSES
+     - RO
+     - 0
+     - cache strip fills of both cameras
+   * - 0x120 + 4k
+     - ECC_CORR[k]
+     - RO
+     - 0
+     - corrected reads of RAM class k, k = 0 to 5
+   * - 0x140 + 4k
+     - ECC_UNCORR[k]
+     - RO
+     - 0
+     - uncorrectable reads of RAM class k, k = 0 to 5
+
+Counters are 32 bits wide and wrap. CMD.CLEAR_COUNTERS clears every counter
+from 0x100 to 0x154. An increment in the same cycle as the clear is lost.
+
+The RAM classes are 0 cache data, 1 census pixel lines, 2 descriptor lines,
+3 path rows, 4 grid rows and 5 median lines.
+
+Descriptor registers can be written at any time. SUBMIT copies them into the
+queue, so writes after a SUBMIT never change a queued or running job.
+
+Completion status codes are 1 done, 2 aborted, 3 bus error and 4 protocol
+error. MEMERR is set when at least one uncorrectable SECDED error was counted
+during the job.
+
+A read of COMPLETION with the FIFO not empty returns the oldest record with
+VALID set and removes it. A read of an empty FIFO returns 0 and changes
+nothing. ``irq`` is the OR of IRQ_STATUS and IRQ_ENABLE bit by bit, registered.
+
+Job descriptor
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Rule checked at SUBMIT
+     - REFUSE bit
+   * - W
+     - MIN_WIDTH <= W <= MAX_WIDTH
+     - 16 WIDTH
+   * - H
+     - 8 <= H <= 2033
+     - 17 HEIGHT
+   * - D
+     - MIN_DISP <= D <= MAX_DISP and D a multiple of LANES
+     - 18 DISP
+   * - P1, P2
+     - both at most 127
+     - 19 PENALTY
+   * - window
+     - 1, 3 or 5
+     - 20 WINDOW
+   * - addresses
+     - LEFT_ADDR and RIGHT_ADDR even for 12-bit pixels, DISP_ADDR even, GRID_ADDR a multiple of 8 with rectify
+     - 21 ALIGN
+   * - strides
+     - LEFT_STRIDE and RIGHT_STRIDE at least W bytes (8-bit) or 2W bytes and even (12-bit), DISP_STRIDE at least 2W and even, CONF_STRIDE at least W, GRID_STRIDE at least 8 NX and a multiple of 8 with rectify
+     - 22 STRIDE
+
+NX = ceil((W - 1) / 16) + 1 and NY = ceil((H - 1) / 16) + 1 are the grid
+dimensions. The height limit keeps the last grid row, at y = 16 (NY - 1), inside
+the signed 12.4 range, which ends at 2047.9375. The gradient shift, census
+threshold and uniqueness ratio take every value of their fields. The grid
+fields are not checked without rectify.
+
+The planes must lie inside the 32-bit address space. The engine does not check
+this, nor whether planes overlap. When an output plane overlaps an input plane
+or the other output plane, the contents written are undefined, but the job
+ends normally and every other rule of this document holds.
+
+Job flow
+--------
+
+A SUBMIT is accepted when every one of these holds:
+
+- the descriptor passes every rule above;
+- fewer than four jobs are queued (the running job is not counted);
+- unread records plus the running job plus queued jobs number fewer than eight;
+- no abort is in progress (STATUS.ABORTING low);
+- the engine is not halted.
+
+Otherwise it is refused, every applicable REFUSE bit is set (bit 0 INVALID
+together with the bits of the failing descriptor rules, bit 1 QUEUE_FULL,
+bit 2 COMPL_FULL, bit 3 ABORTING, bit 4 HALTED), SUBMIT_TAG[8] is cleared and
+nothing else changes. An accepted job takes the next value of an 8-bit tag
+counter (0 for the first job after reset, wrapping), which SUBMIT_TAG shows
+with bit 8 set from the cycle after the write.
+
+A job starts when the engine is idle and the queue is not empty. The oldest
+queued descriptor becomes the active parameter set, which stays unchanged until
+the job ends. STATUS.RUNNING is high from the start to the end of the job.
+
+A job ends in one of four ways:
+
+- done, when every byte of both output planes has been written and acknowledged
+  by an OKAY B response, and no read is outstanding;
+- bus error, at the first R beat or B response with SLVERR or DECERR;
+- protocol error, at the first response a correct memory never sends;
+- aborted, by CMD.ABORT.
+
+On an error or an abort the engine issues no further AR or AW, completes the W
+beats of every AW it has issued, and waits until no read burst and no write
+burst is outstanding, keeping RREADY and BREADY high. Responses in this drain
+are checked and counted like any other. Only then are the units cleared, the
+record pushed and the next job started. A done job ends the same way, so no
+response of one job can reach the next one.
+
+Every accepted job produces exactly one completion record, in acceptance
+order, which raises IRQ_STATUS.COMPLETE. A bus or protocol error also raises
+IRQ_STATUS.ERROR. When both kinds of error arrive in the same cycle, the status
+is protocol error. Queued jobs are not affected by an error of the running job.
+
+CMD.ABORT ends the running job and every queued job. STATUS.ABORTING is high
+from the write until the acknowledge. The running job's record is aborted,
+unless its end (done or error) was already reached, in which case it keeps that
+status. Each queued job then gets an aborted record, in acceptance order. After
+the last record is pushed, ABORTING falls and IRQ_STATUS.ABORT_DONE is set.
+An abort with no running or queued job is acknowledged in the next cycle. A
+write of SUBMIT and ABORT together is an abort followed by a refused SUBMIT.
+No AR or AW is issued from the abort request to the start of the next job.
+
+A drain that sees no response for DRAIN_TIMEOUT (4096) consecutive cycles while
+a burst is still outstanding means the memory has lost a response. The engine
+then halts. The running job gets its record (its error status, or aborted),
+every queued job gets an aborted record, a pending abort is acknowledged,
+STATUS.HALTED and IRQ_STATUS.HALT are set, and every later SUBMIT is refused
+until reset. RREADY and BREADY stay high while halted, and every response that
+arrives is counted as a protocol error.
+
+Memory formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plane
+     - Address of element (x, y)
+     - Content
+   * - left, right image
+     - ADDR + y STRIDE + x (8-bit) or + 2x (12-bit)
+     - one byte, or a 16-bit little-endian word whose bits 11:0 are the pixel
+   * - warp grid
+     - GRID_ADDR + j GRID_STRIDE + 8i, node (i, j), 0 <= i < NX, 0 <= j < NY
+     - 64-bit little-endian, [15:0] left x, [31:16] left y, [47:32] right x, [63:48] right y, each signed 12.4
+   * - disparity
+     - DISP_ADDR + y DISP_STRIDE + 2x
+     - 16-bit little-endian unsigned 12.4, 0xFFFF invalid
+   * - confidence
+     - CONF_ADDR + y CONF_STRIDE + x
+     - confidence byte
+
+Images are W x H pixels in both modes. Without rectify, the grid is not read.
+
+AXI usage
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Channel
+     - Traffic
+   * - 0
+     - AR
+     - left image
+   * - 1
+     - AR
+     - right image
+   * - 2
+     - AR
+     - warp grid
+   * - 0
+     - AW
+     - disparity plane
+   * - 1
+     - AW
+     - confidence plane
+
+Every burst is INCR with 8-byte beats, 1 to 16 beats long, starts at an 8-byte
+aligned address and never crosses a 4 KiB boundary. At most 8 read bursts and
+8 write bursts are outstanding. A read burst covers only beats that hold at
+least one byte of a job's input plane row. Each write burst lies inside one row
+of an output plane, and its strobes mark exactly the bytes of that row, so every
+byte of an output plane is written exactly once per job, no other byte is
+written, and the bursts of each plane are issued in ascending address order.
+Bursts of the two planes interleave in any order. AW is issued only when every
+W beat of the burst is ready, and W beats follow the order of AW.
+
+The engine accepts R and B responses in any order across IDs and expects them
+in issue order within one ID. RREADY and BREADY are never held low by a full
+buffer, because a read burst is issued only when room for all its beats is
+reserved.
+
+Every response is classified as follows. A response breaking two rules counts
+once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Response
+     - Class
+   * - R beat or B whose ID has no burst outstanding
+     - protocol error, dropped
+   * - RRESP or BRESP of EXOKAY
+     - protocol error
+   * - RLAST on a beat before the last beat of the burst
+     - protocol error, the burst is retired at that beat
+   * - RLAST low on the last beat of the burst
+     - protocol error, the burst is retired at that beat
+   * - RRESP or BRESP of SLVERR or DECERR
+     - bus error
+   * - anything else
+     - normal
+
+An R beat on an outstanding ID counts toward the oldest burst of that ID in
+every class. CNT_BUS_ERR counts bus-error responses and CNT_PROT_ERR protocol
+errors, each R beat and each B once.
+
+Processing
+----------
+
+All arithmetic is on integers. ``>>`` is an arithmetic shift to the right
+(floor), ``clamp(v, lo, hi)`` limits v to the range, ``|v|`` is the absolute
+value and ``popcount`` counts set bits.
+
+Grid interpolation
+~~~~~~~~~~~~~~~~~~
+
+For output pixel (x, y) let i = x >> 4, fx = x & 15, j = y >> 4,
+fy = y & 15, and N(i, j) one signed 12.4 field of a node. Then
+
+.. code-block:: text
+
+   a = N(i, j)   (16 - fy) + N(i, j+1)   fy
+   b = N(i+1, j) (16 - fy) + N(i+1, j+1) fy
+   s = (a (16 - fx) + b fx + 128) >> 8
+
+gives the source coordinate s in signed 12.4, for each of the four fields. A
+node whose weight is zero is not used, so nodes beyond the grid are never read.
+
+Rectification
+~~~~~~~~~~~~~
+
+A source coordinate (sx, sy) in 12.4 gives ix = sx >> 4, fx = sx & 15,
+iy = sy >> 4 and fy = sy & 15. The four taps are the source pixels at
+(clamp(ix + u, 0, W - 1), clamp(iy + v, 0, H - 1)) for u, v in {0, 1}, and
+the rectified pixel is
+
+.. code-block:: text
+
+   I = ( (16-fx)(16-fy) P00 + fx (16-fy) P10 + (16-fx) fy P01 + fx fy P11 + 128 ) >> 8
+
+A tap whose weight is zero is not looked up. Without rectify, I(x, y) is the
+source pixel (x, y). Left pixels use the left fields and the left image, right
+pixels the right ones.
+
+Census
+~~~~~~
+
+For pixel (x, y) of a rectified image I with centre c = I(x, y) and threshold
+T, bit k of the 62-bit descriptor is
+
+.. code-block:: text
+
+   bit k = I(clamp(x + dx, 0, W-1), clamp(y + dy, 0, H-1)) > c + T
+
+where (dy, dx) runs over dy = -3 to 3 (outer loop) and dx = -4 to 4 (inner
+loop), skipping (0, 0), and k counts from 0.
+
+Path gradients
+~~~~~~~~~~~~~~
+
+For left pixel (x, y), with coordinates clamped into the image:
+
+.. code-block:: text
+
+   g_left    = |I(x,y) - I(x-1, y)|
+   g_upleft  = |I(x,y) - I(x-1, y-1)|
+   g_up      = |I(x,y) - I(x,   y-1)|
+   g_upright = |I(x,y) - I(x+1, y-1)|
+
+Matching cost
+~~~~~~~~~~~~~
+
+With CL and CR the left and right descriptors and r = (window - 1) / 2:
+
+.. code-block:: text
+
+   h(x, y, d)   = popcount(CL(x, y) ^ CR(x - d, y))   if x >= d, else 62
+   V(x, y, d)   = sum over v = -r..r of h(x, clamp(y + v, 0, H-1), d)
+   B(x, y, d)   = sum over u = -r..r of V(clamp(x + u, 0, W-1), y, d)
+   C(x, y, d)   = 127                           if d > x
+                = min(127, B(x, y, d) >> s)     otherwise
+
+with s = 0, 2 and 3 for the windows 1, 3 and 5.
+
+Semi-global matching
+~~~~~~~~~~~~~~~~~~~~
+
+Four paths r run left to right (previous pixel (x-1, y), gradient g_left),
+top to bottom (x, y-1, g_up), from the upper left (x-1, y-1, g_upleft) and
+from the upper right (x+1, y-1, g_upright). For pixel p with previous pixel p'
+on path r:
+
+.. code-block:: text
+
+   P2'  = max(P1, P2 / (1 + (g >> shift)))            integer quotient
+   M'   = min over d of Lr(p', d)
+   Lr(p, d) = C(p, d)                                 if p' lies outside the image
+            = C(p, d) + min( Lr(p', d),
+                             Lr(p', d-1) + P1,        if d >= 1
+                             Lr(p', d+1) + P1,        if d <= D-2
+                             M' + P2' ) - M'          otherwise
+   S(p, d)  = sum over the four paths of Lr(p, d)
+
+Lr never exceeds 254 and S never exceeds 1016. A path restart after an
+uncorrectable error (see SECDED) takes the first branch.
+
+Winner, uniqueness and subpixel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For left pixel (x, y):
+
+.. code-block:: text
+
+   d*     = the lowest d with S(d) = min S
+   best   = S(d*)
+   second = min S(d) over |d - d*| >= 2
+   unique = not (100 second < (100 + ratio) best)
+
+For 0 < d* < D - 1, with num = S(d*-1) - S(d*+1) and
+den = 2 (S(d*-1) + S(d*+1) - 2 S(d*)):
+
+.. code-block:: text
+
+   q   = (32 |num| + den) / (2 den)                   integer quotient
+   off = sign(num) q
+
+and off = 0 at d* = 0, at d* = D - 1 and for den = 0. The left disparity in
+12.4 is 16 d* + off.
+
+Left-right check
+~~~~~~~~~~~~~~~~
+
+For right pixel xr of the same row, dR(xr) is the lowest d in
+0 .. min(D - 1, W - 1 - xr) that minimizes S(xr + d, d), using the same sums
+S as the left map. Left pixel x is valid when x - d* >= 0,
+|d* - dR(x - d*)| <= 1 and unique. The pre-median value E(x, y) is
+16 d* + off for a valid pixel and 0xFFFF otherwise.
+
+Median and confidence
+~~~~~~~~~~~~~~~~~~~~~
+
+The disparity written at (x, y) is the median (fifth smallest) of the nine
+values E(clamp(x + u, 0, W-1), clamp(y + v, 0, H-1)), u, v in {-1, 0, 1},
+compared as unsigned 16-bit numbers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Confidence bit
+     - Meaning
+   * - 7 VALID
+     - the disparity written at (x, y) is not 0xFFFF
+   * - 6 MEMERR
+     - a pixel of the same nine-pixel window carries the memory-error flag
+   * - 5:0 MARGIN
+     - min(63, (second - best) >> 2) of pixel (x, y)
+
+SECDED and memory errors
+------------------------
+
+Every RAM word carries a single-error-correcting, double-error-detecting code
+over its data. A flip of any one stored bit, data or check, is corrected. A flip
+of any two stored bits of one word is detected as uncorrectable. Each read that
+detects an error adds one to ECC_CORR or ECC_UNCORR of its RAM class, and an
+uncorrectable count also sets IRQ_STATUS.ECC. Every word that a unit reads is
+read exactly once per use, so the counts follow from the injection point and
+the RAM organisation given in the architecture notes.
+
+A corrected read has no other effect. An uncorrectable read applies the rule
+of its class and sets the memory-error flag of the pixels named here:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Rule
+     - Pixels flagged
+   * - path rows
+     - the path restarts at the pixel that reads the word, as at the image
+       border
+     - that pixel
+   * - descriptor lines
+     - the descriptor is taken as all zero
+     - every left pixel whose costs use that descriptor
+   * - census pixel lines, cache data
+     - each pixel of the word is poisoned, and every descriptor whose window
+       holds a poisoned pixel is all zero
+     - every left pixel whose costs use such a descriptor
+   * - grid rows
+     - the node is taken as zero, and the pixels interpolated from it are
+       poisoned
+     - as for cache data
+   * - median lines
+     - each value of the word is taken as 0xFFFF
+     - the pixels whose median window holds such a value
+
+A left pixel's costs use a left descriptor when it lies in the pixel's
+aggregation window, and a right descriptor when it lies in the aggregation
+window of any candidate d <= x, so damage to the right image flags every left
+pixel that could match it. The pre-median flag of a pixel is the OR of these
+causes, and the MEMERR bit of the confidence byte is the OR over the median
+window. A flag never changes the disparity written. Every job completes.
