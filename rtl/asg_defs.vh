@@ -165,6 +165,14 @@
 // read client request length (bytes, 1 to 4096)
 `define ASG_REQ_BYTES_W       13
 
+// read client response credit, in 64-bit words
+`define ASG_RCACHE_RSP_WORDS  64
+`define ASG_WARP_RSP_WORDS    16
+
+// SECDED event counts per RAM class and cycle
+`define ASG_ECC_CNT_W         4
+`define ASG_ECC_INC_W         5
+
 // drain bound after a stop, in cycles without a response
 `define ASG_DRAIN_TIMEOUT     4096
 
