@@ -786,8 +786,16 @@ of its class and sets the memory-error flag of the pixels named here:
      - the pixels whose median window holds such a value
 
 A left pixel's costs use a left descriptor when it lies in the pixel's
-aggregation window, and a right descriptor when it lies in the aggregation
-window of any candidate d <= x, so damage to the right image flags every left
-pixel that could match it. The pre-median flag of a pixel is the OR of these
-causes, and the MEMERR bit of the confidence byte is the OR over the median
-window. A flag never changes the disparity written. Every job completes.
+aggregation window, and the right descriptor CR(x' - d, y') whenever h(x', y',
+d) is formed from it for the pixel, that is, for (x', y') in the pixel's
+aggregation window (clamped) and a candidate d <= x with x' >= d. Damage to
+the right image therefore flags every left pixel that could match it. The
+pre-median flag of a pixel is the OR of these causes, and the MEMERR bit of
+the confidence byte is the OR over the median window. A flag never changes the
+disparity written. Every job completes.
+
+A poisoned pixel reads as 0 wherever it is used (interpolation, census,
+gradients). An uncorrectable path-row word restarts the path for every d of
+that pixel. An uncorrectable grid node poisons the pixels of both cameras
+interpolated from it. Every aborted record counts in CNT_ABORTED, and
+IRQ_STATUS.ERROR is set when the record of a job ended by an error is pushed.
