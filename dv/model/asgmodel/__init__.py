@@ -1,0 +1,9 @@
+from .engine import (ABORTED, BUS_ERROR, DONE, PROT_ERROR, Engine, Job, Record)
+from .job import JobResult, run_job
+from .memory import Memory
+from .params import Build, Params, refuse_mask, validate
+from .secded import Inject
+
+__all__ = ['ABORTED', 'BUS_ERROR', 'Build', 'DONE', 'Engine', 'Inject', 'Job',
+           'JobResult', 'Memory', 'PROT_ERROR', 'Params', 'Record', 'refuse_mask',
+           'run_job', 'validate']

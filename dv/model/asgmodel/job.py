@@ -1,0 +1,187 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import census as census_mod
+from . import cost as cost_mod
+from . import post as post_mod
+from . import rectify as rectify_mod
+from . import select as select_mod
+from . import sgm as sgm_mod
+from . import warp as warp_mod
+from .params import Build, validate
+from .secded import CAMERA_LEFT, CAMERA_RIGHT, CLASSES, Inject
+
+
+@dataclass
+class JobResult:
+    """Outputs, intermediate stages and statistics of one job.
+
+    Planes are indexed [y, x] (and [..., d] for per-disparity planes).
+    """
+
+    disp: np.ndarray = None            # (H, W) uint16, written plane
+    conf: np.ndarray = None            # (H, W) uint8, written plane
+    source_left: np.ndarray = None     # (H, W) source pixels as read
+    source_right: np.ndarray = None
+    coords: np.ndarray = None          # (H, W, 4) 12.4 source coordinates, None without rectify
+    rect_left: np.ndarray = None       # (H, W) int32 rectified pixels I
+    rect_right: np.ndarray = None
+    poison_left: np.ndarray = None     # (H, W) bool rectified pixel poison
+    poison_right: np.ndarray = None
+    census_left: np.ndarray = None     # (H, W) uint64 descriptors as streamed (poisoned ones zero)
+    census_right: np.ndarray = None
+    desc_zero_left: np.ndarray = None  # (H, W) bool descriptors zeroed by pixel poison
+    desc_zero_right: np.ndarray = None
+    grads: np.ndarray = None           # (H, W, 4) g_left, g_upleft, g_up, g_upright
+    cost: np.ndarray = None            # (H, W, D) uint8 C
+    paths: np.ndarray = None           # (4, H, W, D) uint8 Lr, only with keep_paths
+    sums: np.ndarray = None            # (H, W, D) uint16 S
+    dstar: np.ndarray = None           # (H, W) winner
+    best: np.ndarray = None
+    second: np.ndarray = None
+    unique: np.ndarray = None
+    offset: np.ndarray = None          # subpixel offset in 1/16
+    dleft: np.ndarray = None           # 16 d* + off
+    dright: np.ndarray = None          # (H, W) dR indexed by right pixel xr
+    valid: np.ndarray = None
+    E: np.ndarray = None               # (H, W) uint16 pre-median plane
+    flag: np.ndarray = None            # (H, W) bool pre-median memory-error flag
+    margin: np.ndarray = None          # (H, W) uint8
+    memerr_bit: np.ndarray = None      # (H, W) bool confidence bit 6
+    stats: dict = field(default_factory=dict)
+
+
+def _split(items, short):
+    """Items of length ``short`` and the longer ones."""
+    everywhere = [i for i in items if len(i) == short]
+    uses = [i for i in items if len(i) != short]
+    return everywhere, uses
+
+
+def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=True):
+    """Compute one job bit-exactly and write its two output planes into mem.
+
+    params: Params (register field values; they are truncated to the field
+    widths). mem: Memory holding the inputs. inject: optional Inject with
+    the effects of SECDED events. keep_paths keeps the four Lr planes.
+    write=False leaves mem untouched. Raises ValueError for a descriptor the
+    engine would refuse. stats holds ecc_corr and ecc_uncorr (six counts
+    each) and memerr (the record's MEMERR bit).
+    """
+    p = params.masked()
+    refused = validate(p, build)
+    if refused:
+        raise ValueError('descriptor refused, REFUSE bits %s' % sorted(refused))
+    inj = inject or Inject()
+    w, h, nd = p.width, p.height, p.ndisp
+    res = JobResult()
+
+    # SOURCE IMAGES
+    src = [mem.get_image(p.left_addr, p.left_stride, w, h, p.pix12),
+           mem.get_image(p.right_addr, p.right_stride, w, h, p.pix12)]
+    res.source_left, res.source_right = src
+
+    # CACHE POISON
+    cache_all = [np.zeros((h, w), bool), np.zeros((h, w), bool)]
+    cache_uses = [[], []]
+    for item in inj.items('cache'):
+        cam = item[0]
+        if len(item) == 3:
+            if 0 <= item[1] < w and 0 <= item[2] < h:
+                cache_all[cam][item[2], item[1]] = True
+        else:
+            cache_uses[cam].append(tuple(item[1:]))
+
+    # RECTIFICATION
+    rect, poison = [None, None], [None, None]
+    if p.rectify:
+        nodes = mem.get_grid(p.grid_addr, p.grid_stride, p.nx, p.ny)
+        coords, grid_poison = warp_mod.interpolate_with_faults(
+            nodes, w, h, inj.items('grid'))
+        res.coords = coords
+        for cam in (CAMERA_LEFT, CAMERA_RIGHT):
+            rect[cam], poison[cam] = rectify_mod.rectify(
+                src[cam], coords[..., 2 * cam], coords[..., 2 * cam + 1],
+                cache_all[cam], cache_uses[cam])
+            poison[cam] |= grid_poison
+    else:
+        for cam in (CAMERA_LEFT, CAMERA_RIGHT):
+            rect[cam], poison[cam] = rectify_mod.bypass(
+                src[cam], cache_all[cam], cache_uses[cam])
+    res.rect_left, res.rect_right = rect
+    res.poison_left, res.poison_right = poison
+
+    # CENSUS AND PIXEL LINE POISON
+    pix_uses = [[], []]
+    for item in inj.items('pixline'):
+        cam = item[0]
+        if len(item) == 3:
+            if 0 <= item[1] < w and 0 <= item[2] < h:
+                poison[cam][item[2], item[1]] = True
+        else:
+            pix_uses[cam].append(tuple(item[1:]))
+    desc, desc_zero = [None, None], [None, None]
+    for cam in (CAMERA_LEFT, CAMERA_RIGHT):
+        desc_zero[cam] = census_mod.descriptor_poison(poison[cam], pix_uses[cam], w, h)
+        desc[cam] = census_mod.census(rect[cam], p.thresh)
+        desc[cam][desc_zero[cam]] = 0
+    res.census_left, res.census_right = desc
+    res.desc_zero_left, res.desc_zero_right = desc_zero
+    res.grads = census_mod.gradients(rect[CAMERA_LEFT])
+
+    # DESCRIPTOR LINE ERRORS
+    zero_all = [z.copy() for z in desc_zero]
+    desc_in = [d.copy() for d in desc]
+    desc_uses = []
+    for item in inj.items('desc'):
+        cam = item[0]
+        if len(item) == 3:
+            if 0 <= item[1] < w and 0 <= item[2] < h:
+                desc_in[cam][item[2], item[1]] = 0
+                zero_all[cam][item[2], item[1]] = True
+        else:
+            desc_uses.append(tuple(item))
+    stacks = [cost_mod.row_stacks(d, p.window) for d in desc_in]
+    zero_stacks = [cost_mod.row_stacks(z, p.window) for z in zero_all]
+    r = (p.window - 1) // 2
+    for cam, x, y, yout in desc_uses:
+        if not (0 <= x < w and 0 <= yout < h):
+            continue
+        for k, v in enumerate(range(-r, r + 1)):
+            if min(max(yout + v, 0), h - 1) == y:
+                stacks[cam][k, yout, x] = 0
+                zero_stacks[cam][k, yout, x] = True
+
+    # COSTS
+    res.cost = cost_mod.costs_from_stacks(stacks[0], stacks[1], nd, p.window)
+    flag = cost_mod.left_use_flags(zero_stacks[0], p.window)
+    flag |= cost_mod.right_use_flags(zero_stacks[1], nd, p.window)
+
+    # SGM
+    restarts = inj.items('path')
+    for path, x, y in restarts:
+        if 0 <= x < w and 0 <= y < h:
+            flag[y, x] = True
+    res.sums, res.paths = sgm_mod.sgm(res.cost, res.grads, p.p1, p.p2, p.shift,
+                                      restarts, keep_paths)
+
+    # SELECTION
+    for key, value in select_mod.select(res.sums, p.ratio).items():
+        setattr(res, key, value)
+    res.flag = flag
+
+    # MEDIAN AND CONFIDENCE
+    res.disp, median_hit = post_mod.median3(res.E, inj.items('median'))
+    res.conf, res.memerr_bit = post_mod.confidence(res.disp, flag, res.margin, median_hit)
+
+    # STATISTICS
+    uncorr = inj.uncorr_counts()
+    corr = list(inj.corr) + [0] * (CLASSES - len(inj.corr))
+    res.stats = dict(ecc_corr=corr[:CLASSES], ecc_uncorr=uncorr,
+                     memerr=any(uncorr))
+
+    if write:
+        mem.put_plane16(p.disp_addr, p.disp_stride, res.disp)
+        mem.put_plane8(p.conf_addr, p.conf_stride, res.conf)
+    return res
