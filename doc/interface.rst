@@ -794,8 +794,12 @@ pre-median flag of a pixel is the OR of these causes, and the MEMERR bit of
 the confidence byte is the OR over the median window. A flag never changes the
 disparity written. Every job completes.
 
-A poisoned pixel reads as 0 wherever it is used (interpolation, census,
-gradients). An uncorrectable path-row word restarts the path for every d of
+A poisoned pixel reads as 0 in interpolation. A descriptor that is taken as
+all zero, whether through a poisoned pixel in its window or through an
+uncorrectable descriptor-line read, also carries zero path gradients. A census
+line word stored with a double error is read clean in the pass that writes it,
+where the pixels come from the input stream, and counts once in each later pass
+that reads it from the line. An uncorrectable path-row word restarts the path for every d of
 that pixel. An uncorrectable grid node poisons the pixels of both cameras
 interpolated from it. Every aborted record counts in CNT_ABORTED, and
 IRQ_STATUS.ERROR is set when the record of a job ended by an error is pushed.
