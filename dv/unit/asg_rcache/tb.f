@@ -1,0 +1,1 @@
+dv/unit/asg_rcache/tb_asg_rcache.sv

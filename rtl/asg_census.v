@@ -1,0 +1,284 @@
+// 9x7 census transform of one camera, with the path gradients of the left camera.
+`include "asg_defs.vh"
+
+module asg_census #(
+    parameter MAX_WIDTH = 1024,
+    parameter LEFT      = 1
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      job_start,
+    input  wire                      job_clear,
+    input  wire [  `ASG_WIDTH_W-1:0] par_width,
+    input  wire [ `ASG_HEIGHT_W-1:0] par_height,
+    input  wire [ `ASG_THRESH_W-1:0] par_thresh,
+    // pixels
+    input  wire                      s_pix_valid,
+    output wire                      s_pix_ready,
+    input  wire [    `ASG_PIX_W-1:0] s_pix_data,
+    input  wire                      s_pix_poison,
+    input  wire                      s_pix_eol,
+    input  wire                      s_pix_eof,
+    // descriptors
+    output wire                      m_desc_valid,
+    input  wire                      m_desc_ready,
+    output wire [ `ASG_CENSUS_W-1:0] m_desc_data,
+    output wire [  `ASG_GRADS_W-1:0] m_desc_grads,
+    output wire                      m_desc_poison,
+    output wire                      m_desc_eol,
+    output wire                      m_desc_eof,
+    output wire [`ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
+    output wire [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
+);
+
+  localparam X_W = $clog2(MAX_WIDTH) + 1;
+  localparam H_W = `ASG_HEIGHT_W;
+  localparam PIX_W = `ASG_PIX_W + 1;
+  localparam ROWS = 7;
+  localparam LINES = 6;
+  localparam LINE_WORDS = (MAX_WIDTH + 3) / 4;
+  localparam WORD_AW = $clog2(LINE_WORDS);
+  localparam SRC_W = 3;
+  localparam SRC_BUS_W = ROWS * SRC_W;
+  localparam [SRC_W-1:0] SRC_INPUT = 3'd6;
+  localparam [SRC_W-1:0] SRC_NONE = 3'd7;
+  localparam OUT_DEPTH = 4;
+  localparam OUT_CNT_W = 3;
+  localparam OUT_W = `ASG_CENSUS_W + `ASG_GRADS_W + 3;
+  localparam [X_W-1:0] EDGE_COLS = 4;
+
+  // PASS SOURCES
+  // Pass p forms the columns of rows p-6 to p, clamped into the image, and
+  // emits the output row p-3. Row r lives in line r mod 6 once written. Passes
+  // H to H+2 replay the bottom row from its line, and pass H+3 only pushes the
+  // last four outputs out of the window.
+  function [SRC_BUS_W-1:0] pass_sources;
+    input [H_W-1:0] pass;
+    input [2:0] pass_mod6;
+    input [H_W-1:0] height;
+    integer k;
+    reg [H_W:0] top;
+    reg [H_W:0] bottom;
+    reg [3:0] line;
+    begin
+      for (k = 0; k < ROWS; k = k + 1) begin
+        top    = {1'b0, pass} + k[H_W:0];
+        bottom = {1'b0, height} + 5;
+        if ({1'b0, pass} >= {1'b0, height} + 3) begin
+          pass_sources[k*SRC_W+:SRC_W] = SRC_NONE;
+        end else if (top < 6) begin
+          pass_sources[k*SRC_W+:SRC_W] = (pass == {H_W{1'b0}}) ? SRC_INPUT : 3'd0;
+        end else if (top > bottom) begin
+          line = {1'b0, pass_mod6} + bottom[3:0] - pass[3:0];
+          line = (line >= 4'd6) ? line - 4'd6 : line;
+          pass_sources[k*SRC_W+:SRC_W] = line[2:0];
+        end else if (k == ROWS - 1) begin
+          pass_sources[k*SRC_W+:SRC_W] = SRC_INPUT;
+        end else begin
+          line = {1'b0, pass_mod6} + k[3:0];
+          line = (line >= 4'd6) ? line - 4'd6 : line;
+          pass_sources[k*SRC_W+:SRC_W] = line[2:0];
+        end
+      end
+    end
+  endfunction
+
+  function [LINES-1:0] lines_needed;
+    input [SRC_BUS_W-1:0] sources;
+    integer k;
+    begin
+      lines_needed = {LINES{1'b0}};
+      for (k = 0; k < ROWS; k = k + 1) begin
+        if (sources[k*SRC_W+:SRC_W] < LINES) begin
+          lines_needed[sources[k*SRC_W+:SRC_W]] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // The width is at most MAX_WIDTH and the pixel markers are checked by the
+  // bound assertions, so these inputs are partly unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire input_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign input_unused = (^par_width[`ASG_WIDTH_W-1:X_W]) ^ s_pix_eol ^ s_pix_eof;
+
+  // COLUMN FORMER STATE
+  reg run_reg;
+  reg [H_W-1:0] pass_reg;
+  reg [2:0] pass_mod6_reg;
+  reg [X_W-1:0] col_reg;
+  reg [SRC_BUS_W-1:0] src_reg;
+  reg [SRC_BUS_W-1:0] src_next_reg;  // sources of the following pass
+
+  wire [X_W-1:0] width_x = par_width[X_W-1:0];
+  wire [X_W-1:0] last_x = width_x - 1'b1;
+  wire [X_W-1:0] prefetch_back = (width_x[1:0] == 2'd2) ? EDGE_COLS : EDGE_COLS - 1'b1;
+  wire [X_W-1:0] prefetch_x = width_x - prefetch_back;
+  wire [X_W-3:0] last_word = last_x[X_W-1:2];
+  wire [H_W-1:0] pass_plus2 = pass_reg + {{(H_W - 2) {1'b0}}, 2'd2};
+  wire [2:0] mod6_plus1 = (pass_mod6_reg == 3'd5) ? 3'd0 : pass_mod6_reg + 1'b1;
+  wire [2:0] mod6_plus2 = (pass_mod6_reg >= 3'd4) ? pass_mod6_reg - 3'd4 : pass_mod6_reg + 3'd2;
+  wire input_pass = (pass_reg < par_height);
+  wire tail_pass = ({1'b0, pass_reg} == {1'b0, par_height} + 3);
+  wire col_last = tail_pass ? (col_reg == EDGE_COLS - 1'b1) : (col_reg == last_x);
+  wire col_early = (col_reg < EDGE_COLS);
+  wire [H_W-1:0] row_of_item = col_early ? pass_reg - 1'b1 : pass_reg;
+
+  // OUTPUT SPACE
+  // A column step is taken only while the output queue has room for every
+  // item in the window pipeline, so a stall stops the column former before
+  // any RAM access and nothing in flight is dropped.
+  wire [OUT_CNT_W-1:0] out_count;
+  wire [1:0] pipe_count;
+  wire [OUT_CNT_W-1:0] out_committed = out_count + {1'b0, pipe_count};
+  wire space_ok = (out_committed < OUT_DEPTH);
+  wire step = run_reg & space_ok & (~input_pass | s_pix_valid);
+
+  assign s_pix_ready = run_reg & space_ok & input_pass;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      run_reg       <= 1'b0;
+      pass_reg      <= {H_W{1'b0}};
+      pass_mod6_reg <= 3'd0;
+      col_reg       <= {X_W{1'b0}};
+      src_reg       <= {SRC_BUS_W{1'b1}};
+      src_next_reg  <= {SRC_BUS_W{1'b1}};
+    end else if (job_start) begin
+      run_reg       <= 1'b1;
+      pass_reg      <= {H_W{1'b0}};
+      pass_mod6_reg <= 3'd0;
+      col_reg       <= {X_W{1'b0}};
+      src_reg       <= pass_sources({H_W{1'b0}}, 3'd0, par_height);
+      src_next_reg  <= pass_sources({{(H_W - 1) {1'b0}}, 1'b1}, 3'd1, par_height);
+    end else if (step) begin
+      if (col_last) begin
+        col_reg       <= {X_W{1'b0}};
+        pass_reg      <= pass_reg + 1'b1;
+        pass_mod6_reg <= mod6_plus1;
+        src_reg       <= src_next_reg;
+        src_next_reg  <= pass_sources(pass_plus2, mod6_plus2, par_height);
+        if (tail_pass) begin
+          run_reg <= 1'b0;
+        end
+      end else begin
+        col_reg <= col_reg + 1'b1;
+      end
+    end
+  end
+
+  // LINES
+  wire [LINES*PIX_W-1:0] line_pix;
+  wire [      PIX_W-1:0] in_pix = {s_pix_poison, s_pix_data};
+
+  asg_census_lines #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_lines (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_clear     (job_clear),
+      .step          (step),
+      .col_phase     (col_reg[1:0]),
+      .col_word      (col_reg[WORD_AW+1:2]),
+      .col_last      (col_last),
+      .col_prefetch  (col_reg == prefetch_x),
+      .col_has_next  (col_reg[X_W-1:2] < last_word),
+      .need_cur      (lines_needed(src_reg)),
+      .need_next     (lines_needed(src_next_reg)),
+      .write_en      (input_pass),
+      .write_line    (pass_mod6_reg),
+      .in_pix        (in_pix),
+      .line_pix      (line_pix),
+      .ecc_corr_cnt  (ecc_corr_cnt),
+      .ecc_uncorr_cnt(ecc_uncorr_cnt)
+  );
+
+  // COLUMN VECTOR
+  reg [ROWS*PIX_W-1:0] col_pixels;
+  reg [   SRC_W-1:0] src;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < ROWS; k = k + 1) begin
+      src = src_reg[k*SRC_W+:SRC_W];
+      case (src)
+        3'd0: col_pixels[k*PIX_W+:PIX_W] = line_pix[0*PIX_W+:PIX_W];
+        3'd1: col_pixels[k*PIX_W+:PIX_W] = line_pix[1*PIX_W+:PIX_W];
+        3'd2: col_pixels[k*PIX_W+:PIX_W] = line_pix[2*PIX_W+:PIX_W];
+        3'd3: col_pixels[k*PIX_W+:PIX_W] = line_pix[3*PIX_W+:PIX_W];
+        3'd4: col_pixels[k*PIX_W+:PIX_W] = line_pix[4*PIX_W+:PIX_W];
+        3'd5: col_pixels[k*PIX_W+:PIX_W] = line_pix[5*PIX_W+:PIX_W];
+        SRC_INPUT: col_pixels[k*PIX_W+:PIX_W] = in_pix;
+        default: col_pixels[k*PIX_W+:PIX_W] = {PIX_W{1'b0}};
+      endcase
+    end
+  end
+
+  // OUTPUT POSITION
+  // The item of column c emits output x = c - 4 of this pass, or for c < 4
+  // output x = W - 4 + c of the previous pass.
+  wire       col_emit = (row_of_item >= 3) && ({1'b0, row_of_item} < {1'b0, par_height} + 3)
+                        && !(col_early && pass_reg == {H_W{1'b0}});
+  wire [X_W-1:0] left_dist = col_reg - EDGE_COLS;
+  wire [2:0] col_left = (!col_early && left_dist < EDGE_COLS) ? left_dist[2:0] : 3'd4;
+  wire [2:0] col_right = col_early ? 3'd3 - col_reg[2:0] : 3'd4;
+  wire col_eol = (col_reg == EDGE_COLS - 1'b1);
+  wire col_eof = col_eol & tail_pass;
+
+  // WINDOW
+  wire win_valid;
+  wire [`ASG_CENSUS_W-1:0] win_desc;
+  wire [`ASG_GRADS_W-1:0] win_grads;
+  wire win_poison;
+  wire win_eol;
+  wire win_eof;
+
+  asg_census_window #(
+      .LEFT(LEFT)
+  ) u_window (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job_clear (job_clear),
+      .par_thresh(par_thresh),
+      .step      (step),
+      .col_pixels(col_pixels),
+      .col_emit  (col_emit),
+      .col_left  (col_left),
+      .col_right (col_right),
+      .col_eol   (col_eol),
+      .col_eof   (col_eof),
+      .m_valid   (win_valid),
+      .m_desc    (win_desc),
+      .m_grads   (win_grads),
+      .m_poison  (win_poison),
+      .m_eol     (win_eol),
+      .m_eof     (win_eof),
+      .pipe_count(pipe_count)
+  );
+
+  // OUTPUT QUEUE
+  wire out_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire out_full;  // bounded through out_committed
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  asg_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (job_clear),
+      .push     (win_valid),
+      .push_data({win_eof, win_eol, win_poison, win_grads, win_desc}),
+      .pop      (m_desc_valid & m_desc_ready),
+      .head_data({m_desc_eof, m_desc_eol, m_desc_poison, m_desc_grads, m_desc_data}),
+      .empty    (out_empty),
+      .full     (out_full),
+      .count    (out_count)
+  );
+
+  assign m_desc_valid = ~out_empty;
+
+endmodule
