@@ -1,0 +1,229 @@
+asg_warp
+========
+
+asg_warp turns the warp grid into one source coordinate per output pixel for
+each camera. It fetches the grid rows from memory through its read client,
+keeps three of them as a ring in a SECDED RAM, and interpolates the four 12.4
+fields of every pixel in raster order, vertically once per grid column and
+output row and horizontally once per pixel. The left fields go to the left
+coordinate stream and the right fields to the right one. In this build the
+unit is not connected at the top, because the cache mode of asg_rcache that
+consumes the coordinates does not exist yet. It is exercised by its own unit
+testbench.
+
+The unit is split into ``asg_warp`` (row requests, response landing, grid
+ring, column reads and the vertical step) and ``asg_warp_interp`` (column
+window, horizontal step and the two output queues).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - par_grid_addr, par_grid_stride, par_width, par_height
+     - in
+     - 32, 16, 16, 16
+     - grid base and row stride, image size, stable from job_start
+   * - m_req_valid, m_req_ready, m_req_addr, m_req_bytes
+     - out, in, out, out
+     - 1, 1, 32, 13
+     - one request per grid row, 8 NX bytes
+   * - s_rsp_valid, s_rsp_data, s_rsp_last
+     - in
+     - 1, 64, 1
+     - packed response words, one node each, no ready
+   * - m_rsp_credit
+     - out
+     - 1
+     - one response word written to the ring
+   * - m_coord_l_*
+     - out
+     - 16 + 16 + 3
+     - left ``sx``, ``sy`` (signed 12.4), ``poison``, ``eol``, ``eof``, with ``ready`` in
+   * - m_coord_r_*
+     - out
+     - 16 + 16 + 3
+     - right fields, same format, own ``ready``
+   * - ecc_corr_cnt, ecc_uncorr_cnt
+     - out
+     - 4, 4
+     - ring reads completing this cycle with that SECDED outcome (0 or 1), combinational from the RAM wrapper's output register
+
+MAX_WIDTH (default 1024) sets the ring size through MAX_NX = ceil((MAX_WIDTH -
+1) / 16) + 1, which is 65 in the default build and 2 in the proof build. The
+unit runs only while its gated clock runs, so a job without rectify never
+starts it.
+
+Grid rows
+---------
+
+A grid row holds NX = ceil((W - 1) / 16) + 1 nodes, and the job has NY =
+ceil((H - 1) / 16) + 1 rows. Row r is requested at ``par_grid_addr + r
+par_grid_stride`` with 8 NX bytes (at most 520), in order from r = 0. Row r
+lives in ring slot r mod 3, so it is requested as soon as the column reads
+have left band r - 3, the last band that used the slot's previous row. The
+three rows at job start go out back to back. After that, row b + 2 is fetched
+while band b (output rows 16b to 16b + 15) is produced, so it has a whole band
+to arrive before band b + 1 needs it.
+
+Response words are registered and written to the ring in the next cycle, and
+the credit is returned with the write. A write always wins the RAM port, so
+no word ever waits and the credit pulse follows its word by one cycle. Reads
+wait for the write, and the column queue hides these gaps. A row counts as
+landed at the write of the word that carried ``rsp_last``.
+
+Grid ring RAM
+-------------
+
+The ring is one ``asg_ram_1p`` of 3 MAX_NX words of 64 data bits and 8 check
+bits, RAM class 4 (grid rows). In the default build it holds 195 words (14,040
+stored bits), so it maps to an SRAM macro. At MAX_WIDTH 256 it holds 51 words
+and is made of flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Rule
+   * - word layout
+     - one node as in memory: [15:0] left x, [31:16] left y, [47:32] right x, [63:48] right y
+   * - address
+     - node (i, j) at (j mod 3) MAX_NX + i
+   * - writes
+     - every node of every row once, in arrival order, in the cycle after its response word
+   * - reads
+     - per output row y (j = y >> 4, fy = y & 15), columns i = 0 to NX - 1 in order, node (i, j) and then, when fy is not 0, node (i, j + 1)
+   * - read condition
+     - no write in the cycle, the rows used have landed, and the column queue has room
+
+Each node is read once per output row in which it carries a nonzero weight,
+and never otherwise. Node (i, j) is therefore read once for every output row
+y < H with y >> 4 = j, and once for every row with y >> 4 = j - 1 and fy not
+0. A node in row NY - 1 is never read as node (i, j + 1) of a row with fy = 0,
+so nothing past the grid is read. The read of a word always follows its
+write, because a row is read only once it has landed, and a slot is only
+rewritten after its last read has been issued.
+
+An error injected into a stored node is seen by all of these reads. For
+example, a double error in node (4, 2) of a 65 x 40 job gives 23
+uncorrectable reads (output rows 17 to 39). A flip armed with ``arm_flip`` for
+node (i, j) targets address (j mod 3) MAX_NX + i and write j / 3 + 1 of that
+address.
+
+Interpolation
+-------------
+
+The column reader produces, for each grid column i of output row y, the
+vertical sums of the four fields
+
+.. code-block:: text
+
+   V(i) = 16 N(i, j) + (N(i, j+1) - N(i, j)) fy
+
+which equals N(i, j) (16 - fy) + N(i, j+1) fy and fits 20 signed bits.
+With fy = 0, node (i, j + 1) is not read and its term is zero. The read data
+is registered, the sum is formed in the next cycle and written to a
+four-entry column queue. A column takes its queue entry with its first read,
+so the queue never overflows.
+
+The horizontal stage holds column i as the left column and column i + 1 as
+the right one and forms, per pixel and field,
+
+.. code-block:: text
+
+   s = (16 V(i) + (V(i+1) - V(i)) fx + 128) >> 8
+
+which is the formula of the specification. The right column is needed only
+from fx = 1. At fx = 15 the right column becomes the left one and the next
+column is loaded behind it. The last column of a row never loads a right
+neighbour, so a row takes exactly NX columns from the queue. At the end of a
+row the window is emptied and the next row's first two columns load in the
+next two cycles, which are the cycles of pixels 0 and 1, so rows follow back
+to back.
+
+A pixel is issued when both output queues (four coordinates each) have room.
+Each stream pops its own queue, so the two streams can drift apart by up to
+four coordinates. With both streams ready, one coordinate per stream leaves
+per cycle.
+
+Uncorrectable nodes
+-------------------
+
+A read with an uncorrectable error gives a node of zero, and the column it
+belongs to carries poison. A pixel is poisoned when its left column is
+poisoned, or when fx is not 0 and its right column is poisoned. These are
+exactly the pixels interpolated from the node with a nonzero weight. Poison
+goes to both streams, and the coordinates are computed with the zero node. A
+corrected read only counts.
+
+Job control
+-----------
+
+``job_start`` latches NX and NY and starts the requests. ``job_clear``
+returns all control state to its reset value, and the read tags carry their own
+valid bit so that a ring read still in flight at the clear lands nowhere. The
+clear comes only after asg_rd has drained, so no response arrives after it.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/asg_warp``) drives asg_warp with a behavioural
+read client. It splits each request into bursts at 16 words and 4 KiB, issues
+a burst only when the credit covers it, returns words after a set latency
+with random gaps, and checks every request address and length and the credit
+count. Every coordinate on both streams is compared with a behavioural model
+of the formula in the testbench, including poison, ``eol`` and ``eof``. The
+model stops the test if it ever needs a node outside the grid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Settings
+     - Checks
+   * - random grid
+     - W 64, 65, 333, 1024 by H 8, 17, 40, latency 1 to 24, 30 % response gaps, 70 % request ready, random ready per stream
+     - every coordinate, request count, credit returned, no SECDED event
+   * - skewed streams
+     - identity grid with the right stream 20 % ready, smooth grid with the left stream 15 % ready
+     - every coordinate
+   * - throughput
+     - both streams always ready, no gaps, latency 100 (64 x 40, 1024 x 40, 333 x 40, 65 x 100), 200 (64 x 100, 1024 x 40) and 1 (1024 x 40, 64 x 40, rows landing back to back)
+     - no cycle without a coordinate from output row 2 on, total cycles at most W H plus the landing time of grid row 0
+   * - SECDED
+     - single flip in node (7, 1) of 333 x 40, double flip in node (4, 2) of 65 x 40 and in node (10, 3) of 1024 x 40 (after the ring wraps)
+     - corrected or uncorrectable count equal to the reads of the node, poison exactly on the pixels that use it
+   * - job_clear
+     - clear in the middle of 1024 x 40 and 64 x 17 jobs after the reads drain, then a full job
+     - no output or request after the clear, next job exact
+
+Built with MAX_WIDTH below 1024 (``-GMAX_WIDTH``, run at 16 and 256), the
+testbench runs the random, throughput, SECDED and clear jobs at its smallest
+width (16 or 64) and at MAX_WIDTH, with heights 8, 17 and 40.
+
+In the throughput runs the first coordinate left 125 cycles after job_start
+at width 64 and 564 cycles at width 1024 with 100-cycle latency, which is the
+time to land grid row 0. From then on the runs took W H cycles, plus 33
+cycles at 1024 x 40 with 200-cycle latency and 1 cycle at 1024 x 40 with
+latency 1, both before output row 2 while grid row 1 was still landing. That gives 1.014 cycles per pixel at
+1024 x 40 and 1.049 at 64 x 40. With a two-row ring (rows requested one band
+later) the 64 x 100 run at 200-cycle latency loses 534 cycles at the band
+changes, which the throughput check reports.
+
+The bound checker ``asg_warp_sva`` covers the request, response and both
+coordinate handshakes, the request length, the credit bound of 16 words, the
+``rsp_last`` position, one RAM access per cycle, the column queue bound, the
+three-row ring bound, the ``eol`` and ``eof`` markers of both streams and
+their drift.
+
+A unit synthesis of the default build at the slow corner (1.08 V, 125 C),
+with the project constraints and the two SRAM macros of the ring, gave 10,324
+cells including 1,320 flops and met the 96 MHz clock by the synthesis
+estimate with 0.22 ns to spare. The latest path is the row address adder fed
+from the stride input, which carries the constraint's 40 % input delay. No
+layout of the unit was run.

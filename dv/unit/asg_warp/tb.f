@@ -1,0 +1,1 @@
+dv/unit/asg_warp/tb_asg_warp.sv
