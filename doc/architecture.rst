@@ -199,8 +199,15 @@ groups per pixel. asg_post and asg_wr handle one pixel per transfer.
 
 Rows flow back to back through every unit. A unit that replicates a border
 does so without stalling the group stream. A stall of the group stream
-freezes every stage together, and an SRAM read is never repeated because of a
+freezes every stage together, except that an output register holding a valid
+item still completes its transfer. An SRAM read is never repeated because of a
 stall: a unit that reads ahead buffers the read data.
+
+The path-row reads of asg_sgm run ahead of their use by three pixels for the
+vertical path and by two for the diagonals, or by four for the diagonals when
+G is 3 or less. At that distance the previous minimum of a word is back before
+group 0 of its pixel, and a path's read and write in one cycle always fall in
+opposite parity banks. Flags are carried per pixel on every group of it.
 
 RAMs
 ----

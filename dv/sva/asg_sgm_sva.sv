@@ -1,0 +1,259 @@
+// Bound checkers of asg_sgm: stream rules, Lr range, path minima, bank accesses.
+`include "asg_defs.vh"
+
+module asg_sgm_sva #(
+    parameter LANES = 16,
+    parameter CNT_W = 4,
+    parameter X_W   = 11,
+    parameter Y_W   = 16
+) (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        job_clear,
+    input wire                        s_cost_valid,
+    input wire                        s_cost_ready,
+    input wire                        s_cost_first,
+    input wire                        s_cost_last,
+    input wire                        s_cost_eol,
+    input wire                        s_cost_eof,
+    input wire                        m_sum_valid,
+    input wire                        m_sum_ready,
+    input wire [`ASG_SUM_W*LANES-1:0] m_sum_data,
+    input wire                        m_sum_flag,
+    input wire                        m_sum_first,
+    input wire                        m_sum_last,
+    input wire                        m_sum_eol,
+    input wire                        m_sum_eof,
+    input wire [           CNT_W-1:0] slot_reg,
+    input wire [             X_W-1:0] x_reg,
+    input wire [             Y_W-1:0] y_reg,
+    input wire [           CNT_W-1:0] group_count_reg,
+    input wire [             X_W-1:0] width_reg,
+    input wire [             Y_W-1:0] height_reg,
+    input wire                        s5_real,
+    input wire [ `ASG_LR_W*LANES-1:0] lr_left,
+    input wire [ `ASG_LR_W*LANES-1:0] lr_up,
+    input wire [ `ASG_LR_W*LANES-1:0] lr_upleft,
+    input wire [ `ASG_LR_W*LANES-1:0] lr_upright
+);
+
+  localparam LR_W = `ASG_LR_W;
+  localparam [LR_W-1:0] LR_MAX = 8'd254;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || job_clear);
+
+  // STREAMS
+  a_sum_hold :
+  assert property (m_sum_valid && !m_sum_ready |=> m_sum_valid && $stable(
+      {m_sum_data, m_sum_flag, m_sum_first, m_sum_last, m_sum_eol, m_sum_eof}
+  ));
+
+  wire in_last = (slot_reg == group_count_reg - 1'b1);
+  wire in_eol = in_last && (x_reg == width_reg - 1'b1);
+
+  a_cost_markers :
+  assert property (s_cost_valid && s_cost_ready |-> (s_cost_first == (slot_reg == 0))
+      && (s_cost_last == in_last) && (s_cost_eol == in_eol)
+      && (s_cost_eof == (in_eol && (y_reg == height_reg - 1'b1))));
+
+  // Lr RANGE
+  function automatic bit below_max(input [LR_W*LANES-1:0] word);
+    for (int l = 0; l < LANES; l++) if (word[l*LR_W+:LR_W] > LR_MAX) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  a_lr_range :
+  assert property (s5_real |-> below_max(
+      lr_left
+  ) && below_max(
+      lr_up
+  ) && below_max(
+      lr_upleft
+  ) && below_max(
+      lr_upright
+  ));
+
+endmodule
+
+// Horizontal path: the minimum carried to the next pixel is the true minimum.
+module asg_sgm_hpath_sva #(
+    parameter LANES = 16,
+    parameter CNT_W = 4
+) (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       clear,
+    input wire                       advance,
+    input wire                       s4_real,
+    input wire [          CNT_W-1:0] s4_group,
+    input wire [          CNT_W-1:0] last_group,
+    input wire [`ASG_LR_W*LANES-1:0] lr_next,
+    input wire [      `ASG_LR_W-1:0] path_min
+);
+
+  localparam LR_W = `ASG_LR_W;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  function automatic [LR_W-1:0] lane_min(input [LR_W*LANES-1:0] word);
+    lane_min = word[LR_W-1:0];
+    for (int l = 1; l < LANES; l++)
+    if (word[l*LR_W+:LR_W] < lane_min) lane_min = word[l*LR_W+:LR_W];
+  endfunction
+
+  reg  [LR_W-1:0] run_min;
+  reg  [LR_W-1:0] expect_min;
+  reg             check_pending;
+  wire [LR_W-1:0] group_min = lane_min(lr_next);
+  wire [LR_W-1:0] pixel_min = ((s4_group == 0) || (group_min < run_min)) ? group_min : run_min;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      check_pending <= 1'b0;
+    end else begin
+      check_pending <= advance && s4_real && (s4_group == last_group);
+      if (advance && s4_real) begin
+        run_min <= pixel_min;
+        if (s4_group == last_group) expect_min <= pixel_min;
+      end
+    end
+  end
+
+  a_true_min :
+  assert property (check_pending |-> path_min == expect_min);
+
+endmodule
+
+// Row paths: bank ports, read-ahead occupancy, and M' against the true minimum.
+module asg_sgm_rpath_sva #(
+    parameter LANES  = 16,
+    parameter CNT_W  = 4,
+    parameter X_W    = 11,
+    parameter Y_W    = 16,
+    parameter OFFSET = 0,
+    parameter DEPTH  = 32
+) (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       clear,
+    input wire                       advance,
+    input wire [          CNT_W-1:0] group_count,
+    input wire [          CNT_W-1:0] last_group,
+    input wire                       s3_real,
+    input wire                       s3_uses_row,
+    input wire [            X_W-1:0] s3_x,
+    // only the row parity is kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [            Y_W-1:0] s3_y,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [          CNT_W-1:0] s3_group,
+    input wire                       s4_real,
+    input wire [          CNT_W-1:0] s4_group,
+    input wire                       uses_row_reg,
+    input wire [      `ASG_LR_W-1:0] head_min,
+    input wire                       head_err,
+    input wire [`ASG_LR_W*LANES-1:0] lr_next,
+    input wire [                1:0] bank_read,
+    input wire [                1:0] bank_write,
+    input wire                       return_valid,
+    input wire                       last_valid_reg,
+    input wire                       last_final_reg
+);
+
+  localparam LR_W = `ASG_LR_W;
+  localparam MIN_DEPTH = 8;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  // ONE ACCESS PER BANK
+  a_bank0_one :
+  assert property (!(bank_read[0] && bank_write[0]));
+  a_bank1_one :
+  assert property (!(bank_read[1] && bank_write[1]));
+  a_read_on_advance :
+  assert property ((|bank_read) || (|bank_write) |-> advance);
+
+  // READ-AHEAD OCCUPANCY
+  int  words;
+  int  minima;
+  wire word_pop = advance && s3_real && s3_uses_row && (s3_group == last_group);
+  wire min_pop = advance && s4_real && uses_row_reg && (s4_group == last_group);
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      words  <= 0;
+      minima <= 0;
+    end else begin
+      words  <= words + (return_valid ? 1 : 0) - (word_pop ? int'(group_count) : 0);
+      minima <= minima + ((last_valid_reg && last_final_reg) ? 1 : 0) - (min_pop ? 1 : 0);
+    end
+  end
+
+  a_words_bound :
+  assert property (words <= DEPTH);
+  a_minima_bound :
+  assert property (minima <= MIN_DEPTH);
+  // the words of the group and of its upper neighbour have returned
+  a_words_in_time :
+  assert property (s3_real && s3_uses_row |-> words >= int'(s3_group)
+      + ((s3_group == last_group) ? 1 : 2));
+  a_min_in_time :
+  assert property (s4_real && uses_row_reg |-> minima > 0);
+
+  // TRUE MINIMUM OF THE PREVIOUS ROW
+  function automatic [LR_W-1:0] lane_min(input [LR_W*LANES-1:0] word);
+    lane_min = word[LR_W-1:0];
+    for (int l = 1; l < LANES; l++)
+    if (word[l*LR_W+:LR_W] < lane_min) lane_min = word[l*LR_W+:LR_W];
+  endfunction
+
+  reg [X_W-1:0] s4_x;
+  reg s4_odd_row;
+  reg [LR_W-1:0] run_min;
+  reg [LR_W-1:0] row_min[0:1][0:(1<<X_W)-1];
+  wire [LR_W-1:0] group_min = lane_min(lr_next);
+  wire [LR_W-1:0] pixel_min = ((s4_group == 0) || (group_min < run_min)) ? group_min : run_min;
+  wire [X_W-1:0] prev_x = X_W'(int'(s4_x) + OFFSET);
+
+  always @(posedge clk) begin
+    if (advance && s3_real) begin
+      s4_x <= s3_x;
+      s4_odd_row <= s3_y[0];
+    end
+    if (advance && s4_real) begin
+      run_min <= pixel_min;
+      if (s4_group == last_group) row_min[s4_odd_row][s4_x] <= pixel_min;
+    end
+  end
+
+  a_true_min :
+  assert property (s4_real && uses_row_reg && !head_err |-> head_min == row_min[!s4_odd_row][prev_x]);
+
+endmodule
+
+bind asg_sgm asg_sgm_sva #(
+    .LANES(LANES),
+    .CNT_W(CNT_W),
+    .X_W  (X_W),
+    .Y_W  (Y_W)
+) u_sva (.*);
+
+bind asg_sgm_hpath asg_sgm_hpath_sva #(
+    .LANES(LANES),
+    .CNT_W(CNT_W)
+) u_sva (.*);
+
+bind asg_sgm_rpath asg_sgm_rpath_sva #(
+    .LANES (LANES),
+    .CNT_W (CNT_W),
+    .X_W   (X_W),
+    .Y_W   (Y_W),
+    .OFFSET(OFFSET),
+    .DEPTH (DEPTH)
+) u_sva (.*);

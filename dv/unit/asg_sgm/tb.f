@@ -1,0 +1,1 @@
+dv/unit/asg_sgm/tb_asg_sgm.sv

@@ -1,0 +1,591 @@
+// Four-path semi-global matching over one group of lanes per cycle.
+`include "asg_defs.vh"
+
+module asg_sgm #(
+    parameter MAX_WIDTH = 1024,
+    parameter MAX_DISP  = 128,
+    parameter LANES     = 16
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         job_start,
+    input  wire                         job_clear,
+    // Widths above MAX_WIDTH are refused at submission.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `ASG_WIDTH_W-1:0] par_width,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [    `ASG_HEIGHT_W-1:0] par_height,
+    input  wire [     `ASG_NDISP_W-1:0] par_ndisp,
+    input  wire [       `ASG_PEN_W-1:0] par_p1,
+    input  wire [       `ASG_PEN_W-1:0] par_p2,
+    input  wire [     `ASG_SHIFT_W-1:0] par_shift,
+    // costs
+    input  wire                         s_cost_valid,
+    output wire                         s_cost_ready,
+    input  wire [`ASG_COST_W*LANES-1:0] s_cost_data,
+    input  wire [     `ASG_GRADS_W-1:0] s_cost_grads,
+    input  wire                         s_cost_flag,
+    // The unit counts its own slots, and the bound checker holds the markers to them.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                         s_cost_first,
+    input  wire                         s_cost_last,
+    input  wire                         s_cost_eol,
+    input  wire                         s_cost_eof,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // path sums
+    output wire                         m_sum_valid,
+    input  wire                         m_sum_ready,
+    output reg  [ `ASG_SUM_W*LANES-1:0] m_sum_data,
+    output reg                          m_sum_flag,
+    output reg                          m_sum_first,
+    output reg                          m_sum_last,
+    output reg                          m_sum_eol,
+    output reg                          m_sum_eof,
+    // path-row RAM reads with a SECDED outcome this cycle
+    output wire [   `ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
+    output wire [   `ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
+);
+
+  localparam MAX_G = MAX_DISP / LANES;
+  localparam MAX_SLOTS = (MAX_G < 2) ? 2 : MAX_G;  // slots per pixel
+  localparam CNT_W = $clog2(MAX_SLOTS + 1);
+  localparam LANE_SHIFT = $clog2(LANES);
+  localparam X_W = $clog2(MAX_WIDTH) + 1;
+  localparam Y_W = `ASG_HEIGHT_W;
+  localparam COST_W = `ASG_COST_W;
+  localparam LR_W = `ASG_LR_W;
+  localparam SUM_W = `ASG_SUM_W;
+  localparam GRAD_W = `ASG_GRAD_W;
+  localparam CMIN1_OUT = LANES / 4;
+  localparam CMIN2_LEVELS = LANE_SHIFT - 2;
+  localparam VERT_AHEAD = 3'd3;
+  localparam VERT_DEPTH = 4 * MAX_SLOTS;
+  localparam DIAG_DEPTH = (3 * MAX_SLOTS > 16) ? 3 * MAX_SLOTS : 16;
+  localparam [CNT_W:0] NEAR_GROUPS = 4;  // fewest groups for diagonals two pixels ahead
+
+  // JOB CONSTANTS
+  reg                     active_reg;
+  reg  [       CNT_W-1:0] group_count_reg;
+  reg  [       CNT_W-1:0] slot_last_reg;  // last slot of a pixel, 1 at one group
+  reg  [         X_W-1:0] width_reg;
+  reg  [         X_W-1:0] row_slots_reg;
+  reg  [         Y_W-1:0] height_reg;
+  reg  [             2:0] diag_ahead_reg;
+  reg  [  `ASG_PEN_W-1:0] p1_reg;
+  reg  [  `ASG_PEN_W-1:0] p2_reg;
+  reg  [`ASG_SHIFT_W-1:0] shift_reg;
+
+  // D is a multiple of LANES and at most MAX_DISP, so the low and high bits are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`ASG_NDISP_W-1:0] ndisp_groups = par_ndisp >> LANE_SHIFT;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       CNT_W-1:0] start_groups = ndisp_groups[CNT_W-1:0];
+  wire [         X_W-1:0] start_width = par_width[X_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      active_reg      <= 1'b0;
+      group_count_reg <= {{(CNT_W - 1) {1'b0}}, 1'b1};
+      slot_last_reg   <= {{(CNT_W - 1) {1'b0}}, 1'b1};
+      width_reg       <= {X_W{1'b0}};
+      row_slots_reg   <= {X_W{1'b0}};
+      height_reg      <= {Y_W{1'b0}};
+      diag_ahead_reg  <= 3'd4;
+      p1_reg          <= {`ASG_PEN_W{1'b0}};
+      p2_reg          <= {`ASG_PEN_W{1'b0}};
+      shift_reg       <= {`ASG_SHIFT_W{1'b0}};
+    end else if (job_start) begin
+      p1_reg          <= par_p1;
+      p2_reg          <= par_p2;
+      shift_reg       <= par_shift;
+      active_reg      <= 1'b1;
+      group_count_reg <= start_groups;
+      slot_last_reg   <= (start_groups < 2) ? {{(CNT_W - 1) {1'b0}}, 1'b1} : start_groups - 1'b1;
+      width_reg       <= start_width;
+      row_slots_reg   <= start_width + {{(X_W - 1) {1'b0}}, start_width[0]};
+      height_reg      <= par_height;
+      // Diagonals read two pixels ahead only where the last word of a pixel
+      // still returns before its update, from four groups up.
+      diag_ahead_reg  <= ({1'b0, start_groups} >= NEAR_GROUPS) ? 3'd2 : 3'd4;
+    end
+  end
+
+  // SLOT SEQUENCE: GROUPS, A BUBBLE AT ONE GROUP, AN EMPTY PIXEL AFTER AN ODD ROW
+  reg  [  X_W-1:0] x_reg;
+  reg  [  Y_W-1:0] y_reg;
+  reg  [CNT_W-1:0] slot_reg;
+  reg              done_reg;
+  reg              out_valid_reg;
+
+  wire             slot_open = active_reg && !done_reg;
+  wire             slot_real = slot_open && (x_reg != width_reg) && (slot_reg < group_count_reg);
+  wire             out_free = !out_valid_reg || m_sum_ready;
+  wire             advance = active_reg && out_free && (!slot_real || s_cost_valid);
+
+  assign s_cost_ready = slot_real && out_free;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      x_reg    <= {X_W{1'b0}};
+      y_reg    <= {Y_W{1'b0}};
+      slot_reg <= {CNT_W{1'b0}};
+      done_reg <= 1'b0;
+    end else if (advance && slot_open) begin
+      if (slot_reg == slot_last_reg) begin
+        slot_reg <= {CNT_W{1'b0}};
+        if (x_reg == row_slots_reg - 1'b1) begin
+          x_reg <= {X_W{1'b0}};
+          if (y_reg == height_reg - 1'b1) begin
+            done_reg <= 1'b1;
+          end else begin
+            y_reg <= y_reg + 1'b1;
+          end
+        end else begin
+          x_reg <= x_reg + 1'b1;
+        end
+      end else begin
+        slot_reg <= slot_reg + 1'b1;
+      end
+    end
+  end
+
+  // STAGE 1: INPUT
+  reg                    s1_slot;
+  reg                    s1_real;
+  reg [         X_W-1:0] s1_x;
+  reg [         Y_W-1:0] s1_y;
+  reg [       CNT_W-1:0] s1_group;
+  reg                    s1_flag;
+  reg [COST_W*LANES-1:0] s1_cost;
+  reg [`ASG_GRADS_W-1:0] s1_grads;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      s1_slot <= 1'b0;
+      s1_real <= 1'b0;
+    end else if (advance) begin
+      s1_slot <= slot_open;
+      s1_real <= slot_real;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && slot_open) begin
+      s1_x     <= x_reg;
+      s1_y     <= y_reg;
+      s1_group <= slot_reg;
+    end
+    if (advance && slot_real) begin
+      s1_flag  <= s_cost_flag;
+      s1_cost  <= s_cost_data;
+      s1_grads <= s_cost_grads;
+    end
+  end
+
+  // STAGE 2
+  reg                         s2_slot;
+  reg                         s2_real;
+  reg  [             X_W-1:0] s2_x;
+  reg  [             Y_W-1:0] s2_y;
+  reg  [           CNT_W-1:0] s2_group;
+  reg                         s2_flag;
+  reg  [    COST_W*LANES-1:0] s2_cost;
+  reg  [COST_W*CMIN1_OUT-1:0] s2_cost_min;
+
+  wire [COST_W*CMIN1_OUT-1:0] s1_cost_min;
+
+  asg_sgm_min #(
+      .N     (LANES),
+      .W     (COST_W),
+      .LEVELS(2),
+      .N_OUT (CMIN1_OUT)
+  ) u_cost_min1 (
+      .in_values (s1_cost),
+      .out_values(s1_cost_min)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      s2_slot <= 1'b0;
+      s2_real <= 1'b0;
+    end else if (advance) begin
+      s2_slot <= s1_slot;
+      s2_real <= s1_real;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && s1_slot) begin
+      s2_x     <= s1_x;
+      s2_y     <= s1_y;
+      s2_group <= s1_group;
+    end
+    if (advance && s1_real) begin
+      s2_flag     <= s1_flag;
+      s2_cost     <= s1_cost;
+      s2_cost_min <= s1_cost_min;
+    end
+  end
+
+  // STAGE 3
+  reg                     s3_slot;
+  reg                     s3_real;
+  reg  [         X_W-1:0] s3_x;
+  reg  [         Y_W-1:0] s3_y;
+  reg  [       CNT_W-1:0] s3_group;
+  reg                     s3_flag;
+  reg  [COST_W*LANES-1:0] s3_cost;
+  reg  [      COST_W-1:0] s3_cost_min;
+
+  wire [      COST_W-1:0] s2_cost_min_all;
+
+  asg_sgm_min #(
+      .N     (CMIN1_OUT),
+      .W     (COST_W),
+      .LEVELS(CMIN2_LEVELS),
+      .N_OUT (1)
+  ) u_cost_min2 (
+      .in_values (s2_cost_min),
+      .out_values(s2_cost_min_all)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      s3_slot <= 1'b0;
+      s3_real <= 1'b0;
+    end else if (advance) begin
+      s3_slot <= s2_slot;
+      s3_real <= s2_real;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && s2_slot) begin
+      s3_x     <= s2_x;
+      s3_y     <= s2_y;
+      s3_group <= s2_group;
+    end
+    if (advance && s2_real) begin
+      s3_flag     <= s2_flag;
+      s3_cost     <= s2_cost;
+      s3_cost_min <= s2_cost_min_all;
+    end
+  end
+
+  // STAGE 4
+  reg                    s4_slot;
+  reg                    s4_real;
+  reg [         X_W-1:0] s4_x;
+  reg [         Y_W-1:0] s4_y;
+  reg [       CNT_W-1:0] s4_group;
+  reg                    s4_flag;
+  reg [COST_W*LANES-1:0] s4_cost;
+  reg [      COST_W-1:0] s4_cost_min;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      s4_slot <= 1'b0;
+      s4_real <= 1'b0;
+    end else if (advance) begin
+      s4_slot <= s3_slot;
+      s4_real <= s3_real;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && s3_slot) begin
+      s4_x     <= s3_x;
+      s4_y     <= s3_y;
+      s4_group <= s3_group;
+    end
+    if (advance && s3_real) begin
+      s4_flag     <= s3_flag;
+      s4_cost     <= s3_cost;
+      s4_cost_min <= s3_cost_min;
+    end
+  end
+
+  // ADAPTIVE P2, STAGES 1 TO 4
+  wire [`ASG_PEN_W-1:0] p2_left;
+  wire [`ASG_PEN_W-1:0] p2_up;
+  wire [`ASG_PEN_W-1:0] p2_upleft;
+  wire [`ASG_PEN_W-1:0] p2_upright;
+
+  asg_sgm_p2 u_p2_left (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load_table  (advance && s1_real),
+      .load_product(advance && s2_real),
+      .load_result (advance && s3_real),
+      .par_p1      (p1_reg),
+      .par_p2      (p2_reg),
+      .par_shift   (shift_reg),
+      .grad        (s1_grads[`ASG_GRAD_LEFT*GRAD_W+:GRAD_W]),
+      .p2_adapt    (p2_left)
+  );
+
+  asg_sgm_p2 u_p2_up (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load_table  (advance && s1_real),
+      .load_product(advance && s2_real),
+      .load_result (advance && s3_real),
+      .par_p1      (p1_reg),
+      .par_p2      (p2_reg),
+      .par_shift   (shift_reg),
+      .grad        (s1_grads[`ASG_GRAD_UP*GRAD_W+:GRAD_W]),
+      .p2_adapt    (p2_up)
+  );
+
+  asg_sgm_p2 u_p2_upleft (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load_table  (advance && s1_real),
+      .load_product(advance && s2_real),
+      .load_result (advance && s3_real),
+      .par_p1      (p1_reg),
+      .par_p2      (p2_reg),
+      .par_shift   (shift_reg),
+      .grad        (s1_grads[`ASG_GRAD_UPLEFT*GRAD_W+:GRAD_W]),
+      .p2_adapt    (p2_upleft)
+  );
+
+  asg_sgm_p2 u_p2_upright (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load_table  (advance && s1_real),
+      .load_product(advance && s2_real),
+      .load_result (advance && s3_real),
+      .par_p1      (p1_reg),
+      .par_p2      (p2_reg),
+      .par_shift   (shift_reg),
+      .grad        (s1_grads[`ASG_GRAD_UPRIGHT*GRAD_W+:GRAD_W]),
+      .p2_adapt    (p2_upright)
+  );
+
+  // PATHS, STAGES 3 TO 5
+  wire [LR_W*LANES-1:0] lr_left;
+  wire [LR_W*LANES-1:0] lr_up;
+  wire [LR_W*LANES-1:0] lr_upleft;
+  wire [LR_W*LANES-1:0] lr_upright;
+  wire                  error_up;
+  wire                  error_upleft;
+  wire                  error_upright;
+  wire [           2:0] corr_path;
+  wire [           2:0] uncorr_path;
+
+  reg                   s5_slot;
+  reg                   s5_real;
+  reg  [       X_W-1:0] s5_x;
+  reg  [       Y_W-1:0] s5_y;
+  reg  [     CNT_W-1:0] s5_group;
+  reg                   s5_flag;
+
+  asg_sgm_hpath #(
+      .LANES(LANES),
+      .MAX_G(MAX_G),
+      .CNT_W(CNT_W)
+  ) u_left (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (job_clear),
+      .advance     (advance),
+      .group_count (group_count_reg),
+      .par_p1      (p1_reg),
+      .s3_real     (s3_real),
+      .s3_group    (s3_group),
+      .s3_cost     (s3_cost),
+      .s4_real     (s4_real),
+      .s4_group    (s4_group),
+      .s4_first_col(s4_x == 0),
+      .s4_cost     (s4_cost),
+      .s4_cost_min (s4_cost_min),
+      .s4_p2_adapt (p2_left),
+      .lr          (lr_left)
+  );
+
+  asg_sgm_rpath #(
+      .MAX_WIDTH(MAX_WIDTH),
+      .LANES    (LANES),
+      .MAX_G    (MAX_G),
+      .CNT_W    (CNT_W),
+      .X_W      (X_W),
+      .Y_W      (Y_W),
+      .OFFSET   (0),
+      .DEPTH    (VERT_DEPTH)
+  ) u_up (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (job_clear),
+      .advance    (advance),
+      .group_count(group_count_reg),
+      .width      (width_reg),
+      .height     (height_reg),
+      .row_slots  (row_slots_reg),
+      .ahead      (VERT_AHEAD),
+      .par_p1     (p1_reg),
+      .s3_real    (s3_real),
+      .s3_x       (s3_x),
+      .s3_y       (s3_y),
+      .s3_group   (s3_group),
+      .s4_real    (s4_real),
+      .s4_group   (s4_group),
+      .s4_cost    (s4_cost),
+      .s4_p2_adapt(p2_up),
+      .s4_error   (error_up),
+      .s5_slot    (s5_slot),
+      .s5_real    (s5_real),
+      .s5_x       (s5_x),
+      .s5_y       (s5_y),
+      .s5_group   (s5_group),
+      .lr         (lr_up),
+      .ecc_corr   (corr_path[0]),
+      .ecc_uncorr (uncorr_path[0])
+  );
+
+  asg_sgm_rpath #(
+      .MAX_WIDTH(MAX_WIDTH),
+      .LANES    (LANES),
+      .MAX_G    (MAX_G),
+      .CNT_W    (CNT_W),
+      .X_W      (X_W),
+      .Y_W      (Y_W),
+      .OFFSET   (-1),
+      .DEPTH    (DIAG_DEPTH)
+  ) u_upleft (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (job_clear),
+      .advance    (advance),
+      .group_count(group_count_reg),
+      .width      (width_reg),
+      .height     (height_reg),
+      .row_slots  (row_slots_reg),
+      .ahead      (diag_ahead_reg),
+      .par_p1     (p1_reg),
+      .s3_real    (s3_real),
+      .s3_x       (s3_x),
+      .s3_y       (s3_y),
+      .s3_group   (s3_group),
+      .s4_real    (s4_real),
+      .s4_group   (s4_group),
+      .s4_cost    (s4_cost),
+      .s4_p2_adapt(p2_upleft),
+      .s4_error   (error_upleft),
+      .s5_slot    (s5_slot),
+      .s5_real    (s5_real),
+      .s5_x       (s5_x),
+      .s5_y       (s5_y),
+      .s5_group   (s5_group),
+      .lr         (lr_upleft),
+      .ecc_corr   (corr_path[1]),
+      .ecc_uncorr (uncorr_path[1])
+  );
+
+  asg_sgm_rpath #(
+      .MAX_WIDTH(MAX_WIDTH),
+      .LANES    (LANES),
+      .MAX_G    (MAX_G),
+      .CNT_W    (CNT_W),
+      .X_W      (X_W),
+      .Y_W      (Y_W),
+      .OFFSET   (1),
+      .DEPTH    (DIAG_DEPTH)
+  ) u_upright (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (job_clear),
+      .advance    (advance),
+      .group_count(group_count_reg),
+      .width      (width_reg),
+      .height     (height_reg),
+      .row_slots  (row_slots_reg),
+      .ahead      (diag_ahead_reg),
+      .par_p1     (p1_reg),
+      .s3_real    (s3_real),
+      .s3_x       (s3_x),
+      .s3_y       (s3_y),
+      .s3_group   (s3_group),
+      .s4_real    (s4_real),
+      .s4_group   (s4_group),
+      .s4_cost    (s4_cost),
+      .s4_p2_adapt(p2_upright),
+      .s4_error   (error_upright),
+      .s5_slot    (s5_slot),
+      .s5_real    (s5_real),
+      .s5_x       (s5_x),
+      .s5_y       (s5_y),
+      .s5_group   (s5_group),
+      .lr         (lr_upright),
+      .ecc_corr   (corr_path[2]),
+      .ecc_uncorr (uncorr_path[2])
+  );
+
+  wire [1:0] corr_count = {1'b0, corr_path[0]} + {1'b0, corr_path[1]} + {1'b0, corr_path[2]};
+  wire [1:0] uncorr_count = {1'b0, uncorr_path[0]} + {1'b0, uncorr_path[1]} + {1'b0, uncorr_path[2]};
+
+  assign ecc_corr_cnt   = {{(`ASG_ECC_CNT_W - 2) {1'b0}}, corr_count};
+  assign ecc_uncorr_cnt = {{(`ASG_ECC_CNT_W - 2) {1'b0}}, uncorr_count};
+
+  // STAGE 5
+  wire s4_error = error_up || error_upleft || error_upright;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      s5_slot <= 1'b0;
+      s5_real <= 1'b0;
+    end else if (advance) begin
+      s5_slot <= s4_slot;
+      s5_real <= s4_real;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && s4_slot) begin
+      s5_x     <= s4_x;
+      s5_y     <= s4_y;
+      s5_group <= s4_group;
+    end
+    if (advance && s4_real) begin
+      s5_flag <= s4_flag || s4_error;
+    end
+  end
+
+  // PATH SUMS
+  reg [SUM_W*LANES-1:0] sum_next;
+  integer l;
+
+  always @* begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      sum_next[l*SUM_W+:SUM_W] = {2'b00, lr_left[l*LR_W+:LR_W]} + {2'b00, lr_up[l*LR_W+:LR_W]}
+          + {2'b00, lr_upleft[l*LR_W+:LR_W]} + {2'b00, lr_upright[l*LR_W+:LR_W]};
+    end
+  end
+
+  wire s5_last = (s5_group == group_count_reg - 1'b1);
+  wire s5_eol = s5_last && (s5_x == width_reg - 1'b1);
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      out_valid_reg <= 1'b0;
+    end else if (advance) begin
+      out_valid_reg <= s5_real;
+    end else if (m_sum_ready) begin
+      out_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && s5_real) begin
+      m_sum_data  <= sum_next;
+      m_sum_flag  <= s5_flag;
+      m_sum_first <= (s5_group == 0);
+      m_sum_last  <= s5_last;
+      m_sum_eol   <= s5_eol;
+      m_sum_eof   <= s5_eol && (s5_y == height_reg - 1'b1);
+    end
+  end
+
+  assign m_sum_valid = out_valid_reg;
+
+endmodule

@@ -1,0 +1,192 @@
+// Horizontal path: previous pixel's Lr in flops and its minimum without a group loop.
+`include "asg_defs.vh"
+
+module asg_sgm_hpath #(
+    parameter LANES = 16,
+    parameter MAX_G = 8,
+    parameter CNT_W = 4
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         clear,
+    input  wire                         advance,
+    input  wire [            CNT_W-1:0] group_count,
+    input  wire [       `ASG_PEN_W-1:0] par_p1,
+    // stage 3
+    input  wire                         s3_real,
+    input  wire [            CNT_W-1:0] s3_group,
+    input  wire [`ASG_COST_W*LANES-1:0] s3_cost,
+    // stage 4
+    input  wire                         s4_real,
+    input  wire [            CNT_W-1:0] s4_group,
+    input  wire                         s4_first_col,
+    input  wire [`ASG_COST_W*LANES-1:0] s4_cost,
+    input  wire [      `ASG_COST_W-1:0] s4_cost_min,
+    input  wire [       `ASG_PEN_W-1:0] s4_p2_adapt,
+    // stage 5
+    output reg  [  `ASG_LR_W*LANES-1:0] lr
+);
+
+  localparam LR_W = `ASG_LR_W;
+  localparam COST_W = `ASG_COST_W;
+  localparam WORD_W = LR_W * LANES;
+  localparam TERM_W = LR_W + 2;
+  localparam [TERM_W-1:0] TERM_NONE = {TERM_W{1'b1}};
+  localparam Q_TERMS = LANES + 1;
+  localparam Q1_LEVELS = 2;
+  localparam Q1_OUT = (Q_TERMS + 3) / 4;
+  localparam Q2_LEVELS = $clog2(Q1_OUT);
+  localparam INDEX_W = (MAX_G > 1) ? $clog2(MAX_G) : 1;
+
+  // PREVIOUS PIXEL
+  reg     [        WORD_W-1:0] prev_word_reg                                         [0:MAX_G-1];
+  reg     [        WORD_W-1:0] cur_prev_reg;  // Lr(x-1) of the stage 4 group
+  reg     [          LR_W-1:0] below_prev_reg;  // top lane of Lr(x-1) one group down
+
+  wire    [       INDEX_W-1:0] s3_index = s3_group[INDEX_W-1:0];
+  wire    [       INDEX_W-1:0] s4_index = s4_group[INDEX_W-1:0];
+  wire    [       INDEX_W-1:0] above_index = s4_index + 1'b1;
+  wire    [        WORD_W-1:0] s3_prev = prev_word_reg[s3_index];
+  wire    [          LR_W-1:0] above_lane = prev_word_reg[above_index][LR_W-1:0];
+  wire    [         CNT_W-1:0] last_group = group_count - 1'b1;
+
+  // Q TERMS, ONE CYCLE AHEAD OF THE UPDATE
+  reg     [        TERM_W-1:0] same_term;
+  reg     [        TERM_W-1:0] below_term;
+  reg     [        TERM_W-1:0] above_term;
+  reg     [        TERM_W-1:0] best_term;
+  reg     [Q_TERMS*TERM_W-1:0] q_terms;
+  integer                      l;
+
+  // Lane LANES-1 needs lane 0 of the next group, which the update of the
+  // previous pixel writes only one cycle earlier at two groups, so that lane
+  // joins the reduction of the next group.
+  always @* begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      same_term = {2'b00, s3_prev[l*LR_W+:LR_W]};
+      if (l == 0) begin
+        below_term = (s3_group != 0) ? {2'b00, cur_prev_reg[(LANES-1)*LR_W+:LR_W]} + {2'b00, par_p1} : TERM_NONE;
+      end else begin
+        below_term = {2'b00, s3_prev[(l-1)*LR_W+:LR_W]} + {2'b00, par_p1};
+      end
+      if (l == LANES - 1) begin
+        above_term = TERM_NONE;
+      end else begin
+        above_term = {2'b00, s3_prev[(l+1)*LR_W+:LR_W]} + {2'b00, par_p1};
+      end
+      best_term = (below_term < same_term) ? below_term : same_term;
+      best_term = (above_term < best_term) ? above_term : best_term;
+      q_terms[l*TERM_W+:TERM_W] = {3'b000, s3_cost[l*COST_W+:COST_W]} + best_term;
+      if ((l == LANES - 1) && (s3_group != last_group)) begin
+        q_terms[l*TERM_W+:TERM_W] = TERM_NONE;
+      end
+    end
+
+    // deferred top lane of the group below
+    same_term = {2'b00, cur_prev_reg[(LANES-1)*LR_W+:LR_W]};
+    below_term = {2'b00, cur_prev_reg[(LANES-2)*LR_W+:LR_W]} + {2'b00, par_p1};
+    above_term = {2'b00, s3_prev[LR_W-1:0]} + {2'b00, par_p1};
+    best_term = (below_term < same_term) ? below_term : same_term;
+    best_term = (above_term < best_term) ? above_term : best_term;
+    q_terms[LANES*TERM_W+:TERM_W] = {3'b000, s4_cost[(LANES-1)*COST_W+:COST_W]} + best_term;
+    if (s3_group == 0) begin
+      q_terms[LANES*TERM_W+:TERM_W] = TERM_NONE;
+    end
+  end
+
+  wire [Q1_OUT*TERM_W-1:0] q1_values;
+  reg  [Q1_OUT*TERM_W-1:0] q1_reg;
+
+  asg_sgm_min #(
+      .N     (Q_TERMS),
+      .W     (TERM_W),
+      .LEVELS(Q1_LEVELS),
+      .N_OUT (Q1_OUT)
+  ) u_q1_min (
+      .in_values (q_terms),
+      .out_values(q1_values)
+  );
+
+  // STAGE 3 TO 4
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      below_prev_reg <= {LR_W{1'b0}};
+    end else if (advance && s3_real) begin
+      below_prev_reg <= cur_prev_reg[(LANES-1)*LR_W+:LR_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && s3_real) begin
+      cur_prev_reg <= s3_prev;
+      q1_reg       <= q1_values;
+    end
+  end
+
+  // STAGE 4: Q OF THE GROUP AND THE PIXEL MINIMUM
+  wire [TERM_W-1:0] q_group;
+
+  asg_sgm_min #(
+      .N     (Q1_OUT),
+      .W     (TERM_W),
+      .LEVELS(Q2_LEVELS),
+      .N_OUT (1)
+  ) u_q2_min (
+      .in_values (q1_reg),
+      .out_values(q_group)
+  );
+
+  reg [LR_W-1:0] path_min;  // M of the previous pixel
+  reg [TERM_W-1:0] q_run_reg;
+  reg [COST_W-1:0] cost_min_run_reg;
+  wire first_group = (s4_group == 0);
+  wire [TERM_W-1:0] q_all = (first_group || (q_group < q_run_reg)) ? q_group : q_run_reg;
+  wire [COST_W-1:0] cost_min_all = (first_group || (s4_cost_min < cost_min_run_reg)) ? s4_cost_min : cost_min_run_reg;
+  wire [TERM_W-1:0] q_rise = q_all - {2'b00, path_min};
+  wire [TERM_W-1:0] jump_min = {3'b000, cost_min_all} + {2'b00, s4_p2_adapt};
+  // M never exceeds 254, which the bound checker holds.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TERM_W-1:0] min_next = s4_first_col ? {3'b000, cost_min_all} : ((q_rise < jump_min) ? q_rise : jump_min);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      q_run_reg        <= {TERM_W{1'b0}};
+      cost_min_run_reg <= {COST_W{1'b0}};
+      path_min         <= {LR_W{1'b0}};
+    end else if (advance && s4_real) begin
+      q_run_reg        <= q_all;
+      cost_min_run_reg <= cost_min_all;
+      if (s4_group == last_group) begin
+        path_min <= min_next[LR_W-1:0];
+      end
+    end
+  end
+
+  // STAGE 4: UPDATE
+  wire [WORD_W-1:0] lr_next;
+
+  asg_sgm_lr #(
+      .LANES(LANES)
+  ) u_lr (
+      .prev_lr   (cur_prev_reg),
+      .prev_below(below_prev_reg),
+      .prev_above(above_lane),
+      .has_below (s4_group != 0),
+      .has_above (s4_group != last_group),
+      .cost      (s4_cost),
+      .prev_min  (path_min),
+      .p1        (par_p1),
+      .p2_adapt  (s4_p2_adapt),
+      .restart   (s4_first_col),
+      .lr        (lr_next)
+  );
+
+  always @(posedge clk) begin
+    if (advance && s4_real) begin
+      prev_word_reg[s4_index] <= lr_next;
+      lr                      <= lr_next;
+    end
+  end
+
+endmodule

@@ -1,0 +1,340 @@
+// Vertical or diagonal path over the banked path-row RAM, read ahead of the update.
+`include "asg_defs.vh"
+
+module asg_sgm_rpath #(
+    parameter MAX_WIDTH = 1024,
+    parameter LANES     = 16,
+    parameter MAX_G     = 8,
+    parameter CNT_W     = 4,
+    parameter X_W       = 11,
+    parameter Y_W       = 16,
+    parameter OFFSET    = 0,     // x of the previous pixel minus x, -1, 0 or 1
+    parameter DEPTH     = 32     // read-ahead words
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         clear,
+    input  wire                         advance,
+    input  wire [            CNT_W-1:0] group_count,
+    input  wire [              X_W-1:0] width,
+    input  wire [              Y_W-1:0] height,
+    input  wire [              X_W-1:0] row_slots,    // width rounded up to even
+    input  wire [                  2:0] ahead,        // pixels between write and read
+    input  wire [       `ASG_PEN_W-1:0] par_p1,
+    // stage 3
+    input  wire                         s3_real,
+    input  wire [              X_W-1:0] s3_x,
+    input  wire [              Y_W-1:0] s3_y,
+    input  wire [            CNT_W-1:0] s3_group,
+    // stage 4
+    input  wire                         s4_real,
+    input  wire [            CNT_W-1:0] s4_group,
+    input  wire [`ASG_COST_W*LANES-1:0] s4_cost,
+    input  wire [       `ASG_PEN_W-1:0] s4_p2_adapt,
+    output wire                         s4_error,     // uncorrectable word restarts the path
+    // stage 5
+    input  wire                         s5_slot,
+    input  wire                         s5_real,
+    input  wire [              X_W-1:0] s5_x,
+    input  wire [              Y_W-1:0] s5_y,
+    input  wire [            CNT_W-1:0] s5_group,
+    output reg  [  `ASG_LR_W*LANES-1:0] lr,
+    // SECDED outcome of a read returning this cycle
+    output wire                         ecc_corr,
+    output wire                         ecc_uncorr
+);
+
+  localparam LR_W = `ASG_LR_W;
+  localparam WORD_W = LR_W * LANES;
+  localparam RAM_DEPTH = (MAX_WIDTH / 2) * MAX_G;
+  localparam ADDR_W = $clog2(RAM_DEPTH);
+  localparam PTR_W = $clog2(DEPTH);
+  localparam MIN_DEPTH = 8;  // pixels between read and use, with margin
+  localparam MIN_PTR_W = 3;
+  localparam LANE_LEVELS = $clog2(LANES);
+
+  wire [CNT_W-1:0] last_group = group_count - 1'b1;
+
+  // PREVIOUS PIXEL INSIDE THE IMAGE
+  function uses_row;
+    input [X_W-1:0] x;
+    input [Y_W-1:0] y;
+    input [X_W-1:0] w;
+    begin
+      if (OFFSET < 0) begin
+        uses_row = (y != 0) && (x != 0) && (x < w);
+      end else if (OFFSET > 0) begin
+        uses_row = (y != 0) && (x + 1'b1 < w);
+      end else begin
+        uses_row = (y != 0) && (x < w);
+      end
+    end
+  endfunction
+
+  localparam SUM_W = PTR_W + CNT_W + 1;
+  localparam [SUM_W-1:0] DEPTH_WIDE = DEPTH[SUM_W-1:0];
+
+  function [PTR_W-1:0] wrap_add;
+    input [PTR_W-1:0] base;
+    input [CNT_W:0] step;
+    reg [SUM_W-1:0] sum;
+    // A wrapped pointer is below DEPTH.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [SUM_W-1:0] wrapped;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      sum      = {{(CNT_W + 1) {1'b0}}, base} + {{PTR_W{1'b0}}, step};
+      wrapped  = (sum >= DEPTH_WIDE) ? sum - DEPTH_WIDE : sum;
+      wrap_add = wrapped[PTR_W-1:0];
+    end
+  endfunction
+
+  // READ-AHEAD WORDS
+  reg  [   WORD_W-1:0] word_reg                                                 [    0:DEPTH-1];
+  reg  [    PTR_W-1:0] word_wr_ptr_reg;
+  reg  [    PTR_W-1:0] word_rd_ptr_reg;
+
+  // PIXEL MINIMA AND ERRORS
+  reg  [     LR_W-1:0] min_reg                                                  [0:MIN_DEPTH-1];
+  reg                  err_reg                                                  [0:MIN_DEPTH-1];
+  reg  [MIN_PTR_W-1:0] min_wr_ptr_reg;
+  reg  [MIN_PTR_W-1:0] min_rd_ptr_reg;
+
+  // STAGE 3: WINDOW OF THE PREVIOUS ROW
+  wire                 s3_uses_row = uses_row(s3_x, s3_y, width);
+  wire [    PTR_W-1:0] cur_index = wrap_add(word_rd_ptr_reg, {1'b0, s3_group});
+  wire [    PTR_W-1:0] above_index = wrap_add(cur_index, {{CNT_W{1'b0}}, 1'b1});
+
+  reg  [   WORD_W-1:0] cur_prev_reg;
+  reg  [     LR_W-1:0] above_prev_reg;
+  reg  [     LR_W-1:0] below_prev_reg;
+  reg                  uses_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      word_rd_ptr_reg <= {PTR_W{1'b0}};
+      uses_row_reg    <= 1'b0;
+      below_prev_reg  <= {LR_W{1'b0}};
+    end else if (advance && s3_real) begin
+      uses_row_reg   <= s3_uses_row;
+      below_prev_reg <= cur_prev_reg[(LANES-1)*LR_W+:LR_W];
+      if (s3_uses_row && (s3_group == last_group)) begin
+        word_rd_ptr_reg <= wrap_add(word_rd_ptr_reg, {1'b0, group_count});
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && s3_real && s3_uses_row) begin
+      cur_prev_reg   <= word_reg[cur_index];
+      above_prev_reg <= word_reg[above_index][LR_W-1:0];
+    end
+  end
+
+  // STAGE 4: UPDATE
+  reg  [  LR_W-1:0] head_min;  // M' of the stage 4 pixel
+  reg               head_err;
+  wire [WORD_W-1:0] lr_next;
+
+  assign s4_error = uses_row_reg && head_err;
+
+  asg_sgm_lr #(
+      .LANES(LANES)
+  ) u_lr (
+      .prev_lr   (cur_prev_reg),
+      .prev_below(below_prev_reg),
+      .prev_above(above_prev_reg),
+      .has_below (s4_group != 0),
+      .has_above (s4_group != last_group),
+      .cost      (s4_cost),
+      .prev_min  (head_min),
+      .p1        (par_p1),
+      .p2_adapt  (s4_p2_adapt),
+      .restart   (!uses_row_reg || head_err),
+      .lr        (lr_next)
+  );
+
+  wire                 min_pop = advance && s4_real && uses_row_reg && (s4_group == last_group);
+  wire [MIN_PTR_W-1:0] min_rd_ptr_next = min_pop ? min_rd_ptr_reg + 1'b1 : min_rd_ptr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      min_rd_ptr_reg <= {MIN_PTR_W{1'b0}};
+    end else begin
+      min_rd_ptr_reg <= min_rd_ptr_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && s4_real) begin
+      lr <= lr_next;
+    end
+  end
+
+  // STAGE 5: WRITE THIS PIXEL, READ AHEAD IN THE OTHER BANK
+  wire [X_W:0] target_sum = {1'b0, s5_x} + {{(X_W - 2) {1'b0}}, ahead};
+  wire target_wrap = (target_sum >= {1'b0, row_slots});
+  // The target column lies in the row after a wrap.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [X_W:0] target_x_wide = target_wrap ? target_sum - {1'b0, row_slots} : target_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [X_W-1:0] target_x = target_x_wide[X_W-1:0];
+  wire [Y_W-1:0] target_y = target_wrap ? s5_y + 1'b1 : s5_y;
+  wire [X_W-1:0] read_col = (OFFSET < 0) ? target_x - 1'b1 : ((OFFSET > 0) ? target_x + 1'b1 : target_x);
+
+  wire write_en = advance && s5_real && (s5_y != height - 1'b1);
+  wire read_en = advance && s5_slot && (s5_group < group_count) && (target_y < height) && uses_row(
+      target_x, target_y, width
+  );
+  wire write_bank = s5_x[0];
+  wire read_bank = read_col[0];
+  localparam [ADDR_W-1:0] ROW_WORDS = MAX_G[ADDR_W-1:0];
+
+  wire [ADDR_W-1:0] write_pair = {{(ADDR_W - X_W + 1) {1'b0}}, s5_x[X_W-1:1]};
+  wire [ADDR_W-1:0] read_pair = {{(ADDR_W - X_W + 1) {1'b0}}, read_col[X_W-1:1]};
+  wire [ADDR_W-1:0] group_addr = {{(ADDR_W - CNT_W) {1'b0}}, s5_group};
+  wire [ADDR_W-1:0] write_addr = write_pair * ROW_WORDS + group_addr;
+  wire [ADDR_W-1:0] read_addr = read_pair * ROW_WORDS + group_addr;
+
+  wire [1:0] bank_read;
+  wire [1:0] bank_write;
+
+  assign bank_read  = {read_en && read_bank, read_en && !read_bank};
+  assign bank_write = {write_en && write_bank, write_en && !write_bank};
+
+  wire [WORD_W-1:0] bank_rdata[0:1];
+  wire [1:0] bank_rvalid;
+  wire [1:0] bank_corr;
+  wire [1:0] bank_uncorr;
+
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_bank
+      asg_ram_1p #(
+          .DEPTH(RAM_DEPTH),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .en    (bank_read[b] || bank_write[b]),
+          .we    (bank_write[b]),
+          .addr  (bank_write[b] ? write_addr : read_addr),
+          .wdata (lr),
+          .rdata (bank_rdata[b]),
+          .rvalid(bank_rvalid[b]),
+          .corr  (bank_corr[b]),
+          .uncorr(bank_uncorr[b])
+      );
+    end
+  endgenerate
+
+  // READ RETURN, TWO CYCLES LATER WHATEVER THE STALLS
+  // A read still in flight at a job clear returns into the next job, and the
+  // tag drops it there.
+  reg [2:0] tag1_reg;  // read, first word, last word of a pixel
+  reg [2:0] tag2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      tag1_reg <= 3'b000;
+      tag2_reg <= 3'b000;
+    end else begin
+      tag1_reg <= {read_en, s5_group == 0, s5_group == last_group};
+      tag2_reg <= tag1_reg;
+    end
+  end
+
+  wire              return_valid = tag2_reg[2] && (|bank_rvalid);
+  wire [WORD_W-1:0] return_data = bank_rvalid[1] ? bank_rdata[1] : bank_rdata[0];
+  wire              return_corr = bank_rvalid[1] ? bank_corr[1] : bank_corr[0];
+  wire              return_uncorr = bank_rvalid[1] ? bank_uncorr[1] : bank_uncorr[0];
+
+  assign ecc_corr   = (|bank_rvalid) && return_corr;
+  assign ecc_uncorr = (|bank_rvalid) && return_uncorr;
+
+  reg [WORD_W-1:0] last_word_reg;
+  reg              last_valid_reg;
+  reg              last_first_reg;
+  reg              last_final_reg;
+  reg              last_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      word_wr_ptr_reg <= {PTR_W{1'b0}};
+      last_valid_reg  <= 1'b0;
+      last_first_reg  <= 1'b0;
+      last_final_reg  <= 1'b0;
+      last_err_reg    <= 1'b0;
+    end else begin
+      last_valid_reg <= return_valid;
+      if (return_valid) begin
+        word_wr_ptr_reg <= wrap_add(word_wr_ptr_reg, {{CNT_W{1'b0}}, 1'b1});
+        last_first_reg  <= tag2_reg[1];
+        last_final_reg  <= tag2_reg[0];
+        last_err_reg    <= return_uncorr;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (return_valid) begin
+      word_reg[word_wr_ptr_reg] <= return_data;
+      last_word_reg             <= return_data;
+    end
+  end
+
+  // PIXEL MINIMUM OF THE WORDS READ
+  wire [LR_W-1:0] word_min;
+  reg  [LR_W-1:0] min_run_reg;
+  reg             err_run_reg;
+
+  asg_sgm_min #(
+      .N     (LANES),
+      .W     (LR_W),
+      .LEVELS(LANE_LEVELS),
+      .N_OUT (1)
+  ) u_word_min (
+      .in_values (last_word_reg),
+      .out_values(word_min)
+  );
+
+  wire [LR_W-1:0] min_all = (last_first_reg || (word_min < min_run_reg)) ? word_min : min_run_reg;
+  wire            err_all = last_err_reg || (!last_first_reg && err_run_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      min_run_reg    <= {LR_W{1'b0}};
+      err_run_reg    <= 1'b0;
+      min_wr_ptr_reg <= {MIN_PTR_W{1'b0}};
+    end else if (last_valid_reg) begin
+      min_run_reg <= min_all;
+      err_run_reg <= err_all;
+      if (last_final_reg) begin
+        min_wr_ptr_reg <= min_wr_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  wire min_push = last_valid_reg && last_final_reg;
+
+  always @(posedge clk) begin
+    if (min_push) begin
+      min_reg[min_wr_ptr_reg] <= min_all;
+      err_reg[min_wr_ptr_reg] <= err_all;
+    end
+  end
+
+  // The head entry is held in its own register, so that the update does not
+  // wait for the buffer multiplexer. A minimum pushed this cycle can be the
+  // next head.
+  always @(posedge clk) begin
+    if (min_push && (min_wr_ptr_reg == min_rd_ptr_next)) begin
+      head_min <= min_all;
+      head_err <= err_all;
+    end else begin
+      head_min <= min_reg[min_rd_ptr_next];
+      head_err <= err_reg[min_rd_ptr_next];
+    end
+  end
+
+endmodule
