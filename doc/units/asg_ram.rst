@@ -1,0 +1,234 @@
+asg_ram
+=======
+
+Every RAM of the engine is an ``asg_ram_1p`` (one port) or ``asg_ram_2p`` (one
+write port, one read port). Both wrappers add a SECDED code to each word,
+register the array output and decode in the following cycle, so every read
+has a latency of two cycles. Below the wrapper sits either a flop array
+(``asg_ram_array``) or a tiling of IHP SG13G2 SRAM macros
+(``asg_ram_macro_1p``, ``asg_ram_macro_2p``, with one macro type per
+``asg_ram_macro_*_cell``).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk, rst_n
+     - in
+     - 1
+     - the unit's gated clock and synchronous reset
+   * - en, we (1p)
+     - in
+     - 1
+     - access this cycle, write when ``we`` is high
+   * - addr (1p)
+     - in
+     - clog2(DEPTH)
+     - word address
+   * - wen, waddr (2p)
+     - in
+     - 1, clog2(DEPTH)
+     - write request
+   * - ren, raddr (2p)
+     - in
+     - 1, clog2(DEPTH)
+     - read request
+   * - wdata
+     - in
+     - WIDTH
+     - data word, always written whole
+   * - rdata
+     - out
+     - WIDTH
+     - corrected read data, held until the next read completes
+   * - rvalid
+     - out
+     - 1
+     - one-cycle pulse, two cycles after the read request
+   * - corr, uncorr
+     - out
+     - 1
+     - SECDED outcome of the read, only high together with ``rvalid``
+
+Read timing
+-----------
+
+A read requested at rising edge t is captured by the array (or macro) at t.
+The wrapper registers the array output at t + 1 and decodes it
+combinationally, so ``rdata``, ``rvalid``, ``corr`` and ``uncorr`` are valid
+in the cycle after t + 1 and the consumer samples them at t + 2. Reads can be
+issued every cycle. The output register loads only when a read completes, so
+``rdata`` keeps the last read word while ``rvalid`` is low.
+
+``corr`` and ``uncorr`` are gated with ``rvalid``, so a unit counts SECDED
+events as ``rvalid & corr`` without further qualification.
+
+The memory is selected only in a cycle with ``en`` (or ``wen``, ``ren``).
+Each macro tile of a depth-tiled array is selected only when the address
+falls into its rows.
+
+SECDED code
+-----------
+
+We use an extended Hamming code over the WIDTH data bits. The stored word is
+``{check, data}``: data in bits WIDTH-1..0, then r Hamming bits and one
+overall parity bit at the top. Data bit i takes the (i + 1)-th position of
+1, 2, 3 ... that is not a power of two, and Hamming bit j covers every
+position with bit j set. The decoder forms the syndrome and the overall
+parity:
+
+- parity odd, syndrome inside the code: one flip, corrected, ``corr``;
+- parity even, syndrome non-zero: two flips, ``uncorr``, data passed as read;
+- parity odd, syndrome past the last position: at least three flips, ``uncorr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data bits
+     - Check bits
+   * - 12 to 26
+     - 6
+   * - 27 to 57
+     - 7
+   * - 58 to 120
+     - 8
+   * - 121 to 247
+     - 9
+   * - 248 to 502
+     - 10
+
+The check width comes from ``ASG_SECDED_CHECK_W`` in ``rtl/asg_secded.vh``.
+
+Macro mapping
+-------------
+
+An array is built from flops when its stored size, DEPTH times (WIDTH plus
+check bits), is at most 4,096 bits. Larger arrays go to macros, unless
+``ASG_BEHAVIOURAL_RAM`` is defined, in which case the flop array with its
+injection hook is used for every size.
+
+One-port arrays are tiled as follows:
+
+- the stored word is cut into full 64-bit columns and one remainder column;
+- 64-bit columns use ``RM_IHPSG13_1P_<D>x64`` with D the smallest of 256,
+  512, 1024 and 2048 that holds DEPTH, or 2048 if none does;
+- the remainder column uses the narrowest of 8, 16, 32 and 64 bits that
+  holds it, at the same depth but at most 1024 words (64 bits keeps the
+  64-bit depth);
+- both column kinds are stacked in depth until they cover DEPTH, and the
+  upper address bits select the row of tiles.
+
+Two-port arrays use ``RM_IHPSG13_2P`` macros with 32-bit full columns and a
+remainder of 8 or 16 bits (16 at 1024 words, where the kit has no 8-bit
+two-port macro), at depths of 256, 512 or 1024.
+
+The shapes named by the units map as follows (one-port):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data shape
+     - Stored bits
+     - Macros
+   * - 2048 x 64 (cache data)
+     - 72
+     - 1 x 2048x64, 2 x 1024x8
+   * - 1024 x 48 (pixel line)
+     - 55
+     - 1 x 1024x64
+   * - 4096 x 64 (pixel lines)
+     - 72
+     - 2 x 2048x64, 4 x 1024x8
+   * - 1024 x 124 (descriptor lines)
+     - 133
+     - 2 x 1024x64, 1 x 1024x8
+   * - 4096 x 128 (path rows)
+     - 137
+     - 4 x 2048x64, 4 x 1024x16
+   * - 4096 x 256 (path rows)
+     - 266
+     - 8 x 2048x64, 4 x 1024x16
+   * - 512 x 32 (median lines)
+     - 39
+     - 1 x 512x64
+   * - 195 x 64 (grid ring)
+     - 72
+     - 1 x 256x64, 1 x 256x8
+
+Every macro has A_DLY tied to 1, its BIST port tied off (A_BIST_EN low) and
+its bit mask all ones. The macro output is held by the macro between reads,
+and the row of the last read is registered so that the tile multiplexer
+selects the right held output. Macro outputs arrive late in the cycle (7 to
+9.5 ns at the slow corner), which is why the wrapper registers them before
+the decoder.
+
+Note that the remainder column wastes bits when it falls just above a macro
+width (39 stored bits take a 64-bit macro). We accepted this to keep the rule
+to one remainder column.
+
+Use from a unit
+---------------
+
+- A one-port RAM takes one read or one write per cycle. A unit that shares
+  the port between requesters must arbitrate before the wrapper.
+- A two-port RAM must never read and write the same address in one cycle.
+  The read result for that case is not defined.
+- The read pipeline is cleared by ``rst_n`` only. A unit clock stops after
+  ``job_clear``, so a read issued in the ``job_clear`` cycle would leave
+  ``rvalid`` pending until the next job. A unit must either issue no read in
+  that cycle or drive the wrapper's ``rst_n`` with ``rst_n & ~job_clear``.
+  asg_pwr counts a unit's SECDED events only in cycles where the unit clock
+  runs, so a held ``rvalid`` is not counted while the clock is off.
+
+Fault injection
+---------------
+
+With ``ASG_BEHAVIOURAL_RAM`` the array has the simulation task
+``arm_flip(addr, writes, mask)``, and each wrapper forwards it under the same
+name. After ``writes`` further writes to ``addr`` the stored word is XORed
+with ``mask``; 0 applies the mask at once. The mask covers the stored word, so
+bits from WIDTH upward flip check bits. Only one flip can be armed per array,
+and a new call replaces it.
+
+A testbench calls it by path, for example
+``tb.u_dut.u_sgm.u_rows.arm_flip(addr, 0, mask)``. Verilator 5.052 accepts
+these calls, including through generate blocks, but it stopped with an
+internal fault when the call sat in a task declared inside a generate block,
+so testbenches call ``arm_flip`` directly. Without the define neither the
+task nor its state exists, and the flop array writes ``wdata`` unchanged.
+
+Assertions
+----------
+
+``dv/sva/asg_ram_1p_sva.sv`` binds a checker to each wrapper. It checks that
+the request is known whenever the memory is selected, that addresses lie
+inside DEPTH, that the two-port RAM never reads and writes one address in a
+cycle, that ``rvalid`` follows every read by exactly two cycles and never
+comes otherwise, that ``corr`` and ``uncorr`` come only with ``rvalid`` and
+never together, and that ``rdata`` holds while ``rvalid`` is low.
+
+Verification
+------------
+
+``dv/unit/asg_ram`` runs both wrappers at a flop size (64 x 32 one-port,
+32 x 48 two-port) and at a macro size (2048 x 64 one-port, 512 x 124
+two-port), with ``ASG_BEHAVIOURAL_RAM``. Each instance gets random traffic
+checked against a reference array at the exact two-cycle latency, a check
+that ``rdata`` holds between reads, a single flip of every stored bit of one
+word, double flips on a grid of bit pairs (every fifth bit with every seventh
+bit above it, 28 to 272 pairs depending on the width, covering data pairs,
+data with check bits and check pairs) plus the parity bit with the lowest
+check bit, and armed flips after the first and second following
+write. The total counts of ``corr`` and ``uncorr`` pulses are compared with
+the injected faults.
+
+The same testbench also ran without the define against the PDK's functional
+macro models (``FUNCTIONAL``), at 2048 x 64 and 512 x 124 and again at
+4096 x 128 one-port and 3000 x 40 two-port, without the injection part. That
+run is not part of the unit target, because it needs the PDK models.

@@ -1,0 +1,2 @@
+dv/unit/asg_ram/tb_asg_ram_bench.sv
+dv/unit/asg_ram/tb_asg_ram.sv

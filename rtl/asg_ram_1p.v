@@ -1,0 +1,137 @@
+// One-port RAM with SECDED and a two-cycle registered read.
+`include "asg_secded.vh"
+
+module asg_ram_1p #(
+    parameter DEPTH  = 256,
+    parameter WIDTH  = 32,
+    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              en,
+    input  wire              we,
+    input  wire [ADDR_W-1:0] addr,
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata,
+    output wire              rvalid,
+    output wire              corr,
+    output wire              uncorr
+);
+
+  localparam CHECK_W = `ASG_SECDED_CHECK_W(WIDTH);
+  localparam CODE_W = WIDTH + CHECK_W;
+
+  wire [CODE_W-1:0] write_code;
+  wire [CODE_W-1:0] array_code;
+  wire              read = en & ~we;
+
+  // ENCODE
+  asg_secded_enc #(
+      .DATA_W(WIDTH)
+  ) u_enc (
+      .data(wdata),
+      .code(write_code)
+  );
+
+  // ARRAY
+`ifdef ASG_BEHAVIOURAL_RAM
+  asg_ram_array #(
+      .DEPTH(DEPTH),
+      .WIDTH(CODE_W)
+  ) u_array (
+      .clk  (clk),
+      .wen  (en & we),
+      .waddr(addr),
+      .wdata(write_code),
+      .ren  (read),
+      .raddr(addr),
+      .rdata(array_code)
+  );
+
+  // Test access to the stored word, mask bits from WIDTH up are check bits
+  task arm_flip;
+    input [ADDR_W-1:0] flip_addr;
+    input integer flip_writes;
+    input [CODE_W-1:0] flip_mask;
+    begin
+      u_array.arm_flip(flip_addr, flip_writes, flip_mask);
+    end
+  endtask
+`else
+  // Arrays over 4,096 stored bits go to SRAM macros, smaller ones to flops
+  localparam MACRO_MIN_BITS = 4096;
+  localparam USE_MACRO = (DEPTH * CODE_W > MACRO_MIN_BITS);
+
+  generate
+    if (USE_MACRO) begin : g_macro
+      asg_ram_macro_1p #(
+          .DEPTH(DEPTH),
+          .WIDTH(CODE_W)
+      ) u_macro (
+          .clk  (clk),
+          .en   (en),
+          .we   (we),
+          .addr (addr),
+          .wdata(write_code),
+          .rdata(array_code)
+      );
+    end else begin : g_flops
+      asg_ram_array #(
+          .DEPTH(DEPTH),
+          .WIDTH(CODE_W)
+      ) u_array (
+          .clk  (clk),
+          .wen  (en & we),
+          .waddr(addr),
+          .wdata(write_code),
+          .ren  (read),
+          .raddr(addr),
+          .rdata(array_code)
+      );
+    end
+  endgenerate
+`endif
+
+  // OUTPUT REGISTER
+  // The macro output arrives late in the cycle, so it is registered first and
+  // decoded in the second cycle.
+  reg              read_pending_reg;
+  reg              rvalid_reg;
+  reg [CODE_W-1:0] code_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending_reg <= 1'b0;
+      rvalid_reg       <= 1'b0;
+    end else begin
+      read_pending_reg <= read;
+      rvalid_reg       <= read_pending_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    // A read cut by reset leaves the held word in place, so rdata only moves
+    // with rvalid.
+    if (read_pending_reg && rst_n) begin
+      code_reg <= array_code;
+    end
+  end
+
+  // DECODE
+  wire code_corr;
+  wire code_uncorr;
+
+  asg_secded_dec #(
+      .DATA_W(WIDTH)
+  ) u_dec (
+      .code  (code_reg),
+      .data  (rdata),
+      .corr  (code_corr),
+      .uncorr(code_uncorr)
+  );
+
+  assign rvalid = rvalid_reg;
+  assign corr   = rvalid_reg & code_corr;
+  assign uncorr = rvalid_reg & code_uncorr;
+
+endmodule
