@@ -1,0 +1,125 @@
+asg_pwr
+=======
+
+asg_pwr runs on the free clock and drives one gated clock per unit through
+``asg_clock_gate``. It also sums the SECDED events of the units into one
+increment per RAM class for the ECC counters in asg_regs.
+
+``asg_clock_gate`` is a latch that is transparent while ``clk`` is low,
+followed by an AND with ``clk``. It is the only intended latch of the design,
+and its Verilator LATCH warning is waived in that file alone.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk, rst_n
+     - in
+     - 1
+     - free clock and synchronous reset
+   * - job_active, job_clear, halted
+     - in
+     - 1
+     - job control from asg_regs
+   * - par_rectify
+     - in
+     - 1
+     - active rectify bit, enables asg_warp
+   * - m_axi_rvalid, m_axi_bvalid
+     - in
+     - 1
+     - AXI response valids from the top ports
+   * - gclk_rd, gclk_warp, gclk_rcache_l, gclk_rcache_r, gclk_census,
+       gclk_cost, gclk_sgm, gclk_select, gclk_post, gclk_wr
+     - out
+     - 1
+     - unit clocks (gclk_census drives both census instances)
+   * - <unit>_corr_cnt, <unit>_uncorr_cnt
+     - in
+     - 4
+     - reads of the unit's RAMs completing this cycle with that outcome
+   * - ecc_corr_inc, ecc_uncorr_inc
+     - out
+     - 6 x 5
+     - registered increments per RAM class, class k in bits 5k+4..5k
+
+Clock enables
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Enable
+   * - rcache L and R, census, cost, sgm, select, post
+     - ``!rst_n | job_clear | job_active``
+   * - warp
+     - ``!rst_n | job_clear | (job_active & par_rectify)``
+   * - rd
+     - as the first row, or ``m_axi_rvalid`` or ``halted``
+   * - wr
+     - as the first row, or ``m_axi_bvalid`` or ``halted``
+
+Every enable is on while ``rst_n`` is low and in the ``job_clear`` cycle, so
+each gated unit sees its synchronous reset and clear. ``job_active`` covers
+the job from ``job_start`` to ``job_clear``, including the drain, so asg_rd
+and asg_wr keep running until every burst has been answered. Outside a job
+asg_rd runs only in cycles with an R beat on the bus and asg_wr only with a
+B response, which lets them classify and count stray responses, and both run
+all the time while the engine is halted. With the queue empty and no
+response on the bus, every unit clock is off.
+
+The enables are combinational from ``rst_n``, the job control registers of
+asg_regs and the two AXI valids, and the latch holds them through the high
+phase. The AXI valids therefore need an input delay that leaves the latch
+setup time before the falling edge.
+
+Every unit runs on a gated clock while asg_regs runs on the free one, so
+flops on both sides of one edge exchange data. We checked in Verilator 5.052,
+with asg_pwr driving the gates from random enables, that a flop on a gated
+clock samples a free-clock flop's value from before the edge, that the
+reverse holds as well, and that a gated flop never moves while its enable is
+low.
+
+ECC event sums
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Units
+   * - 0 cache data
+     - rcache L + rcache R
+   * - 1 pixel lines
+     - census L + census R
+   * - 2 descriptor lines
+     - cost
+   * - 3 path rows
+     - sgm
+   * - 4 grid rows
+     - warp
+   * - 5 median lines
+     - post
+
+A unit's count is taken only in a cycle whose edge reaches the unit (its
+enable is high). A stopped unit keeps its RAM outputs, and its ``rvalid``
+would otherwise be counted every cycle. The sums are registered, so the ECC
+counters and the MEMERR flag in asg_regs follow the read by one cycle. The
+decoder, the unit's count and the 32-bit counter add would not fit one cycle
+together.
+
+Assertions
+----------
+
+``dv/sva/asg_pwr_sva.sv`` checks that every enable is on in reset and in the
+``job_clear`` cycle, and that outside reset and clear with ``job_active``
+low every unit enable is off, except the rd enable while ``m_axi_rvalid`` is
+high or the engine is halted and the wr enable while ``m_axi_bvalid`` is high
+or the engine is halted.

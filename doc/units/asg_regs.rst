@@ -1,0 +1,202 @@
+asg_regs
+========
+
+asg_regs is the APB4 completer of the engine and its job controller. It holds
+the descriptor registers, validates a descriptor at SUBMIT, keeps the
+four-entry job queue and the active parameter set, sequences each job
+through start, drain and clear, and keeps the completion FIFO, the interrupt
+and the event counters. It runs on the free clock.
+
+The unit is split into ``asg_regs`` (APB decode, registers, submit,
+interrupt, counters), ``asg_regs_check`` (descriptor rules),
+``asg_regs_queue`` (register FIFO used for the job queue and for the
+completion records) and ``asg_regs_job`` (job sequencer, abort, drain timeout
+and halt).
+
+APB access
+----------
+
+Every access completes in its access phase. ``s_apb_pready`` is a register
+that is low after a reset edge and high from the first edge with ``rst_n``
+high, so an access whose setup phase is sampled at that first edge completes
+normally. Reads return the register value as held during the access phase,
+from a combinational multiplexer, and ``s_apb_prdata`` is zero outside read
+accesses. ``s_apb_pslverr`` is high in the access phase of an access to an
+address outside the map (including addresses that are not word aligned)
+and of a write to a read-only register. CMD is write-only and reads 0 without
+an error. Writes merge ``s_apb_pwdata`` into the current register value byte
+by byte under ``s_apb_pstrb``, and a CMD write acts only when byte 0 is
+strobed.
+
+Submit
+------
+
+A SUBMIT is accepted when no REFUSE reason applies in that cycle:
+
+- any descriptor rule fails (INVALID with the rule bits);
+- the queue holds four jobs (QUEUE_FULL);
+- unread records plus the running job plus queued jobs reach eight
+  (COMPL_FULL);
+- an abort is in progress, or is written in the same CMD write (ABORTING);
+- the engine is halted (HALTED).
+
+Every applicable bit is ORed into REFUSE. On acceptance the descriptor
+registers and the next tag are pushed into the queue, SUBMIT_TAG shows the
+tag with bit 8 set from the next cycle, and the tag counter advances. A
+refusal only clears SUBMIT_TAG[8].
+
+The running job holds the engine from LOAD to CLEAR, and its completion entry
+is reserved from acceptance, so an abort always finds room for every record
+it must push.
+
+Job sequence
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Cycles
+     - Action
+   * - IDLE
+     - any
+     - loads the queue head when the queue is not empty, no abort is
+       pending or written and the engine is not halted; otherwise flushes
+       queued jobs during an abort or after a halt
+   * - LOAD
+     - 1
+     - the head entry is in the active set (``par_*``); an abort written in
+       this cycle goes to CLEAR without a start
+   * - RUN
+     - until the end
+     - ``job_start`` in the first cycle; waits for ``wr_done``, an error or
+       an abort
+   * - DRAIN
+     - until idle
+     - ``job_stop``; waits for ``rd_idle`` and ``wr_idle``, bounded by the
+       drain timeout
+   * - CLEAR
+     - 1
+     - ``job_clear``, the record is pushed, back to IDLE
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - High
+   * - job_start
+     - first RUN cycle (registered pulse)
+   * - job_active
+     - from the job_start cycle to the job_clear cycle, both included
+   * - job_stop
+     - DRAIN and CLEAR
+   * - job_clear
+     - CLEAR (one cycle)
+   * - halted
+     - from the edge after the timeout until reset
+   * - STATUS.RUNNING
+     - LOAD to CLEAR
+
+A job is done only when ``wr_done`` has been seen and ``rd_idle`` and
+``wr_idle`` are both high. ``wr_done`` moves the job from RUN to DRAIN with
+its status still open, so an error response or an abort arriving before the
+reads are idle still decides the status. The first end decides it: an error
+(protocol error if both classes arrive in one cycle, and an error wins over
+an abort written in the same cycle), then an abort, then done. Later
+responses are counted but keep the status.
+
+The abort request sets STATUS.ABORTING from the write. A running job goes to
+DRAIN, and after its CLEAR the sequencer, back in IDLE, pushes one aborted
+record per queued job, one per cycle in queue order. In the first IDLE cycle
+with the queue empty, ABORTING falls and IRQ_STATUS.ABORT_DONE is set, so an
+abort with nothing to do is acknowledged in the cycle after the write.
+
+The drain timer counts DRAIN cycles with no ``rd_resp`` or ``wr_resp`` while
+either manager still has a burst outstanding, and restarts at every
+response. When it reaches ``ASG_DRAIN_TIMEOUT`` (the 4,096th quiet cycle)
+the job goes to CLEAR with its error status, or aborted if the status was
+still open, ``halted`` and IRQ_STATUS.HALT are set, and IDLE then flushes
+the queue as for an abort. A pending abort is acknowledged there. Every later
+SUBMIT is refused until reset.
+
+Records and interrupt
+---------------------
+
+Records are 13 bits (tag, status, MEMERR) in an 8-entry FIFO. A COMPLETION
+read with the FIFO not empty returns the head with bit 31 set and pops it.
+MEMERR is set when an uncorrectable increment arrives from asg_pwr between
+LOAD and CLEAR. The increments are registered in asg_pwr, so a read
+completing in the CLEAR cycle itself is counted but does not mark the record.
+
+IRQ_STATUS bits are set by a record push (COMPLETE), the abort acknowledge
+(ABORT_DONE), the first error of a job (ERROR), any uncorrectable increment
+(ECC) and the timeout (HALT). A set in the same cycle as a write-one-to-clear
+wins. ``irq`` is the registered OR of IRQ_STATUS and IRQ_ENABLE.
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Increment per cycle
+   * - CNT_DONE, CNT_ABORTED
+     - record pushed with that status
+   * - CNT_BUS_ERR, CNT_PROT_ERR
+     - rd and wr pulses of that class, 0 to 2
+   * - CNT_CYCLES
+     - loaded in CLEAR with the RUN and DRAIN cycles of the job
+   * - CNT_MISSES
+     - ``cache_miss_l + cache_miss_r``
+   * - ECC_CORR[k], ECC_UNCORR[k]
+     - 5-bit increment of class k from asg_pwr
+
+CNT_CYCLES therefore counts from the ``job_start`` cycle to the cycle before
+``job_clear``, and a job aborted in LOAD records 0. CLEAR_COUNTERS zeroes
+every counter, and an increment or load in the same cycle is lost.
+
+Assertions
+----------
+
+``dv/sva/asg_regs_sva.sv`` checks the APB handshake (pready low after a reset
+edge and high otherwise, setup before access, stable address, pslverr only in
+an access, prdata zero outside reads), that the queue and the completion FIFO
+never overflow or underflow, that reserved entries never exceed eight, that
+``job_start`` never comes while a job is active, that ``job_clear`` is a
+one-cycle pulse inside ``job_stop``, that no job is loaded while aborting or
+halted, and that the accepted jobs not yet recorded are exactly the queued and
+the running ones, with records pushed in tag order.
+
+Verification
+------------
+
+``dv/unit/asg_regs`` drives the APB port and the unit reports directly, and
+checks against expectations written in the testbench:
+
+- accesses in the first cycle after reset (an ID read and a SUBMIT) and a
+  valid job right after reset;
+- reset values of every register, pslverr and zero data for 16 unmapped or
+  unaligned addresses, pslverr and no effect for writes to every read-only
+  register, field masks of every read-write register, byte strobes and
+  write-one-to-clear strobes;
+- every refusal reason alone and combined, the boundaries that must pass,
+  12-bit, rectify and grid stride rules;
+- a full queue, the active set taken from the queue and not from later
+  writes;
+- the design-review case of seven unread records, a running job, a refused
+  SUBMIT and an abort, and a second case of three records, a running job and
+  four queued jobs aborted together, with every record read back in order;
+- aborts when idle, while draining, after an error, with SUBMIT in the same
+  write, and after ``wr_done`` with reads outstanding;
+- bus and protocol errors, both in one cycle, errors after ``wr_done``;
+- the drain timeout at exactly 4,096 quiet cycles, restarted by responses,
+  the halt records and refusals, and a timeout after ``wr_done``;
+- CNT_CYCLES against the testbench's own count, CNT_MISSES, all ECC
+  counters and MEMERR with random increments, a read in the cycle of an
+  increment and CLEAR_COUNTERS losing a same-cycle increment;
+- the interrupt output against IRQ_ENABLE and write-one-to-clear.
+
+Four hand-made faults in the RTL (the reservation limit, the timeout length,
+the done transition and the aborted counter) were each caught by the
+testbench or the checker.

@@ -1,0 +1,59 @@
+// Clock enable rules of asg_pwr.
+module asg_pwr_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire job_active,
+    input wire job_clear,
+    input wire halted,
+    input wire m_axi_rvalid,
+    input wire m_axi_bvalid,
+    input wire enable_rd,
+    input wire enable_warp,
+    input wire enable_rcache,
+    input wire enable_census,
+    input wire enable_cost,
+    input wire enable_sgm,
+    input wire enable_select,
+    input wire enable_post,
+    input wire enable_wr
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  wire [8:0] enables = {
+    enable_rd,
+    enable_warp,
+    enable_rcache,
+    enable_census,
+    enable_cost,
+    enable_sgm,
+    enable_select,
+    enable_post,
+    enable_wr
+  };
+  wire [6:0] core_enables = {
+    enable_warp, enable_rcache, enable_census, enable_cost, enable_sgm, enable_select, enable_post
+  };
+
+  // FORCED ON
+  a_on_in_reset :
+  assert property (!rst_n |-> &enables);
+  a_on_in_clear :
+  assert property (job_clear |-> &enables);
+
+  // OFF WHEN PARKED
+  // Outside reset and clear and without a job, only the AXI managers may
+  // run, and only to take a response or while halted.
+  a_core_off_when_idle :
+  assert property (disable iff (!rst_n) !job_active && !job_clear |-> core_enables == 7'd0);
+  a_rd_off_when_idle :
+  assert property (disable iff (!rst_n)
+      !job_active && !job_clear && !m_axi_rvalid && !halted |-> !enable_rd);
+  a_wr_off_when_idle :
+  assert property (disable iff (!rst_n)
+      !job_active && !job_clear && !m_axi_bvalid && !halted |-> !enable_wr);
+
+endmodule
+
+bind asg_pwr asg_pwr_sva u_sva (.*);

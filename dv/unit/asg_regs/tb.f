@@ -1,0 +1,1 @@
+dv/unit/asg_regs/tb_asg_regs.sv

@@ -1,0 +1,1165 @@
+// Directed unit testbench of asg_regs: registers, job flow, abort, errors, counters.
+`include "asg_defs.vh"
+
+module tb_asg_regs;
+
+  localparam MAX_WIDTH = 1024;
+  localparam MAX_DISP = 128;
+  localparam LANES = 16;
+  localparam WATCHDOG_CYCLES = 400000;
+  localparam AUTO_DELAY = 20;
+
+  // EXPECTED CONSTANTS
+  localparam [31:0] BUILD_EXPECTED = {2'b00, 6'(LANES), 8'(MAX_DISP), 16'(MAX_WIDTH)};
+  localparam [31:0] REFUSE_INVALID = 32'h1;
+  localparam [31:0] REFUSE_QUEUE_FULL = 32'h2;
+  localparam [31:0] REFUSE_COMPL_FULL = 32'h4;
+  localparam [31:0] REFUSE_ABORTING = 32'h8;
+  localparam [31:0] REFUSE_HALTED = 32'h10;
+  localparam [31:0] REFUSE_WIDTH = 32'h1 << 16;
+  localparam [31:0] REFUSE_HEIGHT = 32'h1 << 17;
+  localparam [31:0] REFUSE_DISP = 32'h1 << 18;
+  localparam [31:0] REFUSE_PENALTY = 32'h1 << 19;
+  localparam [31:0] REFUSE_WINDOW = 32'h1 << 20;
+  localparam [31:0] REFUSE_ALIGN = 32'h1 << 21;
+  localparam [31:0] REFUSE_STRIDE = 32'h1 << 22;
+  localparam [3:0] DONE = 4'd1;
+  localparam [3:0] ABORTED = 4'd2;
+  localparam [3:0] BUS_ERROR = 4'd3;
+  localparam [3:0] PROT_ERROR = 4'd4;
+
+  reg            clk;
+  reg            rst_n;
+  reg     [11:0] paddr;
+  reg            psel;
+  reg            penable;
+  reg            pwrite;
+  reg     [31:0] pwdata;
+  reg     [ 3:0] pstrb;
+  wire    [31:0] prdata;
+  wire           pready;
+  wire           pslverr;
+  wire           irq;
+  wire           job_start;
+  wire           job_active;
+  wire           job_stop;
+  wire           job_clear;
+  wire           halted;
+
+  wire    [31:0] par_left_addr;
+  wire    [31:0] par_right_addr;
+  wire    [31:0] par_grid_addr;
+  wire    [31:0] par_disp_addr;
+  wire    [31:0] par_conf_addr;
+  wire    [15:0] par_left_stride;
+  wire    [15:0] par_right_stride;
+  wire    [15:0] par_grid_stride;
+  wire    [15:0] par_disp_stride;
+  wire    [15:0] par_conf_stride;
+  wire    [15:0] par_width;
+  wire    [15:0] par_height;
+  wire    [ 7:0] par_ndisp;
+  wire    [ 7:0] par_p1;
+  wire    [ 7:0] par_p2;
+  wire    [ 3:0] par_shift;
+  wire    [ 2:0] par_window;
+  wire    [11:0] par_thresh;
+  wire    [ 7:0] par_ratio;
+  wire           par_pix12;
+  wire           par_rectify;
+
+  reg            wr_done_force;
+  reg            wr_done_auto;
+  reg            rd_idle;
+  reg            wr_idle;
+  reg            rd_resp;
+  reg            wr_resp;
+  reg            rd_bus_err;
+  reg            rd_prot_err;
+  reg            wr_bus_err;
+  reg            wr_prot_err;
+  reg            cache_miss_l;
+  reg            cache_miss_r;
+  reg     [29:0] ecc_corr_inc;
+  reg     [29:0] ecc_uncorr_inc;
+
+  integer        errors;
+  integer        auto_complete;
+  integer        next_tag;
+
+  // DUT
+  asg_regs #(
+      .MAX_WIDTH(MAX_WIDTH),
+      .MAX_DISP (MAX_DISP),
+      .LANES    (LANES)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_apb_paddr     (paddr),
+      .s_apb_psel      (psel),
+      .s_apb_penable   (penable),
+      .s_apb_pwrite    (pwrite),
+      .s_apb_pwdata    (pwdata),
+      .s_apb_pstrb     (pstrb),
+      .s_apb_pprot     (3'b000),
+      .s_apb_prdata    (prdata),
+      .s_apb_pready    (pready),
+      .s_apb_pslverr   (pslverr),
+      .irq             (irq),
+      .job_start       (job_start),
+      .job_active      (job_active),
+      .job_stop        (job_stop),
+      .job_clear       (job_clear),
+      .halted          (halted),
+      .par_left_addr   (par_left_addr),
+      .par_right_addr  (par_right_addr),
+      .par_grid_addr   (par_grid_addr),
+      .par_disp_addr   (par_disp_addr),
+      .par_conf_addr   (par_conf_addr),
+      .par_left_stride (par_left_stride),
+      .par_right_stride(par_right_stride),
+      .par_grid_stride (par_grid_stride),
+      .par_disp_stride (par_disp_stride),
+      .par_conf_stride (par_conf_stride),
+      .par_width       (par_width),
+      .par_height      (par_height),
+      .par_ndisp       (par_ndisp),
+      .par_p1          (par_p1),
+      .par_p2          (par_p2),
+      .par_shift       (par_shift),
+      .par_window      (par_window),
+      .par_thresh      (par_thresh),
+      .par_ratio       (par_ratio),
+      .par_pix12       (par_pix12),
+      .par_rectify     (par_rectify),
+      .wr_done         (wr_done_force | wr_done_auto),
+      .rd_idle         (rd_idle),
+      .wr_idle         (wr_idle),
+      .rd_resp         (rd_resp),
+      .wr_resp         (wr_resp),
+      .rd_bus_err      (rd_bus_err),
+      .rd_prot_err     (rd_prot_err),
+      .wr_bus_err      (wr_bus_err),
+      .wr_prot_err     (wr_prot_err),
+      .cache_miss_l    (cache_miss_l),
+      .cache_miss_r    (cache_miss_r),
+      .ecc_corr_inc    (ecc_corr_inc),
+      .ecc_uncorr_inc  (ecc_uncorr_inc)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("watchdog expired");
+    $finish;
+  end
+
+  // UNIT MODEL
+  // In auto mode every job ends AUTO_DELAY cycles after job_start
+  integer countdown;
+  integer job_starts;
+  integer job_clears;
+  integer active_cycles;
+  integer last_job_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_done_auto <= 1'b0;
+      countdown    <= 0;
+      job_starts   <= 0;
+      job_clears   <= 0;
+      active_cycles <= 0;
+      last_job_cycles <= 0;
+    end else begin
+      if (job_start) begin
+        job_starts <= job_starts + 1;
+        countdown  <= AUTO_DELAY;
+      end else if (countdown > 0) begin
+        countdown <= countdown - 1;
+        if (countdown == 1 && auto_complete != 0) wr_done_auto <= 1'b1;
+      end
+      if (job_clear) begin
+        wr_done_auto <= 1'b0;
+        job_clears <= job_clears + 1;
+        last_job_cycles <= active_cycles;
+        active_cycles <= 0;
+      end else if (job_active) begin
+        active_cycles <= active_cycles + 1;
+      end
+    end
+  end
+
+  // APB HOST
+  task automatic apb_transfer(input [11:0] addr, input write, input [31:0] data, input [3:0] strb,
+                              output [31:0] rdata, output err);
+    @(posedge clk);
+    #1;
+    paddr   = addr;
+    pwrite  = write;
+    pwdata  = data;
+    pstrb   = write ? strb : 4'h0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    @(negedge clk);
+    if (pready !== 1'b1) begin
+      $error("pready low in the access phase at %03h", addr);
+      errors++;
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr(input [11:0] addr, input [31:0] data, input [3:0] strb = 4'hF,
+                    input expect_err = 1'b0);
+    reg [31:0] unused;
+    reg        err;
+    apb_transfer(addr, 1'b1, data, strb, unused, err);
+    if (err !== expect_err) begin
+      $error("write %03h: pslverr %b, expected %b", addr, err, expect_err);
+      errors++;
+    end
+  endtask
+
+  task automatic rd(input [11:0] addr, output [31:0] data, input expect_err = 1'b0);
+    reg err;
+    apb_transfer(addr, 1'b0, 32'd0, 4'h0, data, err);
+    if (err !== expect_err) begin
+      $error("read %03h: pslverr %b, expected %b", addr, err, expect_err);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_reg(input [11:0] addr, input [31:0] expected, input string what);
+    reg [31:0] value;
+    rd(addr, value);
+    if (value !== expected) begin
+      $error("%s: %03h reads %08h, expected %08h", what, addr, value, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      $error("%s", what);
+      errors++;
+    end
+  endtask
+
+  task automatic idle(input integer cycles);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  // RESET
+  task automatic apply_reset();
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 12'h0;
+    pwdata = 32'h0;
+    pstrb = 4'h0;
+    wr_done_force = 1'b0;
+    rd_idle = 1'b1;
+    wr_idle = 1'b1;
+    rd_resp = 1'b0;
+    wr_resp = 1'b0;
+    rd_bus_err = 1'b0;
+    rd_prot_err = 1'b0;
+    wr_bus_err = 1'b0;
+    wr_prot_err = 1'b0;
+    cache_miss_l = 1'b0;
+    cache_miss_r = 1'b0;
+    ecc_corr_inc = 30'd0;
+    ecc_uncorr_inc = 30'd0;
+    auto_complete = 1;
+    next_tag = 0;
+    repeat (3) @(posedge clk);
+    check(pready === 1'b0 && irq === 1'b0, "pready or irq high in reset");
+    check(!job_active && !job_start && !job_clear, "job control active in reset");
+  endtask
+
+  // Releases reset so that the next edge is the first ordinary one; the
+  // caller's first APB setup phase is sampled at that edge.
+  task automatic release_reset();
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  // DESCRIPTOR HELPERS
+  task automatic program_valid();
+    wr(`ASG_REG_LEFT_ADDR, 32'h1000_0000);
+    wr(`ASG_REG_RIGHT_ADDR, 32'h2000_0000);
+    wr(`ASG_REG_GRID_ADDR, 32'h3000_0000);
+    wr(`ASG_REG_DISP_ADDR, 32'h4000_0000);
+    wr(`ASG_REG_CONF_ADDR, 32'h5000_0000);
+    wr(`ASG_REG_LEFT_STRIDE, 32'd64);
+    wr(`ASG_REG_RIGHT_STRIDE, 32'd64);
+    wr(`ASG_REG_GRID_STRIDE, 32'd40);
+    wr(`ASG_REG_DISP_STRIDE, 32'd128);
+    wr(`ASG_REG_CONF_STRIDE, 32'd64);
+    wr(`ASG_REG_SIZE, {16'd8, 16'd64});
+    wr(`ASG_REG_DISPARITY, 32'd32);
+    wr(`ASG_REG_PENALTY, {12'd0, 4'd2, 8'd100, 8'd10});
+    wr(`ASG_REG_MATCH, {8'd15, 4'd0, 12'd4, 5'd0, 3'd3});
+    wr(`ASG_REG_MODE, 32'd0);
+  endtask
+
+  // Submit and check the outcome; a refusal must set exactly the given bits
+  task automatic submit(input bit expect_accept, input [31:0] expect_refuse = 32'd0,
+                        input string what = "submit");
+    reg [31:0] value;
+    wr(`ASG_REG_CMD, 32'h1);
+    rd(`ASG_REG_SUBMIT_TAG, value);
+    if (expect_accept) begin
+      check(value === {23'd0, 1'b1, 8'(next_tag)}, $sformatf(
+            "%s: SUBMIT_TAG %08h, expected accepted tag %0d", what, value, next_tag));
+      next_tag = (next_tag + 1) % 256;
+      expect_reg(`ASG_REG_REFUSE, 32'd0, what);
+    end else begin
+      check(value[8] === 1'b0, $sformatf("%s: SUBMIT_TAG[8] set on a refusal", what));
+      expect_reg(`ASG_REG_REFUSE, expect_refuse, what);
+      wr(`ASG_REG_REFUSE, 32'hFFFF_FFFF);
+      expect_reg(`ASG_REG_REFUSE, 32'd0, {what, " cleared"});
+    end
+  endtask
+
+  // EXPECTED RECORDS
+  reg [12:0] expected_records[$];
+
+  task automatic expect_record(input integer tag, input [3:0] status, input bit memerr = 1'b0);
+    expected_records.push_back({memerr, status, 8'(tag)});
+  endtask
+
+  task automatic read_records(input string what);
+    reg [31:0] value;
+    reg [12:0] expected;
+    integer    count;
+    count = expected_records.size();
+    expect_reg(`ASG_REG_STATUS + 12'h0,
+               32'd0 | (count << 8) | (u_dut.running ? 1 : 0) |
+               (u_dut.aborting ? 2 : 0) | (halted ? 4 : 0) | (32'(u_dut.queue_count) << 4),
+               {what, " status before reading"});
+    while (expected_records.size() > 0) begin
+      expected = expected_records.pop_front();
+      rd(`ASG_REG_COMPLETION, value);
+      check(value === {1'b1, 18'd0, expected}, $sformatf(
+            "%s: record %08h, expected %08h", what, value, {1'b1, 18'd0, expected}));
+    end
+    expect_reg(`ASG_REG_COMPLETION, 32'd0, {what, " empty FIFO"});
+  endtask
+
+  task automatic wait_engine_idle(input string what);
+    integer cycles;
+    cycles = 0;
+    while ((u_dut.running || !u_dut.queue_empty || u_dut.aborting) && cycles < 20000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    #1;
+    check(cycles < 20000, {what, ": engine did not become idle"});
+  endtask
+
+  task automatic wait_state_drain();
+    while (!job_stop) @(posedge clk);
+    #1;
+  endtask
+
+  // Pulse a unit report for one cycle
+  task automatic pulse(ref reg signal);
+    @(posedge clk);
+    #1;
+    signal = 1'b1;
+    @(posedge clk);
+    #1;
+    signal = 1'b0;
+  endtask
+
+  // TESTS
+  task automatic test_first_cycle();
+    reg [31:0] value;
+    // Read in the first cycle after reset
+    apply_reset();
+    @(negedge clk);
+    rst_n = 1'b1;
+    paddr = `ASG_REG_ID;
+    pwrite = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready === 1'b1 && prdata === `ASG_ID_VALUE && pslverr === 1'b0, $sformatf(
+          "first-cycle read of ID: pready %b data %08h", pready, prdata));
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+
+    // SUBMIT in the first cycle after reset, refused for the reset descriptor
+    apply_reset();
+    @(negedge clk);
+    rst_n = 1'b1;
+    paddr = `ASG_REG_CMD;
+    pwrite = 1'b1;
+    pwdata = 32'h1;
+    pstrb = 4'hF;
+    psel = 1'b1;
+    penable = 1'b0;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    @(negedge clk);
+    check(pready === 1'b1 && pslverr === 1'b0, "first-cycle SUBMIT not completed");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_reg(`ASG_REG_REFUSE,
+               REFUSE_INVALID | REFUSE_WIDTH | REFUSE_HEIGHT | REFUSE_DISP | REFUSE_WINDOW,
+               "first-cycle SUBMIT");
+    expect_reg(`ASG_REG_SUBMIT_TAG, 32'd0, "first-cycle SUBMIT tag");
+
+    // A valid SUBMIT right after reset is accepted with tag 0
+    apply_reset();
+    release_reset();
+    program_valid();
+    submit(1'b1, 0, "first job after reset");
+    expect_record(0, DONE);
+    wait_engine_idle("first job");
+    read_records("first job");
+  endtask
+
+  task automatic test_reset_values();
+    reg [31:0] value;
+    reg [11:0] unmapped[0:15];
+    integer k;
+    unmapped = '{
+        12'h00C,
+        12'h02C,
+        12'h030,
+        12'h03C,
+        12'h07C,
+        12'h0FC,
+        12'h118,
+        12'h11C,
+        12'h138,
+        12'h13C,
+        12'h158,
+        12'h200,
+        12'hFFC,
+        12'h041,
+        12'h102,
+        12'h123
+    };
+    apply_reset();
+    release_reset();
+    expect_reg(`ASG_REG_ID, `ASG_ID_VALUE, "ID");
+    expect_reg(`ASG_REG_VERSION, `ASG_VERSION_VALUE, "VERSION");
+    expect_reg(`ASG_REG_BUILD, BUILD_EXPECTED, "BUILD");
+    expect_reg(`ASG_REG_CMD, 32'd0, "CMD reads 0");
+    for (int a = 12'h014; a <= 12'h028; a += 4) expect_reg(a[11:0], 32'd0, "status reset");
+    for (int a = 12'h040; a <= 12'h078; a += 4) expect_reg(a[11:0], 32'd0, "descriptor reset");
+    for (int a = 12'h100; a <= 12'h114; a += 4) expect_reg(a[11:0], 32'd0, "counter reset");
+    for (k = 0; k < 6; k++) begin
+      expect_reg(12'h120 + 12'(4 * k), 32'd0, "ECC_CORR reset");
+      expect_reg(12'h140 + 12'(4 * k), 32'd0, "ECC_UNCORR reset");
+    end
+
+    // Unmapped addresses: error, read 0, writes ignored
+    for (int i = 0; i < 16; i++) begin
+      reg [11:0] bad;
+      bad = unmapped[i];
+      rd(bad, value, 1'b1);
+      check(value === 32'd0, $sformatf("unmapped read %03h returned %08h", bad, value));
+      wr(bad, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    end
+  endtask
+
+  task automatic test_access_types();
+    reg [31:0] value;
+    apply_reset();
+    release_reset();
+
+    // Read-only registers refuse writes and keep their value
+    wr(`ASG_REG_ID, 32'h0, 4'hF, 1'b1);
+    wr(`ASG_REG_VERSION, 32'h0, 4'hF, 1'b1);
+    wr(`ASG_REG_BUILD, 32'h0, 4'hF, 1'b1);
+    wr(`ASG_REG_SUBMIT_TAG, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    wr(`ASG_REG_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    wr(`ASG_REG_COMPLETION, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    for (int a = 12'h100; a <= 12'h114; a += 4) wr(a[11:0], 32'hFFFF_FFFF, 4'hF, 1'b1);
+    for (int k = 0; k < 6; k++) begin
+      wr(12'h120 + 12'(4 * k), 32'hFFFF_FFFF, 4'hF, 1'b1);
+      wr(12'h140 + 12'(4 * k), 32'hFFFF_FFFF, 4'hF, 1'b1);
+    end
+    expect_reg(`ASG_REG_ID, `ASG_ID_VALUE, "ID after write");
+    expect_reg(`ASG_REG_BUILD, BUILD_EXPECTED, "BUILD after write");
+    expect_reg(`ASG_REG_SUBMIT_TAG, 32'd0, "SUBMIT_TAG after write");
+    expect_reg(`ASG_REG_STATUS, 32'd0, "STATUS after write");
+
+    // Read-write registers keep only their fields
+    wr(`ASG_REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+    expect_reg(`ASG_REG_IRQ_ENABLE, 32'h0000_001F, "IRQ_ENABLE fields");
+    wr(`ASG_REG_IRQ_ENABLE, 32'h0);
+    for (int a = 12'h040; a <= 12'h050; a += 4) begin
+      wr(a[11:0], 32'hFFFF_FFFF);
+      expect_reg(a[11:0], 32'hFFFF_FFFF, "address fields");
+    end
+    for (int a = 12'h054; a <= 12'h064; a += 4) begin
+      wr(a[11:0], 32'hFFFF_FFFF);
+      expect_reg(a[11:0], 32'h0000_FFFF, "stride fields");
+    end
+    wr(`ASG_REG_SIZE, 32'hFFFF_FFFF);
+    expect_reg(`ASG_REG_SIZE, 32'hFFFF_FFFF, "SIZE fields");
+    wr(`ASG_REG_DISPARITY, 32'hFFFF_FFFF);
+    expect_reg(`ASG_REG_DISPARITY, 32'h0000_00FF, "DISPARITY fields");
+    wr(`ASG_REG_PENALTY, 32'hFFFF_FFFF);
+    expect_reg(`ASG_REG_PENALTY, 32'h000F_FFFF, "PENALTY fields");
+    wr(`ASG_REG_MATCH, 32'hFFFF_FFFF);
+    expect_reg(`ASG_REG_MATCH, 32'hFF0F_FF07, "MATCH fields");
+    wr(`ASG_REG_MODE, 32'hFFFF_FFFF);
+    expect_reg(`ASG_REG_MODE, 32'h0000_0003, "MODE fields");
+
+    // Byte strobes
+    wr(`ASG_REG_LEFT_ADDR, 32'h0000_0000);
+    wr(`ASG_REG_LEFT_ADDR, 32'hAABB_CCDD, 4'b0101);
+    expect_reg(`ASG_REG_LEFT_ADDR, 32'h00BB_00DD, "pstrb 0101");
+    wr(`ASG_REG_LEFT_ADDR, 32'h1122_3344, 4'b1000);
+    expect_reg(`ASG_REG_LEFT_ADDR, 32'h11BB_00DD, "pstrb 1000");
+    wr(`ASG_REG_LEFT_ADDR, 32'h5566_7788, 4'b0000);
+    expect_reg(`ASG_REG_LEFT_ADDR, 32'h11BB_00DD, "pstrb 0000");
+    wr(`ASG_REG_MATCH, 32'h0000_0000);
+    wr(`ASG_REG_MATCH, 32'hFFFF_FFFF, 4'b0100);
+    expect_reg(`ASG_REG_MATCH, 32'h000F_0000, "MATCH threshold upper byte");
+    wr(`ASG_REG_SIZE, 32'h0000_0000);
+    wr(`ASG_REG_SIZE, 32'h1234_5678, 4'b0011);
+    expect_reg(`ASG_REG_SIZE, 32'h0000_5678, "SIZE width only");
+
+    // CMD without the SUBMIT byte does nothing
+    program_valid();
+    wr(`ASG_REG_CMD, 32'h1, 4'b1110);
+    expect_reg(`ASG_REG_SUBMIT_TAG, 32'd0, "CMD without byte 0");
+    expect_reg(`ASG_REG_STATUS, 32'd0, "CMD without byte 0 status");
+
+    // Write-one-to-clear honours the strobes
+    wr(`ASG_REG_SIZE, 32'd0);
+    submit(1'b0, REFUSE_INVALID | REFUSE_WIDTH | REFUSE_HEIGHT, "W1C setup");
+    wr(`ASG_REG_CMD, 32'h1);
+    wr(`ASG_REG_REFUSE, 32'hFFFF_FFFF, 4'b0001);
+    expect_reg(`ASG_REG_REFUSE, REFUSE_WIDTH | REFUSE_HEIGHT, "REFUSE W1C byte 0");
+    wr(`ASG_REG_REFUSE, 32'h0001_0000, 4'b1011);
+    expect_reg(`ASG_REG_REFUSE, REFUSE_WIDTH | REFUSE_HEIGHT, "REFUSE W1C without byte 2");
+    wr(`ASG_REG_REFUSE, 32'h0001_0000, 4'b0100);
+    expect_reg(`ASG_REG_REFUSE, REFUSE_HEIGHT, "REFUSE W1C width bit");
+    wr(`ASG_REG_REFUSE, 32'hFFFF_FFFF);
+  endtask
+
+  // Each descriptor rule on its own, then restored
+  task automatic refuse_case(input [11:0] addr, input [31:0] bad_value, input [31:0] good_value,
+                             input [31:0] bits, input string what);
+    wr(addr, bad_value);
+    submit(1'b0, REFUSE_INVALID | bits, what);
+    wr(addr, good_value);
+  endtask
+
+  task automatic accept_case(input [11:0] addr, input [31:0] value, input [31:0] good_value,
+                             input string what);
+    wr(addr, value);
+    submit(1'b1, 0, what);
+    expect_record(next_tag - 1, DONE);
+    wr(addr, good_value);
+    wait_engine_idle(what);
+    read_records(what);
+  endtask
+
+  task automatic test_refusals();
+    localparam [31:0] SIZE_OK = {16'd8, 16'd64};
+    localparam [31:0] PEN_OK = {12'd0, 4'd2, 8'd100, 8'd10};
+    localparam [31:0] MATCH_OK = {8'd15, 4'd0, 12'd4, 5'd0, 3'd3};
+    apply_reset();
+    release_reset();
+    program_valid();
+
+    refuse_case(`ASG_REG_SIZE, {16'd8, 16'd63}, SIZE_OK, REFUSE_WIDTH, "width 63");
+    refuse_case(`ASG_REG_SIZE, {16'd8, 16'(MAX_WIDTH + 1)}, SIZE_OK, REFUSE_WIDTH | REFUSE_STRIDE,
+                "width over maximum");
+    refuse_case(`ASG_REG_SIZE, {16'd7, 16'd64}, SIZE_OK, REFUSE_HEIGHT, "height 7");
+    refuse_case(`ASG_REG_SIZE, {16'd2034, 16'd64}, SIZE_OK, REFUSE_HEIGHT, "height 2034");
+    refuse_case(`ASG_REG_DISPARITY, 32'd16, 32'd32, REFUSE_DISP, "D 16");
+    refuse_case(`ASG_REG_DISPARITY, 32'd40, 32'd32, REFUSE_DISP, "D 40");
+    refuse_case(`ASG_REG_DISPARITY, 32'(MAX_DISP + LANES), 32'd32, REFUSE_DISP, "D over maximum");
+    refuse_case(`ASG_REG_DISPARITY, 32'd0, 32'd32, REFUSE_DISP, "D 0");
+    refuse_case(`ASG_REG_PENALTY, {12'd0, 4'd2, 8'd100, 8'd128}, PEN_OK, REFUSE_PENALTY, "P1 128");
+    refuse_case(`ASG_REG_PENALTY, {12'd0, 4'd2, 8'd128, 8'd10}, PEN_OK, REFUSE_PENALTY, "P2 128");
+    for (int w = 0; w < 8; w++) begin
+      if (w != 1 && w != 3 && w != 5) begin
+        refuse_case(`ASG_REG_MATCH, {8'd15, 4'd0, 12'd4, 5'd0, 3'(w)}, MATCH_OK, REFUSE_WINDOW,
+                    $sformatf("window %0d", w));
+      end
+    end
+    refuse_case(`ASG_REG_DISP_ADDR, 32'h4000_0001, 32'h4000_0000, REFUSE_ALIGN, "odd DISP_ADDR");
+    refuse_case(`ASG_REG_DISP_STRIDE, 32'd127, 32'd128, REFUSE_STRIDE, "DISP_STRIDE below 2W");
+    refuse_case(`ASG_REG_DISP_STRIDE, 32'd129, 32'd128, REFUSE_STRIDE, "odd DISP_STRIDE");
+    refuse_case(`ASG_REG_CONF_STRIDE, 32'd63, 32'd64, REFUSE_STRIDE, "CONF_STRIDE below W");
+    refuse_case(`ASG_REG_LEFT_STRIDE, 32'd63, 32'd64, REFUSE_STRIDE, "LEFT_STRIDE below W");
+    refuse_case(`ASG_REG_RIGHT_STRIDE, 32'd63, 32'd64, REFUSE_STRIDE, "RIGHT_STRIDE below W");
+
+    // Several rules at once set every applicable bit
+    wr(`ASG_REG_PENALTY, {12'd0, 4'd2, 8'd200, 8'd10});
+    wr(`ASG_REG_DISP_ADDR, 32'h4000_0003);
+    refuse_case(`ASG_REG_DISPARITY, 32'd33, 32'd32, REFUSE_DISP | REFUSE_PENALTY | REFUSE_ALIGN,
+                "three rules");
+    wr(`ASG_REG_PENALTY, PEN_OK);
+    wr(`ASG_REG_DISP_ADDR, 32'h4000_0000);
+
+    // Boundaries that pass
+    wr(`ASG_REG_LEFT_STRIDE, 32'(MAX_WIDTH));
+    wr(`ASG_REG_RIGHT_STRIDE, 32'(MAX_WIDTH));
+    wr(`ASG_REG_CONF_STRIDE, 32'(MAX_WIDTH));
+    wr(`ASG_REG_DISP_STRIDE, 32'(2 * MAX_WIDTH));
+    accept_case(`ASG_REG_SIZE, {16'd2033, 16'(MAX_WIDTH)}, SIZE_OK, "W max, H 2033");
+    wr(`ASG_REG_LEFT_STRIDE, 32'd64);
+    wr(`ASG_REG_RIGHT_STRIDE, 32'd64);
+    wr(`ASG_REG_CONF_STRIDE, 32'd64);
+    wr(`ASG_REG_DISP_STRIDE, 32'd128);
+    accept_case(`ASG_REG_DISPARITY, 32'(MAX_DISP), 32'd32, "D max");
+    accept_case(`ASG_REG_PENALTY, {12'd0, 4'd15, 8'd127, 8'd127}, PEN_OK, "P1 P2 127");
+    accept_case(`ASG_REG_MATCH, {8'd255, 4'd0, 12'hFFF, 5'd0, 3'd5}, MATCH_OK, "window 5");
+    accept_case(`ASG_REG_MATCH, {8'd0, 4'd0, 12'h0, 5'd0, 3'd1}, MATCH_OK, "window 1");
+    accept_case(`ASG_REG_LEFT_ADDR, 32'h1000_0001, 32'h1000_0000, "odd LEFT_ADDR, 8-bit");
+    accept_case(`ASG_REG_GRID_ADDR, 32'h3000_0004, 32'h3000_0000, "grid unchecked without rectify");
+    accept_case(`ASG_REG_GRID_STRIDE, 32'd0, 32'd40, "grid stride unchecked without rectify");
+    accept_case(`ASG_REG_LEFT_STRIDE, 32'd65, 32'd64, "odd stride, 8-bit");
+
+    // 12-bit pixels
+    wr(`ASG_REG_MODE, 32'h1);
+    wr(`ASG_REG_LEFT_STRIDE, 32'd128);
+    wr(`ASG_REG_RIGHT_STRIDE, 32'd128);
+    accept_case(`ASG_REG_CONF_STRIDE, 32'd64, 32'd64, "12-bit");
+    refuse_case(`ASG_REG_LEFT_ADDR, 32'h1000_0001, 32'h1000_0000, REFUSE_ALIGN, "12-bit odd LEFT");
+    refuse_case(`ASG_REG_RIGHT_ADDR, 32'h2000_0001, 32'h2000_0000, REFUSE_ALIGN,
+                "12-bit odd RIGHT");
+    refuse_case(`ASG_REG_LEFT_STRIDE, 32'd127, 32'd128, REFUSE_STRIDE, "12-bit LEFT below 2W");
+    refuse_case(`ASG_REG_RIGHT_STRIDE, 32'd129, 32'd128, REFUSE_STRIDE, "12-bit odd RIGHT");
+    refuse_case(`ASG_REG_LEFT_STRIDE, 32'd64, 32'd128, REFUSE_STRIDE, "12-bit LEFT = W");
+    wr(`ASG_REG_MODE, 32'h0);
+    wr(`ASG_REG_LEFT_STRIDE, 32'd64);
+    wr(`ASG_REG_RIGHT_STRIDE, 32'd64);
+
+    // Rectify: W = 64 gives NX = 5, so the grid row is 40 bytes
+    wr(`ASG_REG_MODE, 32'h2);
+    accept_case(`ASG_REG_GRID_STRIDE, 32'd40, 32'd40, "rectify");
+    refuse_case(`ASG_REG_GRID_ADDR, 32'h3000_0004, 32'h3000_0000, REFUSE_ALIGN, "grid addr 4");
+    refuse_case(`ASG_REG_GRID_STRIDE, 32'd32, 32'd40, REFUSE_STRIDE, "grid stride 8 (NX-1)");
+    refuse_case(`ASG_REG_GRID_STRIDE, 32'd44, 32'd40, REFUSE_STRIDE, "grid stride not 8k");
+    wr(`ASG_REG_LEFT_STRIDE, 32'd128);
+    wr(`ASG_REG_RIGHT_STRIDE, 32'd128);
+    wr(`ASG_REG_CONF_STRIDE, 32'd128);
+    wr(`ASG_REG_DISP_STRIDE, 32'd256);
+    wr(`ASG_REG_SIZE, {16'd8, 16'd65});
+    accept_case(`ASG_REG_GRID_STRIDE, 32'd40, 32'd40, "rectify W 65, NX 5");
+    wr(`ASG_REG_SIZE, {16'd8, 16'd66});
+    refuse_case(`ASG_REG_GRID_STRIDE, 32'd40, 32'd40, REFUSE_STRIDE, "rectify W 66, NX 6");
+    accept_case(`ASG_REG_GRID_STRIDE, 32'd48, 32'd40, "rectify W 66, stride 48");
+    wr(`ASG_REG_SIZE, SIZE_OK);
+    wr(`ASG_REG_MODE, 32'h0);
+    program_valid();
+
+    read_records("refusals");
+    wr(`ASG_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  // The active set copies the descriptor at acceptance, not at the start
+  task automatic test_queue_and_active_set();
+    reg [31:0] value;
+    apply_reset();
+    release_reset();
+    auto_complete = 0;
+    program_valid();
+    for (int j = 0; j < 5; j++) begin
+      wr(`ASG_REG_LEFT_ADDR, 32'h1000_0000 + 32'(j * 256));
+      submit(1'b1, 0, $sformatf("queue job %0d", j));
+    end
+    check(job_active && par_left_addr == 32'h1000_0000, "first job not active with its set");
+    expect_reg(`ASG_REG_STATUS, 32'h41, "running with four queued");
+    wr(`ASG_REG_LEFT_ADDR, 32'h1000_0800);
+    submit(1'b0, REFUSE_QUEUE_FULL, "fifth queued job");
+    check(par_left_addr == 32'h1000_0000, "active set changed by a later write");
+    for (int j = 0; j < 5; j++) begin
+      integer starts;
+      check(par_left_addr == 32'h1000_0000 + 32'(j * 256), $sformatf("active set of job %0d", j));
+      check(
+          par_width == 16'd64 && par_height == 16'd8 && par_ndisp == 8'd32 && par_p1 == 8'd10 &&
+                par_p2 == 8'd100 && par_shift == 4'd2 && par_window == 3'd3 &&
+                par_thresh == 12'd4 && par_ratio == 8'd15 && par_disp_stride == 16'd128,
+          "active fields");
+      expect_record(j, DONE);
+      starts = job_starts;
+      pulse(wr_done_force);
+      while (job_starts == starts && j < 4) @(posedge clk);
+      #1;
+    end
+    wait_engine_idle("queue");
+    read_records("queue");
+    check(job_starts == 5 && job_clears == 5, "five starts and clears");
+    expect_reg(`ASG_REG_CNT_DONE, 32'd5, "CNT_DONE after queue");
+  endtask
+
+  task automatic fill_records(input integer count);
+    for (int j = 0; j < count; j++) begin
+      submit(1'b1, 0, "record fill");
+      expect_record(next_tag - 1, DONE);
+      wait_engine_idle("record fill");
+    end
+  endtask
+
+  // Seven unread records, one running, then an abort: every job gets its record
+  task automatic test_reservation();
+    apply_reset();
+    release_reset();
+    program_valid();
+    fill_records(7);
+    expect_reg(`ASG_REG_STATUS, 32'h700, "seven unread records");
+    auto_complete = 0;
+    submit(1'b1, 0, "job 8");
+    check(job_active, "job 8 not running");
+    submit(1'b0, REFUSE_COMPL_FULL, "job 9 with eight reserved");
+    wr(`ASG_REG_CMD, 32'h2);
+    expect_record(7, ABORTED);
+    submit(1'b0, REFUSE_ABORTING | REFUSE_COMPL_FULL, "SUBMIT while aborting");
+    wait_engine_idle("reservation abort");
+    expect_reg(`ASG_REG_STATUS, 32'h800, "eight unread records");
+    submit(1'b0, REFUSE_COMPL_FULL, "SUBMIT with eight records");
+    read_records("reservation");
+
+    // Three unread records, a running job and four queued fill all eight
+    auto_complete = 1;
+    fill_records(3);
+    auto_complete = 0;
+    for (int j = 0; j < 5; j++) submit(1'b1, 0, "fill to eight");
+    submit(1'b0, REFUSE_COMPL_FULL | REFUSE_QUEUE_FULL, "queue and records full");
+    wr(`ASG_REG_CMD, 32'h2);
+    for (int j = 0; j < 5; j++) expect_record(next_tag - 5 + j, ABORTED);
+    wait_engine_idle("abort of five");
+    read_records("abort of five");
+    expect_reg(`ASG_REG_CNT_ABORTED, 32'd6, "CNT_ABORTED");
+    expect_reg(`ASG_REG_CNT_DONE, 32'd10, "CNT_DONE");
+  endtask
+
+  task automatic test_abort();
+    reg [31:0] value;
+    integer cycles;
+    apply_reset();
+    release_reset();
+    program_valid();
+    auto_complete = 0;
+
+    // Abort with nothing to do is acknowledged in the next cycle
+    wr(`ASG_REG_CMD, 32'h2);
+    check(u_dut.aborting, "idle abort not seen");
+    idle(1);
+    check(!u_dut.aborting, "idle abort not acknowledged in the next cycle");
+    expect_reg(`ASG_REG_IRQ_STATUS, 32'h2, "ABORT_DONE after idle abort");
+    wr(`ASG_REG_IRQ_STATUS, 32'h2);
+
+    // Abort while running: the running job drains first, its record leads
+    for (int j = 0; j < 3; j++) submit(1'b1, 0, "abort setup");
+    rd_idle = 1'b0;
+    wr_idle = 1'b0;
+    wr(`ASG_REG_CMD, 32'h2);
+    check(job_stop && u_dut.aborting, "abort did not stop the running job");
+    expect_reg(`ASG_REG_STATUS, 32'h23, "running and aborting in drain");
+    idle(10);
+    check(job_stop && !job_clear, "job cleared before the drain ended");
+    rd_idle = 1'b1;
+    wr_idle = 1'b1;
+    for (int j = 0; j < 3; j++) expect_record(next_tag - 3 + j, ABORTED);
+    wait_engine_idle("abort while running");
+    check(job_starts == 1, "a queued job started during the abort");
+    expect_reg(`ASG_REG_IRQ_STATUS, 32'h3, "COMPLETE and ABORT_DONE");
+    read_records("abort while running");
+    wr(`ASG_REG_IRQ_STATUS, 32'h1F);
+
+    // An abort after the end was reached keeps the end status
+    submit(1'b1, 0, "error before abort");
+    rd_idle = 1'b0;
+    pulse(rd_bus_err);
+    wr(`ASG_REG_CMD, 32'h2);
+    rd_idle = 1'b1;
+    expect_record(next_tag - 1, BUS_ERROR);
+    wait_engine_idle("abort after error");
+    read_records("abort after error");
+
+    // SUBMIT and ABORT in one write: abort, then a refused SUBMIT
+    submit(1'b1, 0, "submit and abort");
+    wr(`ASG_REG_CMD, 32'h3);
+    rd(`ASG_REG_SUBMIT_TAG, value);
+    check(value[8] == 1'b0, "SUBMIT with ABORT accepted");
+    expect_reg(`ASG_REG_REFUSE, REFUSE_ABORTING, "SUBMIT with ABORT refusal");
+    wr(`ASG_REG_REFUSE, 32'hFFFF_FFFF);
+    expect_record(next_tag - 1, ABORTED);
+    wait_engine_idle("submit and abort");
+    read_records("submit and abort");
+
+    // A job aborted after wr_done but before the reads are idle is aborted
+    submit(1'b1, 0, "done pending");
+    rd_idle = 1'b0;
+    pulse(wr_done_force);
+    idle(3);
+    wr(`ASG_REG_CMD, 32'h2);
+    rd_idle = 1'b1;
+    expect_record(next_tag - 1, ABORTED);
+    wait_engine_idle("abort with reads outstanding");
+    read_records("abort with reads outstanding");
+
+    // SUBMIT and ABORT back to back: the abort lands in the LOAD cycle, so
+    // the job is recorded as aborted without a start
+    begin
+      integer starts;
+      integer clears;
+      starts = job_starts;
+      clears = job_clears;
+      @(posedge clk);
+      #1;
+      paddr = `ASG_REG_CMD;
+      pwrite = 1'b1;
+      pwdata = 32'h1;
+      pstrb = 4'hF;
+      psel = 1'b1;
+      penable = 1'b0;
+      @(posedge clk);
+      #1;
+      penable = 1'b1;
+      @(posedge clk);
+      #1;
+      penable = 1'b0;
+      pwdata  = 32'h2;
+      @(posedge clk);
+      #1;
+      penable = 1'b1;
+      @(negedge clk);
+      check(u_dut.u_job.state_reg == 3'd1, "abort not in the LOAD cycle");
+      @(posedge clk);
+      #1;
+      psel = 1'b0;
+      penable = 1'b0;
+      expect_reg(`ASG_REG_SUBMIT_TAG, {23'd0, 1'b1, 8'(next_tag)}, "back-to-back SUBMIT");
+      expect_record(next_tag, ABORTED);
+      next_tag++;
+      wait_engine_idle("abort in LOAD");
+      check(job_starts == starts && job_clears == clears + 1, "abort in LOAD started the job");
+      read_records("abort in LOAD");
+    end
+
+    // After the abort new jobs run normally
+    auto_complete = 1;
+    submit(1'b1, 0, "after abort");
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("after abort");
+    read_records("after abort");
+  endtask
+
+  task automatic test_errors();
+    apply_reset();
+    release_reset();
+    program_valid();
+    auto_complete = 0;
+    wr(`ASG_REG_IRQ_ENABLE, 32'h4);
+
+    // Bus error on a read; the queued job runs afterwards
+    submit(1'b1, 0, "bus error job");
+    submit(1'b1, 0, "job after error");
+    rd_idle = 1'b0;
+    pulse(rd_bus_err);
+    check(job_stop, "bus error did not stop the job");
+    pulse(rd_prot_err);
+    pulse(wr_bus_err);
+    rd_idle = 1'b1;
+    expect_record(next_tag - 2, BUS_ERROR);
+    while (job_starts < 2) @(posedge clk);
+    #1;
+    check(irq === 1'b1, "irq not raised by ERROR");
+    expect_reg(`ASG_REG_IRQ_STATUS, 32'h5, "ERROR and COMPLETE");
+    wr(`ASG_REG_IRQ_STATUS, 32'h4);
+    idle(2);
+    check(irq === 1'b0, "irq not cleared");
+
+    // Both classes in one cycle give a protocol error
+    @(posedge clk);
+    #1;
+    wr_bus_err  = 1'b1;
+    rd_prot_err = 1'b1;
+    @(posedge clk);
+    #1;
+    wr_bus_err  = 1'b0;
+    rd_prot_err = 1'b0;
+    expect_record(next_tag - 1, PROT_ERROR);
+    wait_engine_idle("prot and bus");
+
+    // Write protocol error alone
+    submit(1'b1, 0, "write prot");
+    pulse(wr_prot_err);
+    expect_record(next_tag - 1, PROT_ERROR);
+    wait_engine_idle("write prot");
+
+    // An error after wr_done while reads are outstanding ends the job as error
+    submit(1'b1, 0, "error after wr_done");
+    rd_idle = 1'b0;
+    pulse(wr_done_force);
+    idle(2);
+    pulse(rd_bus_err);
+    rd_idle = 1'b1;
+    expect_record(next_tag - 1, BUS_ERROR);
+    wait_engine_idle("error after wr_done");
+
+    // Done needs the reads to be idle as well
+    submit(1'b1, 0, "done after reads");
+    rd_idle = 1'b0;
+    pulse(wr_done_force);
+    idle(5);
+    check(job_stop && !job_clear, "job ended before the reads were idle");
+    rd_idle = 1'b1;
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("done after reads");
+
+    read_records("errors");
+    expect_reg(`ASG_REG_CNT_BUS_ERR, 32'd4, "CNT_BUS_ERR");
+    expect_reg(`ASG_REG_CNT_PROT_ERR, 32'd3, "CNT_PROT_ERR");
+    wr(`ASG_REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  task automatic test_drain_timeout();
+    integer quiet;
+    apply_reset();
+    release_reset();
+    program_valid();
+    auto_complete = 0;
+    wr(`ASG_REG_IRQ_ENABLE, 32'h10);
+    submit(1'b1, 0, "timeout job");
+    submit(1'b1, 0, "queued behind timeout");
+    submit(1'b1, 0, "second queued behind timeout");
+
+    // A response inside the window restarts the count
+    rd_idle = 1'b0;
+    pulse(rd_bus_err);
+    idle(4000);
+    pulse(rd_resp);
+    idle(4000);
+    pulse(wr_resp);
+    check(!halted, "halted although responses arrived");
+
+    // 4,096 quiet cycles halt, not one less
+    @(posedge clk);
+    #1;
+    quiet = 1;
+    while (!halted && quiet < 5000) begin
+      @(posedge clk);
+      #1;
+      quiet++;
+    end
+    check(quiet == 4096, $sformatf("halted after %0d quiet cycles, expected 4096", quiet));
+    expect_record(next_tag - 3, BUS_ERROR);
+    expect_record(next_tag - 2, ABORTED);
+    expect_record(next_tag - 1, ABORTED);
+    wait_engine_idle("halt");
+    check(job_clears == 1 && job_starts == 1, "queued jobs started after the halt");
+    check(irq === 1'b1, "irq not raised by HALT");
+    expect_reg(`ASG_REG_STATUS, 32'h304, "halted with three records");
+    submit(1'b0, REFUSE_HALTED, "SUBMIT while halted");
+    wr(`ASG_REG_CMD, 32'h2);
+    expect_reg(`ASG_REG_IRQ_STATUS, 32'h17, "HALT, ERROR, ABORT_DONE, COMPLETE");
+    pulse(rd_prot_err);
+    expect_reg(`ASG_REG_CNT_PROT_ERR, 32'd1, "stray response while halted");
+    read_records("halt");
+    rd_idle = 1'b1;
+
+    // A timeout with wr_done reached but reads lost records an abort
+    apply_reset();
+    release_reset();
+    program_valid();
+    auto_complete = 0;
+    submit(1'b1, 0, "timeout after wr_done");
+    rd_idle = 1'b0;
+    pulse(wr_done_force);
+    while (!halted) @(posedge clk);
+    #1;
+    expect_record(next_tag - 1, ABORTED);
+    wait_engine_idle("timeout after wr_done");
+    read_records("timeout after wr_done");
+    rd_idle = 1'b1;
+  endtask
+
+  task automatic test_counters();
+    integer corr_sum[6];
+    integer uncorr_sum[6];
+    integer misses;
+    reg [31:0] value;
+    apply_reset();
+    release_reset();
+    program_valid();
+    auto_complete = 0;
+    for (int k = 0; k < 6; k++) begin
+      corr_sum[k]   = 0;
+      uncorr_sum[k] = 0;
+    end
+    misses = 0;
+
+    // Cycle count from job_start to the end of the job
+    submit(1'b1, 0, "cycle count");
+    idle(37);
+    pulse(wr_done_force);
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("cycle count");
+    expect_reg(`ASG_REG_CNT_CYCLES, 32'(last_job_cycles), "CNT_CYCLES");
+    check(last_job_cycles > 37, "job too short");
+
+    // Misses and SECDED increments, with an uncorrectable one inside a job
+    submit(1'b1, 0, "memerr job");
+    for (int c = 0; c < 200; c++) begin
+      @(posedge clk);
+      #1;
+      cache_miss_l = $urandom % 3 == 0;
+      cache_miss_r = $urandom % 4 == 0;
+      misses += cache_miss_l + cache_miss_r;
+      for (int k = 0; k < 6; k++) begin
+        ecc_corr_inc[k*5+:5]   = $urandom % 3 == 0 ? 5'($urandom % 32) : 5'd0;
+        ecc_uncorr_inc[k*5+:5] = (c == 100 + k) ? 5'($urandom % 31 + 1) : 5'd0;
+        corr_sum[k] += ecc_corr_inc[k*5+:5];
+        uncorr_sum[k] += ecc_uncorr_inc[k*5+:5];
+      end
+    end
+    @(posedge clk);
+    #1;
+    cache_miss_l   = 1'b0;
+    cache_miss_r   = 1'b0;
+    ecc_corr_inc   = 30'd0;
+    ecc_uncorr_inc = 30'd0;
+    pulse(wr_done_force);
+    expect_record(next_tag - 1, DONE, 1'b1);
+    wait_engine_idle("memerr job");
+    expect_reg(`ASG_REG_CNT_MISSES, 32'(misses), "CNT_MISSES");
+    for (int k = 0; k < 6; k++) begin
+      expect_reg(12'h120 + 12'(4 * k), 32'(corr_sum[k]), $sformatf("ECC_CORR[%0d]", k));
+      expect_reg(12'h140 + 12'(4 * k), 32'(uncorr_sum[k]), $sformatf("ECC_UNCORR[%0d]", k));
+    end
+    expect_reg(`ASG_REG_IRQ_STATUS, 32'h9, "ECC and COMPLETE");
+
+    // The next job does not inherit MEMERR
+    submit(1'b1, 0, "clean job");
+    pulse(wr_done_force);
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("clean job");
+    read_records("counters");
+
+    // A read returns the value before an increment in the same cycle
+    @(posedge clk);
+    #1;
+    paddr = `ASG_REG_CNT_MISSES;
+    pwrite = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    cache_miss_l = 1'b1;
+    @(negedge clk);
+    check(prdata == 32'(misses), "counter read not before the increment");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    cache_miss_l = 1'b0;
+    misses++;
+    expect_reg(`ASG_REG_CNT_MISSES, 32'(misses), "CNT_MISSES after increment");
+
+    // CLEAR_COUNTERS loses an increment in the same cycle
+    @(posedge clk);
+    #1;
+    paddr = `ASG_REG_CMD;
+    pwrite = 1'b1;
+    pwdata = 32'h4;
+    pstrb = 4'hF;
+    psel = 1'b1;
+    penable = 1'b0;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    cache_miss_r = 1'b1;
+    ecc_corr_inc = {6{5'd3}};
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    cache_miss_r = 1'b0;
+    ecc_corr_inc = 30'd0;
+    for (int a = 12'h100; a <= 12'h114; a += 4) expect_reg(a[11:0], 32'd0, "counter cleared");
+    for (int k = 0; k < 6; k++) begin
+      expect_reg(12'h120 + 12'(4 * k), 32'd0, "ECC_CORR cleared");
+      expect_reg(12'h140 + 12'(4 * k), 32'd0, "ECC_UNCORR cleared");
+    end
+    expect_reg(`ASG_REG_SUBMIT_TAG, {23'd0, 1'b1, 8'(next_tag - 1)}, "tag kept by clear");
+  endtask
+
+  task automatic test_irq();
+    apply_reset();
+    release_reset();
+    program_valid();
+    wr(`ASG_REG_IRQ_ENABLE, 32'h1);
+    submit(1'b1, 0, "irq job");
+    check(irq === 1'b0, "irq before the record");
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("irq job");
+    @(posedge clk);
+    #1;
+    check(irq === 1'b1, "irq not raised by COMPLETE");
+    wr(`ASG_REG_IRQ_ENABLE, 32'h2);
+    idle(2);
+    check(irq === 1'b0, "irq raised by a disabled status bit");
+    wr(`ASG_REG_IRQ_ENABLE, 32'h1);
+    idle(2);
+    check(irq === 1'b1, "irq lost by enable toggling");
+    wr(`ASG_REG_IRQ_STATUS, 32'h1, 4'h0);
+    idle(2);
+    check(irq === 1'b1, "IRQ_STATUS cleared without strobes");
+    wr(`ASG_REG_IRQ_STATUS, 32'h1);
+    idle(1);
+    check(irq === 1'b0, "irq not cleared by W1C");
+    read_records("irq");
+  endtask
+
+  // MAIN
+  initial begin
+    errors = 0;
+    rst_n  = 1'b0;
+    test_first_cycle();
+    test_reset_values();
+    test_access_types();
+    test_refusals();
+    test_queue_and_active_set();
+    test_reservation();
+    test_abort();
+    test_errors();
+    test_drain_timeout();
+    test_counters();
+    test_irq();
+    if (errors != 0) $error("tb_asg_regs: %0d errors", errors);
+    else $display("PASS tb_asg_regs");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,191 @@
+// Unit clock enables, unit clock gates and SECDED event summing.
+`include "asg_defs.vh"
+
+module asg_pwr (
+    input  wire                                       clk,
+    input  wire                                       rst_n,
+    input  wire                                       job_active,
+    input  wire                                       job_clear,
+    input  wire                                       halted,
+    input  wire                                       par_rectify,
+    input  wire                                       m_axi_rvalid,
+    input  wire                                       m_axi_bvalid,
+    output wire                                       gclk_rd,
+    output wire                                       gclk_warp,
+    output wire                                       gclk_rcache_l,
+    output wire                                       gclk_rcache_r,
+    output wire                                       gclk_census,
+    output wire                                       gclk_cost,
+    output wire                                       gclk_sgm,
+    output wire                                       gclk_select,
+    output wire                                       gclk_post,
+    output wire                                       gclk_wr,
+    output wire                                       unit_rst_n,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] rcache_l_corr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] rcache_l_uncorr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] rcache_r_corr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] rcache_r_uncorr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] census_l_corr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] census_l_uncorr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] census_r_corr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] census_r_uncorr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] cost_corr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] cost_uncorr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] sgm_corr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] sgm_uncorr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] warp_corr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] warp_uncorr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] post_corr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] post_uncorr_cnt,
+    output wire [`ASG_RAM_CLASSES*`ASG_ECC_INC_W-1:0] ecc_corr_inc,
+    output wire [`ASG_RAM_CLASSES*`ASG_ECC_INC_W-1:0] ecc_uncorr_inc
+);
+
+  localparam CNT_W = `ASG_ECC_CNT_W;
+  localparam INC_W = `ASG_ECC_INC_W;
+  localparam CLASSES = `ASG_RAM_CLASSES;
+
+  // CLOCK ENABLES
+  // Every enable is forced on in reset and in the job_clear cycle, so that
+  // each gated unit sees its synchronous reset and clear.
+  wire enable_common = !rst_n || job_clear || job_active;
+  wire enable_rd = enable_common || m_axi_rvalid || halted;
+  wire enable_warp = !rst_n || job_clear || (job_active && par_rectify);
+  wire enable_rcache = enable_common;
+  wire enable_census = enable_common;
+  wire enable_cost = enable_common;
+  wire enable_sgm = enable_common;
+  wire enable_select = enable_common;
+  wire enable_post = enable_common;
+  wire enable_wr = enable_common || m_axi_bvalid || halted;
+
+  // UNIT RESET
+  // The job_clear pulse also resets the RAM wrappers of the pipeline units, so
+  // that a read still in flight at the end of a job cannot deliver its word
+  // into the next job after the unit clock has stopped.
+  assign unit_rst_n = rst_n & ~job_clear;
+
+  // CLOCK GATES
+  asg_clock_gate u_gate_rd (
+      .clk (clk),
+      .en  (enable_rd),
+      .gclk(gclk_rd)
+  );
+
+  asg_clock_gate u_gate_warp (
+      .clk (clk),
+      .en  (enable_warp),
+      .gclk(gclk_warp)
+  );
+
+  asg_clock_gate u_gate_rcache_l (
+      .clk (clk),
+      .en  (enable_rcache),
+      .gclk(gclk_rcache_l)
+  );
+
+  asg_clock_gate u_gate_rcache_r (
+      .clk (clk),
+      .en  (enable_rcache),
+      .gclk(gclk_rcache_r)
+  );
+
+  asg_clock_gate u_gate_census (
+      .clk (clk),
+      .en  (enable_census),
+      .gclk(gclk_census)
+  );
+
+  asg_clock_gate u_gate_cost (
+      .clk (clk),
+      .en  (enable_cost),
+      .gclk(gclk_cost)
+  );
+
+  asg_clock_gate u_gate_sgm (
+      .clk (clk),
+      .en  (enable_sgm),
+      .gclk(gclk_sgm)
+  );
+
+  asg_clock_gate u_gate_select (
+      .clk (clk),
+      .en  (enable_select),
+      .gclk(gclk_select)
+  );
+
+  asg_clock_gate u_gate_post (
+      .clk (clk),
+      .en  (enable_post),
+      .gclk(gclk_post)
+  );
+
+  asg_clock_gate u_gate_wr (
+      .clk (clk),
+      .en  (enable_wr),
+      .gclk(gclk_wr)
+  );
+
+  // SECDED EVENT SUMS
+  // A count is taken only in a cycle whose edge reaches the unit, because a
+  // stopped unit holds its rvalid and would otherwise be counted every cycle.
+  function [INC_W-1:0] gated;
+    input [CNT_W-1:0] count;
+    input enable;
+    begin
+      gated = enable ? {1'b0, count} : {INC_W{1'b0}};
+    end
+  endfunction
+
+  wire [CLASSES*INC_W-1:0] corr_sum;
+  wire [CLASSES*INC_W-1:0] uncorr_sum;
+
+  assign corr_sum[`ASG_RAM_CLASS_CACHE*INC_W+:INC_W] = gated(
+      rcache_l_corr_cnt, enable_rcache
+  ) + gated(
+      rcache_r_corr_cnt, enable_rcache
+  );
+  assign corr_sum[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] = gated(
+      census_l_corr_cnt, enable_census
+  ) + gated(
+      census_r_corr_cnt, enable_census
+  );
+  assign corr_sum[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] = gated(cost_corr_cnt, enable_cost);
+  assign corr_sum[`ASG_RAM_CLASS_PATH*INC_W+:INC_W] = gated(sgm_corr_cnt, enable_sgm);
+  assign corr_sum[`ASG_RAM_CLASS_GRID*INC_W+:INC_W] = gated(warp_corr_cnt, enable_warp);
+  assign corr_sum[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] = gated(post_corr_cnt, enable_post);
+
+  assign uncorr_sum[`ASG_RAM_CLASS_CACHE*INC_W+:INC_W] = gated(
+      rcache_l_uncorr_cnt, enable_rcache
+  ) + gated(
+      rcache_r_uncorr_cnt, enable_rcache
+  );
+  assign uncorr_sum[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] = gated(
+      census_l_uncorr_cnt, enable_census
+  ) + gated(
+      census_r_uncorr_cnt, enable_census
+  );
+  assign uncorr_sum[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] = gated(cost_uncorr_cnt, enable_cost);
+  assign uncorr_sum[`ASG_RAM_CLASS_PATH*INC_W+:INC_W] = gated(sgm_uncorr_cnt, enable_sgm);
+  assign uncorr_sum[`ASG_RAM_CLASS_GRID*INC_W+:INC_W] = gated(warp_uncorr_cnt, enable_warp);
+  assign uncorr_sum[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] = gated(post_uncorr_cnt, enable_post);
+
+  // Registered to keep the decoder, the unit count and the 32-bit counter
+  // add out of one cycle
+  reg [CLASSES*INC_W-1:0] corr_inc_reg;
+  reg [CLASSES*INC_W-1:0] uncorr_inc_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      corr_inc_reg   <= {CLASSES * INC_W{1'b0}};
+      uncorr_inc_reg <= {CLASSES * INC_W{1'b0}};
+    end else begin
+      corr_inc_reg   <= corr_sum;
+      uncorr_inc_reg <= uncorr_sum;
+    end
+  end
+
+  assign ecc_corr_inc   = corr_inc_reg;
+  assign ecc_uncorr_inc = uncorr_inc_reg;
+
+endmodule

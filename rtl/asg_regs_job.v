@@ -1,0 +1,228 @@
+// Job sequencer: start, end, drain, clear, abort flush and halt.
+`include "asg_defs.vh"
+
+module asg_regs_job (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        queue_empty,
+    input  wire        abort_request,
+    input  wire        wr_done,
+    input  wire        rd_idle,
+    input  wire        wr_idle,
+    input  wire        rd_resp,
+    input  wire        wr_resp,
+    input  wire        rd_bus_err,
+    input  wire        rd_prot_err,
+    input  wire        wr_bus_err,
+    input  wire        wr_prot_err,
+    input  wire        memerr_event,
+    output wire        job_start,
+    output wire        job_active,
+    output wire        job_stop,
+    output wire        job_clear,
+    output wire        halted,
+    output wire        aborting,
+    output wire        running,
+    output wire        load,
+    output wire        flush,
+    output wire        record_push,
+    output wire [ 3:0] record_status,
+    output wire        record_memerr,
+    output wire        abort_done,
+    output wire        error_event,
+    output wire        halt_event,
+    output wire        cycles_update,
+    output wire [31:0] cycles_value
+);
+
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] IDLE = 3'd0;
+  localparam [STATE_W-1:0] LOAD = 3'd1;
+  localparam [STATE_W-1:0] RUN = 3'd2;
+  localparam [STATE_W-1:0] DRAIN = 3'd3;
+  localparam [STATE_W-1:0] CLEAR = 3'd4;
+
+  localparam [3:0] UNDECIDED = 4'd0;
+  localparam TIMEOUT = `ASG_DRAIN_TIMEOUT;
+  localparam TIMER_W = $clog2(TIMEOUT + 1);
+
+  reg  [STATE_W-1:0] state_reg;
+  reg  [STATE_W-1:0] state_next;
+  reg  [        3:0] status_reg;
+  reg  [        3:0] status_next;
+  reg                started_reg;
+  reg                start_pulse_reg;
+  reg                aborting_reg;
+  reg                halted_reg;
+  reg                memerr_reg;
+  reg  [TIMER_W-1:0] quiet_cycles_reg;
+  reg  [       31:0] job_cycles_reg;
+
+  // RESPONSE EVENTS
+  wire               prot_error = rd_prot_err || wr_prot_err;
+  wire               bus_error = rd_bus_err || wr_bus_err;
+  wire               any_error = prot_error || bus_error;
+  wire [        3:0] error_status = prot_error ? `ASG_JOB_PROT_ERROR : `ASG_JOB_BUS_ERROR;
+  wire               units_idle = rd_idle && wr_idle;
+  wire               response = rd_resp || wr_resp;
+
+  // DRAIN TIMEOUT
+  // Counts drain cycles without any response while a burst is outstanding
+  wire               drain_quiet = (state_reg == DRAIN) && !response && !units_idle;
+  wire               drain_timeout = drain_quiet && (quiet_cycles_reg == TIMEOUT - 1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_cycles_reg <= {TIMER_W{1'b0}};
+    end else if (drain_quiet) begin
+      quiet_cycles_reg <= quiet_cycles_reg + 1'b1;
+    end else begin
+      quiet_cycles_reg <= {TIMER_W{1'b0}};
+    end
+  end
+
+  // NEXT STATE AND END STATUS
+  // An error or an abort decides the status only while it is undecided, so
+  // the first end reached is kept. A job left by wr_done is done only once
+  // no burst is outstanding, and errors in that drain still count as its end.
+  wire flush_mode = aborting_reg || halted_reg;
+  wire may_load = !flush_mode && !abort_request && !queue_empty;
+
+  always @(*) begin
+    state_next  = state_reg;
+    status_next = status_reg;
+    case (state_reg)
+      IDLE: begin
+        if (may_load) begin
+          state_next = LOAD;
+        end
+      end
+
+      LOAD: begin
+        if (abort_request) begin
+          state_next  = CLEAR;
+          status_next = `ASG_JOB_ABORTED;
+        end else begin
+          state_next = RUN;
+        end
+      end
+
+      RUN: begin
+        if (any_error) begin
+          state_next  = DRAIN;
+          status_next = error_status;
+        end else if (wr_done) begin
+          state_next = DRAIN;
+        end else if (abort_request) begin
+          state_next  = DRAIN;
+          status_next = `ASG_JOB_ABORTED;
+        end
+      end
+
+      DRAIN: begin
+        if (status_reg == UNDECIDED) begin
+          if (any_error) begin
+            status_next = error_status;
+          end else if (abort_request) begin
+            status_next = `ASG_JOB_ABORTED;
+          end else if (units_idle) begin
+            status_next = `ASG_JOB_DONE;
+          end
+        end
+        if (units_idle) begin
+          state_next = CLEAR;
+        end else if (drain_timeout) begin
+          state_next = CLEAR;
+          if (status_reg == UNDECIDED && !any_error) begin
+            status_next = `ASG_JOB_ABORTED;
+          end
+        end
+      end
+
+      CLEAR: begin
+        state_next  = IDLE;
+        status_next = UNDECIDED;
+      end
+
+      default: begin
+        state_next  = IDLE;
+        status_next = UNDECIDED;
+      end
+    endcase
+  end
+
+  wire error_decided = (status_reg == UNDECIDED) && any_error &&
+      ((state_reg == RUN) || (state_reg == DRAIN));
+
+  // SEQUENCER REGISTERS
+  wire flush_pop = (state_reg == IDLE) && flush_mode && !queue_empty;
+  wire abort_ack = (state_reg == IDLE) && aborting_reg && queue_empty;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg       <= IDLE;
+      status_reg      <= UNDECIDED;
+      started_reg     <= 1'b0;
+      start_pulse_reg <= 1'b0;
+      aborting_reg    <= 1'b0;
+      halted_reg      <= 1'b0;
+    end else begin
+      state_reg       <= state_next;
+      status_reg      <= status_next;
+      start_pulse_reg <= (state_reg == LOAD) && (state_next == RUN);
+
+      if ((state_reg == LOAD) && (state_next == RUN)) begin
+        started_reg <= 1'b1;
+      end else if (state_reg == CLEAR) begin
+        started_reg <= 1'b0;
+      end
+
+      if (abort_request) begin
+        aborting_reg <= 1'b1;
+      end else if (abort_ack) begin
+        aborting_reg <= 1'b0;
+      end
+
+      if (drain_timeout) begin
+        halted_reg <= 1'b1;
+      end
+    end
+  end
+
+  // MEMORY ERROR AND CYCLE COUNT OF THE RUNNING JOB
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      memerr_reg     <= 1'b0;
+      job_cycles_reg <= 32'd0;
+    end else if (state_reg == IDLE) begin
+      memerr_reg     <= 1'b0;
+      job_cycles_reg <= 32'd0;
+    end else begin
+      memerr_reg <= memerr_reg || memerr_event;
+      if ((state_reg == RUN) || (state_reg == DRAIN)) begin
+        job_cycles_reg <= job_cycles_reg + 32'd1;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign job_start     = start_pulse_reg;
+  assign job_active    = started_reg;
+  assign job_stop      = (state_reg == DRAIN) || (state_reg == CLEAR);
+  assign job_clear     = (state_reg == CLEAR);
+  assign halted        = halted_reg;
+  assign aborting      = aborting_reg;
+  assign running       = (state_reg != IDLE);
+  assign load          = (state_reg == IDLE) && may_load;
+  assign flush         = flush_pop;
+
+  assign record_push   = (state_reg == CLEAR) || flush_pop;
+  assign record_status = (state_reg == CLEAR) ? status_reg : `ASG_JOB_ABORTED;
+  assign record_memerr = (state_reg == CLEAR) && (memerr_reg || memerr_event);
+  assign abort_done    = abort_ack;
+  assign error_event   = error_decided;
+  assign halt_event    = drain_timeout;
+  assign cycles_update = (state_reg == CLEAR);
+  assign cycles_value  = job_cycles_reg;
+
+endmodule
