@@ -1,0 +1,242 @@
+asg_rd
+======
+
+asg_rd is the AXI4 read manager of the engine. It serves three clients, the
+left image (ARID 0), the right image (ARID 1) and the warp grid (ARID 2). A
+client asks for a byte range and gets back the bytes packed into 64-bit words
+from bit 0, in request order. Requests of different clients, and the bursts of
+one request, overlap freely: a client's next request is split while its
+earlier bursts are in flight, and up to eight bursts are outstanding at a
+time.
+
+The unit is built from these modules:
+
+- ``asg_rd_split`` (one per client) holds the client's current request and
+  prepares its next burst in a candidate register.
+- ``asg_rd`` arbitrates between the candidates, keeps the credits, drives AR,
+  keeps one tracker FIFO of outstanding bursts per ID (``asg_fifo``) and
+  classifies every R beat.
+- ``asg_rd_align`` (one per client) turns the routed R beats into packed
+  response words.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - job_stop, job_clear
+     - in
+     - 1, 1
+     - stop issuing, return to idle
+   * - m_axi_ar*, m_axi_r*
+     - out, in
+     - AXI4
+     - read address and data channels, 64-bit data, 4-bit IDs
+   * - s_req_c_valid, s_req_c_ready
+     - in, out
+     - 1, 1
+     - request handshake of client c (l, r, g)
+   * - s_req_c_addr, s_req_c_bytes
+     - in
+     - 32, 13
+     - first byte and length (1 to 4096) of the request
+   * - m_rsp_c_valid, m_rsp_c_data, m_rsp_c_last
+     - out
+     - 1, 64, 1
+     - response word, no ready
+   * - s_rsp_c_credit
+     - in
+     - 1
+     - the client has freed one response word
+   * - rd_idle
+     - out
+     - 1
+     - no burst outstanding and no AR waiting
+   * - rd_resp, rd_bus_err, rd_prot_err
+     - out
+     - 1, 1, 1
+     - one cycle per accepted R beat, and its class
+
+The parameters L_WORDS, R_WORDS and G_WORDS give each client's response
+buffer in words. Each must be at least 16.
+
+Bursts
+------
+
+A request is split into INCR bursts of 8-byte beats. The first burst starts
+at the beat that holds the first byte, and every burst ends at the first of
+these points:
+
+- 16 beats;
+- the last beat of a 4 KiB page;
+- the beat that holds the last byte of the request.
+
+Bursts therefore cover exactly the beats that hold requested bytes, in
+ascending order, and a request of 4096 bytes can take up to 257 beats in 18
+bursts. The splitter needs one cycle to accept a request and then loads one
+candidate per cycle, so a client with single-burst requests can issue a burst
+every second cycle.
+
+Credits and response words
+--------------------------
+
+Each client has a credit counter, set to its WORDS parameter after reset and
+after job_clear, raised by one for every ``s_rsp_c_credit`` pulse and lowered
+when a burst is loaded into the AR register. A burst is loaded only when the
+credit covers every word it will produce, so the client buffer never
+overflows and RREADY never waits for a client.
+
+The credit a burst takes is exact. With o the byte offset of the request
+start in its beat, the words produced by a burst of n beats are:
+
+- n, for an aligned request (o = 0);
+- n - 1 for the first burst of an unaligned request, because its first beat
+  only fills the carry register;
+- one more for the last burst when the last requested byte lies at or above
+  offset o in its beat, because the last beat then completes two words.
+
+Both corrections apply to a request with one burst. When the last burst has
+16 beats and needs 17 words, and the client buffer is smaller than 17 words,
+the splitter issues 15 beats and then the last beat as a burst of its own.
+This happens only for the grid client (16 words), whose requests are aligned
+in normal use.
+
+Arbitration and AR
+------------------
+
+A client is eligible when its candidate is valid and its credit covers the
+candidate. The arbiter grants round robin, starting after the client granted
+last, and loads the AR register when it is empty or being accepted, fewer than
+8 bursts are outstanding and job_stop is low. The outstanding count runs from
+the load to the beat that retires the burst, so the AR register itself counts.
+The AR payload is fixed apart from ID, address and length (SIZE 3, INCR,
+CACHE 4'b0011, PROT 0, QOS 0, LOCK 0).
+
+At the handshake, the burst's length, offset and its first, last and extra
+flags are written to the tracker FIFO of its ID, one cycle later. A tracker is
+8 entries deep, the outstanding limit.
+
+Responses
+---------
+
+RREADY is ``rst_n`` itself. The R channel is registered at the input, and the
+beat is classified in the next cycle against the head of its ID's tracker.
+The first rule that matches decides, so a beat counts once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Class
+     - Effect
+   * - RID above 2, or no burst of that ID in the tracker
+     - protocol error
+     - dropped, not counted toward any burst
+   * - RRESP EXOKAY
+     - protocol error
+     - counted toward the oldest burst of the ID
+   * - RLAST before the last beat
+     - protocol error
+     - retires the burst at that beat
+   * - RLAST low on the last beat
+     - protocol error
+     - retires the burst at that beat
+   * - RRESP SLVERR or DECERR
+     - bus error
+     - counted toward the burst
+   * - anything else
+     - normal
+     - counted toward the burst
+
+A beat that is not stray is delivered to its client whatever its class. The
+event pulses come one cycle after classification, so ``rd_idle`` and the
+pulse of the beat that retires the last burst rise together. The tracker
+entry is written in the cycle after the AR handshake, so a beat taken at the
+handshake edge, or a beat of a burst still waiting in the AR register, is
+stray.
+
+After an early RLAST the rest of that request is never delivered and its
+credit is not returned. The job ends with a protocol error anyway, and
+job_clear restores the credits.
+
+Realignment
+-----------
+
+The aligner keeps the upper seven bytes of the client's previous beat. For a
+request at offset o, the word of beat k is bytes o to 7 of beat k - 1
+followed by bytes 0 to o - 1 of beat k, and the extra word of the last beat
+is bytes o to 7 of that beat alone. The beat flags come from the tracker head:
+the first beat of the request produces no word when o is not 0, and the last
+beat of the request sets ``rsp_last`` on its last word.
+
+Words leave one per cycle from an output register. A beat that completes two
+words is always followed by the first beat of a new request, which produces at
+most one word, so a single pending register is enough. The bound checker
+asserts that a third word is never due.
+
+A beat accepted at edge t is classified in the cycle after t, its event
+pulse and aligner input are registered at edge t + 1, and its word is on
+``m_rsp_c_data`` from edge t + 2.
+
+Timing
+------
+
+The AR outputs come from registers (ARVALID gated by rst_n), RREADY is rst_n,
+and the R inputs are registered before any logic. The splitter keeps the beats left in the request and the
+beats left in the page as counts, so a burst is sized by two small compares
+and the next address is one add. Synthesis of the unit alone at the slow
+corner, with 40% of the cycle taken by the port delays, meets a 7.0 ns clock
+(about 7,900 cells, 1,376 of them flops), so the 10.4 ns target has ample
+margin.
+
+Stop, clear and reset
+---------------------
+
+While job_stop is high no burst is loaded. A burst already in the AR register
+stays valid until it is accepted. job_clear empties the splitters, candidates,
+trackers, aligners and the AR register and restores the credits, exactly as
+reset does. The R input register and the event pulses are not cleared, so a
+beat taken in the clear cycle is still classified, as stray, and counted.
+While rst_n is low, ARVALID and RREADY are low and no request is accepted.
+
+Verification
+------------
+
+The bound checker (``asg_rd_sva``) asserts AR stability until ARREADY, the
+fixed AR fields, ARLEN at most 15, aligned addresses, no 4 KiB crossing, no
+new AR under job_stop, at most 8 bursts outstanding, that a granted burst is
+covered by its client's credit, that no client holds more words than its
+buffer, the request rules (1 to 4096 bytes, stable until ready), and at most
+one error class per beat.
+
+The unit testbench (``dv/unit/asg_rd``) has a memory model with latency of 40
+to 200 cycles, reordering and beat interleaving across IDs, random ARREADY
+and R gaps, and injection of SLVERR, DECERR, EXOKAY, early and missing RLAST,
+stray beats on unknown and idle IDs and late beats after a clear. Three
+client models issue random requests (1 to 4096 bytes, any alignment, often
+across a 4 KiB boundary) and directed corner requests, check every byte and
+``rsp_last`` against the memory function, check each AR against their own
+split of the requests, and return credits at random rates. The testbench
+counts each class of the memory's beats and compares the counts with the
+event pulses after every job. After every complete job, once the clients have
+consumed every word, each credit must be back at its buffer size, so no burst
+reserved a word it did not deliver. Jobs cover clean traffic with fast and slow
+credit, heavy back-pressure, errors, job_stop and job_clear in mid-traffic,
+reset in mid-traffic, and a request in the first cycle after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - seeds 1 to 20
+     - pass, under one second each
+   * - line coverage of asg_rd, asg_rd_split, asg_rd_align (seed 1)
+     - every line hit
+   * - most bursts outstanding
+     - 8

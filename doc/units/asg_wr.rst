@@ -1,0 +1,212 @@
+asg_wr
+======
+
+asg_wr is the AXI4 write manager. It takes one output pixel per transfer, in
+raster order, and writes the 16-bit disparity to the disparity plane (AWID 0)
+and the confidence byte to the confidence plane (AWID 1). Each plane has its
+own packer, which assembles strobed 64-bit beats and closes bursts inside one
+row. A burst is offered on AW only when all its beats are buffered, so W never
+waits for the pixel stream, and up to eight writes are outstanding.
+
+The unit is built from ``asg_wr`` (pixel counters, AW arbitration, W channel,
+B tracking, status) and two instances of ``asg_wr_pack``, with ``asg_fifo``
+buffers.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - job_start, job_stop, job_clear
+     - in
+     - 1, 1, 1
+     - load the plane geometry, stop issuing AW, return to idle
+   * - par_disp_addr, par_conf_addr
+     - in
+     - 32, 32
+     - plane base addresses, disparity base even
+   * - par_disp_stride, par_conf_stride
+     - in
+     - 16, 16
+     - row pitch in bytes, disparity pitch even
+   * - par_width, par_height
+     - in
+     - 16, 16
+     - image size
+   * - s_out_valid, s_out_ready
+     - in, out
+     - 1, 1
+     - pixel handshake
+   * - s_out_disp, s_out_conf, s_out_eol, s_out_eof
+     - in
+     - 16, 8, 1, 1
+     - pixel and markers
+   * - m_axi_aw*, m_axi_w*, m_axi_b*
+     - out, out, in
+     - AXI4
+     - write channels, 64-bit data, 4-bit IDs
+   * - wr_done
+     - out
+     - 1
+     - every byte of both planes written and answered OKAY, until job_clear
+   * - wr_idle
+     - out
+     - 1
+     - no write outstanding and no W beat due
+   * - wr_resp, wr_bus_err, wr_prot_err
+     - out
+     - 1, 1, 1
+     - one cycle per accepted B response, and its class
+
+The unit counts x and y from par_width and par_height. The markers are not
+used by the logic, and the bound checker compares them with its own count.
+
+Packing
+-------
+
+At job_start each packer loads its row address with the plane base. A pixel
+goes to the byte lane given by its address (2x bytes into the row for the
+disparity, x for the confidence) and sets the strobes of its bytes. A beat is
+complete when its last lane is filled or at the end of the row, so the first
+and last beats of a row carry only the row's bytes. A burst is closed after
+the beat that is:
+
+- its 16th beat;
+- the last beat of a 4 KiB page;
+- the last beat of the row.
+
+At the end of a row the packer adds the stride to its row address and starts
+the next beat at the new address. When the stride equals the row length and
+rows are not beat aligned, the next row starts inside the beat just written,
+so two bursts can start at the same address with disjoint strobes. Byte
+addresses still ascend, and every byte of a plane is written exactly once.
+
+A complete beat goes to the plane's beat buffer (32 beats, two full bursts)
+in the cycle it completes, and a closed burst's address and length go to the
+plane's burst buffer (8 entries) in the same cycle. ``s_out_ready`` is high
+while the job runs and no buffer is full, because one pixel can complete at
+most one beat and one burst of each plane.
+
+AW, W and B
+-----------
+
+When both planes have a closed burst waiting, AW alternates between them.
+The AW register is loaded when it is empty or being accepted, fewer than 8
+writes are outstanding and job_stop is low. The outstanding count runs from
+that load to the B response. Each plane's bursts leave in address order,
+because its burst buffer is a FIFO.
+
+The AW handshake pushes the plane and length into an order FIFO (8 entries).
+The W channel pops it in the next cycle, so no W beat precedes its AW, and
+sends the burst's beats from the plane's beat buffer through the W output
+register, with WLAST on the last. At the last beat the next burst is popped,
+so bursts follow each other without a gap.
+
+BREADY is ``rst_n``. The B channel is registered at the input and classified
+in the next cycle. Each ID has a count of bursts whose AW was accepted and
+whose B has not returned, raised in the cycle after the AW handshake. The
+first rule that matches decides:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Response
+     - Class
+     - Effect
+   * - BID above 1, or a count of zero for that ID
+     - protocol error
+     - dropped
+   * - BRESP EXOKAY
+     - protocol error
+     - retires the oldest write of the ID
+   * - BRESP SLVERR or DECERR
+     - bus error
+     - retires the oldest write of the ID
+   * - OKAY
+     - normal
+     - retires the oldest write of the ID
+
+The event pulses come one cycle after classification.
+
+Done, stop, clear and reset
+---------------------------
+
+``wr_done`` is registered and rises when the last pixel has been accepted,
+both burst buffers are empty, no AW or W beat is left, no write is
+outstanding and no response of the job was an error. It stays high until
+job_clear. An error response holds it low for the rest of the job, because
+such a job ends with an error status and never as done.
+
+While job_stop is high no AW is loaded, but an AW already valid stays valid
+until accepted and the W beats of every accepted AW are sent. ``wr_idle``
+then rises when the last B returns. job_clear empties the packers, buffers,
+AW and W registers and counts, exactly as reset does. The B input register
+and the event pulses are not cleared, so a response taken in the clear cycle
+is classified, as stray, and counted. While rst_n is low, AWVALID, WVALID
+and BREADY are low.
+
+Rates
+-----
+
+At two cycles per pixel the planes need 3 bytes every 2 cycles, 0.19 beats
+per cycle, well below what W carries at 25% back-pressure. A 64-pixel row
+takes 2 to 5 bursts per 128 cycles, and 8 writes in flight at about 120
+cycles of round trip carry about 8 bursts per 128 cycles. The beat buffers
+hold two bursts per plane, so a full burst can wait for AW while the next one
+fills, and they absorb input at one pixel per cycle. We measured no input
+stall in the unit testbench at two cycles per pixel, 100-cycle B latency and
+25% AW and W back-pressure, at widths 64 and 640.
+
+Timing
+------
+
+The AW and W outputs come from registers (the valids gated by rst_n), BREADY
+is rst_n, and the B inputs are registered before any logic. The packer forms the next row address a cycle ahead, so the pixel
+path holds no wide add. Synthesis of the unit alone at the slow corner, with
+40% of the cycle taken by the port delays, meets a 7.0 ns clock (about 26,400
+cells, 5,840 of them flops, most of them the two beat buffers).
+
+Verification
+------------
+
+The bound checker (``asg_wr_sva``) asserts AW and W stability until ready,
+the fixed AW fields, AWLEN at most 15, aligned addresses, no 4 KiB crossing,
+no new AW under job_stop, at most 8 writes outstanding, WLAST exactly on beat
+AWLEN + 1 of the burst at the head of the AW order, one contiguous strobe run
+per beat starting at the next byte due in its plane, bursts cut short only at
+a row or page end, non-decreasing AW addresses per plane, all rows written at
+wr_done, the input markers against its own count, and at most one error class
+per response.
+
+The unit testbench (``dv/unit/asg_wr``) has a byte memory that counts writes
+per byte, latency of 40 to 200 cycles, reordering across IDs, random AWREADY,
+WREADY and B gaps, and injection of SLVERR, DECERR, EXOKAY, stray B on unknown
+and idle IDs and late B after a clear. Jobs use random widths (64 to 1024),
+strides with and without slack, and bases at any alignment and just below a
+4 KiB boundary, with pixels every two cycles, every cycle or at random gaps.
+After every complete job each plane byte must have been written once with its
+value and no other byte written. ``wr_done`` must rise only after the last B,
+stay high until job_clear and stay low in stopped and failed jobs. Event
+counts are compared with the memory's classification after every job. Jobs
+also cover job_stop with closed bursts still buffered, job_clear with
+responses outstanding, reset in mid-traffic, and job_start in the first cycle
+after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - seeds 1 to 20
+     - pass, under one second each
+   * - line coverage of asg_wr, asg_wr_pack (seed 1)
+     - every line hit
+   * - input stall at two cycles per pixel, 100-cycle latency
+     - 0 cycles at widths 64 and 640
+   * - most writes outstanding
+     - 8

@@ -1,0 +1,160 @@
+// Splits one client read request into AXI bursts of 8-byte beats.
+`include "asg_defs.vh"
+
+module asg_rd_split #(
+    parameter MAX_WORDS = 64  // client credit, at least 16 words
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire job_clear,
+
+    // client request
+    input  wire                        s_req_valid,
+    output wire                        s_req_ready,
+    input  wire [     `ASG_ADDR_W-1:0] s_req_addr,
+    input  wire [`ASG_REQ_BYTES_W-1:0] s_req_bytes,
+
+    // next burst, taken by the arbiter
+    output wire                   m_burst_valid,
+    input  wire                   m_burst_ready,
+    output wire [`ASG_ADDR_W-4:0] m_burst_beat,
+    output wire [            3:0] m_burst_len,
+    output wire [            4:0] m_burst_words,
+    output wire                   m_burst_first,
+    output wire                   m_burst_last,
+    output wire [            2:0] m_burst_offset,
+    output wire                   m_burst_extra
+);
+
+  localparam BEAT_W = `ASG_ADDR_W - 3;  // beat address, byte address / 8
+  localparam LEN_W = 4;  // beats minus one
+  localparam WORDS_W = 5;  // response words of one burst, 0 to 17
+  localparam OFFSET_W = 3;  // byte offset inside a beat
+  localparam SPAN_W = 10;  // beat counts up to 513
+  localparam PAGE_BEATS = 512;  // beats in 4 KiB
+
+  // REQUEST STATE
+  reg                 active_reg;
+  reg  [  BEAT_W-1:0] next_beat_reg;
+  reg  [  SPAN_W-1:0] left_reg;  // beats of the request not yet in a burst
+  reg  [  SPAN_W-1:0] page_reg;  // beats to the end of the 4 KiB page
+  reg  [OFFSET_W-1:0] offset_reg;
+  reg                 extra_reg;
+  reg                 first_reg;
+
+  // CANDIDATE BURST
+  reg                 cand_valid_reg;
+  reg  [  BEAT_W-1:0] cand_beat_reg;
+  reg  [   LEN_W-1:0] cand_len_reg;
+  reg  [ WORDS_W-1:0] cand_words_reg;
+  reg                 cand_first_reg;
+  reg                 cand_last_reg;
+  reg  [OFFSET_W-1:0] cand_offset_reg;
+  reg                 cand_extra_reg;
+
+  wire                accept;
+  wire                load;
+  wire [        12:0] tail;  // offset of the last requested byte from the first beat
+  wire                skip_first;
+
+  reg  [         4:0] beats;
+  reg                 last;
+  reg                 trim;
+  reg  [ WORDS_W-1:0] words;
+
+  assign s_req_ready = !active_reg && rst_n;
+  assign accept      = s_req_valid && s_req_ready;
+  assign load        = active_reg && (!cand_valid_reg || m_burst_ready);
+
+  // When the last requested byte sits at or above the start offset in its
+  // beat, the last beat of an unaligned request completes two words.
+  assign tail        = {10'd0, s_req_addr[2:0]} + s_req_bytes - 1'b1;
+  assign skip_first  = first_reg && (offset_reg != 3'd0);
+
+  // BURST SIZE
+  always @(*) begin
+    beats = 5'd16;
+    if (left_reg < 10'd16) begin
+      beats = left_reg[4:0];
+    end
+    if (page_reg < {5'd0, beats}) begin
+      beats = page_reg[4:0];
+    end
+    last = ({5'd0, beats} == left_reg);
+
+    // A last burst of 16 beats can need 17 words. A client with less credit
+    // gets 15 beats here and the tail in a burst of its own.
+    trim = (MAX_WORDS < 17) && (beats == 5'd16) && last && extra_reg && !skip_first;
+    if (trim) begin
+      beats = 5'd15;
+      last  = 1'b0;
+    end
+    words = beats - {4'd0, skip_first} + {4'd0, last && extra_reg};
+  end
+
+  // REQUEST REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      active_reg    <= 1'b0;
+      first_reg     <= 1'b0;
+      next_beat_reg <= {BEAT_W{1'b0}};
+      left_reg      <= {SPAN_W{1'b0}};
+      page_reg      <= {SPAN_W{1'b0}};
+      offset_reg    <= {OFFSET_W{1'b0}};
+      extra_reg     <= 1'b0;
+    end else if (accept) begin
+      active_reg    <= 1'b1;
+      first_reg     <= 1'b1;
+      next_beat_reg <= s_req_addr[`ASG_ADDR_W-1:3];
+      left_reg      <= tail[12:3] + 1'b1;
+      page_reg      <= PAGE_BEATS[SPAN_W-1:0] - {1'b0, s_req_addr[11:3]};
+      offset_reg    <= s_req_addr[2:0];
+      extra_reg     <= (s_req_addr[2:0] != 3'd0) && (tail[2:0] >= s_req_addr[2:0]);
+    end else if (load) begin
+      first_reg     <= 1'b0;
+      next_beat_reg <= next_beat_reg + {{(BEAT_W - 5) {1'b0}}, beats};
+      left_reg      <= left_reg - {5'd0, beats};
+      if ({5'd0, beats} == page_reg) begin
+        page_reg <= PAGE_BEATS[SPAN_W-1:0];
+      end else begin
+        page_reg <= page_reg - {5'd0, beats};
+      end
+      if (last) begin
+        active_reg <= 1'b0;
+      end
+    end
+  end
+
+  // CANDIDATE REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      cand_valid_reg <= 1'b0;
+    end else if (load) begin
+      cand_valid_reg <= 1'b1;
+    end else if (m_burst_ready) begin
+      cand_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      cand_beat_reg   <= next_beat_reg;
+      cand_len_reg    <= beats[LEN_W-1:0] - 1'b1;
+      cand_words_reg  <= words;
+      cand_first_reg  <= first_reg;
+      cand_last_reg   <= last;
+      cand_offset_reg <= offset_reg;
+      cand_extra_reg  <= extra_reg && last;
+    end
+  end
+
+  assign m_burst_valid  = cand_valid_reg;
+  assign m_burst_beat   = cand_beat_reg;
+  assign m_burst_len    = cand_len_reg;
+  assign m_burst_words  = cand_words_reg;
+  assign m_burst_first  = cand_first_reg;
+  assign m_burst_last   = cand_last_reg;
+  assign m_burst_offset = cand_offset_reg;
+  assign m_burst_extra  = cand_extra_reg;
+
+endmodule
