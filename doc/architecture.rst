@@ -180,7 +180,10 @@ bits 7:0 of its first response word, and the last word of a request, marked by
 starts each client with the credit given by its ``CLIENT_WORDS`` parameter
 after reset and job_clear, and issues a burst only when the client's credit
 covers every word the burst can produce. asg_rd splits a request into bursts
-at 16 beats and at 4 KiB boundaries. The clients use ARID 0 (left), 1 (right)
+at 16 beats and at 4 KiB boundaries. A request always returns its full number
+of words: beats that a burst loses to an early RLAST are delivered as zero
+words, so the client's framing holds while the job ends with a protocol
+error. The clients use ARID 0 (left), 1 (right)
 and 2 (grid).
 
 The gradients bus holds g_left, g_upleft, g_up and g_upright, in that order

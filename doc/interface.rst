@@ -202,8 +202,8 @@ APB port
 
 Every access completes in its access phase with no wait state
 (``s_apb_pready`` high whenever ``rst_n`` is high). ``s_apb_pslverr`` is
-asserted for an address that is not in the register map and for a write to a
-read-only register. Such writes have no effect, and such reads return 0.
+asserted for an address that is not in the register map (including one that is
+not a multiple of 4) and for a write to a read-only register. Such writes have no effect, and such reads return 0.
 Writes honour ``s_apb_pstrb`` byte by byte. Bits marked reserved read as 0 and
 ignore writes.
 
@@ -371,7 +371,7 @@ Register map
      - CNT_CYCLES
      - RO
      - 0
-     - cycles of the last job that ended
+     - cycles of the last job that ended, from its start to its end
    * - 0x114
      - CNT_MISSES
      - RO
@@ -487,7 +487,8 @@ response of one job can reach the next one.
 Every accepted job produces exactly one completion record, in acceptance
 order, which raises IRQ_STATUS.COMPLETE. A bus or protocol error also raises
 IRQ_STATUS.ERROR. When both kinds of error arrive in the same cycle, the status
-is protocol error. Queued jobs are not affected by an error of the running job.
+is protocol error, and an error in the same cycle as an abort request decides
+the status over the abort. Queued jobs are not affected by an error of the running job.
 
 CMD.ABORT ends the running job and every queued job. STATUS.ABORTING is high
 from the write until the acknowledge. The running job's record is aborted,
@@ -560,8 +561,10 @@ aligned address and never crosses a 4 KiB boundary. At most 8 read bursts and
 8 write bursts are outstanding. A read burst covers only beats that hold at
 least one byte of a job's input plane row. Each write burst lies inside one row
 of an output plane, and its strobes mark exactly the bytes of that row, so every
-byte of an output plane is written exactly once per job, no other byte is
-written, and the bursts of each plane are issued in ascending address order.
+byte of an output plane is written exactly once per job and no other byte is
+written. The bursts of each plane are issued with non-decreasing AWADDR and
+ascending bytes. Where a row starts inside the last beat of the row before, two
+bursts share that beat address with disjoint strobes.
 Bursts of the two planes interleave in any order. AW is issued only when every
 W beat of the burst is ready, and W beats follow the order of AW.
 
@@ -570,8 +573,8 @@ in issue order within one ID. RREADY and BREADY are never held low by a full
 buffer, because a read burst is issued only when room for all its beats is
 reserved.
 
-Every response is classified as follows. A response breaking two rules counts
-once.
+Every response is classified as follows. A response breaking two rules takes
+the class of the first row it matches and counts once.
 
 .. list-table::
    :header-rows: 1
