@@ -11,6 +11,9 @@ CONFIGS      = default:1024:128:16 sweep_a:256:64:8 sweep_b:512:128:32 \
 SHELL        = bash
 
 RTL_F     = rtl/asg.f
+SRAM_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+SRAM_LIBS   = -y $(SRAM_MODELS) -v $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+              -v $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
 VERILATOR ?= verilator
 SLANG     ?= slang
 
@@ -21,19 +24,28 @@ all: lint test elab
 # LINT
 lint: lint-verilator lint-slang
 
-lint-verilator:
+check-pdk:
+	@test -n "$(PDK_ROOT)" && test -d "$(SRAM_MODELS)" || \
+	  { echo "PDK_ROOT does not point at the IHP SG13G2 kit"; exit 1; }
+
+lint-verilator: check-pdk
 	@set -e; for c in $(CONFIGS); do \
 	  IFS=: read n w d l <<< "$$c"; \
-	  echo "lint verilator $$n"; \
+	  echo "lint verilator $$n, behavioural RAM"; \
 	  $(VERILATOR) --lint-only -Wall -Irtl +define+ASG_BEHAVIOURAL_RAM -f $(RTL_F) \
 	    --top-module asg_top -GMAX_WIDTH=$$w -GMAX_DISP=$$d -GLANES=$$l || exit 1; \
+	  echo "lint verilator $$n, SRAM macros"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) $(SRAM_LIBS) +define+FUNCTIONAL \
+	    dv/lint.vlt --top-module asg_top -GMAX_WIDTH=$$w -GMAX_DISP=$$d -GLANES=$$l || exit 1; \
 	done
 
-lint-slang:
+lint-slang: check-pdk
 	@set -e; for c in $(CONFIGS); do \
 	  IFS=: read n w d l <<< "$$c"; \
 	  echo "lint slang $$n"; \
-	  $(SLANG) -q --top asg_top -Irtl -DASG_BEHAVIOURAL_RAM -f $(RTL_F) \
+	  $(SLANG) -q -Werror --top asg_top -Irtl -DASG_BEHAVIOURAL_RAM -f $(RTL_F) \
+	    -G MAX_WIDTH=$$w -G MAX_DISP=$$d -G LANES=$$l || exit 1; \
+	  $(SLANG) -q -Werror --top asg_top -Irtl -f $(RTL_F) $(SRAM_LIBS) --libext .v \
 	    -G MAX_WIDTH=$$w -G MAX_DISP=$$d -G LANES=$$l || exit 1; \
 	done
 
