@@ -1,0 +1,171 @@
+// Bound checker of asg_cost: handshakes, markers and group order.
+`include "asg_defs.vh"
+
+module asg_cost_sva #(
+    parameter MAX_WIDTH = 1024,
+    parameter MAX_DISP  = 128,
+    parameter LANES     = 16
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         job_start,
+    input logic                         job_clear,
+    input logic [     `ASG_WIDTH_W-1:0] par_width,
+    input logic [    `ASG_HEIGHT_W-1:0] par_height,
+    input logic [     `ASG_NDISP_W-1:0] par_ndisp,
+    input logic [       `ASG_WIN_W-1:0] par_window,
+    input logic                         s_dl_valid,
+    input logic                         s_dl_ready,
+    input logic [    `ASG_CENSUS_W-1:0] s_dl_data,
+    input logic [     `ASG_GRADS_W-1:0] s_dl_grads,
+    input logic                         s_dl_poison,
+    input logic                         s_dl_eol,
+    input logic                         s_dl_eof,
+    input logic                         s_dr_valid,
+    input logic                         s_dr_ready,
+    input logic [    `ASG_CENSUS_W-1:0] s_dr_data,
+    input logic                         s_dr_poison,
+    input logic                         s_dr_eol,
+    input logic                         s_dr_eof,
+    input logic                         m_cost_valid,
+    input logic                         m_cost_ready,
+    input logic [LANES*`ASG_COST_W-1:0] m_cost_data,
+    input logic [     `ASG_GRADS_W-1:0] m_cost_grads,
+    input logic                         m_cost_flag,
+    input logic                         m_cost_first,
+    input logic                         m_cost_last,
+    input logic                         m_cost_eol,
+    input logic                         m_cost_eof,
+    input logic [   `ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
+    input logic [   `ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
+);
+
+  localparam LANES_LOG2 = $clog2(LANES);
+
+  default clocking @(posedge clk);
+  endclocking
+  // A job clear may drop the inputs in mid-transfer, as every unit returns
+  // to idle together.
+  default disable iff (!rst_n || job_clear);
+
+  wire left_take = s_dl_valid && s_dl_ready;
+  wire right_take = s_dr_valid && s_dr_ready;
+  wire cost_take = m_cost_valid && m_cost_ready;
+
+  // INPUT HANDSHAKES
+  a_inputs_in_step :
+  assert property (left_take == right_take);
+
+  a_left_hold :
+  assert property (s_dl_valid && !s_dl_ready && !job_clear |=> s_dl_valid && $stable(
+      {s_dl_data, s_dl_grads, s_dl_poison, s_dl_eol, s_dl_eof}
+  ));
+
+  a_right_hold :
+  assert property (s_dr_valid && !s_dr_ready && !job_clear |=> s_dr_valid && $stable(
+      {s_dr_data, s_dr_poison, s_dr_eol, s_dr_eof}
+  ));
+
+  // OUTPUT HANDSHAKE
+  a_cost_hold :
+  assert property (m_cost_valid && !m_cost_ready && !job_clear |=> m_cost_valid && $stable(
+      {m_cost_data, m_cost_grads, m_cost_flag, m_cost_first, m_cost_last, m_cost_eol, m_cost_eof}
+  ));
+
+  a_cost_idle_after_clear :
+  assert property (job_clear |=> !m_cost_valid);
+
+  a_ecc_bounded :
+  assert property ((ecc_corr_cnt + ecc_uncorr_cnt) <= 8);
+
+  // MARKERS
+  // Columns, rows and groups are counted here from the job size, and every
+  // marker must sit on exactly the transfer that the count names.
+  int in_col;
+  int in_row;
+  int out_group;
+  int out_col;
+  int out_row;
+  int groups;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_clear || job_start) begin
+      in_col    <= 0;
+      in_row    <= 0;
+      out_group <= 0;
+      out_col   <= 0;
+      out_row   <= 0;
+      groups    <= int'(par_ndisp >> LANES_LOG2);
+    end else begin
+      if (left_take) begin
+        if (in_col == int'(par_width) - 1) begin
+          in_col <= 0;
+          in_row <= in_row + 1;
+        end else begin
+          in_col <= in_col + 1;
+        end
+      end
+      if (cost_take) begin
+        if (out_group == groups - 1) begin
+          out_group <= 0;
+          if (out_col == int'(par_width) - 1) begin
+            out_col <= 0;
+            out_row <= out_row + 1;
+          end else begin
+            out_col <= out_col + 1;
+          end
+        end else begin
+          out_group <= out_group + 1;
+        end
+      end
+    end
+  end
+
+  a_left_eol :
+  assert property (left_take |-> s_dl_eol == (in_col == int'(par_width) - 1));
+  a_right_eol :
+  assert property (right_take |-> s_dr_eol == (in_col == int'(par_width) - 1));
+  a_left_eof :
+  assert property (left_take |-> s_dl_eof == (s_dl_eol && in_row == int'(par_height) - 1));
+  a_right_eof :
+  assert property (right_take |-> s_dr_eof == (s_dr_eol && in_row == int'(par_height) - 1));
+  a_left_rows :
+  assert property (left_take |-> in_row < int'(par_height));
+
+  a_cost_first :
+  assert property (cost_take |-> m_cost_first == (out_group == 0));
+  a_cost_last :
+  assert property (cost_take |-> m_cost_last == (out_group == groups - 1));
+  a_cost_eol :
+  assert property (cost_take |-> m_cost_eol == (m_cost_last && out_col == int'(par_width) - 1));
+  a_cost_eof :
+  assert property (cost_take |-> m_cost_eof == (m_cost_eol && out_row == int'(par_height) - 1));
+  a_cost_rows :
+  assert property (cost_take |-> out_row < int'(par_height));
+
+  // every group of one pixel carries the same gradients and flag
+  logic [`ASG_GRADS_W-1:0] pixel_grads;
+  logic                    pixel_flag;
+  always_ff @(posedge clk) begin
+    if (cost_take && m_cost_first) begin
+      pixel_grads <= m_cost_grads;
+      pixel_flag  <= m_cost_flag;
+    end
+  end
+
+  a_cost_pixel_side :
+  assert property (cost_take && !m_cost_first |->
+      m_cost_grads == pixel_grads && m_cost_flag == pixel_flag);
+
+  c_cost_stall :
+  cover property (m_cost_valid && !m_cost_ready);
+  c_cost_eof :
+  cover property (cost_take && m_cost_eof);
+
+endmodule
+
+bind asg_cost asg_cost_sva #(
+    .MAX_WIDTH(MAX_WIDTH),
+    .MAX_DISP (MAX_DISP),
+    .LANES    (LANES)
+) u_sva (.*);

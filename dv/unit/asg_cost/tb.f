@@ -1,0 +1,1 @@
+dv/unit/asg_cost/tb_asg_cost.sv
