@@ -1,0 +1,1 @@
+dv/unit/asg_post/tb_asg_post.sv

@@ -1,0 +1,1 @@
+dv/unit/asg_select/tb_asg_select.sv
