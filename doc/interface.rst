@@ -785,7 +785,7 @@ of its class and sets the memory-error flag of the pixels named here:
        poisoned
      - as for cache data
    * - median lines
-     - each value of the word is taken as 0xFFFF
+     - each value of the word is taken as 0xFFFF and its margin as 0
      - the pixels whose median window holds such a value
 
 A left pixel's costs use a left descriptor when it lies in the pixel's
