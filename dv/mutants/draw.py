@@ -47,7 +47,7 @@ def candidates(files):
                 continue
             if not ASSIGN.search(code) and not code.strip().startswith(("if", "else if")):
                 continue
-            if not any(old in code for old, _ in OPERATORS):
+            if mutate(text) is None:
                 continue
             kind = "control" if CONTROL_HINT.search(code) else "data"
             out.append((f.relative_to(ROOT).as_posix(), n, kind, text))
@@ -63,11 +63,21 @@ def shuf(lines, seed):
     return res.stdout.splitlines()
 
 
+ASSIGN_SPLIT = re.compile(r"^(\s*(?:assign\s+)?[\w\[\]\s:+*\-`'{},.]+?\s(?:<=|=)\s)(.*)$")
+
+
 def mutate(text):
+    """Apply the first operator that occurs in the expression of the line.
+
+    The assignment itself (the target and its = or <=) is never changed, so a
+    mutant always parses as the same kind of statement.
+    """
+    code, sep, comment = text.partition("//")
+    m = ASSIGN_SPLIT.match(code)
+    head, expr = (m.group(1), m.group(2)) if m else ("", code)
     for old, new in OPERATORS:
-        code, sep, comment = text.partition("//")
-        if old in code:
-            return code.replace(old, new, 1) + sep + comment
+        if old in expr:
+            return head + expr.replace(old, new, 1) + sep + comment
     return None
 
 
