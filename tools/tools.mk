@@ -10,9 +10,16 @@ NPROC    ?= $(shell nproc)
 
 # ELABORATION CHECK
 # Refuses latches (the clock gate is kept as a black box), combinational loops,
-# undriven and multiply driven nets.
-ELAB_CMD  = $(SYNTH) lint --rules chip --no-latches --blackbox asg_clock_gate \
-            --ignore-assertions
+# undriven and multiply driven nets. The SRAM macros are declared by the PDK's
+# own models, read as trusted files and kept as black boxes.
+SG13G2_SRAM_MODELS = $(sort $(wildcard $(SG13G2_SRAM_DIR)/verilog/RM_IHPSG13_*_c?_bm_bist.v))
+SG13G2_SRAM_CORES  = $(SG13G2_SRAM_DIR)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+                     $(SG13G2_SRAM_DIR)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
+ELAB_CMD  = $(if $(SG13G2_SRAM_MODELS),,$(error no SRAM models under $(SG13G2_SRAM_DIR), check PDK_ROOT)) \
+            $(SYNTH) lint --rules chip --no-latches --blackbox asg_clock_gate \
+            --ignore-assertions \
+            $(addprefix --ours ,$(SG13G2_SRAM_CORES) $(SG13G2_SRAM_MODELS)) \
+            $(addprefix --blackbox ,$(basename $(notdir $(SG13G2_SRAM_MODELS))))
 
 # SIMULATION
 # Compiles and runs in one call; exits 1 on $$error or a failed assertion.
@@ -24,6 +31,12 @@ SIM_RANDOM_INIT = -initreg random:
 SG13G2_LIB_DIR  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib
 SG13G2_LEF_DIR  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef
 SG13G2_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SYNTH_SLOW_LIB  = $(SG13G2_LIB_DIR)/sg13g2_stdcell_slow_1p08V_125C.lib
+SYNTH_CORNER   ?= slow
+SYNTH_PVT_slow  = slow_1p08V_125C
+SYNTH_PVT_typ   = typ_1p20V_25C
+SYNTH_CELL_LIB  = $(SG13G2_LIB_DIR)/sg13g2_stdcell_$(SYNTH_PVT_$(SYNTH_CORNER)).lib
 SYNTH_TECH_LEF  = $(SG13G2_LEF_DIR)/sg13g2_tech.lef
-SYNTH_FLAGS     = --threads $(NPROC) --same-polarity --lef $(SYNTH_TECH_LEF)
+SYNTH_SRAM_LIBS = $(sort $(wildcard $(SG13G2_SRAM_DIR)/lib/RM_IHPSG13_*_bm_bist_$(SYNTH_PVT_$(SYNTH_CORNER)).lib))
+
+# Same barred cells as the layout platform, so the netlist needs no remapping.
+SYNTH_DONT_USE  = sg13g2_lgcp_1 sg13g2_slgcp_1 sg13g2_sighold sg13g2_dfrbp_2
