@@ -1,5 +1,6 @@
 # Ansbach-SGM build, check and test entry points.
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD_DIR ?= build
 PYTHON    ?= python3
