@@ -185,7 +185,8 @@ sampled on the rising edge of ``clk``.
 Reset
 -----
 
-While ``rst_n`` is low, ``s_apb_pready``, ``irq``, every AXI valid output and
+From the first rising edge of ``clk`` with ``rst_n`` low until the first edge
+with ``rst_n`` high, ``s_apb_pready``, ``irq``, every AXI valid output and
 every AXI ready output are low, so no port accepts a transfer. Reset clears all
 control state: the queue, the completion FIFO, the counters, the interrupt
 status and enable, the descriptor registers and the job tag counter. AXI
@@ -201,7 +202,7 @@ APB port
 --------
 
 Every access completes in its access phase with no wait state
-(``s_apb_pready`` high whenever ``rst_n`` is high). ``s_apb_pslverr`` is
+(``s_apb_pready`` high in every access phase outside reset). ``s_apb_pslverr`` is
 asserted for an address that is not in the register map (including one that is
 not a multiple of 4) and for a write to a read-only register. Such writes have no effect, and such reads return 0.
 Writes honour ``s_apb_pstrb`` byte by byte. Bits marked reserved read as 0 and
@@ -376,7 +377,7 @@ Register map
      - CNT_MISSES
      - RO
      - 0
-     - cache strip fills of both cameras
+     - cache strip fills of both cameras (rectify only)
    * - 0x120 + 4k
      - ECC_CORR[k]
      - RO
@@ -497,7 +498,10 @@ status. Each queued job then gets an aborted record, in acceptance order. After
 the last record is pushed, ABORTING falls and IRQ_STATUS.ABORT_DONE is set.
 An abort with no running or queued job is acknowledged in the next cycle. A
 write of SUBMIT and ABORT together is an abort followed by a refused SUBMIT.
-No AR or AW is issued from the abort request to the start of the next job.
+No AR or AW valid is newly raised later than two cycles after the access
+phase of the ABORT write, nor later than six cycles after the first error
+response of a job, until the next job starts. A valid already raised is held
+until its handshake, as AXI requires.
 
 A drain that sees no response for DRAIN_TIMEOUT (4096) consecutive cycles while
 a burst is still outstanding means the memory has lost a response. The engine
