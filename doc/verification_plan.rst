@@ -1,0 +1,521 @@
+Top-level verification plan
+===========================
+
+The top level is verified at its ports only. A SystemVerilog testbench drives
+``asg_top`` through an APB4 requester and answers its AXI4 manager with a
+memory model, and every expected value comes from the Python reference model
+in ``dv/model``, which is written from the interface specification and never
+from the RTL. Each test is a case folder written by a Python generator: a
+memory image, a command script and the expected output planes. The testbench
+runs the script, compares the planes byte by byte and checks every record and
+counter that the script names.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - File
+     - Role
+   * - tb_top
+     - ``dv/tb/tb_top.sv``
+     - clock (96 MHz), reset, the engine with MAX_WIDTH, MAX_DISP and LANES
+       set by ``-G``, the script interpreter and a cycle watchdog
+   * - APB requester
+     - ``dv/tb/tb_apb_host.sv``
+     - read and write transfers with a PSLVERR check, random PPROT
+   * - AXI4 memory
+     - ``dv/tb/tb_axi_mem.sv``
+     - sparse byte memory, fault injection, counts of the error responses it
+       has had accepted
+   * - scoreboard
+     - ``dv/tb/tb_scoreboard.sv``
+     - output bytes against the expected planes, read and write address rules
+   * - checkers
+     - ``dv/sva/asg_top_sva.sv``
+     - AXI4 and APB4 rules, bound to ``asg_top``
+   * - generators
+     - ``dv/tests/casegen.py``, ``dv/tests/top_tests.py``
+     - case folders and the test list
+   * - runner
+     - ``dv/run_tests.py``
+     - one build per configuration, generation, runs, known issues
+
+The memory model draws a latency of 40 to 200 cycles per burst, or a fixed
+latency for throughput runs. It returns bursts of different IDs out of order,
+either burst by burst or with beats interleaved, and keeps the order within
+an ID. AR, AW and W ready and R and B valid are dropped at random with set
+probabilities. An address range can answer SLVERR or DECERR on reads, writes
+or both. The responses a correct memory never sends can each be injected at
+a chosen burst: an unknown RID, an unknown BID, RLAST early, RLAST missing,
+EXOKAY on R or B, and a lost R or B burst. The model is reset with the engine.
+
+The scoreboard holds the expected bytes of each output plane row. A write
+outside those rows, a second write of one byte, a burst spanning two rows and
+a burst below the previous one of its plane are errors at once. Reads are
+checked beat by beat against the input plane rows, and a new AR or AW after
+an abort, or after the first error response of a job, is an error once a
+short grace period has passed. Rows of a job that is aborted or ends in error
+may be written, but are not compared.
+
+Tests start from a random register state (``+verilator+rand+reset+2``) with a
+fixed seed per test. A test passes only when its last line is
+``PASS <test>`` and the simulator exits with 0. Any failed check, assertion
+or watchdog stops it with a ``FAIL`` line that names the script line.
+
+Case folders
+------------
+
+A case folder holds ``mem.txt`` (memory preload, lines of a hexadecimal
+address and the hexadecimal bytes from it), the expected output rows in the
+same format after ``plane N`` lines (``plane N partial`` for the rows of a job
+that may not finish), the input rows that may be read, and ``script.txt``.
+Numbers in the script are hexadecimal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Action
+   * - ``load``, ``expect``, ``reads``
+     - preload memory, set the expected output rows, set the readable rows
+   * - ``latency``, ``ready_low``, ``gap``, ``reorder``
+     - memory timing: latency range, percentage of ready drops and valid
+       gaps, 0 in order, 1 bursts reordered across IDs, 2 beats interleaved
+   * - ``err_range``, ``fault``
+     - SLVERR or DECERR range on reads, writes or both, one illegal response
+       at a chosen burst
+   * - ``write``, ``write_err``, ``read``, ``read_err``, ``read_le``,
+       ``read_ge``
+     - APB transfer with the expected PSLVERR, and an expected value under a
+       mask or a bound
+   * - ``submit``, ``abort``, ``abort_at``, ``reset``, ``reset_at``,
+       ``wait_reset``
+     - CMD writes and resets, now, at a cycle or after a number of bursts
+   * - ``wait``, ``wait_irq``, ``wait_status``, ``record``
+     - wait for cycles, the interrupt, a STATUS value or a completion record,
+       each with a cycle limit
+   * - ``check_output``, ``check_counter``, ``check_idle``, ``stop_check``
+     - compare the planes, compare an error counter with the memory side,
+       require no burst outstanding, arm the no-new-burst check after an
+       error
+   * - ``perf``
+     - cycles per pixel from CNT_CYCLES against a limit
+   * - ``flip``
+     - arm a SECDED flip at a named RAM
+
+When ``check_output`` fails, the written bytes are saved as ``seen.txt`` in
+the case folder.
+
+Requirements
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Requirement
+   * - REQ-FUN-01
+     - Output planes are bit-exact against the reference model
+   * - REQ-FUN-02
+     - Widths 64, 65, 333 and 1024 (widths not a multiple of the burst)
+   * - REQ-FUN-03
+     - 8-bit and 12-bit pixels, with bits 15:12 of a 12-bit word ignored
+   * - REQ-FUN-04
+     - 1x1, 3x3 and 5x5 aggregation windows
+   * - REQ-FUN-05
+     - Rectification through the warp grid
+   * - REQ-FUN-06
+     - Disparity ranges from two lane groups to MAX_DISP
+   * - REQ-MEM-01
+     - Odd strides, unaligned plane bases, rows across 4 KiB
+   * - REQ-MEM-02
+     - AXI bursts INCR, 8-byte beats, at most 16 beats, aligned, inside 4 KiB,
+       fixed IDs, at most 8 reads and 8 writes outstanding
+   * - REQ-MEM-03
+     - Reads only inside input rows, each output byte written once, bursts of a
+       plane ascending
+   * - REQ-MEM-04
+     - Correct results under any latency, reordering across IDs and
+       back-pressure
+   * - REQ-REG-01
+     - Register reset values, access types, strobes and reserved bits
+   * - REQ-REG-02
+     - Every descriptor rule and refusal reason sets its REFUSE bit
+   * - REQ-JOB-01
+     - Four-entry queue with shadowed parameters and 8-bit tags
+   * - REQ-JOB-02
+     - One completion record per accepted job, interrupt and counters
+   * - REQ-JOB-03
+     - Abort with bursts in flight, no burst until the next job, next job exact
+   * - REQ-ERR-01
+     - SLVERR and DECERR end the job with bus error status
+   * - REQ-ERR-02
+     - Responses a correct memory never sends end the job with protocol error
+   * - REQ-ERR-03
+     - A lost response ends in the drain timeout and the halted state
+   * - REQ-RST-01
+     - Ports quiet in reset, reset values from any initial state
+   * - REQ-RST-02
+     - Reset in mid-traffic, then an APB access and a SUBMIT in the first
+       cycle after reset
+   * - REQ-ECC-01
+     - A single flip in any RAM class is corrected and counted
+   * - REQ-ECC-02
+     - A double flip applies the class rule, is counted and flags pixels
+   * - REQ-PERF-01
+     - At most 8.5 cycles per pixel at 640x480, D = 128, 16 lanes
+   * - REQ-PERF-02
+     - At most 2.3 cycles per pixel at 640x480, D = 32, 16 lanes
+   * - REQ-ACC-01
+     - At least 95% of non-occluded valid pixels within 1.0 pixel, density
+       at least 90%, on the 320x240 synthetic terrain pairs
+   * - REQ-ACC-02
+     - Subpixel RMS error at most 0.3 pixel on the slanted plane
+   * - REQ-BLD-01
+     - Correct results across the build parameters
+
+The throughput figures hold with the memory at a fixed 100-cycle latency and
+25% random back-pressure, which the throughput tests apply to AR, AW and W
+ready and to R and B valid. Cycles per pixel are CNT_CYCLES divided by W H.
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - MAX_WIDTH
+     - MAX_DISP
+     - LANES
+   * - w1024_d128_l16
+     - 1024
+     - 128
+     - 16
+   * - w256_d64_l8
+     - 256
+     - 64
+     - 8
+   * - w256_d128_l32
+     - 256
+     - 128
+     - 32
+   * - w16_d8_l4
+     - 16
+     - 8
+     - 4
+
+The first three builds cover both ends of MAX_WIDTH and MAX_DISP and every
+lane count while keeping the CI build time short. The fourth is the formal
+proof build, where one job shows that the small sizes still run jobs.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Requirements
+   * - TOP-REG-01 to 03
+     - every register after reset, unmapped addresses, writes to read-only
+       registers, random values with random strobes, reserved bits, W1C, CMD
+       reads 0; once per build
+     - REQ-REG-01, REQ-RST-01, REQ-BLD-01
+   * - TOP-REF-01 to 03
+     - 31 or 32 descriptors, each breaking chosen rules (both sides of every
+       limit),
+       REFUSE value, SUBMIT_TAG[8] low, STATUS unchanged, bit-wise W1C; once
+       per build
+     - REQ-REG-02, REQ-BLD-01
+   * - TOP-BYP-01 to 08
+     - bypass, 1x1 window, widths 64, 65, 333 and 1024 at D = 32 and 128,
+       random latency with reordering
+     - REQ-FUN-01, 02, 06, REQ-MEM-01
+   * - TOP-BYP-09
+     - D = 32, two lane groups in the default build
+     - REQ-FUN-06
+   * - TOP-PIX-01, 02
+     - 12-bit pixels with junk in bits 15:12, odd strides
+     - REQ-FUN-03, REQ-MEM-01
+   * - TOP-MEM-01, 02
+     - beat interleaving, 30% ready drop, 20% valid gaps, width 77
+     - REQ-MEM-01 to 04
+   * - TOP-MEM-03, 04
+     - fixed 100-cycle latency with back-pressure, and a 1 to 4 cycle
+       in-order memory
+     - REQ-MEM-04
+   * - TOP-BLD-01 to 04
+     - bypass jobs on the two smaller builds, 8 and 12 bits, one lane group
+       (LANES 32, D = 32)
+     - REQ-BLD-01, REQ-FUN-01, 06
+   * - TOP-BLD-05
+     - a 16x8 job with D = 8 on the proof build
+     - REQ-BLD-01, REQ-FUN-01
+   * - TOP-RST-01
+     - reset after 20 bursts of a job, read in the first cycle after it; reset
+       again, SUBMIT in the first cycle (refused, zero descriptor); then a
+       bit-exact job with tag 0
+     - REQ-RST-01, REQ-RST-02
+   * - TOP-PRF-01, 02
+     - 640x480 terrain pair, bypass, D = 128 and 32, limits 8.5 and 2.3
+     - REQ-PERF-01, 02
+   * - TOP-PRF-03, 04
+     - 640x480 with rectification, 12-bit identity grid and 8-bit radial grid
+     - REQ-PERF-01, 02, REQ-FUN-05
+   * - TOP-WIN-01 to 03
+     - 3x3 and 5x5 windows at D = 32, 64 and 128
+     - REQ-FUN-04
+   * - TOP-RCT-01 to 04
+     - identity and radial grids, 8 and 12 bits, width 1024, back-pressure
+     - REQ-FUN-05
+   * - TOP-QUE-01
+     - five jobs submitted back to back, sixth refused QUEUE_FULL, descriptor
+       rewritten while jobs wait, five records in order, five planes exact
+     - REQ-JOB-01, 02
+   * - TOP-QUE-02
+     - three records left unread, one running and four queued jobs, SUBMIT
+       refused with QUEUE_FULL and COMPL_FULL, ABORT, eight records in
+       acceptance order
+     - REQ-JOB-01 to 03, REQ-REG-02
+   * - TOP-ABT-01, 02
+     - abort after 12 or 30 bursts, with none or three queued jobs, records,
+       ABORT_DONE, no AR or AW afterwards, next job bit-exact
+     - REQ-JOB-01 to 03
+   * - TOP-ABT-03
+     - abort with nothing running, SUBMIT and ABORT in one write
+     - REQ-JOB-03, REQ-REG-02
+   * - TOP-ERR-01, 02, 11
+     - SLVERR on reads, DECERR on writes, SLVERR with a queued job
+     - REQ-ERR-01, REQ-JOB-01
+   * - TOP-ERR-03 to 08, 12
+     - unknown RID, early RLAST, missing RLAST, EXOKAY on R, unknown BID,
+       EXOKAY on B, early RLAST with a queued job
+     - REQ-ERR-02, REQ-JOB-01
+   * - TOP-ERR-09, 10
+     - lost R burst and lost B, then ABORT, drain timeout, HALTED, SUBMIT
+       refused, reset
+     - REQ-ERR-03
+   * - TOP-ECC-01 to 12
+     - one single and one double flip per RAM class, mid-frame
+     - REQ-ECC-01, 02
+   * - TOP-ACC-01 to 04
+     - 320x240 terrain pairs (8 bits, 12 bits, radial) and slanted plane,
+       bit-exact, and the model's output measured against ground truth
+     - REQ-ACC-01, 02
+
+Requirement coverage
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Tests
+   * - REQ-FUN-01
+     - TOP-BYP-01 to 08, TOP-BLD-01 to 03, every test that checks output
+   * - REQ-FUN-02
+     - TOP-BYP-01 to 08
+   * - REQ-FUN-03
+     - TOP-PIX-01, 02, TOP-BLD-02, TOP-RCT-03, TOP-ACC-02
+   * - REQ-FUN-04
+     - TOP-WIN-01 to 03
+   * - REQ-FUN-05
+     - TOP-RCT-01 to 04, TOP-PRF-03, 04, TOP-ACC-03
+   * - REQ-FUN-06
+     - TOP-BYP-05 to 09, TOP-BLD-04
+   * - REQ-MEM-01
+     - TOP-BYP-02, 03, TOP-PIX-01, TOP-MEM-02, TOP-RCT-02
+   * - REQ-MEM-02
+     - checkers in every test, TOP-MEM-01
+   * - REQ-MEM-03
+     - scoreboard in every test, TOP-MEM-01, 02
+   * - REQ-MEM-04
+     - TOP-MEM-01 to 04, random latency in every job test
+   * - REQ-REG-01
+     - TOP-REG-01 to 03
+   * - REQ-REG-02
+     - TOP-REF-01 to 03, TOP-QUE-01, 02, TOP-ABT-03, TOP-ERR-09, 10
+   * - REQ-JOB-01
+     - TOP-QUE-01, 02, TOP-ABT-02, TOP-ERR-11, 12
+   * - REQ-JOB-02
+     - every job test (record, interrupt, counters), TOP-QUE-02
+   * - REQ-JOB-03
+     - TOP-ABT-01 to 03, TOP-QUE-02
+   * - REQ-ERR-01
+     - TOP-ERR-01, 02, 11
+   * - REQ-ERR-02
+     - TOP-ERR-03 to 08, 12
+   * - REQ-ERR-03
+     - TOP-ERR-09, 10
+   * - REQ-RST-01
+     - reset checkers in every test, TOP-REG-01, TOP-RST-01
+   * - REQ-RST-02
+     - TOP-RST-01
+   * - REQ-ECC-01, 02
+     - TOP-ECC-01 to 12
+   * - REQ-PERF-01, 02
+     - TOP-PRF-01 to 04
+   * - REQ-ACC-01, 02
+     - TOP-ACC-01 to 04
+   * - REQ-BLD-01
+     - TOP-REG-02, 03, TOP-REF-02, 03, TOP-BLD-01 to 05
+
+Negative tests
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Injected fault or illegal request
+     - Expected reaction
+     - Test
+   * - descriptor breaking each rule
+     - REFUSE bits, nothing queued
+     - TOP-REF-01 to 03
+   * - SUBMIT with the queue full
+     - QUEUE_FULL, tag unchanged
+     - TOP-QUE-01
+   * - SUBMIT with eight completion entries reserved, then ABORT
+     - COMPL_FULL, one record per accepted job
+     - TOP-QUE-02
+   * - SUBMIT during an abort, SUBMIT when halted
+     - ABORTING, HALTED
+     - TOP-ABT-03, TOP-ERR-09, 10
+   * - unmapped address, write to a read-only register
+     - PSLVERR, no effect, read 0
+     - TOP-REG-01 to 03
+   * - SLVERR, DECERR
+     - status 3, IRQ ERROR, CNT_BUS_ERR
+     - TOP-ERR-01, 02, 11
+   * - unknown RID or BID, RLAST early or missing, EXOKAY
+     - status 4, IRQ ERROR, CNT_PROT_ERR
+     - TOP-ERR-03 to 08, 12
+   * - lost response
+     - drain timeout, HALTED, IRQ HALT, records pushed
+     - TOP-ERR-09, 10
+   * - reset in mid-traffic
+     - outstanding bursts abandoned, reset values
+     - TOP-RST-01
+   * - single and double SECDED flips
+     - class rule, counts, MEMERR
+     - TOP-ECC-01 to 12
+
+Checked counters
+----------------
+
+Every job test reads CNT_DONE and CNT_ABORTED against the register-level
+model, CNT_BUS_ERR and CNT_PROT_ERR against the responses the memory model
+had accepted, all twelve ECC counters against the model, and CNT_CYCLES
+against the ideal W H D / LANES as a lower bound. The throughput tests
+compare CNT_CYCLES with the limits. TOP-REG tests check every counter's
+reset value and CMD.CLEAR_COUNTERS. CNT_MISSES is read only for its reset
+value, because the model does not yet count cache fills.
+
+SECDED injection
+----------------
+
+A flip is armed by the script line ``flip SITE ADDR WRITES BIT [BIT]``. The
+testbench include ``dv/tb/tb_flip_sites.svh`` (compiled with
+``+define+ASG_TB_FLIP_SITES``) defines ``tb_flip(site, addr, writes, bit0,
+bit1)``, which maps each site name to the ``arm_flip(addr, writes, mask)``
+task of one behavioural RAM array by hierarchical name, with the mask built
+at that RAM's word width. Each test arms one flip mid-frame, one bit for a
+correctable and two bits for an uncorrectable error, and the model gets the
+damaged items of that word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - RAM
+     - Injection point
+     - Expected
+   * - 0 cache data
+     - asg_rcache data, left camera
+     - a word of a strip filled in row H/2
+     - ECC_CORR[0] or ECC_UNCORR[0] per read of that word, poisoned pixels
+   * - 1 census pixel lines
+     - asg_census line, right camera
+     - a word written in row H/2
+     - descriptors with the pixel in their window zero, flags
+   * - 2 descriptor lines
+     - asg_cost line, left camera
+     - a word written in row H/2
+     - descriptor zero in every use, flags
+   * - 3 path rows
+     - asg_sgm path row, vertical path
+     - a word written in row H/2
+     - path restart at the reading pixel, flag
+   * - 4 grid rows
+     - asg_warp ring
+     - a node of grid row 1
+     - node zero, interpolated pixels poisoned
+   * - 5 median lines
+     - asg_post disparity line
+     - a word written in row H/2
+     - value read as 0xFFFF, flags
+
+The word-to-pixel mapping of each class follows the RAM organisation in the
+unit notes, so these tests are written once those notes exist.
+
+Running
+-------
+
+``python3 dv/run_tests.py`` builds each configuration once into
+``build/top/<build>/`` and runs every test not tagged ``long``, in parallel.
+Tests are selected by ID (wildcards allowed) or tag, ``--long`` runs the
+640x480 throughput and accuracy tests, ``--all`` runs everything and
+``--list`` prints the selection. A test listed in ``dv/known_issues.txt``
+that fails is reported as known and does not fail the run. One that passes
+is reported as an unexpected pass and fails the run, so the list is kept
+true. The last line reads ``N passed, N failed``.
+
+Status
+------
+
+The testbench, checkers, generators and runner exist. Their mechanics were
+first shown on a throwaway stand-in engine that copied the left plane to the
+disparity plane: the scoreboard caught a wrong output byte and a write
+outside the planes, and the checkers caught a burst across 4 KiB and a
+missing WLAST.
+
+Against the integrated RTL, the default run passes every test of the first
+set, the windows, the queue, abort, bus errors, every illegal response and
+the drain timeout. The tests still listed in ``dv/known_issues.txt`` are:
+
+- rectification (TOP-RCT, TOP-PRF-03, 04, TOP-ACC-03), because the warp unit
+  and the cache mode are not built;
+- SECDED injection (TOP-ECC), which waits for the flip sites and the
+  word-to-pixel mapping of each RAM class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Result
+     - Target
+   * - TOP-PRF-01, 640x480, D = 128, bypass
+     - 8.01 cycles per pixel
+     - 8.5
+   * - TOP-PRF-02, 640x480, D = 32, bypass
+     - 2.01 cycles per pixel
+     - 2.3
+   * - TOP-ACC-01, terrain, 8 bits, 5x5
+     - 99.6% within 1 pixel, density 99.3%
+     - 95%, 90%
+   * - TOP-ACC-02, terrain, 12 bits, 5x5
+     - 99.7% within 1 pixel, density 97.9%
+     - 95%, 90%
+   * - TOP-ACC-04, slanted plane, 8 bits, 5x5
+     - subpixel RMS 0.11 pixel
+     - 0.3
+
+The accuracy figures are those of the reference model's output, which the
+engine matched bit for bit in the same tests. The throughput figures were
+measured without rectification. The rectified throughput runs and the
+radial accuracy scene have not been run to completion.

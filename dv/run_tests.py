@@ -1,0 +1,213 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+import traceback
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+
+import top_tests  # noqa: E402
+
+TB_FILES = ["dv/tb/tb_apb_host.sv", "dv/tb/tb_axi_mem.sv", "dv/tb/tb_scoreboard.sv",
+            "dv/tb/tb_top.sv"]
+KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
+TEST_TIMEOUT = 1800
+# Tests that also start the engine from unknown values (four-state), so that a
+# control register left out of reset shows up as X; all others start from
+# random values.
+X_START = {"TOP-REG-01", "TOP-RST-01", "TOP-BYP-01"}
+
+
+def load_known():
+    known = {}
+    if KNOWN_ISSUES.exists():
+        for line in KNOWN_ISSUES.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def select(tests, patterns, run_long, run_all):
+    chosen = []
+    for test in tests:
+        if patterns:
+            if any(re.fullmatch(p.replace("*", ".*"), test.test_id) or p in test.tags
+                   for p in patterns):
+                chosen.append(test)
+        elif run_all or run_long == ("long" in test.tags):
+            chosen.append(test)
+    return chosen
+
+
+def sim_command(config, test, case_dir):
+    """The simulator command that compiles and runs one case of tb_top."""
+    cfg = top_tests.BUILDS[config]
+    sva = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "sva").glob("*.sv"))
+    cmd = os.environ.get("SIM_CMD", "poppy sim --timescale 1ns/1ps").split()
+    cmd += ["+define+ASG_BEHAVIOURAL_RAM", "-Irtl", "-Idv/tb", "-f", "rtl/asg.f"]
+    cmd += TB_FILES + sva
+    cmd += ["--top", "tb_top", "-GMAX_WIDTH=%d" % cfg.max_width,
+            "-GMAX_DISP=%d" % cfg.max_disp, "-GLANES=%d" % cfg.lanes,
+            "--seed", str(test.seed), "--threads", "2"]
+    if test.test_id not in X_START:
+        cmd += ["--two-state=random:%d" % test.seed, "--two-state-module", "asg_top"]
+    return cmd + ["+test=%s" % test.test_id, "+case=%s" % case_dir]
+
+
+def build(config, out_dir, jobs, log, sim="verilator"):
+    """Verilate tb_top for one build configuration; returns (ok, binary or message).
+
+    The default simulator compiles each case itself, so nothing is built here.
+    """
+    if sim != "verilator":
+        return True, sim
+    cfg = top_tests.BUILDS[config]
+    mdir = out_dir / config
+    filelist = ROOT / "rtl" / "asg.f"
+    if not filelist.exists():
+        return False, "rtl/asg.f missing"
+    sva = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "sva").glob("*.sv"))
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", str(jobs),
+           "--timescale", "1ns/1ps",
+           "+define+ASG_BEHAVIOURAL_RAM", "-Irtl", "-Idv/tb", "-f", "rtl/asg.f"]
+    cmd += TB_FILES + sva
+    cmd += ["--top-module", "tb_top", "-GMAX_WIDTH=%d" % cfg.max_width,
+            "-GMAX_DISP=%d" % cfg.max_disp, "-GLANES=%d" % cfg.lanes, "-Mdir", str(mdir)]
+    mdir.mkdir(parents=True, exist_ok=True)
+    with open(mdir / "build.log", "w") as handle:
+        handle.write(" ".join(cmd) + "\n")
+        handle.flush()
+        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    binary = mdir / "Vtb_top"
+    if result.returncode != 0 or not binary.exists():
+        errors = [l for l in (mdir / "build.log").read_text().splitlines() if "%Error" in l]
+        return False, "build failed: %s" % (errors[0] if errors else "see %s" % log)
+    return True, binary
+
+
+def run_one(test, binary, out_dir):
+    """Generate and run one case; returns (passed, message, seconds)."""
+    start = time.time()
+    case_dir = out_dir / test.build / "cases" / test.test_id
+    try:
+        case = test.generate()
+    except Exception as err:  # a generator that cannot produce its case fails the test
+        return False, "generation failed: %s: %s" % (type(err).__name__, err), 0.0
+    if case_dir.exists():
+        shutil.rmtree(case_dir)
+    case.save(case_dir)
+    if binary == "poppy":
+        cmd = sim_command(test.build, test, case_dir)
+    else:
+        cmd = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+%d" % test.seed,
+               "+test=%s" % test.test_id, "+case=%s" % case_dir]
+    try:
+        result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, timeout=TEST_TIMEOUT, cwd=ROOT)
+    except subprocess.TimeoutExpired:
+        return False, "timed out after %d s" % TEST_TIMEOUT, time.time() - start
+    (case_dir / "run.log").write_text(" ".join(cmd) + "\n" + result.stdout)
+    lines = result.stdout.splitlines()
+    passed = result.returncode == 0 and any(l.startswith("PASS %s" % test.test_id)
+                                            for l in lines)
+    if passed:
+        perf = [l.strip() for l in lines if l.strip().startswith("perf:")]
+        return True, perf[0] if perf else "", time.time() - start
+    reasons = [l.strip() for l in lines
+               if "FAIL" in l or "%Error" in l or "Assertion" in l or "ERROR" in l
+               or re.match(r"^\S+:\d+: error", l)]
+    reason = reasons[0] if reasons else "exit code %d, no PASS line" % result.returncode
+    return False, reason, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("patterns", nargs="*", help="test IDs (wildcards allowed) or tags")
+    parser.add_argument("--list", action="store_true", help="list the selected tests")
+    parser.add_argument("--long", action="store_true", help="run only the tests tagged long")
+    parser.add_argument("--all", action="store_true", help="run every test")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--out", default=str(ROOT / "build" / "top"),
+                        help="build and case folder")
+    parser.add_argument("--sim", default="poppy", choices=("poppy", "verilator"),
+                        help="poppy compiles each case; verilator builds once per build")
+    args = parser.parse_args()
+
+    tests = select(top_tests.TESTS, args.patterns, args.long, args.all)
+    known = load_known()
+    if args.list:
+        for t in tests:
+            note = "  [known: %s]" % known[t.test_id] if t.test_id in known else ""
+            print("%-11s %-15s %-24s %s%s" % (t.test_id, t.build, ",".join(t.tags),
+                                              " ".join(t.reqs), note))
+        print("%d tests" % len(tests))
+        return 0
+    if not tests:
+        print("no test matches")
+        print("0 passed, 1 failed")
+        return 1
+
+    out_dir = Path(args.out).resolve()
+    configs = sorted({t.build for t in tests})
+    binaries = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs)) as pool:
+        share = max(1, args.jobs // len(configs))
+        futures = {c: pool.submit(build, c, out_dir, share, out_dir / c / "build.log",
+                                  args.sim)
+                   for c in configs}
+        for config, future in futures.items():
+            ok, value = future.result()
+            binaries[config] = value if ok else None
+            print("build %-15s %s" % (config, "ok" if ok else value), flush=True)
+
+    results = {}
+
+    def task(test):
+        binary = binaries[test.build]
+        if binary is None:
+            return test, False, "build %s failed" % test.build, 0.0
+        try:
+            return (test,) + run_one(test, binary, out_dir)
+        except Exception:
+            return test, False, traceback.format_exc().splitlines()[-1], 0.0
+
+    passed = failed = known_failed = 0
+    workers = max(1, args.jobs // 2) if args.sim == "poppy" else max(1, args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for test, ok, message, seconds in pool.map(task, tests):
+            results[test.test_id] = ok
+            if test.test_id in known:
+                if ok:
+                    status = "XPASS"
+                    failed += 1
+                    message = "listed in known_issues.txt but passes: %s" % message
+                else:
+                    status = "KNOWN"
+                    known_failed += 1
+                    message = "%s (%s)" % (known[test.test_id], message)
+            elif ok:
+                status = "PASS"
+                passed += 1
+            else:
+                status = "FAIL"
+                failed += 1
+            print("%-5s %-11s %6.1fs  %s" % (status, test.test_id, seconds, message),
+                  flush=True)
+
+    if known_failed:
+        print("%d known failures (dv/known_issues.txt)" % known_failed)
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

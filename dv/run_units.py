@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+"""Run the unit testbenches under dv/unit/ in the simulator.
+
+Each folder dv/unit/<unit>/ holds tb_<unit>.sv and tb.f. A test passes when the
+simulator exits 0 and prints "PASS"; a test named in dv/known_issues.txt that
+fails is reported as known. The last line is "N passed, N failed".
+"""
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[1]
+KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
+TIMEOUT = 900
+SEEDS = (1, 2)
+BUILD_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error|^%Error(?!: .*Assertion)|^%Error-", re.M)
+
+
+def load_known():
+    known = {}
+    if KNOWN_ISSUES.exists():
+        for line in KNOWN_ISSUES.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def sim_command(sim, unit, seed, root, params=()):
+    """The command that compiles and runs one unit testbench."""
+    tb_files = [l.strip() for l in (root / "dv" / "unit" / unit / "tb.f").read_text().splitlines()
+                if l.strip() and not l.startswith("#")]
+    sva = sorted(str(p.relative_to(root)) for p in (root / "dv" / "sva").glob("*.sv"))
+    top = "tb_%s" % unit
+    if sim == "poppy":
+        cmd = os.environ.get("SIM_CMD", "poppy sim --timescale 1ns/1ps").split()
+        cmd += ["+define+ASG_BEHAVIOURAL_RAM", "-Irtl", "-f", "rtl/asg.f"] + tb_files + sva
+        cmd += ["--top", top, "--seed", str(seed), "--threads", "2", "+seed=%d" % seed]
+        cmd += ["-G%s" % p for p in params]
+        return [cmd]
+    mdir = root / "build" / "unit" / unit
+    build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "4",
+             "+define+ASG_BEHAVIOURAL_RAM", "-Irtl", "-f", "rtl/asg.f"] + tb_files + sva
+    build += ["--top-module", top, "-Mdir", str(mdir)] + ["-G%s" % p for p in params]
+    run = [str(mdir / ("V" + top)), "+verilator+rand+reset+2",
+           "+verilator+seed+%d" % seed, "+seed=%d" % seed]
+    return [build, run]
+
+
+def run_unit(sim, unit, seed, root, log_dir):
+    start = time.time()
+    log = log_dir / ("%s_seed%d.log" % (unit, seed))
+    text = []
+    for cmd in sim_command(sim, unit, seed, root):
+        try:
+            res = subprocess.run(cmd, cwd=root, stdout=subprocess.PIPE,
+                                 stderr=subprocess.STDOUT, text=True, timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            log.write_text("\n".join(text) + "\ntimed out\n")
+            return False, "timed out after %d s" % TIMEOUT, time.time() - start
+        text.append(" ".join(shlex.quote(c) for c in cmd))
+        text.append(res.stdout)
+        if res.returncode != 0:
+            log.write_text("\n".join(text))
+            build = BUILD_ERROR.search(res.stdout)
+            if build and "ProcAssertFail" not in res.stdout and "PASS" not in res.stdout:
+                return False, "build error: %s" % build.group(0), time.time() - start
+            errors = [l.strip() for l in res.stdout.splitlines()
+                      if "rror" in l or "FAIL" in l or "failed" in l]
+            return False, errors[0] if errors else "exit code %d" % res.returncode, \
+                time.time() - start
+    log.write_text("\n".join(text))
+    if not any(l.startswith("PASS") for l in text[-1].splitlines()):
+        return False, "no PASS line", time.time() - start
+    return True, "", time.time() - start
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__)
+    ap.add_argument("units", nargs="*", help="units to run (default: all)")
+    ap.add_argument("--sim", default="poppy", choices=("poppy", "verilator"))
+    ap.add_argument("--seeds", default=",".join(str(s) for s in SEEDS))
+    ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--root", default=str(ROOT), help="tree to test (a mutant copy)")
+    ap.add_argument("--out", default=None, help="log folder")
+    args = ap.parse_args()
+
+    root = pathlib.Path(args.root).resolve()
+    units = args.units or sorted(p.name for p in (root / "dv" / "unit").iterdir()
+                                 if (p / "tb.f").exists())
+    seeds = [int(s) for s in args.seeds.split(",")]
+    log_dir = pathlib.Path(args.out or root / "build" / "unit_logs")
+    log_dir.mkdir(parents=True, exist_ok=True)
+    known = load_known()
+
+    jobs = [(u, s) for u in units for s in seeds]
+    workers = 1 if args.sim == "verilator" else max(1, args.jobs // 2)
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
+        futures = {pool.submit(run_unit, args.sim, u, s, root, log_dir): (u, s) for u, s in jobs}
+        for fut in concurrent.futures.as_completed(futures):
+            unit, seed = futures[fut]
+            ok, msg, secs = fut.result()
+            name = "UNIT-%s" % unit
+            if ok and name in known:
+                print("XPASS %-16s seed %d %6.1fs  listed in known_issues.txt but passes"
+                      % (unit, seed, secs))
+                failed += 1
+            elif ok:
+                print("PASS  %-16s seed %d %6.1fs" % (unit, seed, secs))
+                passed += 1
+            elif name in known:
+                print("KNOWN %-16s seed %d %6.1fs  %s (%s)" % (unit, seed, secs, known[name], msg))
+                known_failed += 1
+            else:
+                print("FAIL  %-16s seed %d %6.1fs  %s" % (unit, seed, secs, msg))
+                failed += 1
+            sys.stdout.flush()
+    if known_failed:
+        print("%d known failures (dv/known_issues.txt)" % known_failed)
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,206 @@
+module tb_scoreboard (
+    input logic        clk,
+    input logic        rst_n,
+
+    input logic [ 3:0] awid,
+    input logic [31:0] awaddr,
+    input logic [ 7:0] awlen,
+    input logic        awvalid,
+    input logic        awready,
+    input logic [63:0] wdata,
+    input logic [ 7:0] wstrb,
+    input logic        wlast,
+    input logic        wvalid,
+    input logic        wready,
+    input logic [ 3:0] arid,
+    input logic [31:0] araddr,
+    input logic [ 7:0] arlen,
+    input logic        arvalid,
+    input logic        arready
+);
+
+  typedef struct {
+    logic [31:0] addr;
+    int          beats;
+    int          sent;
+    int          row;       // row region of the first strobed byte, -1 before it
+  } wburst_t;
+
+  // EXPECTATIONS
+  logic [7:0]  expected[logic [31:0]];
+  int          row_of[logic [31:0]];     // plane * 65536 + row of each output byte
+  bit          partial[logic [31:0]];    // may be written, not compared (jobs that do not finish)
+  bit          read_ok[logic [28:0]];    // allowed 8-byte read beats
+  bit          check_reads = 0;
+
+  // OBSERVED
+  logic [7:0]  written[logic [31:0]];
+  logic [31:0] plane_last[int];          // last byte written per plane
+  wburst_t     aw_q[$];
+  int          w_pending = 0;            // W beats seen ahead of their AW
+  logic [63:0] w_data_q[$];
+  logic [7:0]  w_strb_q[$];
+  logic        w_last_q[$];
+
+  int          errors = 0;
+  int          max_report = 10;
+  longint      cycle = 0;
+  longint      forbid_after = -1;        // new AR or AW valid after this cycle is an error
+  longint      ar_rise = 0;
+  longint      aw_rise = 0;
+  logic        arvalid_q = 0;
+  logic        awvalid_q = 0;
+  int          bytes_written = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= max_report) $error("scoreboard: %s", msg);
+  endfunction
+
+  // LOADING
+  function automatic void expect_byte(logic [31:0] addr, logic [7:0] value, int row,
+                                      bit unchecked);
+    expected[addr] = value;
+    row_of[addr] = row;
+    if (unchecked) partial[addr] = 1'b1;
+  endfunction
+
+  function automatic void allow_read(logic [31:0] addr, int bytes);
+    for (logic [31:0] beat = addr >> 3; beat <= (addr + 32'(bytes) - 1) >> 3; beat++)
+      read_ok[beat[28:0]] = 1'b1;
+    check_reads = 1;
+  endfunction
+
+  // A new job with its own planes: forget earlier expectations and writes.
+  function automatic void clear();
+    expected.delete();
+    row_of.delete();
+    partial.delete();
+    written.delete();
+    plane_last.delete();
+    read_ok.delete();
+    check_reads = 0;
+    bytes_written = 0;
+  endfunction
+
+  function automatic void clear_writes();
+    written.delete();
+    plane_last.delete();
+    bytes_written = 0;
+  endfunction
+
+  // COMPARISON
+  function automatic int check_output(int max_list);
+    int mismatches = 0;
+    foreach (expected[addr]) begin
+      if (partial.exists(addr)) continue;
+      if (!written.exists(addr)) begin
+        mismatches++;
+        if (mismatches <= max_list)
+          $display("  byte 0x%08x never written, expected 0x%02x", addr, expected[addr]);
+      end else if (written[addr] !== expected[addr]) begin
+        mismatches++;
+        if (mismatches <= max_list)
+          $display("  byte 0x%08x written 0x%02x, expected 0x%02x", addr, written[addr],
+                   expected[addr]);
+      end
+    end
+    return mismatches;
+  endfunction
+
+  // Bytes written to the expected planes, one "addr value" line each, for failure analysis.
+  function automatic void dump(string name);
+    int fd;
+    fd = $fopen(name, "w");
+    if (fd == 0) return;
+    foreach (expected[addr])
+      if (written.exists(addr)) $fdisplay(fd, "%08x %02x", addr, written[addr]);
+    $fclose(fd);
+  endfunction
+
+  function automatic int outstanding_w();
+    return aw_q.size() + w_data_q.size();
+  endfunction
+
+  // WRITE BEAT CHECK
+  function automatic void take_beat(logic [63:0] data, logic [7:0] strb, logic last);
+    logic [31:0] base;
+    int plane;
+    base = {aw_q[0].addr[31:3], 3'b000} + 32'(aw_q[0].sent * 8);
+    for (int b = 0; b < 8; b++) begin
+      logic [31:0] addr;
+      addr = base + 32'(b);
+      if (!strb[b]) continue;
+      if (!expected.exists(addr)) begin
+        fail($sformatf("write to 0x%08x outside the output planes (AW 0x%08x)", addr,
+                       aw_q[0].addr));
+        continue;
+      end
+      if (aw_q[0].row < 0) begin
+        aw_q[0].row = row_of[addr];
+        plane = row_of[addr] >> 16;
+        if (plane_last.exists(plane) && addr <= plane_last[plane])
+          fail($sformatf("burst at 0x%08x of plane %0d not above the previous one (0x%08x)",
+                         aw_q[0].addr, plane, plane_last[plane]));
+      end else if (row_of[addr] != aw_q[0].row) begin
+        fail($sformatf("burst at 0x%08x spans two rows or planes", aw_q[0].addr));
+      end
+      if (written.exists(addr))
+        fail($sformatf("byte 0x%08x written twice", addr));
+      written[addr] = data[8*b+:8];
+      plane_last[row_of[addr] >> 16] = addr;
+      bytes_written++;
+    end
+    aw_q[0].sent++;
+    if (aw_q[0].sent == aw_q[0].beats || last) void'(aw_q.pop_front());
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      aw_q.delete();
+      w_data_q.delete();
+      w_strb_q.delete();
+      w_last_q.delete();
+      arvalid_q <= 1'b0;
+      awvalid_q <= 1'b0;
+    end else begin
+      arvalid_q <= arvalid && !arready;
+      awvalid_q <= awvalid && !awready;
+      if (arvalid && !arvalid_q) ar_rise = cycle;
+      if (awvalid && !awvalid_q) aw_rise = cycle;
+
+      if (arvalid && arready) begin
+        if (forbid_after >= 0 && ar_rise > forbid_after)
+          fail($sformatf("AR 0x%08x issued after the stop point (cycle %0d)", araddr, ar_rise));
+        if (check_reads)
+          for (int beat = 0; beat <= int'(arlen); beat++) begin
+            logic [31:0] addr;
+            addr = araddr + 32'(beat * 8);
+            if (!read_ok.exists(addr[31:3]))
+              fail($sformatf("read beat 0x%08x outside the input planes (AR 0x%08x)", addr,
+                             araddr));
+          end
+      end
+
+      if (awvalid && awready) begin
+        wburst_t burst;
+        if (forbid_after >= 0 && aw_rise > forbid_after)
+          fail($sformatf("AW 0x%08x issued after the stop point (cycle %0d)", awaddr, aw_rise));
+        burst.addr = awaddr;
+        burst.beats = int'(awlen) + 1;
+        burst.sent = 0;
+        burst.row = -1;
+        aw_q.push_back(burst);
+      end
+      if (wvalid && wready) begin
+        w_data_q.push_back(wdata);
+        w_strb_q.push_back(wstrb);
+        w_last_q.push_back(wlast);
+      end
+      while (aw_q.size() > 0 && w_data_q.size() > 0)
+        take_beat(w_data_q.pop_front(), w_strb_q.pop_front(), w_last_q.pop_front());
+    end
+  end
+
+endmodule

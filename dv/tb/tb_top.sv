@@ -1,0 +1,610 @@
+`include "asg_defs.vh"
+
+module tb_top #(
+    parameter int MAX_WIDTH = 1024,
+    parameter int MAX_DISP  = 128,
+    parameter int LANES     = 16
+);
+
+  localparam realtime HALF_PERIOD = 5.208ns;  // 96 MHz
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #(HALF_PERIOD) clk = ~clk;
+
+  // DUT PORTS
+  logic [11:0] s_apb_paddr;
+  logic        s_apb_psel;
+  logic        s_apb_penable;
+  logic        s_apb_pwrite;
+  logic [31:0] s_apb_pwdata;
+  logic [ 3:0] s_apb_pstrb;
+  logic [ 2:0] s_apb_pprot;
+  logic [31:0] s_apb_prdata;
+  logic        s_apb_pready;
+  logic        s_apb_pslverr;
+  logic [ 3:0] m_axi_awid;
+  logic [31:0] m_axi_awaddr;
+  logic [ 7:0] m_axi_awlen;
+  logic [ 2:0] m_axi_awsize;
+  logic [ 1:0] m_axi_awburst;
+  logic        m_axi_awlock;
+  logic [ 3:0] m_axi_awcache;
+  logic [ 2:0] m_axi_awprot;
+  logic [ 3:0] m_axi_awqos;
+  logic        m_axi_awvalid;
+  logic        m_axi_awready;
+  logic [63:0] m_axi_wdata;
+  logic [ 7:0] m_axi_wstrb;
+  logic        m_axi_wlast;
+  logic        m_axi_wvalid;
+  logic        m_axi_wready;
+  logic [ 3:0] m_axi_bid;
+  logic [ 1:0] m_axi_bresp;
+  logic        m_axi_bvalid;
+  logic        m_axi_bready;
+  logic [ 3:0] m_axi_arid;
+  logic [31:0] m_axi_araddr;
+  logic [ 7:0] m_axi_arlen;
+  logic [ 2:0] m_axi_arsize;
+  logic [ 1:0] m_axi_arburst;
+  logic        m_axi_arlock;
+  logic [ 3:0] m_axi_arcache;
+  logic [ 2:0] m_axi_arprot;
+  logic [ 3:0] m_axi_arqos;
+  logic        m_axi_arvalid;
+  logic        m_axi_arready;
+  logic [ 3:0] m_axi_rid;
+  logic [63:0] m_axi_rdata;
+  logic [ 1:0] m_axi_rresp;
+  logic        m_axi_rlast;
+  logic        m_axi_rvalid;
+  logic        m_axi_rready;
+  logic        irq;
+
+  asg_top #(
+      .MAX_WIDTH(MAX_WIDTH),
+      .MAX_DISP (MAX_DISP),
+      .LANES    (LANES)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_apb_paddr  (s_apb_paddr),
+      .s_apb_psel   (s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite (s_apb_pwrite),
+      .s_apb_pwdata (s_apb_pwdata),
+      .s_apb_pstrb  (s_apb_pstrb),
+      .s_apb_pprot  (s_apb_pprot),
+      .s_apb_prdata (s_apb_prdata),
+      .s_apb_pready (s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awqos  (m_axi_awqos),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arqos  (m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .irq          (irq)
+  );
+
+  tb_apb_host u_apb (
+      .clk    (clk),
+      .paddr  (s_apb_paddr),
+      .psel   (s_apb_psel),
+      .penable(s_apb_penable),
+      .pwrite (s_apb_pwrite),
+      .pwdata (s_apb_pwdata),
+      .pstrb  (s_apb_pstrb),
+      .pprot  (s_apb_pprot),
+      .prdata (s_apb_prdata),
+      .pready (s_apb_pready),
+      .pslverr(s_apb_pslverr)
+  );
+
+  tb_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
+  tb_scoreboard u_sb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready)
+  );
+
+  // RUN STATE
+  string  test_name = "unnamed";
+  string  case_dir = ".";
+  longint cycle = 0;
+  longint max_cycles = 64'd50_000_000;
+  longint idle_limit = 64'd100_000;   // bus silence that ends a wait for the engine
+  bit     expect_activity = 0;
+  int     failures = 0;
+  int     line_number = 0;
+  string  line_text;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // armed actions, fired from tick()
+  bit     abort_armed = 0;
+  longint abort_cycle = -1;
+  int     abort_bursts = -1;
+  bit     reset_armed = 0;
+  longint reset_cycle = -1;
+  int     reset_bursts = -1;
+  int     reset_hold = 4;
+  bit     reset_fired = 0;
+  int     stop_check = 0;            // arm the no-new-burst check at the first error response
+  longint job_cycle = 0;
+
+  function automatic void fail(string msg);
+    failures++;
+    $display("FAIL %s: line %0d (%s): %s", test_name, line_number, line_text, msg);
+  endfunction
+
+  function automatic int bursts();
+    return u_mem.ar_count + u_mem.aw_count;
+  endfunction
+
+  // APB ACCESS WITH RESPONSE CHECK
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb, input bit expect_err);
+    bit err;
+    u_apb.write(addr, data, strb, err);
+    if (err != expect_err)
+      fail($sformatf("write 0x%03x: PSLVERR %0d, expected %0d", addr, err, expect_err));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
+                          input bit expect_err);
+    bit err;
+    u_apb.read(addr, data, err);
+    if (err != expect_err)
+      fail($sformatf("read 0x%03x: PSLVERR %0d, expected %0d", addr, err, expect_err));
+  endtask
+
+  // RESET
+  // rst_n changes on a falling edge; the caller may start an APB setup phase at once.
+  task automatic do_reset(int hold);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (hold) @(posedge clk);
+    @(negedge clk);
+    u_mem.clear_stats();
+    u_sb.clear_writes();
+    rst_n = 1'b1;
+    u_apb.start_now = 1;
+    reset_fired = 1;
+  endtask
+
+  // ONE CYCLE WITH ARMED ACTIONS
+  task automatic tick();
+    @(posedge clk);
+    if (cycle > max_cycles) begin
+      fail($sformatf("watchdog: %0d cycles", cycle));
+      finish_test();
+    end
+    if (expect_activity && u_mem.cycle - u_mem.last_activity > idle_limit) begin
+      fail($sformatf("watchdog: no AXI handshake for %0d cycles while waiting for the engine",
+                     idle_limit));
+      finish_test();
+    end
+    if (stop_check > 0 && u_sb.forbid_after < 0 && u_mem.bus_err_sent + u_mem.prot_err_sent > 0)
+      u_sb.forbid_after = u_sb.cycle + longint'(stop_check);
+    if (abort_armed && ((abort_cycle >= 0 && cycle >= abort_cycle) ||
+                        (abort_bursts >= 0 && bursts() >= abort_bursts))) begin
+      abort_armed = 0;
+      do_abort();
+    end
+    if (reset_armed && ((reset_cycle >= 0 && cycle >= reset_cycle) ||
+                        (reset_bursts >= 0 && bursts() >= reset_bursts))) begin
+      reset_armed = 0;
+      do_reset(reset_hold);
+    end
+  endtask
+
+  // A request raised within two cycles of the access phase was decided before the engine
+  // could see the abort, so the no-new-burst check starts after that.
+  localparam int ABORT_GRACE = 1;  // edges after the access phase, counted from the next one
+
+  task automatic do_abort();
+    u_sb.forbid_after = -1;
+    reg_write(`ASG_REG_CMD, 32'h2, 4'hF, 1'b0);
+    u_sb.forbid_after = u_sb.cycle + longint'(ABORT_GRACE);
+  endtask
+
+  // FILE HELPERS
+  function automatic int hex_nibble(byte c);
+    if (c >= "0" && c <= "9") return int'(c) - 48;
+    if (c >= "a" && c <= "f") return int'(c) - 87;
+    if (c >= "A" && c <= "F") return int'(c) - 55;
+    return -1;
+  endfunction
+
+  // Lines of "addr hexbytes"; kind 0 preloads memory, 1 expected output, 2 allowed reads.
+  function automatic int load_file(string name, int kind);
+    int fd;
+    int count = 0;
+    int row = -1;
+    int plane = 0;
+    bit unchecked = 0;
+    string text;
+    fd = $fopen({case_dir, "/", name}, "r");
+    if (fd == 0) begin
+      $display("FAIL %s: cannot open %s/%s", test_name, case_dir, name);
+      return -1;
+    end
+    while ($fgets(text, fd) > 0) begin
+      logic [31:0] addr;
+      int bytes;
+      string hex;
+      if (text.len() < 2 || text[0] == "#") continue;
+      if (text.substr(0, 5) == "plane ") begin
+        string word;
+        word = "";
+        void'($sscanf(text, "plane %d %s", plane, word));
+        unchecked = word == "partial";
+        continue;
+      end
+      if (kind == 2) begin
+        if ($sscanf(text, "%h %h", addr, bytes) != 2) return -1;
+        u_sb.allow_read(addr, bytes);
+        count++;
+        continue;
+      end
+      if ($sscanf(text, "%h %s", addr, hex) != 2) return -1;
+      row++;
+      for (int i = 0; i + 1 < hex.len(); i += 2) begin
+        int hi;
+        int lo;
+        hi = hex_nibble(hex[i]);
+        lo = hex_nibble(hex[i+1]);
+        if (hi < 0 || lo < 0) return -1;
+        if (kind == 0) u_mem.load_byte(addr + 32'(i / 2), 8'(hi * 16 + lo));
+        else
+          u_sb.expect_byte(addr + 32'(i / 2), 8'(hi * 16 + lo), plane * 65536 + row, unchecked);
+        count++;
+      end
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  // FINISH
+  task automatic finish_test();
+    int total;
+    total = failures + u_sb.errors + u_mem.errors;
+    if (total == 0) $display("PASS %s (%0d cycles)", test_name, cycle);
+    else begin
+      $display("FAIL %s: %0d check(s) failed", test_name, total);
+      $error("test failed");
+    end
+    $finish;
+  endtask
+
+  // SCRIPT INTERPRETER
+  task automatic run_script();
+    int fd;
+    string cmd;
+    fd = $fopen({case_dir, "/script.txt"}, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", case_dir, "/script.txt"});
+      finish_test();
+    end
+    while ($fgets(line_text, fd) > 0) begin
+      logic [31:0] a0, a1, a2, a3;
+      string s0;
+      int n;
+      line_number++;
+      if (line_text.len() > 0 && line_text[line_text.len()-1] == "\n")
+        line_text = line_text.substr(0, line_text.len() - 2);
+      if (line_text.len() == 0 || line_text[0] == "#") continue;
+      a0 = 0;
+      a1 = 0;
+      a2 = 0;
+      a3 = 0;
+      s0 = "";
+      void'($sscanf(line_text, "%s", cmd));
+
+      case (cmd)
+        "load": begin
+          void'($sscanf(line_text, "load %s", s0));
+          if (load_file(s0, 0) < 0) fail({"bad memory file ", s0});
+        end
+        "expect": begin
+          void'($sscanf(line_text, "expect %s", s0));
+          u_sb.clear();
+          if (load_file(s0, 1) < 0) fail({"bad expected-output file ", s0});
+        end
+        "reads": begin
+          void'($sscanf(line_text, "reads %s", s0));
+          if (load_file(s0, 2) < 0) fail({"bad read-region file ", s0});
+        end
+        "clear_writes": u_sb.clear_writes();
+        "latency": begin
+          void'($sscanf(line_text, "latency %h %h", a0, a1));
+          u_mem.set_latency(int'(a0), int'(a1));
+        end
+        "ready_low": begin
+          void'($sscanf(line_text, "ready_low %h", a0));
+          u_mem.ready_low_pct = int'(a0);
+        end
+        "gap": begin
+          void'($sscanf(line_text, "gap %h", a0));
+          u_mem.gap_pct = int'(a0);
+        end
+        "reorder": begin
+          void'($sscanf(line_text, "reorder %h", a0));
+          u_mem.reorder = int'(a0);
+        end
+        "err_range": begin
+          // err_range rd|wr|rw LO HI RESP
+          void'($sscanf(line_text, "err_range %s %h %h %h", s0, a0, a1, a2));
+          u_mem.add_err_range(a0, a1, a2[1:0], s0 != "wr", s0 != "rd");
+        end
+        "fault": begin
+          void'($sscanf(line_text, "fault %h %h", a0, a1));
+          u_mem.set_fault(int'(a0), int'(a1));
+        end
+        "reset": begin
+          void'($sscanf(line_text, "reset %h", a0));
+          do_reset(a0 == 0 ? 4 : int'(a0));
+        end
+        "write", "write_err": begin
+          n = $sscanf(line_text, "%s %h %h %h", s0, a0, a1, a2);
+          reg_write(a0[11:0], a1, n >= 4 ? a2[3:0] : 4'hF, cmd == "write_err");
+        end
+        "read", "read_err": begin
+          logic [31:0] value;
+          n = $sscanf(line_text, "%s %h %h %h", s0, a0, a1, a2);
+          if (n < 4) a2 = 32'hFFFF_FFFF;
+          reg_read(a0[11:0], value, cmd == "read_err");
+          if (cmd == "read_err") a1 = 0;
+          if ((value & a2) !== (a1 & a2))
+            fail($sformatf("read 0x%03x = 0x%08x, expected 0x%08x mask 0x%08x", a0[11:0], value,
+                           a1, a2));
+        end
+        "read_le", "read_ge": begin
+          logic [31:0] value;
+          void'($sscanf(line_text, "%s %h %h", s0, a0, a1));
+          reg_read(a0[11:0], value, 1'b0);
+          if (cmd == "read_le" ? value > a1 : value < a1)
+            fail($sformatf("read 0x%03x = 0x%08x, limit 0x%08x", a0[11:0], value, a1));
+        end
+        "check_counter": begin
+          // check_counter ADDR bus|prot|outstanding
+          logic [31:0] value;
+          int expected;
+          void'($sscanf(line_text, "check_counter %h %s", a0, s0));
+          expected = s0 == "bus" ? u_mem.bus_err_sent : u_mem.prot_err_sent;
+          reg_read(a0[11:0], value, 1'b0);
+          if (value != 32'(expected))
+            fail($sformatf("counter 0x%03x = %0d, memory side saw %0d", a0[11:0], value,
+                           expected));
+        end
+        "submit": begin
+          u_sb.forbid_after = -1;
+          job_cycle = cycle;
+          reg_write(`ASG_REG_CMD, 32'h1, 4'hF, 1'b0);
+        end
+        "abort": do_abort();
+        "abort_at": begin
+          // abort_at CYCLES_AFTER_LAST_SUBMIT | abort_at b BURSTS
+          n = $sscanf(line_text, "abort_at %s %h", s0, a0);
+          abort_armed = 1;
+          abort_cycle = -1;
+          abort_bursts = -1;
+          if (s0 == "b") abort_bursts = bursts() + int'(a0);
+          else begin
+            void'($sscanf(line_text, "abort_at %h", a0));
+            abort_cycle = job_cycle + longint'(a0);
+          end
+        end
+        "reset_at": begin
+          // reset_at b BURSTS HOLD | reset_at c CYCLES HOLD
+          void'($sscanf(line_text, "reset_at %s %h %h", s0, a0, a1));
+          reset_armed = 1;
+          reset_fired = 0;
+          reset_cycle = -1;
+          reset_bursts = -1;
+          reset_hold = a1 == 0 ? 4 : int'(a1);
+          if (s0 == "b") reset_bursts = bursts() + int'(a0);
+          else reset_cycle = cycle + longint'(a0);
+        end
+        "wait_reset": begin
+          void'($sscanf(line_text, "wait_reset %h", a0));
+          n = 0;
+          while (!reset_fired && n < int'(a0)) begin
+            tick();
+            n++;
+          end
+          if (!reset_fired) fail("armed reset did not happen");
+        end
+        "stop_check": begin
+          void'($sscanf(line_text, "stop_check %h", a0));
+          stop_check = int'(a0);
+          u_sb.forbid_after = -1;
+        end
+        "wait": begin
+          void'($sscanf(line_text, "wait %h", a0));
+          repeat (int'(a0)) tick();
+        end
+        "wait_irq": begin
+          void'($sscanf(line_text, "wait_irq %h", a0));
+          n = 0;
+          expect_activity = 1;
+          u_mem.last_activity = u_mem.cycle;
+          while (!irq && n < int'(a0)) begin
+            tick();
+            n++;
+          end
+          expect_activity = 0;
+          if (!irq) fail($sformatf("no interrupt within %0d cycles", a0));
+        end
+        "wait_status": begin
+          // wait_status MASK VALUE TIMEOUT, polls STATUS
+          logic [31:0] value;
+          void'($sscanf(line_text, "wait_status %h %h %h", a0, a1, a2));
+          n = 0;
+          expect_activity = 1;
+          u_mem.last_activity = u_mem.cycle;
+          forever begin
+            reg_read(`ASG_REG_STATUS, value, 1'b0);
+            if ((value & a0) == (a1 & a0) || n >= int'(a2)) break;
+            repeat (16) tick();
+            n += 18;
+          end
+          expect_activity = 0;
+          if ((value & a0) != (a1 & a0))
+            fail($sformatf("STATUS 0x%08x never matched 0x%08x mask 0x%08x", value, a1, a0));
+        end
+        "record": begin
+          // record EXPECTED MASK TIMEOUT, polls COMPLETION until VALID
+          logic [31:0] value;
+          void'($sscanf(line_text, "record %h %h %h", a0, a1, a2));
+          n = 0;
+          expect_activity = 1;
+          u_mem.last_activity = u_mem.cycle;
+          forever begin
+            reg_read(`ASG_REG_COMPLETION, value, 1'b0);
+            if (value[`ASG_COMPL_VALID] || n >= int'(a2)) break;
+            repeat (16) tick();
+            n += 18;
+          end
+          expect_activity = 0;
+          if ((value & a1) != (a0 & a1))
+            fail($sformatf("record 0x%08x, expected 0x%08x mask 0x%08x", value, a0, a1));
+        end
+        "check_output": begin
+          int mismatches;
+          mismatches = u_sb.check_output(8);
+          if (mismatches > 0) begin
+            u_sb.dump({case_dir, "/seen.txt"});
+            fail($sformatf("%0d output bytes differ (written bytes in seen.txt)", mismatches));
+          end
+          else $display("  output: %0d bytes match", u_sb.bytes_written);
+        end
+        "check_idle": begin
+          if (u_mem.outstanding() != 0 || u_sb.outstanding_w() != 0)
+            fail($sformatf("bursts still outstanding: memory %0d, W %0d", u_mem.outstanding(),
+                           u_sb.outstanding_w()));
+        end
+        "perf": begin
+          // perf PIXELS LIMIT_MILLI: cycles per pixel from CNT_CYCLES
+          logic [31:0] value;
+          void'($sscanf(line_text, "perf %h %h", a0, a1));
+          reg_read(`ASG_REG_CNT_CYCLES, value, 1'b0);
+          $display("  perf: %0d cycles, %0d pixels, %0.3f cycles per pixel (limit %0.3f)",
+                   value, a0, real'(value) / real'(a0), real'(a1) / 1000.0);
+          if (longint'(value) * 1000 > longint'(a0) * longint'(a1))
+            fail($sformatf("%0.3f cycles per pixel over the limit %0.3f",
+                           real'(value) / real'(a0), real'(a1) / 1000.0));
+        end
+        "flip": begin
+          // flip SITE ADDR WRITES BIT [BIT]: one or two stored bits of one RAM word
+`ifdef ASG_TB_FLIP_SITES
+          n = $sscanf(line_text, "flip %s %h %h %h %h", s0, a0, a1, a2, a3);
+          tb_flip(s0, a0, a1, int'(a2), n >= 5 ? int'(a3) : -1);
+`else
+          fail("SECDED injection sites are not compiled in (ASG_TB_FLIP_SITES)");
+`endif
+        end
+        "end": break;
+        default: fail({"unknown command ", cmd});
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+`ifdef ASG_TB_FLIP_SITES
+  `include "tb_flip_sites.svh"
+`endif
+
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("case=%s", case_dir));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("idle_limit=%d", idle_limit));
+    rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    run_script();
+    line_text = "end of script";
+    repeat (4) tick();
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,717 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+import casegen as C
+from casegen import M
+
+BUILDS = {
+    "w1024_d128_l16": M.Build(1024, 128, 16),
+    "w256_d64_l8": M.Build(256, 64, 8),
+    "w256_d128_l32": M.Build(256, 128, 32),
+    "w16_d8_l4": M.Build(16, 8, 4),
+}
+DEFAULT = "w1024_d128_l16"
+
+# memory settings
+RANDOM_LATENCY = [("latency", 40, 200), ("reorder", 1)]
+STRESS = [("latency", 40, 200), ("reorder", 2), ("ready_low", 30), ("gap", 20)]
+THROUGHPUT = [("latency", 100, 100), ("reorder", 1), ("ready_low", 25), ("gap", 25)]
+
+FIELD_MASKS = {
+    0x040: 0xFFFFFFFF, 0x044: 0xFFFFFFFF, 0x048: 0xFFFFFFFF, 0x04C: 0xFFFFFFFF,
+    0x050: 0xFFFFFFFF, 0x054: 0xFFFF, 0x058: 0xFFFF, 0x05C: 0xFFFF, 0x060: 0xFFFF,
+    0x064: 0xFFFF, 0x068: 0xFFFFFFFF, 0x06C: 0xFF, 0x070: 0xFFFFF, 0x074: 0xFF0FFF07,
+    0x078: 0x3,
+}
+READ_ONLY = [C.ID, C.VERSION, C.BUILD, C.SUBMIT_TAG, C.STATUS, C.COMPLETION,
+             C.CNT_DONE, C.CNT_ABORTED, C.CNT_BUS_ERR, C.CNT_PROT_ERR, C.CNT_CYCLES,
+             C.CNT_MISSES] + [C.ECC_CORR + 4 * k for k in range(6)] + \
+            [C.ECC_UNCORR + 4 * k for k in range(6)]
+UNMAPPED = [0x00C, 0x02C, 0x030, 0x03C, 0x07C, 0x080, 0x0FC, 0x118, 0x11C, 0x138, 0x13C,
+            0x158, 0x200, 0x800, 0xFFC]
+
+
+@dataclass
+class Test:
+    """One top-level test."""
+
+    test_id: str
+    reqs: list
+    gen: object
+    build: str = DEFAULT
+    tags: list = field(default_factory=list)
+    seed: int = 1
+    args: dict = field(default_factory=dict)
+
+    def generate(self):
+        rng = np.random.default_rng(self.seed)
+        return self.gen(self, BUILDS[self.build], rng, **self.args)
+
+
+# REGISTERS
+
+def gen_registers(test, build, rng):
+    case = C.Case(test.test_id, build)
+    case.comment("reset values")
+    fixed = {C.ID: 0x4153474D, C.VERSION: 0x00010000, C.BUILD: build.build_register()}
+    for offset in [C.ID, C.VERSION, C.BUILD, C.CMD, C.SUBMIT_TAG, C.STATUS, C.REFUSE,
+                   C.COMPLETION, C.IRQ_STATUS, C.IRQ_ENABLE] + sorted(FIELD_MASKS) + \
+            READ_ONLY[6:]:
+        case.read(offset, fixed.get(offset, 0))
+
+    case.comment("unmapped addresses")
+    for offset in UNMAPPED:
+        case.cmd("read_err", offset)
+        case.cmd("write_err", offset, int(rng.integers(0, 1 << 32)))
+
+    case.comment("read-only registers ignore writes")
+    for offset in READ_ONLY:
+        case.cmd("write_err", offset, 0xFFFFFFFF)
+    for offset in READ_ONLY:
+        case.read(offset, fixed.get(offset, 0))
+
+    case.comment("descriptor registers, full and partial strobes, reserved bits")
+    shadow = {}
+    for offset, mask in FIELD_MASKS.items():
+        value = int(rng.integers(0, 1 << 32))
+        case.write(offset, value)
+        shadow[offset] = value & mask
+    for offset in FIELD_MASKS:
+        case.read(offset, shadow[offset])
+    for offset, mask in FIELD_MASKS.items():
+        value = int(rng.integers(0, 1 << 32))
+        strobe = int(rng.integers(1, 15))
+        bytes_mask = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
+        case.write(offset, value, strobe)
+        shadow[offset] = ((shadow[offset] & ~bytes_mask) | (value & bytes_mask)) & mask
+    for offset in FIELD_MASKS:
+        case.read(offset, shadow[offset])
+
+    case.comment("interrupt enable, W1C status, write-only command")
+    case.write(C.IRQ_ENABLE, 0xFFFFFFFF)
+    case.read(C.IRQ_ENABLE, 0x1F)
+    case.write(C.IRQ_ENABLE, 0x00, 0x1)
+    case.read(C.IRQ_ENABLE, 0x00)
+    case.write(C.IRQ_STATUS, 0xFFFFFFFF)
+    case.read(C.IRQ_STATUS, 0)
+    case.write(C.REFUSE, 0xFFFFFFFF)
+    case.read(C.REFUSE, 0)
+    case.write(C.CMD, 0x4)
+    case.read(C.CMD, 0)
+    case.read(C.STATUS, 0)
+    case.cmd("wait", 20)
+    case.read(C.IRQ_STATUS, 0)
+    case.cmd("check_idle")
+    return case
+
+
+# REFUSED DESCRIPTORS
+
+def refusal_variants(build, base):
+    """(label, params) pairs that each break the descriptor rules in a chosen way."""
+    w = base.width
+    lanes = build.lanes
+    out = []
+
+    def v(label, **changes):
+        out.append((label, C.replace(base, **changes)))
+
+    v("width below MIN_WIDTH", width=build.min_width - 1)
+    v("width above MAX_WIDTH", width=build.max_width + 1)
+    v("width zero", width=0)
+    v("height 7", height=7)
+    v("height 2034", height=2034)
+    v("height 0xFFFF", height=0xFFFF)
+    if build.min_disp - lanes > 0:
+        v("D below MIN_DISP", ndisp=build.min_disp - lanes)
+    v("D zero", ndisp=0)
+    v("D above MAX_DISP", ndisp=build.max_disp + lanes)
+    v("D not a multiple of LANES", ndisp=build.min_disp + 1)
+    v("P1 128", p1=128)
+    v("P2 128", p2=128)
+    v("P1 and P2 255", p1=255, p2=255)
+    for window in (0, 2, 4, 6, 7):
+        v("window %d" % window, window=window)
+    v("odd left address, 12-bit", pix12=1, left_addr=base.left_addr | 1,
+      left_stride=2 * w, right_stride=2 * w, right_addr=base.right_addr & ~1)
+    v("odd right address, 12-bit", pix12=1, right_addr=base.right_addr | 1,
+      left_stride=2 * w, right_stride=2 * w, left_addr=base.left_addr & ~1)
+    v("odd disparity address", disp_addr=base.disp_addr | 1)
+    v("grid address not 8-aligned", rectify=1, grid_addr=base.grid_addr | 4,
+      grid_stride=8 * base.nx)
+    v("left stride below W", left_stride=w - 1)
+    v("right stride below W", right_stride=w - 1)
+    v("left stride below 2W, 12-bit", pix12=1, left_stride=2 * w - 2, right_stride=2 * w,
+      left_addr=base.left_addr & ~1, right_addr=base.right_addr & ~1)
+    v("odd right stride, 12-bit", pix12=1, left_stride=2 * w, right_stride=2 * w + 1,
+      left_addr=base.left_addr & ~1, right_addr=base.right_addr & ~1)
+    v("disparity stride below 2W", disp_stride=2 * w - 2)
+    v("odd disparity stride", disp_stride=2 * w + 1)
+    v("confidence stride below W", conf_stride=w - 1)
+    v("grid stride below 8 NX", rectify=1, grid_addr=base.grid_addr & ~7,
+      grid_stride=8 * base.nx - 8)
+    v("grid stride not a multiple of 8", rectify=1, grid_addr=base.grid_addr & ~7,
+      grid_stride=8 * base.nx + 4)
+    v("every rule", width=0, height=0, ndisp=0, p1=200, p2=200, window=0, pix12=1,
+      left_addr=1, right_addr=1, disp_addr=1, rectify=1, grid_addr=3, left_stride=0,
+      right_stride=0, disp_stride=0, conf_stride=0, grid_stride=0)
+    return out
+
+
+def gen_refusals(test, build, rng):
+    case = C.Case(test.test_id, build)
+    base = C.make_job(rng, build, min(333, build.max_width), 16, build.min_disp).params
+    case.write(C.IRQ_ENABLE, 0x1F)
+    for label, params in refusal_variants(build, base):
+        bits = M.validate(params, build)
+        assert bits, label
+        case.comment(label)
+        C.program(case, params)
+        case.cmd("submit")
+        case.read(C.REFUSE, M.refuse_mask(bits))
+        case.read(C.SUBMIT_TAG, 0)
+        case.read(C.STATUS, 0)
+        case.read(C.IRQ_STATUS, 0)
+        # clear one bit first to show the bits are separate
+        low = min(bits)
+        case.write(C.REFUSE, 1 << low)
+        case.read(C.REFUSE, M.refuse_mask(bits - {low}))
+        case.write(C.REFUSE, 0xFFFFFFFF)
+        case.read(C.REFUSE, 0)
+    case.read(C.CNT_DONE, 0)
+    case.read(C.COMPLETION, 0)
+    case.cmd("check_idle")
+    return case
+
+
+# BIT-EXACT JOBS
+
+def gen_job(test, build, rng, w, h, d, window=1, pix12=0, rectify=0, odd=True,
+            memory=RANDOM_LATENCY, grid="identity", perf=None, scene=None, **extra):
+    job = C.make_job(rng, build, w, h, d, window=window, pix12=pix12, rectify=rectify, odd=odd,
+                     grid=grid, **extra)
+    if scene is not None:
+        job.left, job.right, job.grid = scene_images(scene, job.params)
+    return C.single_job_case(test.test_id, build, job, memory=memory, perf_limit=perf)
+
+
+def scene_images(name, params):
+    import sys
+    sys.path.insert(0, str(C.ROOT / "dv" / "tests" / "cases"))
+    import gen_scenes
+    for entry in gen_scenes.SCENES:
+        if entry[0] == name:
+            scene = gen_scenes.make_scene(*entry[1:])
+            assert scene["left"].shape == (params.height, params.width)
+            return (scene["left"].astype(np.int64), scene["right"].astype(np.int64),
+                    scene["grid"])
+    raise KeyError(name)
+
+
+# RESET IN MID-TRAFFIC
+
+def gen_reset(test, build, rng):
+    case = C.Case(test.test_id, build)
+    first = C.make_job(rng, build, 333, 16, 32, base=0x1000_0000)
+    second = C.make_job(rng, build, 200, 12, 64, base=0x2000_0000)
+    for job in (first, second):
+        C.add_job(case, job)
+    C.compute(case, second)
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[first])
+    case.reads_file("reads_first.txt", [], partial=[first])
+    for line in RANDOM_LATENCY + [("ready_low", 20)]:
+        case.cmd(*line)
+
+    case.comment("reset after 20 bursts of a running job, APB read in the first cycle")
+    C.program(case, first.params)
+    case.cmd("submit")
+    case.cmd("reset_at", "b", 20, 6)
+    case.cmd("wait_reset", 2_000_000)
+    case.read(C.ID, 0x4153474D)
+    case.read(C.STATUS, 0)
+    case.read(C.SUBMIT_TAG, 0)
+    case.read(0x040, 0)
+    case.read(C.CNT_DONE, 0)
+    case.cmd("check_idle")
+
+    case.comment("reset again mid-traffic, SUBMIT in the first cycle after it")
+    C.program(case, first.params)
+    case.cmd("submit")
+    case.cmd("reset_at", "b", 35, 3)
+    case.cmd("wait_reset", 2_000_000)
+    case.cmd("submit")
+    zero = M.Params()
+    case.read(C.REFUSE, M.refuse_mask(M.validate(zero, build)))
+    case.read(C.SUBMIT_TAG, 0)
+    case.read(C.STATUS, 0)
+    case.write(C.REFUSE, 0xFFFFFFFF)
+
+    case.comment("a full job after the resets is bit-exact and gets tag 0")
+    case.expect_file("expect.txt", [second])
+    case.reads_file("reads.txt", [second])
+    case.write(C.IRQ_ENABLE, 0x1)
+    C.program(case, second.params)
+    case.cmd("submit")
+    case.read(C.SUBMIT_TAG, 0x100)
+    case.cmd("wait_irq", C.job_timeout(second.params, build))
+    case.cmd("record", C.record_value(0, C.DONE), C.ALL, 0x1000)
+    case.read(C.CNT_DONE, 1)
+    case.read(C.CNT_ABORTED, 0)
+    case.cmd("check_counter", C.CNT_BUS_ERR, "bus")
+    case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
+    case.cmd("check_output")
+    case.cmd("check_idle")
+    return case
+
+
+# QUEUE, SHADOWING AND ABORT
+
+def gen_queue(test, build, rng):
+    """Five jobs programmed back to back: one runs, four queue, a sixth is refused."""
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    jobs = [C.make_job(rng, build, int(w), 10, 32, base=0x1000_0000 + 0x0100_0000 * k)
+            for k, w in enumerate((64, 97, 128, 65, 80))]
+    for job in jobs:
+        C.add_job(case, job)
+        C.compute(case, job)
+    case.memory_file()
+    case.expect_file("expect.txt", jobs)
+    case.reads_file("reads.txt", jobs)
+    for line in RANDOM_LATENCY:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    for job in jobs:
+        C.program(case, job.params)
+        ok, tag, _ = engine.submit(job.params)
+        case.cmd("submit")
+        case.read(C.SUBMIT_TAG, 0x100 | tag)
+    case.comment("sixth SUBMIT with the queue full")
+    ok, tag, bits = engine.submit(jobs[-1].params)
+    assert not ok
+    case.cmd("submit")
+    case.read(C.REFUSE, M.refuse_mask(bits), 0x1F)
+    case.read(C.SUBMIT_TAG, engine.submit_tag)
+    case.comment("overwrite the descriptor while jobs are queued")
+    C.program(case, C.replace(jobs[0].params, disp_addr=0x0800_0000, conf_addr=0x0900_0000))
+    for job in jobs:
+        engine.job_end(C.DONE)
+    timeout = sum(C.job_timeout(j.params, build) for j in jobs)
+    case.cmd("wait_status", 0x71, 0x00, timeout)
+    for record in list(engine.fifo):
+        case.cmd("record", record.value, C.ALL, 0x1000)
+    case.read(C.COMPLETION, 0)
+    case.read(C.CNT_DONE, len(jobs))
+    case.cmd("check_output")
+    case.cmd("check_idle")
+    return case
+
+
+def gen_full_abort(test, build, rng, done=3, submitted=5):
+    """Unread records plus running and queued jobs fill the completion FIFO, then ABORT.
+
+    Every accepted job must still get exactly one record, in acceptance order.
+    """
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    jobs = [C.make_job(rng, build, 64, 8, 32, base=0x1000_0000 + 0x0100_0000 * k)
+            for k in range(done + submitted)]
+    for job in jobs:
+        C.add_job(case, job)
+    for job in jobs[:done]:
+        C.compute(case, job)
+    case.memory_file()
+    case.expect_file("expect.txt", jobs[:done], partial=jobs[done:])
+    case.reads_file("reads.txt", jobs[:done], partial=jobs[done:])
+    for line in RANDOM_LATENCY:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    case.comment("%d jobs done, records left unread" % done)
+    for job in jobs[:done]:
+        C.program(case, job.params)
+        engine.submit(job.params)
+        case.cmd("submit")
+        engine.job_end(C.DONE)
+        case.cmd("wait_status", 0x71, 0x00, C.job_timeout(job.params, build))
+    case.read(C.STATUS, engine.status)
+    case.comment("one running and four queued fill the eight entries")
+    for job in jobs[done:]:
+        C.program(case, job.params)
+        ok, tag, _ = engine.submit(job.params)
+        assert ok
+        case.cmd("submit")
+        case.read(C.SUBMIT_TAG, 0x100 | tag)
+    ok, _, bits = engine.submit(jobs[-1].params)
+    assert not ok
+    case.cmd("submit")
+    case.read(C.REFUSE, M.refuse_mask(bits), 0x1F)
+    case.cmd("abort")
+    engine.abort()
+    case.cmd("wait_status", 0x73, 0x00, 200_000)
+    case.read(C.STATUS, engine.status)
+    for record in list(engine.fifo):
+        case.cmd("record", record.value, C.ALL, 0x1000)
+    case.read(C.COMPLETION, 0)
+    case.read(C.CNT_DONE, engine.cnt_done)
+    case.read(C.CNT_ABORTED, engine.cnt_aborted)
+    case.read(C.IRQ_STATUS, engine.irq_status, 0x3)
+    case.cmd("check_output")
+    case.cmd("check_idle")
+    return case
+
+
+def gen_abort(test, build, rng, bursts=12, queued=0):
+    """Abort with bursts in flight, then a job after it must be bit-exact."""
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    running = C.make_job(rng, build, 333, 24, 64, base=0x1000_0000)
+    extra = [C.make_job(rng, build, 64, 8, 32, base=0x2000_0000 + 0x0100_0000 * k)
+             for k in range(queued)]
+    after = C.make_job(rng, build, 200, 12, 32, base=0x3000_0000)
+    for job in [running] + extra + [after]:
+        C.add_job(case, job)
+    C.compute(case, after)
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[running] + extra)
+    case.reads_file("reads_aborted.txt", [], partial=[running] + extra)
+    for line in STRESS:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    for job in [running] + extra:
+        C.program(case, job.params)
+        engine.submit(job.params)
+        case.cmd("submit")
+    case.cmd("abort_at", "b", bursts)
+    engine.abort()
+    case.cmd("wait_status", 0x73, 0x00, 2_000_000)
+    for record in list(engine.fifo):
+        case.cmd("record", record.value, C.ALL, 0x1000)
+    case.read(C.IRQ_STATUS, engine.irq_status, 0x3)
+    case.read(C.CNT_ABORTED, engine.cnt_aborted)
+    case.cmd("check_idle")
+    case.write(C.IRQ_STATUS, 0x1F)
+    engine.fifo.clear()
+    engine.irq_status = 0
+
+    case.comment("the next job is bit-exact")
+    case.expect_file("expect.txt", [after])
+    case.reads_file("reads.txt", [after])
+    C.program(case, after.params)
+    ok, tag, _ = engine.submit(after.params)
+    case.cmd("submit")
+    case.cmd("wait_irq", C.job_timeout(after.params, build))
+    engine.job_end(C.DONE)
+    case.cmd("record", engine.read_completion(), C.ALL, 0x1000)
+    case.cmd("check_output")
+    case.cmd("check_idle")
+    return case
+
+
+def gen_abort_idle(test, build, rng):
+    """Abort with nothing running, and SUBMIT together with ABORT."""
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    base = C.make_job(rng, build, 64, 8, 32).params
+    case.write(C.IRQ_ENABLE, 0x1F)
+    engine.write(C.IRQ_ENABLE, 0x1F)
+    case.write(C.CMD, 0x2)
+    engine.write(C.CMD, 0x2)
+    case.read(C.STATUS, engine.status)
+    case.read(C.IRQ_STATUS, engine.irq_status)
+    case.write(C.IRQ_STATUS, 0x2)
+    engine.write(C.IRQ_STATUS, 0x2)
+    C.program(case, base)
+    for offset, value in base.registers():
+        engine.write(offset, value)
+    case.write(C.CMD, 0x3)
+    engine.write(C.CMD, 0x3)
+    case.read(C.REFUSE, engine.refuse)
+    case.read(C.SUBMIT_TAG, engine.submit_tag)
+    case.read(C.STATUS, engine.status)
+    case.read(C.IRQ_STATUS, engine.irq_status)
+    case.read(C.COMPLETION, 0)
+    case.read(C.CNT_ABORTED, 0)
+    case.cmd("check_idle")
+    return case
+
+
+# BUS ERRORS AND ILLEGAL RESPONSES
+
+def error_case(test, build, rng, setup, status, queued):
+    """A job ended by an injected response, and a second job that must be bit-exact.
+
+    With queued the second job is submitted before the error and must not be affected;
+    otherwise it follows the first record, and no burst may start after the error.
+    """
+    case = C.Case(test.test_id, build)
+    faulty = C.make_job(rng, build, 333, 16, 32, base=0x1000_0000)
+    second = C.make_job(rng, build, 100, 10, 32, base=0x2000_0000)
+    for job in (faulty, second):
+        C.add_job(case, job)
+    C.compute(case, second)
+    case.memory_file()
+    case.expect_file("expect.txt", [second], partial=[faulty])
+    case.reads_file("reads.txt", [second], partial=[faulty])
+    for line in RANDOM_LATENCY:
+        case.cmd(*line)
+    setup(case, faulty.params)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    if not queued:
+        case.cmd("stop_check", 6)
+    C.program(case, faulty.params)
+    case.cmd("submit")
+    if queued:
+        C.program(case, second.params)
+        case.cmd("submit")
+    case.cmd("wait_irq", C.job_timeout(faulty.params, build))
+    case.cmd("record", C.record_value(0, status), C.ALL, 0x1000)
+    case.read(C.IRQ_STATUS, 0x5, 0x5)
+    if not queued:
+        case.cmd("check_counter", C.CNT_BUS_ERR, "bus")
+        case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
+        case.cmd("check_idle")
+        case.cmd("stop_check", 0)
+        C.program(case, second.params)
+        case.cmd("submit")
+    case.write(C.IRQ_STATUS, 0x1F)
+    case.cmd("wait_status", 0x71, 0x00, C.job_timeout(second.params, build))
+    case.cmd("record", C.record_value(1, C.DONE), C.ALL, 0x1000)
+    case.read(C.CNT_DONE, 1)
+    case.read(C.CNT_ABORTED, 0)
+    case.cmd("check_counter", C.CNT_BUS_ERR, "bus")
+    case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
+    case.cmd("check_output")
+    case.cmd("check_idle")
+    return case
+
+
+def gen_bus_error(test, build, rng, channel="rd", resp=C.RESP_SLVERR, queued=False):
+    """An error range inside one plane of the first job."""
+    def setup(case, p):
+        if channel == "rd":
+            lo = p.right_addr + 6 * p.right_stride
+            hi = lo + p.right_stride
+        else:
+            lo = p.disp_addr + 3 * p.disp_stride
+            hi = lo + 2 * p.width
+        case.cmd("err_range", channel, lo, hi, resp)
+    return error_case(test, build, rng, setup, C.BUS_ERROR, queued)
+
+
+def gen_protocol_error(test, build, rng, fault="unknown_rid", at=10, queued=False):
+    def setup(case, p):
+        case.cmd("fault", C.FAULTS[fault], at)
+    return error_case(test, build, rng, setup, C.PROT_ERROR, queued)
+
+
+def gen_halt(test, build, rng, fault="lose_r"):
+    """A lost response, then ABORT: the drain times out and the engine halts until reset."""
+    case = C.Case(test.test_id, build)
+    job = C.make_job(rng, build, 333, 16, 32, base=0x1000_0000)
+    C.add_job(case, job)
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[job])
+    case.reads_file("reads.txt", [], partial=[job])
+    for line in RANDOM_LATENCY:
+        case.cmd(*line)
+    case.cmd("fault", C.FAULTS[fault], 6)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, job.params)
+    case.cmd("submit")
+    case.cmd("wait", 20000)
+    case.cmd("abort")
+    case.cmd("wait_status", 0x7, 0x4, 20000)
+    case.cmd("record", C.record_value(0, C.ABORTED), C.ALL, 0x1000)
+    case.read(C.IRQ_STATUS, 0x13, 0x13)
+    case.cmd("submit")
+    case.read(C.REFUSE, 1 << 4, 1 << 4)
+    case.read(C.SUBMIT_TAG, 0x000)
+    case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
+    case.cmd("reset", 4)
+    case.read(C.STATUS, 0)
+    return case
+
+
+# SECDED INJECTION
+
+RAM_CLASSES = ["cache", "pixline", "desc", "path", "grid", "median"]
+
+
+def gen_secded(test, build, rng, ram="path", flips=1):
+    """One flip site per RAM class; sites and the model's damage items come with the RTL."""
+    raise NotImplementedError("SECDED flip sites of class %s are not defined yet" % ram)
+
+
+# ACCURACY
+
+def gen_accuracy(test, build, rng, scene="terrain_320_8", limits=None, window=5):
+    """Bit-exact run on a synthetic scene; the model's output must meet the accuracy figures."""
+    import sys
+    sys.path.insert(0, str(C.ROOT / "dv" / "tests" / "cases"))
+    import gen_scenes
+    entry = [e for e in gen_scenes.SCENES if e[0] == scene][0]
+    data = gen_scenes.make_scene(*entry[1:])
+    h, w = data["left"].shape
+    bits = int(data["bits"])
+    rectify = int(data["rectify"])
+    job = C.make_job(rng, build, w, h, 64, window=window, pix12=int(bits == 12),
+                     rectify=rectify, p1=8, p2=96, thresh=2 if bits == 8 else 32, ratio=5,
+                     odd=False)
+    job.left = data["left"].astype(np.int64)
+    job.right = data["right"].astype(np.int64)
+    job.grid = data["grid"]
+    case = C.single_job_case(test.test_id, build, job, memory=RANDOM_LATENCY)
+    disp = job.result.disp
+    valid = disp != 0xFFFF
+    keep = ~data["occluded"]
+    err = np.abs(disp.astype(np.float64) / 16 - data["gt"])
+    density = valid[keep].mean()
+    within = (err[keep & valid] <= 1.0).mean()
+    rms = float(np.sqrt(np.mean(err[keep & valid] ** 2)))
+    case.comment("model output: density %.4f, within 1 px %.4f, RMS %.4f" %
+                 (density, within, rms))
+    failed = []
+    if limits.get("density") and density < limits["density"]:
+        failed.append("density %.3f < %.2f" % (density, limits["density"]))
+    if limits.get("within") and within < limits["within"]:
+        failed.append("within 1 px %.3f < %.2f" % (within, limits["within"]))
+    if limits.get("rms") and rms > limits["rms"]:
+        failed.append("subpixel RMS %.3f > %.2f" % (rms, limits["rms"]))
+    if failed:
+        raise AssertionError("accuracy target missed: " + ", ".join(failed))
+    return case
+
+
+# THE LIST
+
+def _bypass(test_id, w, h, d, reqs, build=DEFAULT, tags=(), seed=1, **args):
+    return Test(test_id, list(reqs), gen_job, build, list(tags), seed,
+                dict(w=w, h=h, d=d, **args))
+
+
+TESTS = [
+    Test("TOP-REG-01", ["REQ-REG-01", "REQ-RST-01"], gen_registers, tags=["regs"]),
+    Test("TOP-REG-02", ["REQ-REG-01", "REQ-BLD-01"], gen_registers, "w256_d64_l8",
+         ["regs", "sweep"], seed=2),
+    Test("TOP-REG-03", ["REQ-REG-01", "REQ-BLD-01"], gen_registers, "w256_d128_l32",
+         ["regs", "sweep"], seed=3),
+    Test("TOP-REF-01", ["REQ-REG-02"], gen_refusals, tags=["regs", "negative"]),
+    Test("TOP-REF-02", ["REQ-REG-02", "REQ-BLD-01"], gen_refusals, "w256_d64_l8",
+         ["regs", "negative", "sweep"], seed=2),
+    Test("TOP-REF-03", ["REQ-REG-02", "REQ-BLD-01"], gen_refusals, "w256_d128_l32",
+         ["regs", "negative", "sweep"], seed=3),
+
+    _bypass("TOP-BYP-01", 64, 16, 32, ["REQ-FUN-01", "REQ-FUN-02", "REQ-JOB-02"],
+            tags=["bypass"], odd=False),
+    _bypass("TOP-BYP-02", 65, 16, 32, ["REQ-FUN-01", "REQ-FUN-02", "REQ-MEM-01"],
+            tags=["bypass"], seed=2),
+    _bypass("TOP-BYP-03", 333, 12, 32, ["REQ-FUN-01", "REQ-FUN-02", "REQ-MEM-01"],
+            tags=["bypass"], seed=3),
+    _bypass("TOP-BYP-04", 1024, 8, 32, ["REQ-FUN-01", "REQ-FUN-02"], tags=["bypass"], seed=4),
+    _bypass("TOP-BYP-05", 64, 16, 128, ["REQ-FUN-01", "REQ-FUN-02", "REQ-FUN-06"],
+            tags=["bypass"], seed=5),
+    _bypass("TOP-BYP-06", 333, 10, 128, ["REQ-FUN-01", "REQ-FUN-02", "REQ-FUN-06"],
+            tags=["bypass"], seed=6),
+    _bypass("TOP-BYP-07", 1024, 8, 128, ["REQ-FUN-01", "REQ-FUN-02", "REQ-FUN-06"],
+            tags=["bypass"], seed=7),
+    _bypass("TOP-BYP-08", 65, 12, 128, ["REQ-FUN-01", "REQ-FUN-02", "REQ-FUN-06"],
+            tags=["bypass"], seed=8),
+    _bypass("TOP-BYP-09", 100, 10, 32, ["REQ-FUN-06"], tags=["bypass"], seed=9),
+    _bypass("TOP-PIX-01", 333, 10, 64, ["REQ-FUN-03", "REQ-MEM-01"], tags=["bypass"],
+            seed=11, pix12=1),
+    _bypass("TOP-PIX-02", 64, 16, 32, ["REQ-FUN-03"], tags=["bypass"], seed=12, pix12=1),
+    _bypass("TOP-MEM-01", 200, 12, 64, ["REQ-MEM-02", "REQ-MEM-03", "REQ-MEM-04"],
+            tags=["bypass", "memory"], seed=21, memory=STRESS),
+    _bypass("TOP-MEM-02", 77, 20, 32, ["REQ-MEM-01", "REQ-MEM-03"], tags=["bypass", "memory"],
+            seed=22, memory=STRESS),
+    _bypass("TOP-MEM-03", 256, 8, 32, ["REQ-MEM-04"], tags=["bypass", "memory"], seed=23,
+            memory=THROUGHPUT),
+    _bypass("TOP-MEM-04", 130, 12, 64, ["REQ-MEM-04"], tags=["bypass", "memory"], seed=24,
+            memory=[("latency", 1, 4), ("reorder", 0)]),
+
+    _bypass("TOP-BLD-01", 256, 12, 64, ["REQ-BLD-01", "REQ-FUN-01"], "w256_d64_l8",
+            ["bypass", "sweep"], seed=31),
+    _bypass("TOP-BLD-02", 64, 10, 32, ["REQ-BLD-01", "REQ-FUN-01"], "w256_d64_l8",
+            ["bypass", "sweep"], seed=32, pix12=1),
+    _bypass("TOP-BLD-03", 256, 10, 128, ["REQ-BLD-01", "REQ-FUN-01"], "w256_d128_l32",
+            ["bypass", "sweep"], seed=33),
+    _bypass("TOP-BLD-04", 70, 12, 32, ["REQ-BLD-01", "REQ-FUN-06"], "w256_d128_l32",
+            ["bypass", "sweep"], seed=34),
+
+    _bypass("TOP-BLD-05", 16, 8, 8, ["REQ-BLD-01", "REQ-FUN-01"], "w16_d8_l4",
+            ["bypass", "sweep"], seed=35),
+
+    Test("TOP-RST-01", ["REQ-RST-01", "REQ-RST-02"], gen_reset, tags=["reset"]),
+
+    _bypass("TOP-PRF-01", 640, 480, 128, ["REQ-PERF-01"], tags=["bypass", "perf", "long"],
+            seed=41, memory=THROUGHPUT, perf=8.5, odd=False, scene="terrain_640_8"),
+    _bypass("TOP-PRF-02", 640, 480, 32, ["REQ-PERF-02"], tags=["bypass", "perf", "long"],
+            seed=42, memory=THROUGHPUT, perf=2.3, odd=False, scene="terrain_640_8"),
+    _bypass("TOP-PRF-03", 640, 480, 32, ["REQ-PERF-02", "REQ-FUN-05"],
+            tags=["rectify", "perf", "long"], seed=43, memory=THROUGHPUT, perf=2.3, odd=False,
+            rectify=1, pix12=1, scene="terrain_640_12"),
+    _bypass("TOP-PRF-04", 640, 480, 128, ["REQ-PERF-01", "REQ-FUN-05"],
+            tags=["rectify", "perf", "long"], seed=44, memory=THROUGHPUT, perf=8.5, odd=False,
+            rectify=1, scene="terrain_640_8_radial"),
+
+    # features that land later
+    _bypass("TOP-WIN-01", 97, 12, 32, ["REQ-FUN-04"], tags=["window"], seed=51, window=3),
+    _bypass("TOP-WIN-02", 333, 10, 64, ["REQ-FUN-04"], tags=["window"], seed=52, window=5),
+    _bypass("TOP-WIN-03", 64, 16, 128, ["REQ-FUN-04"], tags=["window"], seed=53, window=5,
+            pix12=1),
+    _bypass("TOP-RCT-01", 64, 16, 32, ["REQ-FUN-05"], tags=["rectify"], seed=61, rectify=1),
+    _bypass("TOP-RCT-02", 333, 24, 64, ["REQ-FUN-05", "REQ-MEM-01"], tags=["rectify"],
+            seed=62, rectify=1, grid="radial"),
+    _bypass("TOP-RCT-03", 200, 20, 32, ["REQ-FUN-05", "REQ-FUN-03"], tags=["rectify"],
+            seed=63, rectify=1, pix12=1, grid="radial", memory=STRESS),
+    _bypass("TOP-RCT-04", 1024, 8, 32, ["REQ-FUN-05"], tags=["rectify"], seed=64, rectify=1),
+    Test("TOP-QUE-01", ["REQ-JOB-01", "REQ-JOB-02"], gen_queue, tags=["queue"], seed=71),
+    Test("TOP-QUE-02", ["REQ-JOB-01", "REQ-JOB-02", "REQ-JOB-03", "REQ-REG-02"],
+         gen_full_abort, tags=["queue", "abort", "negative"], seed=72),
+    Test("TOP-ABT-01", ["REQ-JOB-03", "REQ-JOB-02"], gen_abort, tags=["abort"], seed=81),
+    Test("TOP-ABT-02", ["REQ-JOB-03", "REQ-JOB-01"], gen_abort, tags=["abort"], seed=82,
+         args=dict(bursts=30, queued=3)),
+    Test("TOP-ABT-03", ["REQ-JOB-03", "REQ-REG-02"], gen_abort_idle,
+         tags=["abort", "negative"], seed=83),
+    Test("TOP-ERR-01", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=91,
+         args=dict(channel="rd", resp=C.RESP_SLVERR)),
+    Test("TOP-ERR-02", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=92,
+         args=dict(channel="wr", resp=C.RESP_DECERR)),
+    Test("TOP-ERR-03", ["REQ-ERR-02"], gen_protocol_error, tags=["error", "negative"], seed=93,
+         args=dict(fault="unknown_rid")),
+    Test("TOP-ERR-04", ["REQ-ERR-02"], gen_protocol_error, tags=["error", "negative"], seed=94,
+         args=dict(fault="early_rlast")),
+    Test("TOP-ERR-05", ["REQ-ERR-02"], gen_protocol_error, tags=["error", "negative"], seed=95,
+         args=dict(fault="missing_rlast")),
+    Test("TOP-ERR-06", ["REQ-ERR-02"], gen_protocol_error, tags=["error", "negative"], seed=96,
+         args=dict(fault="exokay_r")),
+    Test("TOP-ERR-07", ["REQ-ERR-02"], gen_protocol_error, tags=["error", "negative"], seed=97,
+         args=dict(fault="stray_b")),
+    Test("TOP-ERR-08", ["REQ-ERR-02"], gen_protocol_error, tags=["error", "negative"], seed=98,
+         args=dict(fault="exokay_b")),
+    Test("TOP-ERR-11", ["REQ-ERR-01", "REQ-JOB-01"], gen_bus_error,
+         tags=["error", "negative"], seed=101, args=dict(channel="rd", queued=True)),
+    Test("TOP-ERR-12", ["REQ-ERR-02", "REQ-JOB-01"], gen_protocol_error,
+         tags=["error", "negative"], seed=102, args=dict(fault="early_rlast", queued=True)),
+    Test("TOP-ERR-09", ["REQ-ERR-03"], gen_halt, tags=["error", "negative"], seed=99,
+         args=dict(fault="lose_r")),
+    Test("TOP-ERR-10", ["REQ-ERR-03"], gen_halt, tags=["error", "negative"], seed=100,
+         args=dict(fault="lose_b")),
+] + [
+    Test("TOP-ECC-%02d" % (2 * k + flips), ["REQ-ECC-0%d" % flips], gen_secded,
+         tags=["secded", "negative"], seed=110 + 2 * k + flips,
+         args=dict(ram=ram, flips=flips))
+    for k, ram in enumerate(RAM_CLASSES) for flips in (1, 2)
+] + [
+    Test("TOP-ACC-01", ["REQ-ACC-01"], gen_accuracy, tags=["accuracy", "long"], seed=121,
+         args=dict(scene="terrain_320_8", limits=dict(within=0.95, density=0.90))),
+    Test("TOP-ACC-02", ["REQ-ACC-01", "REQ-FUN-03"], gen_accuracy, tags=["accuracy", "long"],
+         seed=122, args=dict(scene="terrain_320_12", limits=dict(within=0.95, density=0.90))),
+    Test("TOP-ACC-03", ["REQ-ACC-01", "REQ-FUN-05"], gen_accuracy, tags=["accuracy", "long"],
+         seed=123,
+         args=dict(scene="terrain_320_8_radial", limits=dict(within=0.95, density=0.90))),
+    Test("TOP-ACC-04", ["REQ-ACC-02"], gen_accuracy, tags=["accuracy", "long"], seed=124,
+         args=dict(scene="plane_320_8", limits=dict(rms=0.3))),
+]
