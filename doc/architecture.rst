@@ -116,7 +116,7 @@ Job control signals
      - every pixel of both planes written and answered OKAY
    * - rd_idle, wr_idle
      - rd, wr
-     - no burst outstanding
+     - no burst outstanding (and, for rd, no zero word owed to a client)
    * - rd_resp, wr_resp
      - rd, wr
      - an R beat or B was accepted this cycle
@@ -183,7 +183,10 @@ covers every word the burst can produce. asg_rd splits a request into bursts
 at 16 beats and at 4 KiB boundaries. A request always returns its full number
 of words: beats that a burst loses to an early RLAST are delivered as zero
 words, so the client's framing holds while the job ends with a protocol
-error. The clients use ARID 0 (left), 1 (right)
+error. After its first early RLAST in a job a client is issued no new burst,
+and a burst of that client whose first beat arrives while zero words are still
+owed is delivered whole as zeros, because RREADY is never held low and there is
+no room to hold its data. The clients use ARID 0 (left), 1 (right)
 and 2 (grid).
 
 The gradients bus holds g_left, g_upleft, g_up and g_upright, in that order

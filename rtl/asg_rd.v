@@ -137,6 +137,25 @@ module asg_rd #(
   wire [CLIENTS*TRACK_COUNT_W-1:0] track_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // PADDING OF EARLY-RETIRED BURSTS
+  wire [              CLIENTS-1:0] pad_push;
+  wire [              TRACK_W-1:0] pad_push_data;
+  wire [              CLIENTS-1:0] pad_pop;
+  wire [      CLIENTS*TRACK_W-1:0] pad_head;
+  wire [              CLIENTS-1:0] pad_empty;
+  wire [              CLIENTS-1:0] pad_busy;
+  reg  [              CLIENTS-1:0] pad_valid_reg;
+  reg  [        CLIENTS*LEN_W-1:0] pad_len_reg;  // pad beats left minus one
+  reg  [              CLIENTS-1:0] pad_first_reg;
+  reg  [              CLIENTS-1:0] pad_last_reg;
+  reg  [              CLIENTS-1:0] pad_extra_reg;
+  reg  [            CLIENTS*3-1:0] pad_offset_reg;
+  reg  [              CLIENTS-1:0] stop_reg;  // client saw an early RLAST this job
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [              CLIENTS-1:0] pad_full;
+  wire [CLIENTS*TRACK_COUNT_W-1:0] pad_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ROUTED BEATS
   reg  [              CLIENTS-1:0] beat_valid_reg;
   reg  [               DATA_W-1:0] beat_data_reg;
@@ -198,16 +217,46 @@ module asg_rd #(
           .count    (track_count[c*TRACK_COUNT_W+:TRACK_COUNT_W])
       );
 
+      // Bursts still owing beats to the client, in tracker entry format. After
+      // the first early RLAST the client gets no new burst, so at most the
+      // outstanding limit of entries can wait here.
+      asg_fifo #(
+          .WIDTH  (TRACK_W),
+          .DEPTH  (TRACK_DEPTH),
+          .COUNT_W(TRACK_COUNT_W)
+      ) u_pad (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (job_clear),
+          .push     (pad_push[c]),
+          .push_data(pad_push_data),
+          .pop      (pad_pop[c]),
+          .head_data(pad_head[c*TRACK_W+:TRACK_W]),
+          .empty    (pad_empty[c]),
+          .full     (pad_full[c]),
+          .count    (pad_count[c*TRACK_COUNT_W+:TRACK_COUNT_W])
+      );
+
+      // A pad beat and a routed beat never meet, because a burst that starts
+      // while the client is padding is itself padded.
+      wire align_valid = beat_valid_reg[c] || pad_valid_reg[c];
+      wire [DATA_W-1:0] align_data = pad_valid_reg[c] ? {DATA_W{1'b0}} : beat_data_reg;
+      wire [2:0] align_offset = pad_valid_reg[c] ? pad_offset_reg[c*3+:3] : beat_offset_reg;
+      wire align_head = pad_valid_reg[c] ? pad_first_reg[c] : beat_head_reg;
+      wire                  align_tail = pad_valid_reg[c] ?
+          (pad_last_reg[c] && (pad_len_reg[c*LEN_W+:LEN_W] == {LEN_W{1'b0}})) : beat_tail_reg;
+      wire align_extra = pad_valid_reg[c] ? pad_extra_reg[c] : beat_extra_reg;
+
       asg_rd_align u_align (
           .clk          (clk),
           .rst_n        (rst_n),
           .job_clear    (job_clear),
-          .s_beat_valid (beat_valid_reg[c]),
-          .s_beat_data  (beat_data_reg),
-          .s_beat_offset(beat_offset_reg),
-          .s_beat_head  (beat_head_reg),
-          .s_beat_tail  (beat_tail_reg),
-          .s_beat_extra (beat_extra_reg),
+          .s_beat_valid (align_valid),
+          .s_beat_data  (align_data),
+          .s_beat_offset(align_offset),
+          .s_beat_head  (align_head),
+          .s_beat_tail  (align_tail),
+          .s_beat_extra (align_extra),
           .m_rsp_valid  (rsp_valid[c]),
           .m_rsp_data   (rsp_data[c*DATA_W+:DATA_W]),
           .m_rsp_last   (rsp_last[c])
@@ -232,7 +281,7 @@ module asg_rd #(
 
   always @(*) begin
     for (i = 0; i < CLIENTS; i = i + 1) begin
-      eligible[i] = cand_valid[i] &&
+      eligible[i] = cand_valid[i] && !stop_reg[i] &&
           ({{(CREDIT_W - WORDS_W) {1'b0}}, cand_words[i*WORDS_W+:WORDS_W]} <=
            credit_reg[i*CREDIT_W+:CREDIT_W]);
     end
@@ -368,7 +417,7 @@ module asg_rd #(
     end
   end
 
-  assign rd_idle = (outst_reg == {OUTST_W{1'b0}});
+  assign rd_idle = (outst_reg == {OUTST_W{1'b0}}) && (pad_busy == {CLIENTS{1'b0}});
 
   // R INPUT REGISTER
   reg              r_valid_reg;
@@ -415,6 +464,11 @@ module asg_rd #(
   wire                        resp_error;
   wire                        prot_err;
   wire                        bus_err;
+  wire                        early;
+  wire                        busy_sel;
+  reg     [      CLIENTS-1:0] zero_burst_reg;  // the client's current burst is padded
+  wire                        zero_sel;
+  wire                        zero_beat;
 
   // An unknown ID selects no client and finds an empty tracker.
   integer                     k;
@@ -446,6 +500,19 @@ module asg_rd #(
   assign retire = r_valid_reg && !stray && (final_beat || r_last_reg);
   assign track_pop = retire ? r_sel : {CLIENTS{1'b0}};
 
+  // PADDED BURSTS
+  // A burst whose first beat arrives while its client still owes pad beats
+  // is delivered as zero beats after them, because RREADY is never held low
+  // and the beats have nowhere to wait. An early RLAST leaves the rest of its
+  // burst owed, and a padded burst is owed whole.
+  assign early = r_valid_reg && !stray && r_last_reg && !final_beat;
+  assign busy_sel = |(r_sel & pad_busy);
+  assign zero_sel = |(r_sel & zero_burst_reg);
+  assign zero_beat = (head_cnt == {LEN_W{1'b0}}) ? busy_sel : zero_sel;
+  assign pad_push = (retire && (zero_beat || early)) ? r_sel : {CLIENTS{1'b0}};
+  assign pad_push_data = zero_beat ? head :
+      {head_len - head_cnt - 1'b1, 1'b0, head_last, head_extra, head_offset};
+
   genvar t;
   generate
     for (t = 0; t < CLIENTS; t = t + 1) begin : g_count
@@ -460,6 +527,42 @@ module asg_rd #(
           end
         end
       end
+
+      always @(posedge clk) begin
+        if (!rst_n || job_clear) begin
+          zero_burst_reg[t] <= 1'b0;
+          stop_reg[t]       <= 1'b0;
+        end else if (r_valid_reg && r_sel[t] && !stray) begin
+          zero_burst_reg[t] <= zero_beat && !retire;
+          if (early) begin
+            stop_reg[t] <= 1'b1;
+          end
+        end
+      end
+
+      // PAD BEATS
+      // An entry is replayed as zero beats with its own flags, one per cycle.
+      wire pad_done = !pad_valid_reg[t] || (pad_len_reg[t*LEN_W+:LEN_W] == {LEN_W{1'b0}});
+      assign pad_pop[t]  = pad_done && !pad_empty[t];
+      assign pad_busy[t] = pad_valid_reg[t] || !pad_empty[t];
+
+      always @(posedge clk) begin
+        if (!rst_n || job_clear) begin
+          pad_valid_reg[t] <= 1'b0;
+        end else if (pad_done) begin
+          pad_valid_reg[t] <= !pad_empty[t];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (pad_pop[t]) begin
+          {pad_len_reg[t*LEN_W+:LEN_W], pad_first_reg[t], pad_last_reg[t], pad_extra_reg[t],
+           pad_offset_reg[t*3+:3]} <= pad_head[t*TRACK_W+:TRACK_W];
+        end else if (pad_valid_reg[t]) begin
+          pad_len_reg[t*LEN_W+:LEN_W] <= pad_len_reg[t*LEN_W+:LEN_W] - 1'b1;
+          pad_first_reg[t]            <= 1'b0;
+        end
+      end
     end
   endgenerate
 
@@ -471,7 +574,7 @@ module asg_rd #(
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
       beat_valid_reg <= {CLIENTS{1'b0}};
-    end else if (r_valid_reg && !stray) begin
+    end else if (r_valid_reg && !stray && !zero_beat) begin
       beat_valid_reg <= r_sel;
     end else begin
       beat_valid_reg <= {CLIENTS{1'b0}};

@@ -56,7 +56,7 @@ Ports
    * - rd_idle
      - out
      - 1
-     - no burst outstanding and no AR waiting
+     - no burst outstanding, no AR waiting and no pad beat owed
    * - rd_resp, rd_bus_err, rd_prot_err
      - out
      - 1, 1, 1
@@ -109,8 +109,8 @@ in normal use.
 Arbitration and AR
 ------------------
 
-A client is eligible when its candidate is valid and its credit covers the
-candidate. The arbiter grants round robin, starting after the client granted
+A client is eligible when its candidate is valid, its credit covers the
+candidate and it has seen no early RLAST in the job. The arbiter grants round robin, starting after the client granted
 last, and loads the AR register when it is empty or being accepted, fewer than
 8 bursts are outstanding and job_stop is low. The outstanding count runs from
 the load to the beat that retires the burst, so the AR register itself counts.
@@ -160,9 +160,32 @@ entry is written in the cycle after the AR handshake, so a beat taken at the
 handshake edge, or a beat of a burst still waiting in the AR register, is
 stray.
 
-After an early RLAST the rest of that request is never delivered and its
-credit is not returned. The job ends with a protocol error anyway, and
-job_clear restores the credits.
+Padding
+-------
+
+A burst retired by an early RLAST still owes its client the beats it lost.
+They are delivered as zero beats through the aligner, with the burst's own
+flags, so the client gets every word it was credited for and ``rsp_last``
+where it belongs. The credit accounting does not change.
+
+Each client has a pad FIFO of tracker entries and a pad register that replays
+the head entry as one zero beat per cycle. The entries are:
+
+- the rest of the burst, pushed by the beat that carries the early RLAST;
+- a whole burst of the same client whose first beat arrives while the client
+  still owes pad beats, pushed by the beat that retires it.
+
+The second kind exists because RREADY is never held low and there is no
+buffer for real beats behind the padding. Such a burst is delivered as zero
+words even where its beats were whole. Its beats are still classified and
+counted as usual. A pad beat and a routed beat therefore never reach one
+aligner in the same cycle.
+
+After its first early RLAST a client gets no further burst in the job. Every
+pad entry then belongs to a burst that was outstanding at that point, so a
+pad FIFO of 8 entries cannot overflow. The request being split at that point
+is left unfinished, as it would be by job_stop. ``rd_idle`` stays low until
+every owed beat has been delivered, which takes at most one cycle per beat.
 
 Realignment
 -----------
@@ -190,16 +213,18 @@ The AR outputs come from registers (ARVALID gated by rst_n), RREADY is rst_n,
 and the R inputs are registered before any logic. The splitter keeps the beats left in the request and the
 beats left in the page as counts, so a burst is sized by two small compares
 and the next address is one add. Synthesis of the unit alone at the slow
-corner, with 40% of the cycle taken by the port delays, meets a 7.0 ns clock
-(about 7,900 cells, 1,376 of them flops), so the 10.4 ns target has ample
-margin.
+corner, with 40% of the cycle taken by the port delays, gives about 10,400
+cells, 1,685 of them flops, and meets the 10.4 ns target by the synthesis
+estimate. The worst path runs from the splitter's beat count to its next
+address. The pad FIFOs and pad registers account for about 2,400 cells and
+300 flops.
 
 Stop, clear and reset
 ---------------------
 
 While job_stop is high no burst is loaded. A burst already in the AR register
 stays valid until it is accepted. job_clear empties the splitters, candidates,
-trackers, aligners and the AR register and restores the credits, exactly as
+trackers, pad FIFOs, aligners and the AR register and restores the credits, exactly as
 reset does. The R input register and the event pulses are not cleared, so a
 beat taken in the clear cycle is still classified, as stray, and counted.
 While rst_n is low, ARVALID and RREADY are low and no request is accepted.
@@ -211,8 +236,9 @@ The bound checker (``asg_rd_sva``) asserts AR stability until ARREADY, the
 fixed AR fields, ARLEN at most 15, aligned addresses, no 4 KiB crossing, no
 new AR under job_stop, at most 8 bursts outstanding, that a granted burst is
 covered by its client's credit, that no client holds more words than its
-buffer, the request rules (1 to 4096 bytes, stable until ready), and at most
-one error class per beat.
+buffer, the request rules (1 to 4096 bytes, stable until ready), at most
+one error class per beat, that a pad beat never meets a routed beat of its
+client, and that a client gets no burst after its first early RLAST.
 
 The unit testbench (``dv/unit/asg_rd``) has a memory model with latency of 40
 to 200 cycles, reordering and beat interleaving across IDs, random ARREADY
@@ -229,14 +255,27 @@ reserved a word it did not deliver. Jobs cover clean traffic with fast and slow
 credit, heavy back-pressure, errors, job_stop and job_clear in mid-traffic,
 reset in mid-traffic, and a request in the first cycle after reset.
 
+Two jobs inject early RLASTs, rarely and on 40% of the bursts with no R gaps.
+The memory records every beat it did not send, and the clients expect zero
+bytes there. Bytes of a client after its first early RLAST may also be zero,
+for a burst padded whole. ``rsp_last`` is checked on every word. Once the unit
+is idle, every request whose bursts were all issued must have returned all
+its words, and each credit must be back at its buffer size. A job with missing
+RLASTs only checks that those bursts are delivered whole. The testbench
+requires that both kinds of pad entry occur.
+
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Result
-   * - seeds 1 to 20
+   * - seeds 1 to 30 (Verilator)
      - pass, under one second each
+   * - seeds 1 to 3 (four-state simulator)
+     - pass
    * - line coverage of asg_rd, asg_rd_split, asg_rd_align (seed 1)
      - every line hit
+   * - pad entries per run (seeds 1 to 30)
+     - at least 16 burst tails and 10 whole bursts
    * - most bursts outstanding
      - 8

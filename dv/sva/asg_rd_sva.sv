@@ -51,7 +51,11 @@ module asg_rd_sva #(
     input wire                  retire,
     input wire [           2:0] grant,
     input wire [          14:0] cand_words,
-    input wire [3*CREDIT_W-1:0] credit
+    input wire [3*CREDIT_W-1:0] credit,
+    input wire [           2:0] beat_valid,
+    input wire [           2:0] pad_valid,
+    input wire [           2:0] pad_busy,
+    input wire [           2:0] stop
 );
 
   localparam OUTST_MAX = `ASG_AXI_OUTSTANDING;
@@ -106,16 +110,26 @@ module asg_rd_sva #(
   a_outst_max :
   assert property (outst <= OUTST_MAX);
   a_idle :
-  assert property (rd_idle == (outst == 4'd0));
+  assert property (rd_idle == (outst == 4'd0 && pad_busy == 3'd0));
   a_retire_outst :
   assert property (disable iff (inactive) retire |-> outst != 4'd0);
+
+  // PADDING
+  // A pad beat never meets a routed beat of its client, and a client that saw
+  // an early RLAST gets no further burst in the job.
+  a_pad_exclusive :
+  assert property ((beat_valid & pad_valid) == 3'd0);
+  a_pad_stop :
+  assert property (inactive || (grant & stop) == 3'd0);
+  a_pad_idle :
+  assert property (pad_busy == 3'd0 |-> pad_valid == 3'd0);
 
   // CREDIT
   a_credit_covers :
   assert property (disable iff (inactive)
-      (!grant[0] || cand_words[4:0] <= credit[0*CREDIT_W+:CREDIT_W]) &&
-      (!grant[1] || cand_words[9:5] <= credit[1*CREDIT_W+:CREDIT_W]) &&
-      (!grant[2] || cand_words[14:10] <= credit[2*CREDIT_W+:CREDIT_W]));
+      (!grant[0] || CREDIT_W'(cand_words[4:0]) <= credit[0*CREDIT_W+:CREDIT_W]) &&
+      (!grant[1] || CREDIT_W'(cand_words[9:5]) <= credit[1*CREDIT_W+:CREDIT_W]) &&
+      (!grant[2] || CREDIT_W'(cand_words[14:10]) <= credit[2*CREDIT_W+:CREDIT_W]));
   a_credit_max :
   assert property (credit[0*CREDIT_W+:CREDIT_W] <= L_WORDS && credit[1*CREDIT_W+:CREDIT_W] <= R_WORDS &&
       credit[2*CREDIT_W+:CREDIT_W] <= G_WORDS);
@@ -140,6 +154,9 @@ module asg_rd_sva #(
       held_g <= G_WORDS);
 
   // CLIENT REQUESTS
+  // The hold rules also exclude an attempt that starts on a clear or reset
+  // cycle, because a four-state simulator evaluates disable iff on the values
+  // after that edge, when the client has already dropped its request.
   a_req_l :
   assert property (s_req_l_valid |-> s_req_l_bytes >= 13'd1 && s_req_l_bytes <= 13'd4096);
   a_req_r :
@@ -147,11 +164,17 @@ module asg_rd_sva #(
   a_req_g :
   assert property (s_req_g_valid |-> s_req_g_bytes >= 13'd1 && s_req_g_bytes <= 13'd4096);
   a_req_l_hold :
-  assert property (disable iff (inactive) req_l_wait |=> s_req_l_valid && $stable(req_l_payload));
+  assert property (disable iff (inactive) req_l_wait && !inactive |=> s_req_l_valid && $stable(
+      req_l_payload
+  ));
   a_req_r_hold :
-  assert property (disable iff (inactive) req_r_wait |=> s_req_r_valid && $stable(req_r_payload));
+  assert property (disable iff (inactive) req_r_wait && !inactive |=> s_req_r_valid && $stable(
+      req_r_payload
+  ));
   a_req_g_hold :
-  assert property (disable iff (inactive) req_g_wait |=> s_req_g_valid && $stable(req_g_payload));
+  assert property (disable iff (inactive) req_g_wait && !inactive |=> s_req_g_valid && $stable(
+      req_g_payload
+  ));
 
   // EVENTS
   a_one_class :
@@ -188,7 +211,11 @@ bind asg_rd asg_rd_sva #(
     .retire    (retire),
     .grant     (grant),
     .cand_words(cand_words),
-    .credit    (credit_reg)
+    .credit    (credit_reg),
+    .beat_valid(beat_valid_reg),
+    .pad_valid (pad_valid_reg),
+    .pad_busy  (pad_busy),
+    .stop      (stop_reg)
 );
 
 bind asg_rd_align asg_rd_align_sva u_sva (

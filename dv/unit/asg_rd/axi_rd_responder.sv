@@ -47,6 +47,7 @@ module axi_rd_responder #(
   bit     fault_prot = 0;  // EXOKAY, early and missing RLAST too
   bit     fault_early = 0;
   bit     early_only = 0;
+  bit     missing_only = 0;
   int     stray_pct = 0;  // per idle R cycle
 
   // Expected classification of every accepted beat.
@@ -60,6 +61,9 @@ module axi_rd_responder #(
   int     n_ar = 0;
   int     n_retired = 0;
   bit     early_client                                           [      3];
+  // Beats that each client lost to an early RLAST, by beat address.
+  bit     lost_beat                                              [      3] [logic [28:0]];
+  int     n_lost = 0;
 
   burst_t q                                                      [      3] [$];
   longint cycle = 0;
@@ -99,6 +103,7 @@ module axi_rd_responder #(
       default: b.fault = (b.len > 0) ? F_EARLY : F_MISSING;
     endcase
     if (early_only) b.fault = (b.len > 0) ? F_EARLY : F_MISSING;
+    if (missing_only) b.fault = F_MISSING;
     if (b.fault == F_EARLY) b.fault_beat = $urandom_range(b.len - 1, 0);
   endfunction
 
@@ -143,7 +148,13 @@ module axi_rd_responder #(
             if (rresp[1]) bus = 1;
           end
           if (b.live && (b.sent == b.fault_beat) && b.fault != F_NONE) n_fault[b.fault]++;
-          if (b.live && b.fault == F_EARLY && b.sent == b.fault_beat) early_client[cur_q] = 1;
+          if (b.live && b.fault == F_EARLY && b.sent == b.fault_beat) begin
+            early_client[cur_q] = 1;
+            for (int k = b.sent + 1; k <= b.len; k++) begin
+              lost_beat[cur_q][b.addr[31:3]+29'(k)] = 1;
+              n_lost++;
+            end
+          end
           if (prot) n_prot++;
           else if (bus) n_bus++;
           b.sent++;
@@ -165,11 +176,12 @@ module axi_rd_responder #(
         b.addr = araddr;
         b.len  = int'(arlen);
         b.sent = 0;
-        b.due  = cycle + $urandom_range(LAT_MAX, LAT_MIN);
+        b.due  = cycle + longint'($urandom_range(LAT_MAX, LAT_MIN));
         b.live = !job_clear;
         pick_fault(b);
-        q[arid].push_back(b);
-        n_ar++;
+        q[arid[1:0]].push_back(b);
+        // An AR taken at the clear edge is never live, so it is never retired.
+        if (b.live) n_ar++;
       end
       arready <= ($urandom_range(99) >= ar_stall_pct);
 

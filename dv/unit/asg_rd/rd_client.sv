@@ -35,6 +35,7 @@ module rd_client #(
   int          bytes_rx = 0;
   int          bytes_req = 0;
   int          held = 0;
+  int          lost_bytes = 0;
   int          errors = 0;
   req_t        exp_q                                        [$];  // requests whose words are due
   req_t        ar_q                                         [$];  // requests whose bursts are due
@@ -85,6 +86,11 @@ module rd_client #(
     ar_left = 0;
     held = 0;
     issued = 0;
+  endfunction
+
+  // Every request whose bursts were all issued has returned all its words.
+  function automatic bit framing_whole();
+    return exp_q.size() == ar_q.size() + ((ar_left != 0) ? 1 : 0);
   endfunction
 
   function automatic bit done();
@@ -164,7 +170,7 @@ module rd_client #(
           $error("client %0d: %0d words held, buffer of %0d", ID, held, WORDS);
           errors++;
         end
-        if (!tainted) begin
+        begin
           if (exp_q.size() == 0) begin
             $error("client %0d: word with no request", ID);
             errors++;
@@ -172,11 +178,19 @@ module rd_client #(
             int n;
             n = exp_q[0].bytes - exp_pos;
             if (n > 8) n = 8;
+            // A beat lost to an early RLAST arrives as zero bytes. After the
+            // first early RLAST a later burst may arrive whole as zeros too.
             for (int b = 0; b < n; b++) begin
-              if (rsp_data[8*b+:8] !== mem_byte(exp_q[0].addr + exp_pos + b)) begin
+              logic [31:0] a;
+              logic [ 7:0] expected;
+              bit          lost;
+              a = exp_q[0].addr + exp_pos + b;
+              lost = tb_asg_rd.u_mem.lost_beat[ID].exists(a[31:3]);
+              expected = lost ? 8'd0 : mem_byte(a);
+              if (lost) lost_bytes++;
+              if (rsp_data[8*b+:8] !== expected && !(tainted && rsp_data[8*b+:8] === 8'd0)) begin
                 $error("client %0d: byte %0d of request %h+%0d is %h, expected %h", ID,
-                       exp_pos + b, exp_q[0].addr, exp_q[0].bytes, rsp_data[8*b+:8], mem_byte(
-                       exp_q[0].addr + exp_pos + b));
+                       exp_pos + b, exp_q[0].addr, exp_q[0].bytes, rsp_data[8*b+:8], expected);
                 errors++;
               end
             end

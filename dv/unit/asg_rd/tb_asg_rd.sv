@@ -201,7 +201,8 @@ module tb_asg_rd;
         $error("AR raised during job_stop");
         errors++;
       end
-      if (arvalid && arready) begin
+      // An AR taken at the clear edge belongs to the cleared job.
+      if (arvalid && arready && !job_clear) begin
         case (arid)
           4'd0: u_client_l.check_ar(araddr, int'(arlen));
           4'd1: u_client_r.check_ar(araddr, int'(arlen));
@@ -211,6 +212,17 @@ module tb_asg_rd;
     end else if (arvalid !== 1'b0 || rready !== 1'b0) begin
       $error("AXI valid or ready high in reset");
       errors++;
+    end
+  end
+
+  // Padding seen inside the unit, for coverage only: the tail of a burst cut by
+  // an early RLAST, and a whole burst that started while its client was padding.
+  int n_pad_tail = 0;
+  int n_pad_whole = 0;
+  always @(posedge clk) begin
+    if (rst_n && !job_clear && dut.pad_push != 3'd0) begin
+      if (dut.zero_beat) n_pad_whole++;
+      else n_pad_tail++;
     end
   end
 
@@ -314,7 +326,28 @@ module tb_asg_rd;
     u_client_r.flush();
     u_client_g.flush();
     wait_cycles(2);
-    for (int i = 0; i < 3; i++) u_mem.early_client[i] = 0;
+    forget_early();
+  endtask
+
+  function automatic void forget_early();
+    for (int i = 0; i < 3; i++) begin
+      u_mem.early_client[i] = 0;
+      u_mem.lost_beat[i].delete();
+    end
+  endfunction
+
+  // After early RLASTs: every request whose bursts were all issued returned
+  // its whole word count, with zero bytes where beats were lost.
+  task automatic check_framing(string name);
+    if (!u_client_l.framing_whole() || !u_client_r.framing_whole() ||
+        !u_client_g.framing_whole()) begin
+      $display("requests due %0d/%0d/%0d, not fully issued %0d/%0d/%0d, beats left %0d/%0d/%0d",
+               u_client_l.exp_q.size(), u_client_r.exp_q.size(), u_client_g.exp_q.size(),
+               u_client_l.ar_q.size(), u_client_r.ar_q.size(), u_client_g.ar_q.size(),
+               u_client_l.ar_left, u_client_r.ar_left, u_client_g.ar_left);
+      $error("%s: a fully issued request did not return all its words", name);
+      errors++;
+    end
   endtask
 
   // Counts of the DUT against the memory's classification of every beat.
@@ -399,9 +432,15 @@ module tb_asg_rd;
         $error("%s: not idle after the clear", name);
         errors++;
       end
-      for (int i = 0; i < 3; i++) u_mem.early_client[i] = 0;
+      forget_early();
     end else begin
       wait_until_idle(name);
+      if (u_mem.early_only) begin
+        // The last words leave the aligners two cycles after rd_idle rises.
+        wait_cycles(4);
+        check_framing(name);
+        check_credit_restored(name);
+      end
       end_job();
     end
     check_counts(name);
@@ -457,16 +496,37 @@ module tb_asg_rd;
     u_mem.stray_pct  = 5;
     run_complete("EXOKAY, missing RLAST, stray beats", 30);
 
-    // Early RLAST: the job stops, later data of that client is not checked.
+    // Missing RLAST alone: every burst is delivered whole.
+    u_mem.fault_prot   = 0;
+    u_mem.stray_pct    = 0;
+    u_mem.missing_only = 1;
+    u_mem.fault_pct    = 20;
+    run_complete("missing RLAST", 30);
+    u_mem.missing_only = 0;
+    u_mem.fault_prot   = 1;
+    u_mem.stray_pct    = 5;
+
+    // Early RLAST: the rest of the burst arrives as zero words, and the job
+    // stops. Rare faults first, then frequent ones under a busy R channel.
     u_mem.fault_early = 1;
     u_mem.early_only  = 1;
     u_mem.fault_pct   = 2;
     run_stopped("early RLAST, stop", 200, 0);
+    u_mem.fault_pct = 40;
+    u_mem.r_gap_pct = 0;
+    u_client_l.credit_pct = 100;
+    u_client_r.credit_pct = 100;
+    u_client_g.credit_pct = 100;
+    repeat (4) run_stopped("frequent early RLAST, stop", 200, 0);
+    u_mem.r_gap_pct = 25;
+    u_client_l.credit_pct = 60;
+    u_client_r.credit_pct = 60;
+    u_client_g.credit_pct = 60;
     u_mem.fault_early = 0;
-    u_mem.early_only  = 0;
-    u_mem.fault_pct   = 0;
-    u_mem.stray_pct   = 0;
-    u_mem.fault_prot  = 0;
+    u_mem.early_only = 0;
+    u_mem.fault_pct = 0;
+    u_mem.stray_pct = 0;
+    u_mem.fault_prot = 0;
 
     // Stop and clear in mid-traffic.
     run_stopped("stop in mid-traffic", 60, 0);
@@ -509,6 +569,14 @@ module tb_asg_rd;
     $display("stray beats: %0d unknown ID, %0d known ID, %0d after clear", u_mem.n_stray_unknown,
              u_mem.n_stray_known, u_mem.n_late);
     $display("most bursts outstanding: %0d", max_outstanding);
+    $display("padding: %0d burst tails, %0d whole bursts, %0d lost beats, %0d lost bytes checked",
+             n_pad_tail, n_pad_whole, u_mem.n_lost,
+             u_client_l.lost_bytes + u_client_r.lost_bytes + u_client_g.lost_bytes);
+    if (n_pad_tail == 0 || n_pad_whole == 0 || u_client_l.lost_bytes + u_client_r.lost_bytes +
+        u_client_g.lost_bytes == 0) begin
+      $error("padding of a burst tail or of a whole burst was not reached");
+      errors++;
+    end
     if (u_mem.n_fault.size() != 5 || u_mem.n_stray_unknown == 0 || u_mem.n_stray_known == 0 ||
         max_outstanding != 8) begin
       $error("a fault class or the outstanding limit was not reached");
