@@ -208,9 +208,11 @@ not a multiple of 4) and for a write to a read-only register. Such writes have n
 Writes honour ``s_apb_pstrb`` byte by byte. Bits marked reserved read as 0 and
 ignore writes.
 
-A register read returns the value the register holds at the start of the
-access phase. A counter that increments in the same cycle is read before the
-increment.
+A register read returns the value the register holds in the setup phase of
+the transfer, so a change at the edge that starts the access phase is not yet
+seen. A COMPLETION read removes exactly the record it returns. A record that
+arrives in the setup phase of a read of an empty FIFO is returned by the next
+read.
 
 Register map
 ------------
@@ -496,7 +498,8 @@ from the write until the acknowledge. The running job's record is aborted,
 unless its end (done or error) was already reached, in which case it keeps that
 status. Each queued job then gets an aborted record, in acceptance order. After
 the last record is pushed, ABORTING falls and IRQ_STATUS.ABORT_DONE is set.
-An abort with no running or queued job is acknowledged in the next cycle. A
+An abort with no running or queued job is acknowledged at once:
+IRQ_STATUS.ABORT_DONE is set from the next cycle and ABORTING does not rise. A
 write of SUBMIT and ABORT together is an abort followed by a refused SUBMIT.
 No AR or AW valid is newly raised later than two cycles after the access
 phase of the ABORT write, nor later than six cycles after the first error

@@ -299,9 +299,29 @@ module asg_regs #(
   wire [31:0] write_value = (view & ~byte_mask) | (s_apb_pwdata & byte_mask);
   wire        write_ok = write_access && mapped && !read_only;
 
+  // The view is taken in the setup phase, so the address decode and the read
+  // multiplexer stay off the port-to-port path. It then shows each register
+  // as it stands at the start of the access phase.
+  wire        setup = s_apb_psel && !s_apb_penable;
+  reg  [31:0] view_reg;
+  reg         mapped_reg;
+  reg         read_only_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      view_reg      <= 32'd0;
+      mapped_reg    <= 1'b0;
+      read_only_reg <= 1'b1;
+    end else if (setup) begin
+      view_reg      <= view;
+      mapped_reg    <= mapped;
+      read_only_reg <= read_only;
+    end
+  end
+
   assign s_apb_pready  = pready_reg;
-  assign s_apb_pslverr = access && (!mapped || (s_apb_pwrite && read_only));
-  assign s_apb_prdata  = read_access ? view : 32'd0;
+  assign s_apb_pslverr = access && (!mapped_reg || (s_apb_pwrite && read_only_reg));
+  assign s_apb_prdata  = read_access ? view_reg : 32'd0;
 
   // COMMANDS
   wire cmd_write = write_access && (addr == `ASG_REG_CMD) && s_apb_pstrb[0];
@@ -480,7 +500,10 @@ module asg_regs #(
   // head of the queue
   wire [   TAG_W-1:0] record_tag = flush ? queue_head[TAG_W-1:0] : active_tag;
   wire [RECORD_W-1:0] record = {record_memerr, record_status, record_tag};
-  wire                compl_pop = read_access && (addr == `ASG_REG_COMPLETION) && !compl_empty;
+  // A record pushed during the setup phase is left for the next read, because
+  // the value returned was taken before it arrived.
+  wire                compl_pop = read_access && (addr == `ASG_REG_COMPLETION) &&
+                                  view_reg[`ASG_COMPL_VALID];
 
   asg_regs_queue #(
       .WIDTH(RECORD_W),

@@ -157,6 +157,9 @@ module asg_regs_job (
   // SEQUENCER REGISTERS
   wire flush_pop = (state_reg == IDLE) && flush_mode && !queue_empty;
   wire abort_ack = (state_reg == IDLE) && aborting_reg && queue_empty;
+  // With nothing running or queued an abort has no record to wait for, so it
+  // is acknowledged at once and ABORTING never rises.
+  wire abort_now = abort_request && (state_reg == IDLE) && !aborting_reg && queue_empty;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -177,7 +180,7 @@ module asg_regs_job (
         started_reg <= 1'b0;
       end
 
-      if (abort_request) begin
+      if (abort_request && !abort_now) begin
         aborting_reg <= 1'b1;
       end else if (abort_ack) begin
         aborting_reg <= 1'b0;
@@ -219,7 +222,7 @@ module asg_regs_job (
   assign record_push   = (state_reg == CLEAR) || flush_pop;
   assign record_status = (state_reg == CLEAR) ? status_reg : `ASG_JOB_ABORTED;
   assign record_memerr = (state_reg == CLEAR) && (memerr_reg || memerr_event);
-  assign abort_done    = abort_ack;
+  assign abort_done    = abort_ack || abort_now;
   assign error_event   = error_decided;
   assign halt_event    = drain_timeout;
   assign cycles_update = (state_reg == CLEAR);

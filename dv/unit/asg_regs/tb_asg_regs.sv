@@ -769,11 +769,11 @@ module tb_asg_regs;
     program_valid();
     auto_complete = 0;
 
-    // Abort with nothing to do is acknowledged in the next cycle
+    // Abort with nothing to do is acknowledged at once, ABORTING never rises
     wr(`ASG_REG_CMD, 32'h2);
-    check(u_dut.aborting, "idle abort not seen");
-    idle(1);
-    check(!u_dut.aborting, "idle abort not acknowledged in the next cycle");
+    check(!u_dut.aborting, "idle abort raised ABORTING");
+    check(u_dut.irq_status_reg[`ASG_IRQ_ABORT_DONE], "idle abort not acknowledged at once");
+    expect_reg(`ASG_REG_STATUS, 32'h0, "STATUS after idle abort");
     expect_reg(`ASG_REG_IRQ_STATUS, 32'h2, "ABORT_DONE after idle abort");
     wr(`ASG_REG_IRQ_STATUS, 32'h2);
 
