@@ -45,13 +45,15 @@ module asg_post_sva #(
   default disable iff (!rst_n || clear);
 
   // HANDSHAKES
+  // disable iff takes current values, so a rule that spans a reset or clear
+  // edge also excludes it in its antecedent.
   a_out_stable :
-  assert property (m_out_valid && !m_out_ready |=> m_out_valid && $stable(
+  assert property (rst_n && !clear && m_out_valid && !m_out_ready |=> m_out_valid && $stable(
       {m_out_disp, m_out_conf, m_out_eol, m_out_eof}
   ));
 
   a_in_stable :
-  assert property (s_sel_valid && !s_sel_ready |=> s_sel_valid && $stable(
+  assert property (rst_n && !clear && s_sel_valid && !s_sel_ready |=> s_sel_valid && $stable(
       {s_sel_disp, s_sel_margin, s_sel_flag, s_sel_eol, s_sel_eof}
   ));
 

@@ -33,8 +33,10 @@ module asg_ram_1p_sva #(
   assert property (en && we |-> !$isunknown(wdata));
 
   // READ TIMING
+  // The pipeline units reset their wrappers with every job clear, so a reset
+  // sampled in the cycle of the read or the next one drops the read.
   a_rvalid_after_read :
-  assert property (en && !we |-> ##2 rvalid);
+  assert property (rst_n && en && !we ##1 rst_n |=> rvalid);
   a_rvalid_only_after_read :
   assert property (rvalid |-> $past(en && !we, 2));
   a_outcome_with_rvalid :
@@ -83,8 +85,9 @@ module asg_ram_2p_sva #(
   assert property (!(wen && ren && waddr == raddr));
 
   // READ TIMING
+  // A reset sampled in the cycle of the read or the next one drops the read.
   a_rvalid_after_read :
-  assert property (ren |-> ##2 rvalid);
+  assert property (rst_n && ren ##1 rst_n |=> rvalid);
   a_rvalid_only_after_read :
   assert property (rvalid |-> $past(ren, 2));
   a_outcome_with_rvalid :

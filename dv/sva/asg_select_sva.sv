@@ -49,13 +49,15 @@ module asg_select_sva #(
   default disable iff (!rst_n || clear);
 
   // HANDSHAKES
+  // disable iff takes current values, so a rule that spans a reset or clear
+  // edge also excludes it in its antecedent.
   a_out_stable :
-  assert property (m_sel_valid && !m_sel_ready |=> m_sel_valid && $stable(
+  assert property (rst_n && !clear && m_sel_valid && !m_sel_ready |=> m_sel_valid && $stable(
       {m_sel_disp, m_sel_margin, m_sel_flag, m_sel_eol, m_sel_eof}
   ));
 
   a_in_stable :
-  assert property (s_sum_valid && !s_sum_ready |=> s_sum_valid && $stable(
+  assert property (rst_n && !clear && s_sum_valid && !s_sum_ready |=> s_sum_valid && $stable(
       {s_sum_data, s_sum_flag, s_sum_first, s_sum_last, s_sum_eol, s_sum_eof}
   ));
 
@@ -156,10 +158,12 @@ module asg_select_right_sva #(
                        upd_val[l*10+:10] == old_val[l*10+:10] &&
                        (old_val[l*10+:10] <= in_data[l*10+:10]));
 
+      // Entries of right pixels left of the image start unwritten and compare
+      // as X in a four-state simulator, so the entry is matched with ===.
       a_entry_written :
-      assert property (rm_step |=> rm_val_reg[lane_disp_q*10+:10] == $past(
+      assert property (rm_step |=> rm_val_reg[lane_disp_q*10+:10] === $past(
           upd_val[l*10+:10]
-      ) && rm_d_reg[lane_disp_q*D_W+:D_W] == $past(
+      ) && rm_d_reg[lane_disp_q*D_W+:D_W] === $past(
           upd_d[l*D_W+:D_W]
       ));
     end

@@ -45,8 +45,10 @@ module asg_sgm_sva #(
   default disable iff (!rst_n || job_clear);
 
   // STREAMS
+  // disable iff takes current values, so a rule that spans a reset or clear
+  // edge also excludes it in its antecedent.
   a_sum_hold :
-  assert property (m_sum_valid && !m_sum_ready |=> m_sum_valid && $stable(
+  assert property (rst_n && !job_clear && m_sum_valid && !m_sum_ready |=> m_sum_valid && $stable(
       {m_sum_data, m_sum_flag, m_sum_first, m_sum_last, m_sum_eol, m_sum_eof}
   ));
 

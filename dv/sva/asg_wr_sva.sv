@@ -56,7 +56,6 @@ module asg_wr_sva (
   wire [72:0] w_payload = {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
   wire [25:0] in_payload = {s_out_disp, s_out_conf, s_out_eol, s_out_eof};
   wire in_wait = s_out_valid && !s_out_ready;
-  wire inactive = !rst_n || job_clear;
 
   // RESET
   a_reset_idle :
@@ -65,12 +64,17 @@ module asg_wr_sva (
   assert property (disable iff (1'b0) rst_n |-> m_axi_bready);
 
   // HANDSHAKES
+  // disable iff takes current values, so a rule that spans a reset edge also
+  // excludes it in its antecedent. AWVALID and WVALID fall with rst_n in the
+  // same cycle, and the upstream unit is cleared with the job.
   a_aw_hold :
-  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(aw_payload));
+  assert property (rst_n && m_axi_awvalid && !m_axi_awready |=>
+                   !rst_n || (m_axi_awvalid && $stable(aw_payload)));
   a_w_hold :
-  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(w_payload));
+  assert property (rst_n && m_axi_wvalid && !m_axi_wready |=>
+                   !rst_n || (m_axi_wvalid && $stable(w_payload)));
   a_in_hold :
-  assert property (disable iff (inactive) in_wait |=> s_out_valid && $stable(in_payload));
+  assert property (rst_n && !job_clear && in_wait |=> s_out_valid && $stable(in_payload));
 
   // AW PAYLOAD
   a_aw_len :

@@ -384,6 +384,7 @@ module tb_asg_wr;
     // +seed=N overrides the simulator seed.
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     // job_start in the first cycle after reset
+    @(posedge clk);
     configure(64, 8);
     rst_n <= 1'b1;
     start_job();
