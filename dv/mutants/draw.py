@@ -96,7 +96,7 @@ def main():
     order = shuf(sorted(keyed), args.seed)
 
     want = {"control": args.count // 2, "data": args.count - args.count // 2}
-    next_id = len(rows) + 1
+    next_id = max([int(r.split("\t")[0][1:]) for r in rows] + [0]) + 1
     for key in order:
         path, line, kind, text = keyed[key]
         if want[kind] == 0:

@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+"""Apply each mutant of dv/mutants/mutants.tsv to a copy of the tree and run its test.
+
+The mutants are deliberate test bugs. A mutant is killed when its test fails,
+including by the testbench's cycle watchdog; a build error or a wall-clock
+time-out is not a kill. Rows whose test column is "-" have no catching test yet
+and are reported as not run. With --find, each mutant without a test is tried
+against the candidate tests of its unit, and the first that kills it is written
+into the table.
+"""
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WALL_TIMEOUT = 900
+TOP_CANDIDATES = ["TOP-BYP-02", "TOP-ABT-01", "TOP-ERR-03", "TOP-ERR-01", "TOP-ERR-09",
+                  "TOP-REF-01", "TOP-REG-01", "TOP-QUE-01", "TOP-MEM-01", "TOP-WIN-02",
+                  "TOP-PIX-01", "TOP-RST-01"]
+
+
+def read_table():
+    lines = TABLE.read_text().splitlines()
+    head = lines[0].split("\t")
+    return head, [dict(zip(head, l.split("\t"))) for l in lines[1:] if l.strip()]
+
+
+def write_table(head, rows):
+    TABLE.write_text("\t".join(head) + "\n" +
+                     "".join("\t".join(r[h] for h in head) + "\n" for r in rows))
+
+
+def locate(lines, row):
+    """Index of the mutated line: the drawn line number, or where the same text
+    has moved since the draw (the nearest occurrence); None when it is gone."""
+    n = int(row["line"]) - 1
+    if n < len(lines) and lines[n].strip() == row["old"]:
+        return n
+    hits = [i for i, l in enumerate(lines) if l.strip() == row["old"]]
+    return min(hits, key=lambda i: abs(i - n)) if hits else None
+
+
+def make_copy(row, work):
+    """A copy of rtl/ and dv/ with the mutant applied; None when its line is gone."""
+    copy = work / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for part in ("rtl", "dv"):
+        shutil.copytree(ROOT / part, copy / part,
+                        ignore=shutil.ignore_patterns("__pycache__"))
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    n = locate(lines, row)
+    if n is None:
+        return None
+    indent = lines[n][:len(lines[n]) - len(lines[n].lstrip())]
+    lines[n] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return copy
+
+
+def top_case(test_id, cases):
+    """Generate the case of a top-level test once, from the unmutated model."""
+    folder = cases / test_id
+    if not (folder / "script.txt").exists():
+        sys.path.insert(0, str(ROOT / "dv" / "tests"))
+        import top_tests  # noqa: E402
+        test = next(t for t in top_tests.TESTS if t.test_id == test_id)
+        test.generate().save(folder)
+    return folder
+
+
+def run_test(test, tree, cases, log):
+    """Returns 'pass', 'fail' or 'error' (build error or wall-clock time-out)."""
+    kind, _, name = test.partition(":")
+    if kind == "unit":
+        cmd = [sys.executable, str(tree / "dv" / "run_units.py"), name, "--root", str(tree),
+               "--seeds", "1", "-j", "2", "--out", str(log.parent / (log.stem + "_units"))]
+    else:
+        case = top_case(name, cases)
+        sim = os.environ.get("SIM_CMD", "poppy sim --timescale 1ns/1ps").split()
+        tb = ["dv/tb/tb_apb_host.sv", "dv/tb/tb_axi_mem.sv", "dv/tb/tb_scoreboard.sv",
+              "dv/tb/tb_top.sv"]
+        sva = sorted(str(p.relative_to(tree)) for p in (tree / "dv" / "sva").glob("*.sv"))
+        cmd = sim + ["+define+ASG_BEHAVIOURAL_RAM", "+define+ASG_TB_FLIP_SITES", "-Irtl", "-Idv/tb",
+                     "-f", "rtl/asg.f"] + \
+            tb + sva + ["--top", "tb_top", "--seed", "1", "--threads", "2",
+                        "+test=%s" % name, "+case=%s" % case]
+    try:
+        res = subprocess.run(cmd, cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                             text=True, timeout=WALL_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        log.write_text("wall-clock time-out\n")
+        return "error"
+    log.write_text(" ".join(cmd) + "\n" + res.stdout)
+    out = res.stdout
+    if kind == "unit":
+        if "build error" in out:
+            return "error"
+        return "pass" if res.returncode == 0 else "fail"
+    if re.search(r"^\S+:\d+:(\d+:)? error", out, re.M) and "ProcAssertFail" not in out \
+            and "PASS" not in out and "FAIL" not in out:
+        return "error"
+    passed = res.returncode == 0 and any(l.startswith("PASS %s" % name) for l in out.splitlines())
+    return "pass" if passed else "fail"
+
+
+def candidates(row):
+    own = "unit:asg_%s" % row["unit"]
+    tests = [own] if (ROOT / "dv" / "unit" / ("asg_" + row["unit"])).exists() else []
+    return tests + ["top:%s" % t for t in TOP_CANDIDATES]
+
+
+def process(row, work, cases, find):
+    copy = make_copy(row, work)
+    if copy is None:
+        return row["id"], "line gone", None
+    tests = candidates(row) if find else [row["test"]]
+    for test in tests:
+        log = work / ("%s_%s.log" % (row["id"], test.replace(":", "_")))
+        outcome = run_test(test, copy, cases, log)
+        if outcome == "error":
+            return row["id"], "does not build or timed out (%s)" % test, None
+        if outcome == "fail":
+            return row["id"], "killed by %s" % test, test
+    return row["id"], "survived %s" % ",".join(tests), None
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__)
+    ap.add_argument("ids", nargs="*")
+    ap.add_argument("--find", action="store_true")
+    ap.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    ap.add_argument("--out", default=str(ROOT / "build" / "mutants"))
+    args = ap.parse_args()
+
+    work = pathlib.Path(args.out).resolve()
+    cases = work / "cases"
+    work.mkdir(parents=True, exist_ok=True)
+    head, rows = read_table()
+    chosen = [r for r in rows if not args.ids or r["id"] in args.ids]
+    if not args.find:
+        skipped = [r for r in chosen if r["test"] == "-"]
+        chosen = [r for r in chosen if r["test"] != "-"]
+        for r in skipped:
+            print("NOTRUN %s %s: no catching test recorded" % (r["id"], r["unit"]))
+    for name in {r["test"].partition(":")[2] for r in chosen
+                 if r["test"].startswith("top:")} | (set(TOP_CANDIDATES) if args.find else set()):
+        top_case(name, cases)
+
+    killed = survived = 0
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for mid, verdict, test in pool.map(lambda r: process(r, work, cases, args.find), chosen):
+            results[mid] = (verdict, test)
+            print("%s %s" % (mid, verdict))
+            sys.stdout.flush()
+            if verdict.startswith("killed"):
+                killed += 1
+            else:
+                survived += 1
+    if args.find:
+        for r in rows:
+            if r["id"] in results and results[r["id"]][1]:
+                r["test"] = results[r["id"]][1]
+        write_table(head, rows)
+    print("%d passed, %d failed" % (killed, survived))
+    return 0 if survived == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
