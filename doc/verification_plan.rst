@@ -421,47 +421,92 @@ SECDED injection
 
 A flip is armed by the script line ``flip SITE ADDR WRITES BIT [BIT]``. The
 testbench include ``dv/tb/tb_flip_sites.svh`` (compiled with
-``+define+ASG_TB_FLIP_SITES``) defines ``tb_flip(site, addr, writes, bit0,
-bit1)``, which maps each site name to the ``arm_flip(addr, writes, mask)``
-task of one behavioural RAM array by hierarchical name, with the mask built
-at that RAM's word width. Each test arms one flip mid-frame, one bit for a
-correctable and two bits for an uncorrectable error, and the model gets the
-damaged items of that word.
+``+define+ASG_TB_FLIP_SITES``) defines ``tb_flip``, which passes the word
+address, the write count and a mask of the named stored bits to the
+``arm_flip`` task of one behavioural RAM array. Site names give the class, the
+camera or path and the line or bank: ``cache_l``, ``pix_r3``, ``desc_l0``,
+``path_upleft1``, ``median``. An unknown site fails the test.
+
+Each test arms its flip before SUBMIT with a write count that makes it land
+on the write of the word in row H/2, so the damage appears mid-frame and at a
+point that the model can name exactly. One stored bit, data or check, gives a
+correctable error and two give an uncorrectable one. The bits are drawn over
+the whole stored word. ``dv/model/asgmodel/ram_map.py`` turns the site,
+address, write count and mask into the model's damaged items, one entry per
+read of the word, following the RAM organisation of each unit note. The
+generator then checks that a single flip leaves the model output unchanged
+and that a double flip flags at least one pixel, so no test can pass
+vacuously.
 
 .. list-table::
    :header-rows: 1
 
    * - Class
-     - RAM
-     - Injection point
-     - Expected
+     - Word of row r
+     - Reads of the word
+     - Damage of an uncorrectable read
    * - 0 cache data
-     - asg_rcache data, left camera
-     - a word of a strip filled in row H/2
-     - ECC_CORR[0] or ECC_UNCORR[0] per read of that word, poisoned pixels
+     - job word n = r R + w at n mod 2048, write n / 2048 + 1
+     - 1
+     - the 8 (or 4) pixels of the word poisoned
    * - 1 census pixel lines
-     - asg_census line, right camera
-     - a word written in row H/2
-     - descriptors with the pixel in their window zero, flags
+     - line r mod 6, word of 4 columns, write r / 6 + 1
+     - passes r + 1 to min(r + 6, H + 2)
+     - the 4 pixels poisoned in the descriptors of row pass - 3
    * - 2 descriptor lines
-     - asg_cost line, left camera
-     - a word written in row H/2
-     - descriptor zero in every use, flags
+     - line r mod 4, address of the column, write r / 4 + 1
+     - each output row whose window holds r, except the one that takes r live
+     - descriptor zero (left: with zero gradients in its centre-row use)
    * - 3 path rows
-     - asg_sgm path row, vertical path
-     - a word written in row H/2
-     - path restart at the reading pixel, flag
-   * - 4 grid rows
-     - asg_warp ring
-     - a node of grid row 1
-     - node zero, interpolated pixels poisoned
+     - bank x mod 2, address (x / 2) MAX_G + g, write r
+     - 1, in row r by the next pixel of the path
+     - path restart at that pixel
    * - 5 median lines
-     - asg_post disparity line
-     - a word written in row H/2
-     - value read as 0xFFFF, flags
+     - address of the column, write r + 1
+     - 1, in row r + 1 or the flush
+     - (x, r - 1) and (x, r) as 0xFFFF in output row r, (x, r) in row r + 1,
+       margin of (x, r) zero
 
-The word-to-pixel mapping of each class follows the RAM organisation in the
-unit notes, so these tests are written once those notes exist.
+Every test runs one job of width 64 to 100, height 12 to 16 and D = 32 with
+window 1, random memory latency and a random start state, and checks the
+output planes byte for byte, all twelve ECC counters, the record with its
+MEMERR bit and IRQ_STATUS.ECC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Single flip
+     - Double flip
+   * - 0 cache data
+     - TOP-ECC-01
+     - TOP-ECC-02
+   * - 1 census pixel lines
+     - TOP-ECC-03
+     - TOP-ECC-04
+   * - 2 descriptor lines
+     - TOP-ECC-05
+     - TOP-ECC-06
+   * - 3 path rows
+     - TOP-ECC-07
+     - TOP-ECC-08
+   * - 4 grid rows
+     - TOP-ECC-09
+     - TOP-ECC-10
+   * - 5 median lines
+     - TOP-ECC-11
+     - TOP-ECC-12
+
+Grid rows are read only with rectification, which does not run yet, so
+TOP-ECC-09 and 10 have no site and stay known issues.
+
+Beyond the listed tests, a sweep of 80 runs placed the single and the double
+flip of each reachable class in rows 0, 1, H/2, H - 2 and H - 1 (row 1 for
+the path rows in place of 0), the descriptor lines also with windows 3 and 5,
+and the cache also with 12-bit pixels. Every run matched the model. To show that the
+tests can fail, we moved each double flip to the next word and each single
+flip past the last write of the job. Every double-flip test then failed on
+its output or record, and every single-flip test failed on its ECC_CORR count.
 
 Running
 -------
@@ -488,10 +533,12 @@ Against the integrated RTL, the default run passes every test of the first
 set, the windows, the queue, abort, bus errors, every illegal response and
 the drain timeout. The tests still listed in ``dv/known_issues.txt`` are:
 
-- rectification (TOP-RCT, TOP-PRF-03, 04, TOP-ACC-03), because the warp unit
-  and the cache mode are not built;
-- SECDED injection (TOP-ECC), which waits for the flip sites and the
-  word-to-pixel mapping of each RAM class.
+- rectification (TOP-RCT, TOP-PRF-03, 04, TOP-ACC-03), because the cache
+  mode of asg_rcache is not built;
+- SECDED injection into the grid rows (TOP-ECC-09, 10), which are read only
+  with rectification.
+
+The other SECDED injection tests (TOP-ECC-01 to 08, 11 and 12) pass.
 
 .. list-table::
    :header-rows: 1

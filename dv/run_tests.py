@@ -53,7 +53,8 @@ def sim_command(config, test, case_dir):
     cfg = top_tests.BUILDS[config]
     sva = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "sva").glob("*.sv"))
     cmd = os.environ.get("SIM_CMD", "poppy sim --timescale 1ns/1ps").split()
-    cmd += ["+define+ASG_BEHAVIOURAL_RAM", "-Irtl", "-Idv/tb", "-f", "rtl/asg.f"]
+    cmd += ["+define+ASG_BEHAVIOURAL_RAM", "+define+ASG_TB_FLIP_SITES", "-Irtl", "-Idv/tb",
+            "-f", "rtl/asg.f"]
     cmd += TB_FILES + sva
     cmd += ["--top", "tb_top", "-GMAX_WIDTH=%d" % cfg.max_width,
             "-GMAX_DISP=%d" % cfg.max_disp, "-GLANES=%d" % cfg.lanes,
@@ -63,10 +64,11 @@ def sim_command(config, test, case_dir):
     return cmd + ["+test=%s" % test.test_id, "+case=%s" % case_dir]
 
 
-def build(config, out_dir, jobs, log, sim="verilator"):
+def build(config, out_dir, jobs, log, sim="verilator", coverage=None):
     """Verilate tb_top for one build configuration; returns (ok, binary or message).
 
     The default simulator compiles each case itself, so nothing is built here.
+    With a coverage folder, lines, branches and cover points are counted.
     """
     if sim != "verilator":
         return True, sim
@@ -78,10 +80,13 @@ def build(config, out_dir, jobs, log, sim="verilator"):
     sva = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "sva").glob("*.sv"))
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", str(jobs),
            "--timescale", "1ns/1ps",
-           "+define+ASG_BEHAVIOURAL_RAM", "-Irtl", "-Idv/tb", "-f", "rtl/asg.f"]
+           "+define+ASG_BEHAVIOURAL_RAM", "+define+ASG_TB_FLIP_SITES", "-Irtl", "-Idv/tb",
+            "-f", "rtl/asg.f"]
     cmd += TB_FILES + sva
     cmd += ["--top-module", "tb_top", "-GMAX_WIDTH=%d" % cfg.max_width,
             "-GMAX_DISP=%d" % cfg.max_disp, "-GLANES=%d" % cfg.lanes, "-Mdir", str(mdir)]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
     mdir.mkdir(parents=True, exist_ok=True)
     with open(mdir / "build.log", "w") as handle:
         handle.write(" ".join(cmd) + "\n")
@@ -94,7 +99,7 @@ def build(config, out_dir, jobs, log, sim="verilator"):
     return True, binary
 
 
-def run_one(test, binary, out_dir):
+def run_one(test, binary, out_dir, coverage=None):
     """Generate and run one case; returns (passed, message, seconds)."""
     start = time.time()
     case_dir = out_dir / test.build / "cases" / test.test_id
@@ -110,6 +115,9 @@ def run_one(test, binary, out_dir):
     else:
         cmd = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+%d" % test.seed,
                "+test=%s" % test.test_id, "+case=%s" % case_dir]
+        if coverage:
+            cmd.append("+verilator+coverage+file+%s"
+                       % (coverage / "data" / ("top_%s.dat" % test.test_id)))
     try:
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 text=True, timeout=TEST_TIMEOUT, cwd=ROOT)
@@ -140,7 +148,15 @@ def main():
                         help="build and case folder")
     parser.add_argument("--sim", default="poppy", choices=("poppy", "verilator"),
                         help="poppy compiles each case; verilator builds once per build")
+    parser.add_argument("--coverage", metavar="DIR", default=None,
+                        help="count lines, branches and cover points (verilator only); "
+                             "each test writes DIR/data/top_<test>.dat")
     args = parser.parse_args()
+    if args.coverage and args.sim != "verilator":
+        parser.error("--coverage needs --sim verilator")
+    coverage = Path(args.coverage).resolve() if args.coverage else None
+    if coverage:
+        (coverage / "data").mkdir(parents=True, exist_ok=True)
 
     tests = select(top_tests.TESTS, args.patterns, args.long, args.all)
     known = load_known()
@@ -162,7 +178,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs)) as pool:
         share = max(1, args.jobs // len(configs))
         futures = {c: pool.submit(build, c, out_dir, share, out_dir / c / "build.log",
-                                  args.sim)
+                                  args.sim, coverage)
                    for c in configs}
         for config, future in futures.items():
             ok, value = future.result()
@@ -176,7 +192,7 @@ def main():
         if binary is None:
             return test, False, "build %s failed" % test.build, 0.0
         try:
-            return (test,) + run_one(test, binary, out_dir)
+            return (test,) + run_one(test, binary, out_dir, coverage)
         except Exception:
             return test, False, traceback.format_exc().splitlines()[-1], 0.0
 

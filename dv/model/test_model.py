@@ -693,6 +693,41 @@ def test_median_forced_values():
     assert res.stats['ecc_uncorr'] == [0, 0, 0, 0, 0, 2]
 
 
+def test_poisoned_pixels_read_zero_and_zero_descriptors_carry_no_gradients():
+    rng = np.random.default_rng(23)
+    src = rng.integers(1, 256, (6, 8))
+    poison = np.zeros((6, 8), bool)
+    poison[2, 3] = True
+    img, _ = rectify_mod.bypass(src, poison)
+    assert img[2, 3] == 0 and img.sum() == src.sum() - src[2, 3]
+    y, x = np.mgrid[0:6, 0:8]
+    img, out = rectify_mod.rectify(src, x * 16 + 8, y * 16, poison)
+    assert img[2, 2] == (8 * 16 * src[2, 2] + 128) >> 8 and out[2, 2]
+    p, mem = small_job(window=1)
+    res = run_job(p, mem, Build(), inject=Inject(cache=[[(0, 30, 8)]]), write=False)
+    assert res.desc_zero_left.sum() == 7 * 9
+    assert not res.grads[res.desc_zero_left].any()
+    assert res.grads[~res.desc_zero_left].any()
+    res = run_job(p, mem, Build(), inject=Inject(desc=[[(0, 12, 4)], [(0, 20, 6, 6)],
+                                                       [(0, 40, 7, 8)]]), write=False)
+    zero = np.zeros((p.height, p.width), bool)
+    zero[4, 12] = zero[6, 20] = True
+    base = run_job(p, mem, Build(), write=False)
+    changed = (res.grads != base.grads).any(axis=2)
+    assert not res.grads[zero].any() and not changed[~zero].any()
+
+
+def test_median_error_zeroes_centre_margin():
+    p, mem = small_job()
+    base = run_job(p, mem, Build(), write=False)
+    res = run_job(p, mem, Build(), inject=Inject(median=[[(9, 4, 4), (9, 3, 4), (9, 4, 5)]]),
+                  write=False)
+    margin = res.conf & 0x3F
+    expect = base.conf & 0x3F
+    expect[4, 9] = 0
+    assert np.array_equal(margin, expect)
+
+
 # END TO END, SCALAR
 
 def select_scalar(s, ratio):

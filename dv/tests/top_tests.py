@@ -4,6 +4,7 @@ import numpy as np
 
 import casegen as C
 from casegen import M
+from asgmodel import ram_map as R
 
 BUILDS = {
     "w1024_d128_l16": M.Build(1024, 128, 16),
@@ -539,9 +540,82 @@ def gen_halt(test, build, rng, fault="lose_r"):
 RAM_CLASSES = ["cache", "pixline", "desc", "path", "grid", "median"]
 
 
-def gen_secded(test, build, rng, ram="path", flips=1):
-    """One flip site per RAM class; sites and the model's damage items come with the RTL."""
-    raise NotImplementedError("SECDED flip sites of class %s are not defined yet" % ram)
+def secded_code_width(data_bits):
+    """Stored bits of a SECDED word: data, Hamming check bits and the overall parity."""
+    check = 1
+    while (1 << check) < data_bits + check + 1:
+        check += 1
+    return data_bits + check + 1
+
+
+def secded_site(ram, build, params, rng, row=None):
+    """(site, flip, data bits) of one word written in a chosen row, by default the middle one."""
+    w, h = params.width, params.height
+    row = h // 2 if row is None else row
+    camera = int(rng.integers(0, 2))
+    side = "lr"[camera]
+    if ram == "cache":
+        words = -(-(2 * w if params.pix12 else w) // 8)
+        n = row * words + int(rng.integers(0, words))
+        flip = R.Flip(R.CLASS_CACHE, camera, n % R.CACHE_WORDS, n // R.CACHE_WORDS + 1, 0)
+        return "cache_" + side, flip, 64
+    if ram == "pixline":
+        line = row % R.CENSUS_LINES
+        word = int(rng.integers(0, w // R.CENSUS_LANES))
+        flip = R.Flip(R.CLASS_PIXLINE, (camera, line), word, row // R.CENSUS_LINES + 1, 0)
+        return "pix_%s%d" % (side, line), flip, 4 * 13
+    if ram == "desc":
+        line = row % R.COST_LINES
+        flip = R.Flip(R.CLASS_DESC, (camera, line), int(rng.integers(0, w)), row // R.COST_LINES + 1, 0)
+        return "desc_%s%d" % (side, line), flip, 111 if camera == 0 else 63
+    if ram == "path":
+        names = {1: "upleft", 2: "up", 3: "upright"}
+        path = int(rng.integers(1, 4))
+        column = int(rng.integers(1, w - 1))
+        group = int(rng.integers(0, params.ndisp // build.lanes))
+        max_g = build.max_disp // build.lanes
+        bank = column % 2
+        flip = R.Flip(R.CLASS_PATH, (path, bank), (column >> 1) * max_g + group, row, 0)
+        return "path_%s%d" % (names[path], bank), flip, 8 * build.lanes
+    if ram == "median":
+        flip = R.Flip(R.CLASS_MEDIAN, None, int(rng.integers(0, w)), row + 1, 0)
+        return "median", flip, 40
+    raise NotImplementedError("class %s is reached only with rectify, whose cache mode is "
+                              "not built" % ram)
+
+
+def gen_secded(test, build, rng, ram="path", flips=1, row=None, window=1, pix12=0):
+    """One flip armed before SUBMIT on a word written mid-frame; the model gets its damage."""
+    w = int(rng.integers(64, 101))
+    h = int(rng.integers(12, 17))
+    job = C.make_job(rng, build, w, h, 32, window=window, pix12=pix12, base=0x1000_0000)
+    site, flip, data_bits = secded_site(ram, build, job.params, rng, row)
+    stored = secded_code_width(data_bits)
+    bits = sorted(int(b) for b in rng.choice(stored, flips, replace=False))
+    flip.mask = R.bit_mask(bits)
+    job.inject = R.inject([flip], job.params, build)
+    corr, uncorr = R.counts(job.inject)
+
+    scratch = C.Case(test.test_id, build)
+    C.add_job(scratch, job)
+    clean = M.run_job(job.params, scratch.mem.copy(), build, write=False)
+    damaged = M.run_job(job.params, scratch.mem.copy(), build, inject=job.inject, write=False)
+    if flips == 1:
+        assert sum(corr) >= 1 and not any(uncorr), (corr, uncorr)
+        assert np.array_equal(damaged.disp, clean.disp)
+        assert np.array_equal(damaged.conf, clean.conf)
+    else:
+        assert sum(uncorr) >= 1 and not any(corr), (corr, uncorr)
+        assert damaged.memerr_bit.any(), "the flip leaves no flag"
+
+    case = C.single_job_case(test.test_id, build, job, memory=RANDOM_LATENCY)
+    at = case.lines.index("submit")
+    case.lines[at:at] = [
+        "# %s word %x after %d writes, bits %s: corr %s uncorr %s, %d flagged pixels" %
+        (site, flip.address, flip.writes, bits, corr, uncorr,
+         int(damaged.memerr_bit.sum())),
+        "flip %s %x %x %s" % (site, flip.address, flip.writes, " ".join("%x" % b for b in bits))]
+    return case
 
 
 # ACCURACY

@@ -129,6 +129,7 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
     res.census_left, res.census_right = desc
     res.desc_zero_left, res.desc_zero_right = desc_zero
     res.grads = census_mod.gradients(rect[CAMERA_LEFT])
+    res.grads[desc_zero[CAMERA_LEFT]] = 0
 
     # DESCRIPTOR LINE ERRORS
     zero_all = [z.copy() for z in desc_zero]
@@ -140,8 +141,14 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
             if 0 <= item[1] < w and 0 <= item[2] < h:
                 desc_in[cam][item[2], item[1]] = 0
                 zero_all[cam][item[2], item[1]] = True
+                if cam == CAMERA_LEFT:
+                    res.grads[item[2], item[1]] = 0
         else:
             desc_uses.append(tuple(item))
+            # the gradients travel with the centre-row read only
+            cam, x, y, yout = item
+            if cam == CAMERA_LEFT and y == yout and 0 <= x < w and 0 <= y < h:
+                res.grads[y, x] = 0
     stacks = [cost_mod.row_stacks(d, p.window) for d in desc_in]
     zero_stacks = [cost_mod.row_stacks(z, p.window) for z in zero_all]
     r = (p.window - 1) // 2
@@ -173,7 +180,12 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
 
     # MEDIAN AND CONFIDENCE
     res.disp, median_hit = post_mod.median3(res.E, inj.items('median'))
-    res.conf, res.memerr_bit = post_mod.confidence(res.disp, flag, res.margin, median_hit)
+    margin = res.margin.copy()
+    for item in inj.items('median'):
+        # the margin is stored with the centre value only
+        if 0 <= item[0] < w and 0 <= item[1] < h and (len(item) == 2 or item[1] == item[2]):
+            margin[item[1], item[0]] = 0
+    res.conf, res.memerr_bit = post_mod.confidence(res.disp, flag, margin, median_hit)
 
     # STATISTICS
     uncorr = inj.uncorr_counts()

@@ -29,32 +29,31 @@ def rectify(src, sx, sy, poison_src=None, poison_uses=None):
     poison_src: optional H x W bool of source pixels poisoned for every
     lookup. poison_uses: optional iterable of (x, y, xo, yo), source pixel
     (x, y) poisoned only in the lookup of output pixel (xo, yo). A tap of
-    zero weight is not looked up, so it never passes poison on. The
-    poisoned pixels keep their stored value in the sum.
+    zero weight is not looked up, so it never passes poison on. A poisoned
+    tap reads as 0 in the sum.
     """
     src = np.asarray(src, np.int64)
     h, w = src.shape
     acc = np.zeros(np.shape(sx), np.int64)
     poison = np.zeros(np.shape(sx), bool)
-    tap_list = taps(sx, sy, w, h)
-    for tx, ty, weight in tap_list:
-        acc += weight * src[ty, tx]
+    for tx, ty, weight in taps(sx, sy, w, h):
+        bad = np.zeros(np.shape(sx), bool)
         if poison_src is not None:
-            poison |= (weight != 0) & poison_src[ty, tx]
-    if poison_uses:
-        for x, y, xo, yo in poison_uses:
-            for tx, ty, weight in tap_list:
-                if weight[yo, xo] and tx[yo, xo] == x and ty[yo, xo] == y:
-                    poison[yo, xo] = True
+            bad |= (weight != 0) & poison_src[ty, tx]
+        for x, y, xo, yo in poison_uses or ():
+            if weight[yo, xo] and tx[yo, xo] == x and ty[yo, xo] == y:
+                bad[yo, xo] = True
+        acc += weight * np.where(bad, 0, src[ty, tx])
+        poison |= bad
     return ((acc + 128) >> 8).astype(np.int32), poison
 
 
 def bypass(src, poison_src=None, poison_uses=None):
-    """Rectified image without rectify: the source pixel itself."""
+    """Rectified image without rectify: the source pixel, or 0 where poisoned."""
     src = np.asarray(src, np.int32)
     poison = np.zeros(src.shape, bool) if poison_src is None else poison_src.copy()
     if poison_uses:
         for x, y, xo, yo in poison_uses:
             if (x, y) == (xo, yo):
                 poison[yo, xo] = True
-    return src.copy(), poison
+    return np.where(poison, 0, src).astype(np.int32), poison

@@ -45,10 +45,14 @@ class Inject:
     grid:    (i, j) node taken as zero for every output pixel, or (i, j, y)
              only while output row y is interpolated. Ignored without rectify.
     median:  (x, y) E(x, y) read as 0xFFFF in every median window, or
-             (x, y, yo) only in the windows of output row yo.
+             (x, y, yo) only in the windows of output row yo. The margin of
+             pixel (x, y) reads as 0 when yo is y or absent.
 
     corr holds the corrected reads per class, which have no other effect.
-    A poisoned pixel keeps its stored value in interpolation and gradients.
+    A poisoned pixel reads as 0 in interpolation. A left descriptor taken
+    as zero carries zero gradients: through pixel poison, as an item of
+    every use, or as a per-use item whose yout is its own row (the centre
+    row, which carries the gradients).
     """
 
     cache: list = field(default_factory=list)

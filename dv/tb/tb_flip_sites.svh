@@ -1,0 +1,115 @@
+// SECDED FLIP SITES
+// Sites are named by class, camera or path, and line or bank: cache_l, pix_r3,
+// desc_l0, path_upleft1, median. The request is posted to always blocks inside
+// generate blocks, because a hierarchical call from a task declared inside a
+// generate block stopped Verilator, and the descriptor lines exist as one-port
+// or two-port RAMs depending on the build.
+
+localparam int FLIP_MASK_W = 512;
+localparam int FLIP_MIN_DISP = MAX_DISP < 32 ? MAX_DISP : 32;
+localparam bit FLIP_DESC_2P = (FLIP_MIN_DISP / LANES) < 2;
+
+string                  flip_site;
+logic [           31:0] flip_addr;
+int                     flip_writes;
+logic [FLIP_MASK_W-1:0] flip_mask;
+int                     flip_posted = 0;
+int                     flip_taken = 0;
+event                   flip_request;
+
+task automatic tb_flip(input string site, input logic [31:0] addr, input logic [31:0] writes,
+                       input int bit_first, input int bit_second);
+  if (bit_first < 0 || bit_first >= FLIP_MASK_W || bit_second >= FLIP_MASK_W)
+    fail($sformatf("flip bit out of range: %0d %0d", bit_first, bit_second));
+  flip_site = site;
+  flip_addr = addr;
+  flip_writes = int'(writes);
+  flip_mask = '0;
+  flip_mask[bit_first] = 1'b1;
+  if (bit_second >= 0) flip_mask[bit_second] = 1'b1;
+  flip_posted++;
+  ->flip_request;
+  #1;
+  if (flip_taken != flip_posted) fail({"unknown flip site ", site});
+  $display("  flip %s word %0h after %0d writes, mask bits %0d %0d", site, addr, writes,
+           bit_first, bit_second);
+endtask
+
+// CACHE DATA
+always @(flip_request) begin
+  if (flip_site == "cache_l") begin
+    u_dut.u_rcache_l.u_data.u_ram.arm_flip(flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
+  if (flip_site == "cache_r") begin
+    u_dut.u_rcache_r.u_data.u_ram.arm_flip(flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
+end
+
+// CENSUS PIXEL LINES
+for (genvar k = 0; k < 6; k++) begin : g_flip_pix
+  always @(flip_request) begin
+    if (flip_site == $sformatf("pix_l%0d", k)) begin
+      u_dut.u_census_l.u_lines.g_line[k].u_ram.arm_flip(flip_addr, flip_writes, flip_mask);
+      flip_taken++;
+    end
+    if (flip_site == $sformatf("pix_r%0d", k)) begin
+      u_dut.u_census_r.u_lines.g_line[k].u_ram.arm_flip(flip_addr, flip_writes, flip_mask);
+      flip_taken++;
+    end
+  end
+end
+
+// DESCRIPTOR LINES
+for (genvar k = 0; k < 4; k++) begin : g_flip_desc
+  if (FLIP_DESC_2P) begin : g_2p
+    always @(flip_request) begin
+      if (flip_site == $sformatf("desc_l%0d", k)) begin
+        u_dut.u_cost.u_lines.g_line[k].g_2p.u_left.arm_flip(flip_addr, flip_writes, flip_mask);
+        flip_taken++;
+      end
+      if (flip_site == $sformatf("desc_r%0d", k)) begin
+        u_dut.u_cost.u_lines.g_line[k].g_2p.u_right.arm_flip(flip_addr, flip_writes, flip_mask);
+        flip_taken++;
+      end
+    end
+  end else begin : g_1p
+    always @(flip_request) begin
+      if (flip_site == $sformatf("desc_l%0d", k)) begin
+        u_dut.u_cost.u_lines.g_line[k].g_1p.u_left.arm_flip(flip_addr, flip_writes, flip_mask);
+        flip_taken++;
+      end
+      if (flip_site == $sformatf("desc_r%0d", k)) begin
+        u_dut.u_cost.u_lines.g_line[k].g_1p.u_right.arm_flip(flip_addr, flip_writes, flip_mask);
+        flip_taken++;
+      end
+    end
+  end
+end
+
+// PATH ROWS
+for (genvar b = 0; b < 2; b++) begin : g_flip_path
+  always @(flip_request) begin
+    if (flip_site == $sformatf("path_upleft%0d", b)) begin
+      u_dut.u_sgm.u_upleft.g_bank[b].u_ram.arm_flip(flip_addr, flip_writes, flip_mask);
+      flip_taken++;
+    end
+    if (flip_site == $sformatf("path_up%0d", b)) begin
+      u_dut.u_sgm.u_up.g_bank[b].u_ram.arm_flip(flip_addr, flip_writes, flip_mask);
+      flip_taken++;
+    end
+    if (flip_site == $sformatf("path_upright%0d", b)) begin
+      u_dut.u_sgm.u_upright.g_bank[b].u_ram.arm_flip(flip_addr, flip_writes, flip_mask);
+      flip_taken++;
+    end
+  end
+end
+
+// MEDIAN LINES
+always @(flip_request) begin
+  if (flip_site == "median") begin
+    u_dut.u_post.u_lines.arm_flip(flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
+end
