@@ -49,7 +49,16 @@ module asg_pwr (
   // Every enable is forced on in reset and in the job_clear cycle, so that
   // each gated unit sees its synchronous reset and clear.
   wire enable_common = !rst_n || job_clear || job_active;
-  wire enable_rd = enable_common || m_axi_rvalid || halted;
+
+  // The AXI managers also run in the first cycle after reset, so that their
+  // ready outputs, which are registers, rise as reset ends.
+  reg  reset_tail_reg;
+
+  always @(posedge clk) begin
+    reset_tail_reg <= !rst_n;
+  end
+
+  wire enable_rd = enable_common || reset_tail_reg || m_axi_rvalid || halted;
   wire enable_warp = !rst_n || job_clear || (job_active && par_rectify);
   wire enable_rcache = enable_common;
   wire enable_census = enable_common;
@@ -57,7 +66,7 @@ module asg_pwr (
   wire enable_sgm = enable_common;
   wire enable_select = enable_common;
   wire enable_post = enable_common;
-  wire enable_wr = enable_common || m_axi_bvalid || halted;
+  wire enable_wr = enable_common || reset_tail_reg || m_axi_bvalid || halted;
 
   // UNIT RESET
   // The job_clear pulse also resets the RAM wrappers of the pipeline units, so

@@ -374,7 +374,7 @@ module asg_rd #(
   assign m_axi_arcache = `ASG_AXI_CACHE;
   assign m_axi_arprot  = `ASG_AXI_PROT;
   assign m_axi_arqos   = 4'd0;
-  assign m_axi_arvalid = ar_valid_reg && rst_n;
+  assign m_axi_arvalid = ar_valid_reg;
 
   // TRACKER WRITE
   // The entry is written in the cycle after the AR handshake. A beat taken at
@@ -426,7 +426,15 @@ module asg_rd #(
   reg [       1:0] r_resp_reg;
   reg              r_last_reg;
 
-  assign m_axi_rready = rst_n;
+  // RREADY rises as reset ends and stays high: a burst is issued only with room
+  // for every beat it brings.
+  reg rready_reg;
+
+  always @(posedge clk) begin
+    rready_reg <= rst_n;
+  end
+
+  assign m_axi_rready = rready_reg;
 
   // Not cleared by job_clear: a beat taken in the clear cycle is still
   // classified, as stray.
@@ -434,7 +442,7 @@ module asg_rd #(
     if (!rst_n) begin
       r_valid_reg <= 1'b0;
     end else begin
-      r_valid_reg <= m_axi_rvalid;
+      r_valid_reg <= m_axi_rvalid && rready_reg;
     end
   end
 

@@ -291,7 +291,7 @@ module asg_wr #(
   assign m_axi_awcache = `ASG_AXI_CACHE;
   assign m_axi_awprot  = `ASG_AXI_PROT;
   assign m_axi_awqos   = 4'd0;
-  assign m_axi_awvalid = aw_valid_reg && rst_n;
+  assign m_axi_awvalid = aw_valid_reg;
 
   // Counted from the AW register load to the B response.
   always @(posedge clk) begin
@@ -382,14 +382,21 @@ module asg_wr #(
   assign m_axi_wdata  = w_data_reg;
   assign m_axi_wstrb  = w_strb_reg;
   assign m_axi_wlast  = w_last_reg;
-  assign m_axi_wvalid = w_valid_reg && rst_n;
+  assign m_axi_wvalid = w_valid_reg;
 
   // B INPUT REGISTER
   reg            b_valid_reg;
   reg [ID_W-1:0] b_id_reg;
   reg [     1:0] b_resp_reg;
 
-  assign m_axi_bready = rst_n;
+  // BREADY rises as reset ends and stays high, so every response is taken.
+  reg bready_reg;
+
+  always @(posedge clk) begin
+    bready_reg <= rst_n;
+  end
+
+  assign m_axi_bready = bready_reg;
 
   // Not cleared by job_clear: a response taken in the clear cycle is still
   // classified, as stray.
@@ -397,7 +404,7 @@ module asg_wr #(
     if (!rst_n) begin
       b_valid_reg <= 1'b0;
     end else begin
-      b_valid_reg <= m_axi_bvalid;
+      b_valid_reg <= m_axi_bvalid && bready_reg;
     end
   end
 

@@ -15,7 +15,8 @@ module asg_pwr_sva (
     input wire enable_sgm,
     input wire enable_select,
     input wire enable_post,
-    input wire enable_wr
+    input wire enable_wr,
+    input wire reset_tail_reg
 );
 
   default clocking cb @(posedge clk);
@@ -49,10 +50,12 @@ module asg_pwr_sva (
   assert property (disable iff (!rst_n) !job_active && !job_clear |-> core_enables == 7'd0);
   a_rd_off_when_idle :
   assert property (disable iff (!rst_n)
-      !job_active && !job_clear && !m_axi_rvalid && !halted |-> !enable_rd);
+      !job_active && !job_clear && !m_axi_rvalid && !halted && !reset_tail_reg |-> !enable_rd);
   a_wr_off_when_idle :
   assert property (disable iff (!rst_n)
-      !job_active && !job_clear && !m_axi_bvalid && !halted |-> !enable_wr);
+      !job_active && !job_clear && !m_axi_bvalid && !halted && !reset_tail_reg |-> !enable_wr);
+  a_tail_one_cycle :
+  assert property (rst_n && reset_tail_reg |=> !reset_tail_reg || !rst_n);
 
 endmodule
 

@@ -79,10 +79,11 @@ module asg_rd_sva #(
   end
 
   // RESET
+  // The outputs are registers, so each follows the reset level one edge later.
   a_reset_idle :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axi_arvalid && !m_axi_rready);
+  assert property (disable iff (1'b0) !rst_n |=> !m_axi_arvalid && !m_axi_rready);
   a_rready :
-  assert property (disable iff (1'b0) rst_n |-> m_axi_rready);
+  assert property (disable iff (1'b0) rst_n |=> m_axi_rready);
 
   // AR HANDSHAKE
   a_ar_hold :

@@ -58,10 +58,11 @@ module asg_wr_sva (
   wire in_wait = s_out_valid && !s_out_ready;
 
   // RESET
+  // The outputs are registers, so each follows the reset level one edge later.
   a_reset_idle :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+  assert property (disable iff (1'b0) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
   a_bready :
-  assert property (disable iff (1'b0) rst_n |-> m_axi_bready);
+  assert property (disable iff (1'b0) rst_n |=> m_axi_bready);
 
   // HANDSHAKES
   // disable iff takes current values, so a rule that spans a reset edge also

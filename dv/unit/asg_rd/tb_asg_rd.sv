@@ -181,17 +181,20 @@ module tb_asg_rd;
   logic   arvalid_q = 0;
   logic   ar_hs_q = 0;
   logic   job_stop_q = 0;
+  logic   rst_n_q = 1;  // no check before the first reset edge
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     arvalid_q <= arvalid;
     ar_hs_q <= arvalid && arready;
     job_stop_q <= job_stop;
+    rst_n_q <= rst_n;
     if (rst_n) begin
       if (rd_resp) cnt_resp++;
       if (rd_bus_err) cnt_bus++;
       if (rd_prot_err) cnt_prot++;
-      if (rready !== 1'b1) begin
+      // The ready output is a register: it follows rst_n one edge later.
+      if (rst_n_q && rready !== 1'b1) begin
         $error("RREADY low outside reset");
         errors++;
       end
@@ -209,7 +212,7 @@ module tb_asg_rd;
           default: u_client_g.check_ar(araddr, int'(arlen));
         endcase
       end
-    end else if (arvalid !== 1'b0 || rready !== 1'b0) begin
+    end else if (!rst_n_q && (arvalid !== 1'b0 || rready !== 1'b0)) begin
       $error("AXI valid or ready high in reset");
       errors++;
     end

@@ -183,6 +183,7 @@ module tb_asg_wr;
   logic   awvalid_q = 0;
   logic   aw_hs_q = 0;
   logic   job_stop_q = 0;
+  logic   rst_n_q = 1;  // no check before the first reset edge
 
   always @(posedge clk) begin
     int outstanding;
@@ -190,12 +191,14 @@ module tb_asg_wr;
     awvalid_q <= awvalid;
     aw_hs_q <= awvalid && awready;
     job_stop_q <= job_stop;
+    rst_n_q <= rst_n;
     if (rst_n) begin
       if (wr_resp) cnt_resp++;
       if (wr_bus_err) cnt_bus++;
       if (wr_prot_err) cnt_prot++;
       if (bvalid || awvalid || wvalid || out_valid) last_busy_cycle = cycle;
-      if (bready !== 1'b1) begin
+      // The ready output is a register: it follows rst_n one edge later.
+      if (rst_n_q && bready !== 1'b1) begin
         $error("BREADY low outside reset");
         errors++;
       end
@@ -210,7 +213,7 @@ module tb_asg_wr;
         $error("%0d writes outstanding", outstanding);
         errors++;
       end
-    end else if (awvalid !== 1'b0 || wvalid !== 1'b0 || bready !== 1'b0) begin
+    end else if (!rst_n_q && (awvalid !== 1'b0 || wvalid !== 1'b0 || bready !== 1'b0)) begin
       $error("AXI valid or ready high in reset");
       errors++;
     end
