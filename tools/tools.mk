@@ -40,3 +40,11 @@ SYNTH_SRAM_LIBS = $(sort $(wildcard $(SG13G2_SRAM_DIR)/lib/RM_IHPSG13_*_bm_bist_
 
 # Same barred cells as the layout platform, so the netlist needs no remapping.
 SYNTH_DONT_USE  = sg13g2_lgcp_1 sg13g2_slgcp_1 sg13g2_sighold sg13g2_dfrbp_2
+
+# TOOL CHECK
+# The tools come with the machine image; a missing one fails the run.
+.PHONY: check-tools
+check-tools:
+	@missing=0; for tool in $(SYNTH) $(SIM) verilator verilator_coverage slang; do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool"; missing=1; }; \
+	done; exit $$missing
