@@ -18,7 +18,8 @@ SRAM_LIBS   = -y $(SRAM_MODELS) -v $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_
 VERILATOR ?= verilator
 SLANG     ?= slang
 
-.PHONY: all lint lint-verilator lint-slang test test-python test-unit test-top test-long elab clean
+.PHONY: all lint lint-verilator lint-slang check-pdk test test-python test-unit test-top \
+        test-long test-mutants formal elab clean
 
 all: lint test elab
 
@@ -51,19 +52,43 @@ lint-slang: check-pdk
 	done
 
 # TESTS
-test: test-python test-unit test-top
+# Unit and top-level tests run in the simulator of tools/tools.mk; the top-level
+# runner can also build with Verilator (TOP_SIM=verilator), which coverage uses.
+TOP_SIM ?= $(SIM)
+
+test: test-python test-unit test-top test-mutants
 
 test-python:
 	$(PYTHON) -m pytest -q dv/tests/test_header.py dv/model
 
 test-unit:
-	$(PYTHON) dv/run_tests.py --units --sim $(SIM) -j $(JOBS) --build-dir $(BUILD_DIR)
+	$(PYTHON) dv/run_units.py -j $(JOBS) --out $(BUILD_DIR)/unit_logs
 
 test-top:
-	$(PYTHON) dv/run_tests.py --top --sim $(SIM) -j $(JOBS) --build-dir $(BUILD_DIR)
+	$(PYTHON) dv/run_tests.py --sim $(TOP_SIM) -j $(JOBS) --out $(BUILD_DIR)/top
 
 test-long:
-	$(PYTHON) dv/run_tests.py --top --tag long --sim $(SIM) -j $(JOBS) --build-dir $(BUILD_DIR)
+	$(PYTHON) dv/run_tests.py --long --sim $(TOP_SIM) -j $(JOBS) --out $(BUILD_DIR)/top
+
+# MUTANTS (deliberate test bugs, each applied to a copy of the tree)
+test-mutants:
+	$(PYTHON) dv/mutants/run.py -j $(JOBS) --out $(BUILD_DIR)/mutants
+
+# FORMAL PROOFS (proof build; not in CI until every unit runs at the top level)
+FORMAL_RUNS = sgm_bound:bmc sgm_bound:cover wr_once:bmc wr_once:cover \
+              select_lr:bmc select_lr:cover regs_jobs:prove regs_jobs:bmc regs_jobs:cover
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@fail=0; for r in $(FORMAL_RUNS); do \
+	  h=$${r%%:*}; t=$${r##*:}; \
+	  ( sby -f dv/formal/$$h.sby -d $(BUILD_DIR)/formal/$${h}_$$t $$t > $(BUILD_DIR)/formal/$${h}_$$t.log 2>&1; \
+	    echo "$$? $$h $$t" > $(BUILD_DIR)/formal/$${h}_$$t.rc ) & \
+	done; wait; \
+	for r in $(FORMAL_RUNS); do \
+	  h=$${r%%:*}; t=$${r##*:}; read rc hh tt < $(BUILD_DIR)/formal/$${h}_$$t.rc; \
+	  if [ "$$rc" = 0 ]; then echo "PASS $$h $$t"; else echo "FAIL $$h $$t"; fail=1; fi; \
+	done; exit $$fail
 
 # ELABORATION CHECK
 elab:

@@ -1,0 +1,155 @@
+// Proof harness of asg_regs: one record per accepted job in order, no overflow, abort progress.
+`include "asg_defs.vh"
+
+module asg_regs_formal #(
+    parameter ABORT_BOUND = 8  // cycles from idle units to the abort acknowledge
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [             11:0] s_apb_paddr,
+    input wire                     s_apb_psel,
+    input wire                     s_apb_penable,
+    input wire                     s_apb_pwrite,
+    input wire [             31:0] s_apb_pwdata,
+    input wire [              3:0] s_apb_pstrb,
+    input wire [             31:0] s_apb_prdata,
+    input wire                     s_apb_pready,
+    input wire                     job_start,
+    input wire                     job_active,
+    input wire                     job_stop,
+    input wire                     job_clear,
+    input wire                     rd_idle,
+    input wire                     wr_idle,
+    input wire [  `ASG_ADDR_W-1:0] par_disp_addr,
+    input wire [ `ASG_WIDTH_W-1:0] par_width,
+    input wire [`ASG_HEIGHT_W-1:0] par_height,
+    input wire [ `ASG_NDISP_W-1:0] par_ndisp,
+    input wire [   `ASG_PEN_W-1:0] par_p2,
+    input wire                     accept,
+    input wire                     load,
+    input wire                     flush,
+    input wire [              2:0] queue_count,
+    input wire                     queue_full,
+    input wire [              3:0] compl_count,
+    input wire                     compl_full,
+    input wire                     compl_pop,
+    input wire                     record_push,
+    input wire [              3:0] record_status,
+    input wire [   `ASG_TAG_W-1:0] record_tag,
+    input wire                     running,
+    input wire                     aborting,
+    input wire                     abort_done
+);
+
+  reg first_cycle = 1'b1;
+
+  // APB REQUESTER RULES
+  reg setup_reg;
+  reg [12+1+32+4-1:0] request_past_reg;
+  wire [12+1+32+4-1:0] request_now = {s_apb_paddr, s_apb_pwrite, s_apb_pwdata, s_apb_pstrb};
+
+  always @(posedge clk) begin
+    first_cycle      <= 1'b0;
+    setup_reg        <= rst_n && s_apb_psel && !s_apb_penable;
+    request_past_reg <= request_now;
+  end
+
+  always @* begin
+    if (first_cycle) assume (!rst_n);
+    if (!first_cycle) assume (rst_n);
+    if (s_apb_penable) assume (s_apb_psel);
+    if (setup_reg) begin
+      assume (s_apb_psel && s_apb_penable);
+      assume (request_now == request_past_reg);
+    end else begin
+      assume (!s_apb_penable);
+    end
+  end
+
+  // ACCEPTED, RECORDED AND READ JOBS
+  reg [8:0] accepted;
+  reg [8:0] recorded;
+  reg [8:0] read_back;
+  wire completion_read = s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite &&
+      (s_apb_paddr == `ASG_REG_COMPLETION) && s_apb_prdata[31];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accepted  <= 9'd0;
+      recorded  <= 9'd0;
+      read_back <= 9'd0;
+    end else begin
+      accepted  <= accepted + (accept ? 9'd1 : 9'd0);
+      recorded  <= recorded + (record_push ? 9'd1 : 9'd0);
+      read_back <= read_back + (completion_read ? 9'd1 : 9'd0);
+    end
+  end
+
+  always @* begin
+    if (rst_n && !first_cycle) begin
+      // one record per accepted job, in acceptance order
+      assert (accepted - recorded == {5'd0, queue_count} + {8'd0, running});
+`ifdef ASG_FORMAL_ORDER
+      // Left to the bounded run, as it needs the tags held in both FIFOs.
+      if (record_push) assert (record_tag == recorded[7:0]);
+      if (completion_read) assert (s_apb_prdata[7:0] == read_back[7:0]);
+`endif
+      assert (recorded - read_back == {5'd0, compl_count});
+      // queue and completion FIFO
+      assert (!(accept && queue_full));
+      assert (!((load || flush) && (queue_count == 3'd0)));
+      assert (!(load && flush));
+      assert (!(record_push && compl_full && !compl_pop));
+      assert ({1'b0, compl_count} + {2'b00, queue_count} + {4'd0, running} <= 5'd8);
+      assert (queue_count <= 3'd4);
+      assert (compl_count <= 4'd8);
+    end
+  end
+
+  // ABORT PROGRESS
+  reg [4:0] idle_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n || !aborting || abort_done || !rd_idle || !wr_idle) begin
+      idle_wait <= 5'd0;
+    end else if (idle_wait != 5'd31) begin
+      idle_wait <= idle_wait + 1'b1;
+    end
+  end
+
+  always @* begin
+    if (rst_n && !first_cycle) assert (idle_wait < ABORT_BOUND);
+  end
+
+  // ACTIVE PARAMETERS AND JOB PULSES
+  reg active_past;
+  reg clear_past;
+  reg [`ASG_ADDR_W+`ASG_WIDTH_W+`ASG_HEIGHT_W+`ASG_NDISP_W+`ASG_PEN_W-1:0] par_past;
+  wire [`ASG_ADDR_W+`ASG_WIDTH_W+`ASG_HEIGHT_W+`ASG_NDISP_W+`ASG_PEN_W-1:0] par_now = {
+    par_disp_addr, par_width, par_height, par_ndisp, par_p2
+  };
+
+  always @(posedge clk) begin
+    active_past <= rst_n && job_active;
+    clear_past  <= rst_n && job_clear;
+    par_past    <= par_now;
+  end
+
+  always @* begin
+    if (rst_n && !first_cycle) begin
+      if (active_past && !job_start) assert (par_now == par_past);
+      if (job_start) assert (!active_past);
+      if (job_clear) assert (job_stop && !clear_past);
+    end
+  end
+
+  // REACHABILITY
+  always @* begin
+    if (rst_n && !first_cycle) begin
+      cover (record_push && (record_status == `ASG_JOB_DONE));
+    end
+  end
+
+endmodule
+
+bind asg_regs asg_regs_formal u_formal (.*);
