@@ -3,6 +3,7 @@
 
 SYNTH    ?= gatesyn
 SIM      ?= poppy
+export SIM
 PNR      ?= laypnr
 EQCHECK  ?= eqcheck
 
@@ -22,10 +23,7 @@ ELAB_CMD  = $(if $(SG13G2_SRAM_MODELS),,$(error no SRAM models under $(SG13G2_SR
             $(addprefix --blackbox ,$(basename $(notdir $(SG13G2_SRAM_MODELS))))
 
 # SIMULATION
-# Compiles and runs in one call; exits 1 on $$error or a failed assertion.
-SIM_CMD   = $(SIM) sim --timescale 1ns/1ps
-SIM_SEED  = --seed
-SIM_RANDOM_INIT = -initreg random:
+# tools/simulate.py turns the runners' neutral options into the simulator's.
 
 # SYNTHESIS
 SG13G2_LIB_DIR  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib
