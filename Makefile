@@ -19,7 +19,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 
 .PHONY: all lint lint-verilator lint-slang check-pdk test test-python test-unit test-top \
-        test-long test-mutants formal elab clean
+        test-long test-mutants coverage formal elab clean
 
 all: lint test elab
 
@@ -53,8 +53,8 @@ lint-slang: check-pdk
 
 # TESTS
 # Unit and top-level tests run in the simulator of tools/tools.mk; the top-level
-# runner can also build with Verilator (TOP_SIM=verilator), which coverage uses.
-TOP_SIM ?= $(SIM)
+# runner can also build with Verilator (TOP_SIM=verilator), as coverage does.
+TOP_SIM ?= default
 
 test: test-python test-unit test-top test-mutants
 
@@ -73,6 +73,10 @@ test-long:
 # MUTANTS (deliberate test bugs, each applied to a copy of the tree)
 test-mutants:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS) --out $(BUILD_DIR)/mutants
+
+# COVERAGE (Verilator; not in CI until every unit runs at the top level)
+coverage:
+	$(PYTHON) dv/coverage.py -j $(JOBS) --out $(BUILD_DIR)/coverage
 
 # FORMAL PROOFS (proof build; not in CI until every unit runs at the top level)
 FORMAL_RUNS = sgm_bound:bmc sgm_bound:cover wr_once:bmc wr_once:cover \

@@ -520,6 +520,152 @@ that fails is reported as known and does not fail the run. One that passes
 is reported as an unexpected pass and fails the run, so the list is kept
 true. The last line reads ``N passed, N failed``.
 
+Coverage
+--------
+
+Line and branch coverage is measured in Verilator, because the simulator of
+the regular runs counts none. ``python3 dv/coverage.py`` builds every unit
+testbench and ``tb_top`` with ``--coverage-line --coverage-user`` into
+``build/coverage/``, runs both seeds of each unit test and the default
+top-level set with one data file per run, and merges the data of the passing
+runs with ``verilator_coverage``. Runs of tests listed in
+``dv/known_issues.txt`` are not counted. The figures are those of
+``verilator_coverage`` for the files of ``rtl/`` only, with a point counted
+once over all instances and parameter sets of its module. A line point is a
+block of procedural statements and a branch point is one arm of an ``if``,
+``case`` or conditional operator, so a continuous assignment without a
+conditional operator carries no point. The annotated sources are written to
+``build/coverage/annotated/`` and the report to ``build/coverage/report.txt``.
+
+The run fails when line or branch coverage is below 90%, when a test fails,
+when a cover point is never hit, when an RTL file with procedural code has
+no point and no exclusion, or when an exclusion matches no point. Exclusions
+are listed in ``dv/coverage_waivers.txt``, one a line with the file, a
+source line, a line range (``first-last``) or ``all``, and the reason. An
+exclusion removes every point with a line in it. The annotated sources carry
+one extra line at the top, so their line numbers are one higher. The only
+exclusions are the four SRAM macro mapping files (``asg_ram_macro_1p``,
+``asg_ram_macro_2p`` and their cell tilings), which simulation replaces with
+the behavioural array. No line of ``asg_rcache`` is excluded: its cache mode
+is not written yet, so no code of it exists to cover.
+
+Measured with ``python3 dv/coverage.py -j 8`` in 8 minutes on eight shared
+cores, over 79 passing runs: 22 unit runs and 57 top-level tests, with
+TOP-RCT-01 to 04 and TOP-ECC-09, 10 not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines, all tests
+     - Branches, all tests
+     - Lines, top level only
+     - Branches, top level only
+   * - asg_census
+     - 42/42
+     - 60/60
+     - 42/42
+     - 60/60
+   * - asg_cost
+     - 59/59
+     - 98/98
+     - 59/59
+     - 98/98
+   * - asg_sgm
+     - 63/63
+     - 158/158
+     - 63/63
+     - 158/158
+   * - asg_select
+     - 72/72
+     - 166/166
+     - 72/72
+     - 166/166
+   * - asg_post
+     - 20/20
+     - 82/82
+     - 20/20
+     - 82/82
+   * - asg_rd
+     - 68/68
+     - 88/88
+     - 68/68
+     - 87/88
+   * - asg_wr
+     - 37/37
+     - 52/52
+     - 37/37
+     - 52/52
+   * - asg_rcache
+     - 14/14
+     - 32/32
+     - 14/14
+     - 32/32
+   * - asg_warp
+     - 26/26
+     - 72/72
+     - 22/26
+     - 30/72
+   * - asg_regs
+     - 95/95
+     - 70/70
+     - 93/95
+     - 67/70
+   * - asg_ram (behavioural)
+     - 10/10
+     - 20/20
+     - 10/10
+     - 19/20
+   * - asg_pwr, FIFO, SECDED, clock gate
+     - 15/15
+     - 32/32
+     - 15/15
+     - 32/32
+   * - total
+     - 521/521 (100%)
+     - 930/930 (100%)
+     - 515/521 (98.8%)
+     - 883/930 (94.9%)
+
+Every cover point of the checkers is hit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Checker
+     - Hits, all tests
+     - Hits, top level only
+   * - c_cost_stall
+     - asg_cost
+     - 47230
+     - 21172
+   * - c_cost_eof
+     - asg_cost
+     - 83
+     - 54
+   * - c_streams_apart
+     - asg_warp
+     - 106266
+     - 0
+   * - c_queue_full
+     - asg_warp
+     - 927124
+     - 0
+   * - c_band_fetch
+     - asg_warp
+     - 6058
+     - 0
+
+The top-level tests alone miss most of the warp unit and the 15-beat trim
+of a grid read burst (``asg_rd_split``), which only a rectified job reaches,
+so these wait for TOP-RCT. They also miss an abort in the cycle a job is
+loaded, an error or abort while a job drains after its last write, and a
+drain timeout after the last write (``asg_regs_job``), and an injected flip
+with no write count (``asg_ram_array``). The unit tests reach all of these.
+``asg_pwr`` has no unit testbench and is covered by the top-level tests
+only.
+
 Status
 ------
 

@@ -52,16 +52,14 @@ def sim_command(config, test, case_dir):
     """The simulator command that compiles and runs one case of tb_top."""
     cfg = top_tests.BUILDS[config]
     sva = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "sva").glob("*.sv"))
-    cmd = os.environ.get("SIM_CMD", "poppy sim --timescale 1ns/1ps").split()
-    cmd += ["+define+ASG_BEHAVIOURAL_RAM", "+define+ASG_TB_FLIP_SITES", "-Irtl", "-Idv/tb",
-            "-f", "rtl/asg.f"]
-    cmd += TB_FILES + sva
-    cmd += ["--top", "tb_top", "-GMAX_WIDTH=%d" % cfg.max_width,
-            "-GMAX_DISP=%d" % cfg.max_disp, "-GLANES=%d" % cfg.lanes,
-            "--seed", str(test.seed), "--threads", "2"]
+    cmd = [sys.executable, str(ROOT / "tools" / "simulate.py"), "--top", "tb_top",
+           "--seed", str(test.seed), "--define", "ASG_BEHAVIOURAL_RAM",
+           "--define", "ASG_TB_FLIP_SITES", "--incdir", "rtl", "--incdir", "dv/tb",
+           "--filelist", "rtl/asg.f", "--param=MAX_WIDTH=%d" % cfg.max_width,
+           "--param=MAX_DISP=%d" % cfg.max_disp, "--param=LANES=%d" % cfg.lanes]
     if test.test_id not in X_START:
-        cmd += ["--two-state=random:%d" % test.seed, "--two-state-module", "asg_top"]
-    return cmd + ["+test=%s" % test.test_id, "+case=%s" % case_dir]
+        cmd += ["--random-init", "asg_top"]
+    return cmd + TB_FILES + sva + ["+test=%s" % test.test_id, "+case=%s" % case_dir]
 
 
 def build(config, out_dir, jobs, log, sim="verilator", coverage=None):
@@ -110,7 +108,7 @@ def run_one(test, binary, out_dir, coverage=None):
     if case_dir.exists():
         shutil.rmtree(case_dir)
     case.save(case_dir)
-    if binary == "poppy":
+    if binary == "default":
         cmd = sim_command(test.build, test, case_dir)
     else:
         cmd = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+%d" % test.seed,
@@ -146,8 +144,9 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--out", default=str(ROOT / "build" / "top"),
                         help="build and case folder")
-    parser.add_argument("--sim", default="poppy", choices=("poppy", "verilator"),
-                        help="poppy compiles each case; verilator builds once per build")
+    parser.add_argument("--sim", default="default", choices=("default", "verilator"),
+                        help="default: the team simulator (tools/simulate.py) compiles each "
+                             "case; verilator builds once per build configuration")
     parser.add_argument("--coverage", metavar="DIR", default=None,
                         help="count lines, branches and cover points (verilator only); "
                              "each test writes DIR/data/top_<test>.dat")
@@ -197,7 +196,7 @@ def main():
             return test, False, traceback.format_exc().splitlines()[-1], 0.0
 
     passed = failed = known_failed = 0
-    workers = max(1, args.jobs // 2) if args.sim == "poppy" else max(1, args.jobs)
+    workers = max(1, args.jobs // 2) if args.sim == "default" else max(1, args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         for test, ok, message, seconds in pool.map(task, tests):
             results[test.test_id] = ok

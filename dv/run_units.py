@@ -19,7 +19,8 @@ ROOT = pathlib.Path(__file__).resolve().parents[1]
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 TIMEOUT = 900
 SEEDS = (1, 2)
-BUILD_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error|^%Error(?!: .*Assertion)|^%Error-", re.M)
+COMPILE_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error", re.M)
+SIMULATE = ROOT / "tools" / "simulate.py"
 
 
 def load_known():
@@ -33,32 +34,41 @@ def load_known():
     return known
 
 
-def sim_command(sim, unit, seed, root, params=()):
-    """The command that compiles and runs one unit testbench."""
+def sim_command(sim, unit, seed, root, params=(), coverage=None):
+    """The command that compiles and runs one unit testbench.
+
+    With a coverage folder, the build counts lines, branches and cover points
+    and goes to <coverage>/unit/<unit>, and each run writes its own data file.
+    """
     tb_files = [l.strip() for l in (root / "dv" / "unit" / unit / "tb.f").read_text().splitlines()
                 if l.strip() and not l.startswith("#")]
     sva = sorted(str(p.relative_to(root)) for p in (root / "dv" / "sva").glob("*.sv"))
     top = "tb_%s" % unit
-    if sim == "poppy":
-        cmd = os.environ.get("SIM_CMD", "poppy sim --timescale 1ns/1ps").split()
-        cmd += ["+define+ASG_BEHAVIOURAL_RAM", "-Irtl", "-f", "rtl/asg.f"] + tb_files + sva
-        cmd += ["--top", top, "--seed", str(seed), "--threads", "2", "+seed=%d" % seed]
-        cmd += ["-G%s" % p for p in params]
-        return [cmd]
+    if sim == "default":
+        cmd = [sys.executable, str(SIMULATE), "--top", top, "--seed", str(seed),
+               "--define", "ASG_BEHAVIOURAL_RAM", "--incdir", "rtl", "--filelist", "rtl/asg.f"]
+        cmd += ["--param=%s" % p for p in params]
+        return [cmd + tb_files + sva + ["+seed=%d" % seed]]
     mdir = root / "build" / "unit" / unit
     build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "4",
              "+define+ASG_BEHAVIOURAL_RAM", "-Irtl", "-f", "rtl/asg.f"] + tb_files + sva
+    if coverage:
+        mdir = coverage / "unit" / unit
+        build += ["--coverage-line", "--coverage-user"]
     build += ["--top-module", top, "-Mdir", str(mdir)] + ["-G%s" % p for p in params]
     run = [str(mdir / ("V" + top)), "+verilator+rand+reset+2",
            "+verilator+seed+%d" % seed, "+seed=%d" % seed]
+    if coverage:
+        run.append("+verilator+coverage+file+%s" % (coverage / "data" /
+                                                       ("unit_%s_seed%d.dat" % (unit, seed))))
     return [build, run]
 
 
-def run_unit(sim, unit, seed, root, log_dir):
+def run_unit(sim, unit, seed, root, log_dir, coverage=None):
     start = time.time()
     log = log_dir / ("%s_seed%d.log" % (unit, seed))
     text = []
-    for cmd in sim_command(sim, unit, seed, root):
+    for step, cmd in enumerate(sim_command(sim, unit, seed, root, coverage=coverage)):
         try:
             res = subprocess.run(cmd, cwd=root, stdout=subprocess.PIPE,
                                  stderr=subprocess.STDOUT, text=True, timeout=TIMEOUT)
@@ -69,9 +79,12 @@ def run_unit(sim, unit, seed, root, log_dir):
         text.append(res.stdout)
         if res.returncode != 0:
             log.write_text("\n".join(text))
-            build = BUILD_ERROR.search(res.stdout)
-            if build and "ProcAssertFail" not in res.stdout and "PASS" not in res.stdout:
-                return False, "build error: %s" % build.group(0), time.time() - start
+            # A Verilator build is the first step; the simulator reports
+            # compile errors as file:line: error.
+            compile_error = COMPILE_ERROR.search(res.stdout) if sim == "default" else None
+            if (sim == "verilator" and step == 0) or compile_error:
+                return False, "build error: %s" % (compile_error.group(0) if compile_error
+                                                   else "see %s" % log), time.time() - start
             errors = [l.strip() for l in res.stdout.splitlines()
                       if "rror" in l or "FAIL" in l or "failed" in l]
             return False, errors[0] if errors else "exit code %d" % res.returncode, \
@@ -85,12 +98,22 @@ def run_unit(sim, unit, seed, root, log_dir):
 def main():
     ap = argparse.ArgumentParser(description=__doc__)
     ap.add_argument("units", nargs="*", help="units to run (default: all)")
-    ap.add_argument("--sim", default="poppy", choices=("poppy", "verilator"))
+    ap.add_argument("--sim", default="default", choices=("default", "verilator"),
+                    help="default: the team simulator through tools/simulate.py")
     ap.add_argument("--seeds", default=",".join(str(s) for s in SEEDS))
     ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--root", default=str(ROOT), help="tree to test (a mutant copy)")
     ap.add_argument("--out", default=None, help="log folder")
+    ap.add_argument("--coverage", metavar="DIR", default=None,
+                    help="build with line, branch and cover point coverage into DIR "
+                         "(verilator only); each run writes DIR/data/unit_<unit>_seed<N>.dat")
     args = ap.parse_args()
+    if args.coverage and args.sim != "verilator":
+        ap.error("--coverage needs --sim verilator")
+    coverage = pathlib.Path(args.coverage).resolve() if args.coverage else None
+    if coverage:
+        (coverage / "data").mkdir(parents=True, exist_ok=True)
+        (coverage / "unit").mkdir(exist_ok=True)
 
     root = pathlib.Path(args.root).resolve()
     units = args.units or sorted(p.name for p in (root / "dv" / "unit").iterdir()
@@ -104,7 +127,8 @@ def main():
     workers = 1 if args.sim == "verilator" else max(1, args.jobs // 2)
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        futures = {pool.submit(run_unit, args.sim, u, s, root, log_dir): (u, s) for u, s in jobs}
+        futures = {pool.submit(run_unit, args.sim, u, s, root, log_dir, coverage): (u, s)
+                   for u, s in jobs}
         for fut in concurrent.futures.as_completed(futures):
             unit, seed = futures[fut]
             ok, msg, secs = fut.result()
