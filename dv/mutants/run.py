@@ -3,10 +3,12 @@
 
 The mutants are deliberate test bugs. A mutant is killed when its test fails,
 including by the testbench's cycle watchdog; a build error or a wall-clock
-time-out is not a kill. Rows whose test column is "-" have no catching test yet
-and are reported as not run. With --find, each mutant without a test is tried
-against the candidate tests of its unit, and the first that kills it is written
-into the table.
+time-out is not a kill. The test column names the check of each row:
+unit:<unit> or top:<TEST-ID> must fail, eqy:<file> must prove the mutant
+equivalent (the proof runs on a copy of the original and of the mutated RTL),
+and "waived: <reason>" is reported and counted apart. A row with "-" fails.
+With --find, each mutant is tried against the candidate tests of its unit, and
+the first that kills it is written into the table.
 """
 import argparse
 import concurrent.futures
@@ -14,12 +16,14 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WALL_TIMEOUT = 900
+EQY_TIMEOUT = 600
 TOP_CANDIDATES = ["TOP-BYP-02", "TOP-ABT-01", "TOP-ERR-03", "TOP-ERR-01", "TOP-ERR-09",
                   "TOP-REF-01", "TOP-REG-01", "TOP-QUE-01", "TOP-MEM-01", "TOP-WIN-02",
                   "TOP-PIX-01", "TOP-RST-01"]
@@ -85,14 +89,13 @@ def run_test(test, tree, cases, log):
                "--seeds", "1", "-j", "2", "--out", str(log.parent / (log.stem + "_units"))]
     else:
         case = top_case(name, cases)
-        sim = os.environ.get("SIM_CMD", "poppy sim --timescale 1ns/1ps").split()
         tb = ["dv/tb/tb_apb_host.sv", "dv/tb/tb_axi_mem.sv", "dv/tb/tb_scoreboard.sv",
               "dv/tb/tb_top.sv"]
         sva = sorted(str(p.relative_to(tree)) for p in (tree / "dv" / "sva").glob("*.sv"))
-        cmd = sim + ["+define+ASG_BEHAVIOURAL_RAM", "+define+ASG_TB_FLIP_SITES", "-Irtl", "-Idv/tb",
-                     "-f", "rtl/asg.f"] + \
-            tb + sva + ["--top", "tb_top", "--seed", "1", "--threads", "2",
-                        "+test=%s" % name, "+case=%s" % case]
+        cmd = [sys.executable, str(ROOT / "tools" / "simulate.py"), "--top", "tb_top",
+               "--define", "ASG_BEHAVIOURAL_RAM", "--define", "ASG_TB_FLIP_SITES",
+               "--incdir", "rtl", "--incdir", "dv/tb", "--filelist", "rtl/asg.f"] + \
+            tb + sva + ["+test=%s" % name, "+case=%s" % case]
     try:
         res = subprocess.run(cmd, cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                              text=True, timeout=WALL_TIMEOUT)
@@ -112,6 +115,33 @@ def run_test(test, tree, cases, log):
     return "pass" if passed else "fail"
 
 
+def run_eqy(config, copy, log):
+    """Prove the mutant equivalent: 'proved', 'unproved' or 'error'."""
+    work = copy / "eqy"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir()
+    shutil.copytree(ROOT / "rtl", work / "gold" / "rtl")
+    shutil.copytree(copy / "rtl", work / "gate" / "rtl")
+    cmd = ["eqy", "-f", "-j", "4", "-d", "proof", str(ROOT / config)]
+    # eqy in a session of its own, so that a time-out also ends its solvers
+    proc = subprocess.Popen(cmd, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, start_new_session=True)
+    try:
+        out, _ = proc.communicate(timeout=EQY_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
+        log.write_text("wall-clock time-out\n")
+        return "error"
+    log.write_text(" ".join(cmd) + "\n" + out)
+    last = out.rstrip().splitlines()[-1:]
+    if proc.returncode == 0 and (work / "proof" / "PASS").exists() and \
+            last and last[0].endswith("DONE (PASS, rc=0)"):
+        return "proved"
+    return "unproved"
+
+
 def candidates(row):
     own = "unit:asg_%s" % row["unit"]
     tests = [own] if (ROOT / "dv" / "unit" / ("asg_" + row["unit"])).exists() else []
@@ -123,6 +153,10 @@ def process(row, work, cases, find):
     if copy is None:
         return row["id"], "line gone", None
     tests = candidates(row) if find else [row["test"]]
+    if tests[0].startswith("eqy:"):
+        log = work / ("%s_eqy.log" % row["id"])
+        outcome = run_eqy(tests[0][4:], copy, log)
+        return row["id"], "%s by %s" % (outcome, tests[0]), None
     for test in tests:
         log = work / ("%s_%s.log" % (row["id"], test.replace(":", "_")))
         outcome = run_test(test, copy, cases, log)
@@ -146,33 +180,54 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     head, rows = read_table()
     chosen = [r for r in rows if not args.ids or r["id"] in args.ids]
+    failed = waived = 0
     if not args.find:
-        skipped = [r for r in chosen if r["test"] == "-"]
-        chosen = [r for r in chosen if r["test"] != "-"]
-        for r in skipped:
-            print("NOTRUN %s %s: no catching test recorded" % (r["id"], r["unit"]))
+        for r in [r for r in chosen if r["test"] == "-"]:
+            print("%s not run: no catching test recorded" % r["id"])
+            failed += 1
+        for r in [r for r in chosen if r["test"].startswith("waived:")]:
+            print("%s %s" % (r["id"], r["test"]))
+            waived += 1
+        chosen = [r for r in chosen if r["test"] != "-" and not r["test"].startswith("waived:")]
     for name in {r["test"].partition(":")[2] for r in chosen
                  if r["test"].startswith("top:")} | (set(TOP_CANDIDATES) if args.find else set()):
         top_case(name, cases)
 
-    killed = survived = 0
+    known = {}
+    known_file = ROOT / "dv" / "known_issues.txt"
+    for line in known_file.read_text().splitlines() if known_file.exists() else []:
+        name, _, reason = line.strip().partition(" ")
+        if name.startswith("MUT-"):
+            known[name[4:]] = reason
+    passed = known_failed = 0
     results = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for mid, verdict, test in pool.map(lambda r: process(r, work, cases, args.find), chosen):
             results[mid] = (verdict, test)
             print("%s %s" % (mid, verdict))
             sys.stdout.flush()
-            if verdict.startswith("killed"):
-                killed += 1
+            ok = verdict.startswith(("killed", "proved"))
+            if mid in known and ok:
+                print("%s listed in dv/known_issues.txt but now passes" % mid)
+                failed += 1
+            elif mid in known:
+                print("%s known: %s" % (mid, known[mid]))
+                known_failed += 1
+            elif ok:
+                passed += 1
             else:
-                survived += 1
+                failed += 1
     if args.find:
         for r in rows:
             if r["id"] in results and results[r["id"]][1]:
                 r["test"] = results[r["id"]][1]
         write_table(head, rows)
-    print("%d passed, %d failed" % (killed, survived))
-    return 0 if survived == 0 else 1
+    if waived:
+        print("%d waived" % waived)
+    if known_failed:
+        print("%d known failures (dv/known_issues.txt)" % known_failed)
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":

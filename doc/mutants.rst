@@ -1,0 +1,219 @@
+Mutation check
+==============
+
+The mutation check measures whether the tests would notice a plausible
+one-line mistake in the RTL. Each mutant is a deliberate test bug: it is
+applied to a copy of the tree, never to the product, and the copy is thrown
+away after its run. The table ``dv/mutants/mutants.tsv`` holds 30 mutants,
+drawn once across the units by ``dv/mutants/draw.py``, about half of them in
+control logic. Each row names the file and line, the old text, the new text
+and the check that catches it. The table is not redrawn. A row leaves it only
+if it does not build or its line is gone, and later draws only add rows.
+
+Running
+-------
+
+``make test-mutants`` runs ``dv/mutants/run.py``, which copies ``rtl/`` and
+``dv/`` to ``build/mutants/<id>/``, applies the row and runs its check. A row
+whose line has moved since the draw is found by its text. The check column
+takes four forms:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Passes when
+   * - ``unit:<unit>``
+     - the unit testbench fails in the simulator
+   * - ``top:<TEST-ID>``
+     - the top-level test fails
+   * - ``eqy:<file>``
+     - eqy proves the original and the mutated unit equivalent (status PASS)
+   * - ``waived: <reason>``
+     - never, the row is listed and counted as waived
+
+A failure counts as a kill only if it is a test failure, and this includes an
+assertion, a mismatch and the testbench's cycle watchdog. A build error, a
+wall-clock time-out or a proof that does not end in PASS is a failure of the
+check, as is a row without a check. The last line of the run is
+``N passed, N failed``, where a row passes when it is killed or proved.
+``run.py --find`` tries the unit testbench and then a fixed list of top-level
+tests on every row and writes the first that kills it into the table.
+
+With six rows at a time on eight cores, the 24 test rows take about two
+minutes. The M04 proof takes about five minutes, and the M07 proof is stopped
+by the 10-minute limit, so the whole run now takes 10 minutes.
+
+Equivalence proofs
+------------------
+
+Six mutants survived every test. On reading the RTL we found all six
+equivalent, so no test can kill them. A proof runs eqy on the unit at its
+default parameters, with the original RTL in ``gold/`` and the mutated copy in
+``gate/`` of the row's build folder. Submodules that the mutant does not touch
+are the same on both sides, so they are kept as black boxes and eqy proves
+their inputs equal.
+
+* M26 changes combinational logic only. It differs at ``start_groups == 2``,
+  where both forms give 1, and the SAT strategy proves every register's next
+  state equal.
+* M04 changes a reset value. Both sides start from reset, the changed register
+  and the run flag that guards its use are left unmatched, and the sby strategy
+  with the PDR engine proves that the value is never read before ``job_start``
+  loads it, over all later inputs, including further resets and clears.
+
+Two proofs are not finished, so their rows fail the run:
+
+* M07 adds an iteration to the group read loop that writes past the end of
+  ``ham_next``, which is dropped. Its proof on ``asg_cost_window`` did not end
+  within 10 minutes, in the SAT check of the ``ham_reg`` partition, which holds
+  all 80 popcounts.
+* M17 changes the reset value of the burst start beat, which is loaded at
+  ``job_start`` before any pixel is taken. Its proof on ``asg_wr`` fails
+  because eqy cuts the design at the output port ``s_out_ready``, so the
+  pixel handshake inside the partition no longer depends on the run flag.
+
+As a check that the set-up can fail, the M26 proof was also run with
+``start_groups < 4``, which is not equivalent, and eqy failed on
+``slot_last_reg``.
+
+Two rows are waived, the most the requirements allow. Both are equivalent, but
+their proofs need an invariant over pipeline state that we did not complete:
+
+* M21 removes the job clear of the horizontal path's running minima and
+  ``path_min``. The first group and the first column of every job write them
+  before they are read.
+* M23 lets the third history entry of the cost sums be clocked at radius 0.
+  That entry is not read at radius 0, and every row refills it before a wider
+  window reads it, so the change costs power only.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Unit
+     - Class
+     - Result
+   * - M01
+     - census
+     - data
+     - killed by the ``asg_census`` testbench
+   * - M02
+     - warp
+     - data
+     - killed by the ``asg_warp`` testbench
+   * - M03
+     - rd
+     - data
+     - killed by the ``asg_rd`` testbench
+   * - M04
+     - cost
+     - data
+     - proved equivalent (``dv/mutants/eqy/M04.eqy``)
+   * - M05
+     - warp
+     - data
+     - killed by the ``asg_warp`` testbench
+   * - M06
+     - select
+     - data
+     - killed by the ``asg_select`` testbench
+   * - M07
+     - cost
+     - data
+     - proof not finished (``dv/mutants/eqy/M07.eqy``), fails
+   * - M08
+     - sgm
+     - control
+     - killed by the ``asg_sgm`` testbench
+   * - M09
+     - regs
+     - control
+     - killed by the ``asg_regs`` testbench
+   * - M10
+     - select
+     - data
+     - killed by the ``asg_select`` testbench
+   * - M11
+     - regs
+     - control
+     - killed by the ``asg_regs`` testbench
+   * - M13
+     - regs
+     - data
+     - killed by the ``asg_regs`` testbench
+   * - M14
+     - rd
+     - data
+     - killed by the ``asg_rd`` testbench
+   * - M15
+     - sgm
+     - data
+     - killed by the ``asg_sgm`` testbench
+   * - M16
+     - warp
+     - data
+     - killed by the ``asg_warp`` testbench
+   * - M17
+     - wr
+     - data
+     - proof fails (``dv/mutants/eqy/M17.eqy``), see above
+   * - M18
+     - regs
+     - control
+     - killed by the ``asg_regs`` testbench
+   * - M19
+     - regs
+     - data
+     - killed by the ``asg_regs`` testbench
+   * - M20
+     - regs
+     - control
+     - killed by the ``asg_regs`` testbench
+   * - M21
+     - sgm
+     - control
+     - waived, see below
+   * - M22
+     - select
+     - control
+     - killed by the ``asg_select`` testbench
+   * - M23
+     - cost
+     - control
+     - waived, see below
+   * - M24
+     - sgm
+     - control
+     - killed by the ``asg_sgm`` testbench
+   * - M25
+     - rd
+     - control
+     - killed by the ``asg_rd`` testbench
+   * - M26
+     - sgm
+     - control
+     - proved equivalent (``dv/mutants/eqy/M26.eqy``)
+   * - M27
+     - sgm
+     - control
+     - killed by the ``asg_sgm`` testbench
+   * - M28
+     - rd
+     - control
+     - killed by the ``asg_rd`` testbench
+   * - M29
+     - wr
+     - control
+     - killed by the ``asg_wr`` testbench
+   * - M30
+     - regs
+     - control
+     - killed by the ``asg_regs`` testbench
+   * - M31
+     - cost
+     - data
+     - killed by the ``asg_cost`` testbench
