@@ -125,3 +125,8 @@ Other known limits:
 - Not measured: power, line and branch coverage in CI, and the netlist run
   from X.
 - With a 1x1 window the slanted-plane subpixel RMS is 0.326 px, above 0.3 px.
+- Mutants (`make test-mutants`, `doc/mutants.rst`): of the 30 deliberate test
+  bugs, 24 are killed by unit testbenches and 2 are proved equivalent. M21 and
+  M23 are waived as equivalent with their reasons. M07 and M17 are equivalent
+  by reading, but their proofs do not finish, so they stand in the known
+  issues.
