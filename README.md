@@ -80,6 +80,7 @@ back-pressure (throughput) or at 40 to 200 cycles (accuracy).
 | terrain 320x240, 8 bits, 5x5: within 1 px, density | 95%, 90% | 99.57%, 99.31% (TOP-ACC-01) | `make test-long` |
 | terrain 320x240, 12 bits, 5x5: within 1 px, density | 95%, 90% | 99.71%, 97.90% (TOP-ACC-02) | `make test-long` |
 | slanted plane 320x240, 5x5: subpixel RMS | at most 0.3 px | 0.111 px (TOP-ACC-04) | `make test-long` |
+| synthesis of asg_sgm alone, default build, slow corner, 96 MHz | no negative slack | +0.08 ns by the synthesis estimate (94,139 cells, 48 SRAM macros) | `make synth-unit UNIT=asg_sgm` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack | +0.32 ns by the synthesis estimate (403,458 cells, 97,137 registers, 86 SRAM macros, 27.5 mm2) | `make synth` |
 
 The synthesis estimate counts placed wires from the technology LEF and a
