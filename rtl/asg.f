@@ -5,6 +5,7 @@ rtl/asg_ram_macro_1p_cell.v
 rtl/asg_ram_macro_2p_cell.v
 rtl/asg_ram_macro_1p.v
 rtl/asg_ram_macro_2p.v
+rtl/asg_ram_read.v
 rtl/asg_ram_1p.v
 rtl/asg_ram_2p.v
 rtl/asg_clock_gate.v

@@ -64,7 +64,8 @@ The wrapper registers the array output at t + 1 and decodes it
 combinationally, so ``rdata``, ``rvalid``, ``corr`` and ``uncorr`` are valid
 in the cycle after t + 1 and the consumer samples them at t + 2. Reads can be
 issued every cycle. The output register loads only when a read completes, so
-``rdata`` keeps the last read word while ``rvalid`` is low.
+``rdata`` keeps the last read word while ``rvalid`` is low. Both wrappers
+share this output stage, ``asg_ram_read``.
 
 ``corr`` and ``uncorr`` are gated with ``rvalid``, so a unit counts SECDED
 events as ``rvalid & corr`` without further qualification.
