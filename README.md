@@ -80,6 +80,7 @@ back-pressure (throughput) or at 40 to 200 cycles (accuracy).
 | terrain 320x240, 8 bits, 5x5: within 1 px, density | 95%, 90% | 99.57%, 99.31% (TOP-ACC-01) | `make test-long` |
 | terrain 320x240, 12 bits, 5x5: within 1 px, density | 95%, 90% | 99.71%, 97.90% (TOP-ACC-02) | `make test-long` |
 | slanted plane 320x240, 5x5: subpixel RMS | at most 0.3 px | 0.111 px (TOP-ACC-04) | `make test-long` |
+| line and branch coverage of the RTL (Verilator points, 79 passing runs) | 90% | 100% lines, 100% branches | `make coverage` |
 | synthesis of asg_sgm alone, default build, slow corner, 96 MHz | no negative slack | +0.08 ns by the synthesis estimate (94,139 cells, 48 SRAM macros) | `make synth-unit UNIT=asg_sgm` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack | +0.32 ns by the synthesis estimate (403,458 cells, 97,137 registers, 86 SRAM macros, 27.5 mm2) | `make synth` |
 
@@ -97,8 +98,10 @@ throughput figure wait for the cache mode.
 
 Not measured yet: throughput with rectification, the power figures (energy
 per frame at 32 against 128 disparities, and power with the queue empty),
-line and branch coverage, place and route (`make pnr` does not exist yet) and
-the netlist runs from X.
+place and route (`make pnr` does not exist yet) and the netlist runs from X.
+Verilator's line and branch points are coarse (a block of statements, an arm
+of a branch), and the rectification paths of asg_warp are reached only by its
+unit testbench.
 
 ## Status and known issues
 
@@ -123,8 +126,8 @@ Other known limits:
   the free clock on the same edge. The clock gate is a latch and an AND, so
   simulation orders these as the hardware does, which a directed check in
   Verilator confirmed; layout must still balance the gated clocks.
-- Not measured: power, line and branch coverage in CI, and the netlist run
-  from X.
+- Not measured: power and the netlist run from X. Coverage runs outside CI
+  for now.
 - With a 1x1 window the slanted-plane subpixel RMS is 0.326 px, above 0.3 px.
 - Mutants (`make test-mutants`, `doc/mutants.rst`): of the 30 deliberate test
   bugs, 24 are killed by unit testbenches and 2 are proved equivalent. M21 and
