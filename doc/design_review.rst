@@ -122,8 +122,8 @@ verification plan, and a unit testbench is named by its top module.
      - high
      - Every left pixel whose costs read a damaged right descriptor for an
        in-range candidate is flagged.
-     - TOP-ECC tests of the census lines and the descriptor lines, known
-       issues until the injection mapping lands
+     - TOP-ECC-13 to 15 (double flips in right-camera cache, census line and
+       descriptor line words), tb_asg_cost
    * - R2-4
      - The confidence valid bit is taken before the median and can contradict
        the disparity written.

@@ -497,6 +497,11 @@ MEMERR bit and IRQ_STATUS.ECC.
      - TOP-ECC-11
      - TOP-ECC-12
 
+The camera of each of these tests is drawn at random. TOP-ECC-13, 14 and 15
+put a double flip into a right-camera word of the cache data, the census
+pixel lines and the descriptor lines, where the damaged descriptors are
+matched by other left pixels, all of which must be flagged.
+
 Grid rows are read only with rectification, which does not run yet, so
 TOP-ECC-09 and 10 have no site and stay known issues.
 

@@ -548,11 +548,12 @@ def secded_code_width(data_bits):
     return data_bits + check + 1
 
 
-def secded_site(ram, build, params, rng, row=None):
+def secded_site(ram, build, params, rng, row=None, camera=None):
     """(site, flip, data bits) of one word written in a chosen row, by default the middle one."""
     w, h = params.width, params.height
     row = h // 2 if row is None else row
-    camera = int(rng.integers(0, 2))
+    drawn = int(rng.integers(0, 2))
+    camera = drawn if camera is None else camera
     side = "lr"[camera]
     if ram == "cache":
         words = -(-(2 * w if params.pix12 else w) // 8)
@@ -584,12 +585,13 @@ def secded_site(ram, build, params, rng, row=None):
                               "not built" % ram)
 
 
-def gen_secded(test, build, rng, ram="path", flips=1, row=None, window=1, pix12=0):
+def gen_secded(test, build, rng, ram="path", flips=1, row=None, window=1, pix12=0,
+               camera=None):
     """One flip armed before SUBMIT on a word written mid-frame; the model gets its damage."""
     w = int(rng.integers(64, 101))
     h = int(rng.integers(12, 17))
     job = C.make_job(rng, build, w, h, 32, window=window, pix12=pix12, base=0x1000_0000)
-    site, flip, data_bits = secded_site(ram, build, job.params, rng, row)
+    site, flip, data_bits = secded_site(ram, build, job.params, rng, row, camera)
     stored = secded_code_width(data_bits)
     bits = sorted(int(b) for b in rng.choice(stored, flips, replace=False))
     flip.mask = R.bit_mask(bits)
@@ -778,6 +780,12 @@ TESTS = [
          tags=["secded", "negative"], seed=110 + 2 * k + flips,
          args=dict(ram=ram, flips=flips))
     for k, ram in enumerate(RAM_CLASSES) for flips in (1, 2)
+] + [
+    # double errors in right-camera words: every left pixel that could match the
+    # damaged descriptors must be flagged
+    Test("TOP-ECC-%02d" % (13 + k), ["REQ-ECC-02"], gen_secded, tags=["secded", "negative"],
+         seed=131 + k, args=dict(ram=ram, flips=2, camera=1))
+    for k, ram in enumerate(("cache", "pixline", "desc"))
 ] + [
     Test("TOP-ACC-01", ["REQ-ACC-01"], gen_accuracy, tags=["accuracy", "long"], seed=121,
          args=dict(scene="terrain_320_8", limits=dict(within=0.95, density=0.90))),
