@@ -56,10 +56,13 @@ the streams between them and their RAMs. Software uses `sw/asg_regs.h`.
 ## Using the repository
 
 ```
-make lint      # Verilator -Wall and slang on every build
-make elab      # synthesis read of the whole design: no latch, loop or bad net
-make test      # model checks, unit testbenches and top-level tests
-make test-long # 640x480 throughput and accuracy runs
+make lint          # Verilator -Wall and slang on every build
+make elab          # synthesis read of the whole design: no latch, loop or bad net
+make test          # model checks, unit testbenches, top-level tests and mutants
+make test-long     # 640x480 throughput and accuracy runs
+make coverage      # line and branch coverage in Verilator
+make formal        # SymbiYosys proofs at the proof build
+make synth         # synthesis and timing at the slow corner (synth-unit UNIT=...)
 ```
 
 The tools behind these targets, their versions and options are listed in
