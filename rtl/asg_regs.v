@@ -297,7 +297,6 @@ module asg_regs #(
   end
 
   wire [31:0] write_value = (view & ~byte_mask) | (s_apb_pwdata & byte_mask);
-  wire        write_ok = write_access && mapped && !read_only;
 
   // The view is taken in the setup phase, so the address decode and the read
   // multiplexer stay off the port-to-port path. It then shows each register
@@ -318,6 +317,10 @@ module asg_regs #(
       read_only_reg <= read_only;
     end
   end
+
+  // The address is held from setup to access, so the decode taken in the
+  // setup phase also qualifies the write.
+  wire        write_ok = write_access && mapped_reg && !read_only_reg;
 
   assign s_apb_pready  = pready_reg;
   assign s_apb_pslverr = access && (!mapped_reg || (s_apb_pwrite && read_only_reg));
