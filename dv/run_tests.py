@@ -14,26 +14,15 @@ ROOT = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import top_tests  # noqa: E402
+from run_units import load_known  # noqa: E402
 
 TB_FILES = ["dv/tb/tb_apb_host.sv", "dv/tb/tb_axi_mem.sv", "dv/tb/tb_scoreboard.sv",
             "dv/tb/tb_top.sv"]
-KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 TEST_TIMEOUT = 1800
 # Tests that also start the engine from unknown values (four-state), so that a
 # control register left out of reset shows up as X; all others start from
 # random values.
 X_START = {"TOP-REG-01", "TOP-RST-01", "TOP-BYP-01"}
-
-
-def load_known():
-    known = {}
-    if KNOWN_ISSUES.exists():
-        for line in KNOWN_ISSUES.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
-    return known
 
 
 def select(tests, patterns, run_long, run_all):

@@ -21,6 +21,8 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from run_units import load_known  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WALL_TIMEOUT = 900
 EQY_TIMEOUT = 600
@@ -193,12 +195,8 @@ def main():
                  if r["test"].startswith("top:")} | (set(TOP_CANDIDATES) if args.find else set()):
         top_case(name, cases)
 
-    known = {}
-    known_file = ROOT / "dv" / "known_issues.txt"
-    for line in known_file.read_text().splitlines() if known_file.exists() else []:
-        name, _, reason = line.strip().partition(" ")
-        if name.startswith("MUT-"):
-            known[name[4:]] = reason
+    known = {name[4:]: reason for name, reason in load_known().items()
+             if name.startswith("MUT-")}
     passed = known_failed = 0
     results = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
