@@ -42,9 +42,9 @@ Units
      - three grid rows as a ring, 12.4 source coordinates per output pixel
      - 3 x 65 nodes x 64 bits
    * - asg_rcache (x2)
-     - 16 KiB 4-way cache of 8x8 blocks, bilinear interpolation, row
-       streaming without rectify
-     - 16 KiB data
+     - 16 KiB 4-way cache of 8x8 blocks in strip lines, bilinear
+       interpolation, row streaming without rectify
+     - 4 banks x 512 x 64 bits
    * - asg_census (x2)
      - 9x7 census, left path gradients
      - 6 pixel lines
@@ -125,7 +125,7 @@ Job control signals
      - a response of that class was accepted this cycle
    * - cache_miss_l, cache_miss_r
      - rcache
-     - a strip fill was requested this cycle
+     - a strip was allocated this cycle
    * - ecc_corr_inc, ecc_uncorr_inc
      - pwr
      - per RAM class, number of reads this cycle with that outcome
@@ -202,6 +202,18 @@ asg_select advance one group per cycle, so the ideal pixel period is G cycles.
 asg_rcache and asg_census can deliver one pixel per cycle per camera and run
 ahead under back-pressure, so the back end is never starved at two or more
 groups per pixel. asg_post and asg_wr handle one pixel per transfer.
+
+The rectification cache holds 256 blocks of 8x8 8-bit pixels (128 of 12-bit
+pixels) as 16 lines of one strip each, 8 rows by 128 bytes, in 4 sets of 4
+ways. A line is the fill unit, so one tag and one age entry cover the 16 (or
+8) blocks of a strip, and a fill never has to search for blocks already held.
+Strip columns stagger their bands by c mod 8 rows and a strip maps to set
+(c + 2b) mod 4. We chose these by replaying the 640x480 identity grids at 8
+and 12 bits and the radial grid at 8 bits through the policy. Sets by column
+alone thrashed at 12 bits, where a band of the image is 10 KiB, because
+columns 8 apart share both their set and their stagger. With the chosen map
+each case fills within 1% of the image's own strip count for the identity
+grids, and about 1.4 times it for the radial grid.
 
 Rows flow back to back through every unit. A unit that replicates a border
 does so without stalling the group stream. A stall of the group stream

@@ -379,7 +379,7 @@ Register map
      - CNT_MISSES
      - RO
      - 0
-     - cache strip fills of both cameras (rectify only)
+     - strip fills of both cameras' caches (rectify only), see Rectification cache
    * - 0x120 + 4k
      - ECC_CORR[k]
      - RO
@@ -642,6 +642,79 @@ the rectified pixel is
 A tap whose weight is zero is not looked up. Without rectify, I(x, y) is the
 source pixel (x, y). Left pixels use the left fields and the left image, right
 pixels the right ones.
+
+Rectification cache
+~~~~~~~~~~~~~~~~~~~
+
+With rectify, each camera reads its image through a cache of 16 lines, each
+holding one strip of 8 rows by 128 bytes. The cache is transparent to the
+pixel values, but its policy decides the read addresses, their order within
+the camera's ID, CNT_MISSES and which RAM word holds a pixel, so it is fixed
+here. bpp is 1 for 8-bit and 2 for 12-bit pixels, RB = W bpp is the row
+length in bytes and NC = ceil(RB / 128) is the number of strip columns.
+
+Strip column c holds the row bytes 128c to 128c + 127. Its bands are
+staggered by o(c) = c mod 8 rows, so band b of column c covers the rows
+8b - o(c) to 8b - o(c) + 7 and column c has NB(c) = ((H - 1 + o(c)) >> 3) + 1
+bands. Source pixel (x, y) therefore lies in strip (c, b) with
+
+.. code-block:: text
+
+   c = (x bpp) >> 7            b = (y + o(c)) >> 3
+   r = (y + o(c)) & 7          strip row
+   w = ((x bpp) >> 3) & 15     strip word
+
+Strip (c, b) may only be held in set (c + 2b) mod 4, which has four ways.
+Each set keeps its ways in an age order. At job start every line is empty and
+the order of each set is way 0 (oldest) to way 3, so empty ways are taken
+first without a rule of their own. To allocate a strip, the oldest way of its
+set is the victim. The line takes the strip and becomes the newest of its
+set, a fill of the strip is queued and CNT_MISSES counts one.
+
+Coordinates are looked up one at a time in stream order. For a coordinate,
+the used taps are those of nonzero weight (see Rectification), taken in the
+order P00, P10, P01, P11, and tap 0 (P00) is always used. The lookup takes
+three steps in this order:
+
+1. Demand. For each distinct strip of the used taps, in tap order, a strip
+   already held becomes the newest of its set, and a strip not held is
+   allocated.
+2. Right prefetch. When the strip of tap 0 differs from the strip of tap 0 of
+   the previous coordinate of the job, or the coordinate is the first of the
+   job, and c + 1 < NC for the column c of tap 0, the strip of column c + 1
+   that holds the row of tap 0 is allocated if it is not held.
+3. Prefetch below. When tap 0 lies in strip row 6 or 7 of its strip (c, b)
+   and b + 1 < NB(c), strip (c, b + 1) is allocated if it is not held.
+
+A prefetch of a strip that is already held changes nothing, not even the age
+order. The four strips of one coordinate always fall in four different sets,
+so a victim is never a strip that the same coordinate uses. The tag state is
+thus a function of the coordinate stream alone. Timing only delays it: an
+allocation waits while its victim's fill is still outstanding, while an
+earlier coordinate that uses the victim has not yet read its pixels, or while
+four fills of the camera are outstanding.
+
+A fill of strip (c, b) requests, for each row y of the band inside the image
+(from max(0, 8b - o(c)) to min(H - 1, 8b - o(c) + 7), in ascending order),
+the bytes 128c to min(128c + 128, RB) - 1 of row y, at ADDR + y STRIDE +
+128c. Fills are requested in allocation order, and a fill is outstanding from
+its allocation until its last word has been stored. With bursts split as in
+AXI usage, a strip row is one burst, or two when its start is not 8-byte
+aligned or it crosses a 4 KiB boundary.
+
+For every used tap the pixel is read from the line that holds its strip. The
+taps of one coordinate lie in at most four RAM words, one per data bank, and
+each such word is read once for the coordinate, however many taps it holds.
+Each of these reads counts in ECC_CORR or ECC_UNCORR of class 0 when it
+detects an error. A tap read from an uncorrectable word counts as 0 in the
+sum, and the rectified pixel is poisoned. The RAM word map is given in the
+architecture notes for asg_rcache.
+
+Without rectify, the cache is not used and CNT_MISSES does not change. Every
+image byte a job reads lies in one of its strips (rectify) or rows (bypass),
+and the number of strips read, CNT_MISSES, follows from the coordinate stream.
+After an abort or an error, CNT_MISSES holds the fills allocated before the
+stop, which depends on timing.
 
 Census
 ~~~~~~

@@ -1,19 +1,22 @@
 asg_rcache
 ==========
 
-asg_rcache is the source pixel unit of one camera. In this build it works in
-row streaming mode only (MODE.rectify low). It requests each raster row of
-its image from asg_rd, lands the packed response words in its 16 KiB data RAM,
-which it uses as a ring of rows, and reads the words back to deliver one pixel
-per cycle in raster order. The data RAM, the request and response plumbing and
-the pixel output stage are the parts that the cache mode will share. The cache
-mode itself (coordinate input, 4-way cache of 8x8 blocks, strip fills,
-bilinear interpolation) is not built yet. ``s_coord_ready`` and
-``cache_miss`` stay low, and a job with rectify set leaves the unit idle.
+asg_rcache is the source pixel unit of one camera. It has two modes, chosen
+by MODE.rectify for the whole job.
 
-The unit is split into ``asg_rcache_stream`` (row requests, ring accounting,
-word reads, pixel extraction) and ``asg_rcache_data`` (landing buffer, data
-RAM, port arbitration, read word queue).
+- Row streaming (rectify low) requests each raster row of the image from
+  asg_rd, lands the packed response words in the data RAM, which it uses as a
+  ring of rows, and reads them back to deliver one pixel per cycle in raster
+  order. The coordinate input is held off.
+- Cache mode (rectify high) takes one 12.4 source coordinate per output pixel
+  from asg_warp, looks up the strips of its taps in a 16-line, 4-way cache,
+  fills missing strips from memory, reads the 2x2 quad of taps in one cycle
+  from four data banks and interpolates the pixel bilinearly. The policy that
+  decides lookups, fills and CNT_MISSES is part of the interface specification
+  (Rectification cache), so the model reproduces it exactly.
+
+Both modes share the request and response plumbing, the four data banks and
+the pixel output stage.
 
 Ports
 -----
@@ -32,7 +35,7 @@ Ports
    * - s_coord_*
      - in
      - 16 + 16 + 3
-     - source coordinates for the cache mode, held off (ready low)
+     - source coordinates in stream order, cache mode only
    * - m_req_*
      - out
      - 32 + 13
@@ -52,7 +55,7 @@ Ports
    * - cache_miss
      - out
      - 1
-     - strip fill requested, low in streaming mode
+     - one strip allocated this cycle, low in streaming mode
    * - ecc_corr_cnt, ecc_uncorr_cnt
      - out
      - 4, 4
@@ -80,29 +83,43 @@ request length.
 Data RAM
 --------
 
-The data RAM is one ``asg_ram_1p`` of 2048 words of 64 bits, RAM class 0
-(cache data).
+The 16 KiB of data are four banks, ``u_bank0`` to ``u_bank3`` in
+``asg_rcache_data``, each one ``asg_ram_1p`` of 512 words of 64 data bits,
+RAM class 0 (cache data). Four banks let the cache mode read a 2x2 quad in one
+cycle, and let the streaming mode write one word while it reads another.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
-     - Rule
-   * - word layout
-     - byte i (bits 8i + 7 to 8i) is byte 8w + i of the row, as packed by the read client
-   * - 8-bit pixel x
-     - word x / 8, byte x mod 8
-   * - 12-bit pixel x
-     - word x / 4, bits 11:0 of halfword x mod 4 (bits 16 (x mod 4) + 11 to 16 (x mod 4))
-   * - address
-     - job word n = y R + w (row y, word w) at address n mod 2048
+     - Streaming mode
+     - Cache mode
+   * - word
+     - job word n = y R + w (row y, word w of the row)
+     - word w of strip row r of the strip held in line l = 4 set + way
+   * - bank
+     - n mod 4
+     - 2 (r mod 2) + (w mod 2)
+   * - address in the bank
+     - (n >> 2) mod 512
+     - 32 l + 8 (r >> 1) + (w >> 1)
+   * - byte i of the word (bits 8i + 7 to 8i)
+     - byte 8w + i of row y
+     - byte 128c + 8w + i of the strip's row
    * - writes
      - each job word once, in order, from the landing buffer
+     - every word of every fill, in request order
    * - reads
      - each job word once, in order, when the read word queue has room
+     - each word that holds a used tap, once per coordinate
 
-The bytes past the row end in the last word of a row are not used. Both
-pointers start at address 0 on every ``job_start``.
+An 8-bit pixel sits in byte (x bpp) mod 8 of its word and a 12-bit pixel in
+bits 11:0 of halfword (x mod 4). The bytes past the row end in the last word
+of a row or strip row are not used. A strip row of B = min(128, RB - 128c)
+bytes is ceil(B / 8) words, and strip rows outside the image are neither
+requested nor written. A line's words are written only by the fills of the
+strips it is given, so no word is read in a job before that job has written
+it.
 
 Port schedule
 -------------
@@ -135,11 +152,49 @@ A corrected read has no other effect. A read with an uncorrectable error sets
 is undefined. Both counts are taken from the RAM outputs in the cycle that the
 read completes.
 
-An injection is reproduced from the job word number n. With
-``arm_flip(n mod 2048, n / 2048 + 1, mask)`` armed before ``job_start``, the
-word n is stored with the flip, it is read once, and it adds exactly one count.
-With an uncorrectable mask, the pixels 8w to 8w + 7 (8-bit) or 4w to 4w + 3
-(12-bit) of row y = n / R, w = n mod R, that lie in the row are poisoned.
+In streaming mode an injection is reproduced from the job word number n.
+With ``arm_flip((n >> 2) mod 512, n / 2048 + 1, mask)`` armed on bank n mod 4
+before ``job_start``, the word n is stored with the flip, it is read once, and
+it adds exactly one count. With an uncorrectable mask, the pixels 8w to 8w + 7
+(8-bit) or 4w to 4w + 3 (12-bit) of row y = n / R, w = n mod R, that lie in
+the row are poisoned.
+
+In cache mode, ``arm_flip(a, m, mask)`` on bank k hits the m-th write of
+address a in the job, which the model finds by replaying the fills in
+allocation order through the word map above. The flipped word then counts
+once for every coordinate that reads it until the address is written again,
+and with an uncorrectable mask every such coordinate's pixel is poisoned and
+the taps read from the word count as 0.
+
+Cache mode
+----------
+
+The cache mode is a pipeline with no search loop and no one-request-at-a-time
+state:
+
+- The tap stage registers the coordinate and forms the four tap positions,
+  weights, strip keys (c, b), strip rows and words, and both prefetch targets.
+- The lookup stage keeps the 16 tags (valid, strip key, fill outstanding,
+  count of queued coordinates that use the line) and the age order of each
+  set in flops. It applies the demand and prefetch steps of the policy in
+  order, allocating at most one line per cycle, so a hit takes one cycle and a
+  coordinate with k allocations takes k cycles. An allocation stalls while its
+  victim is outstanding or still used by a queued coordinate, or while four
+  fills are outstanding. Each coordinate then enters the in-order lookup
+  queue with the lines, strip rows and words of its used taps.
+- The fill stage turns each allocated strip into its row requests, in
+  allocation order, and lands the response words at the words of their line.
+  A line's outstanding flag clears when its last word is stored. Fills
+  complete in order, because asg_rd returns one client's words in request
+  order.
+- The data stage takes the head of the lookup queue once none of its lines is
+  outstanding, reads its words from the four banks in one cycle, and two
+  cycles later forms the bilinear sum and the poison bit. Reads are issued only
+  when the output queue has room for the result, so a read is never repeated.
+
+Hits flow at one coordinate per cycle while misses are outstanding, so the
+unit delivers one pixel per cycle on hits and the prefetches hide the strip
+fills of ordinary warps.
 
 Job control
 -----------
