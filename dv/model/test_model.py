@@ -12,6 +12,7 @@ from asgmodel import (ABORTED, BUS_ERROR, DONE, PROT_ERROR, Build, Engine,  # no
 from asgmodel import census as census_mod  # noqa: E402
 from asgmodel import cost as cost_mod  # noqa: E402
 from asgmodel import post as post_mod  # noqa: E402
+from asgmodel import rcache as rcache_mod  # noqa: E402
 from asgmodel import rectify as rectify_mod  # noqa: E402
 from asgmodel import select as select_mod  # noqa: E402
 from asgmodel import sgm as sgm_mod  # noqa: E402
@@ -846,3 +847,201 @@ def test_memory_formats():
     assert mem.get_image(0x2001, 7, 2, 1, 1).tolist() == [[0xABC, 0x123]]
     assert mem.read(0xFFFFFFFF, 2) == bytes(2)
     assert Build().build_register() == 1024 | (128 << 16) | (16 << 24)
+
+
+
+# RECTIFICATION CACHE
+
+def radial_coords(w, h, k1=-0.08, shift=(0, 0)):
+    y, x = np.mgrid[0:h, 0:w].astype(np.float64)
+    cx, cy = (w - 1) / 2, (h - 1) / 2
+    r2 = ((x - cx) ** 2 + (y - cy) ** 2) / (cx * cx + cy * cy)
+    sx = cx + (x - cx) * (1 + k1 * r2) + shift[0]
+    sy = cy + (y - cy) * (1 + k1 * r2) + shift[1]
+    return np.round(sx * 16).astype(np.int64), np.round(sy * 16).astype(np.int64)
+
+
+def cache_streams():
+    rng = np.random.default_rng(31)
+    out = []
+    for w, h, pix12 in ((64, 40, 0), (333, 45, 1), (1024, 24, 0), (200, 30, 1)):
+        out.append(('radial', w, h, pix12) + radial_coords(w, h))
+    w, h = 300, 40
+    y, x = np.mgrid[0:h, 0:w]
+    # rotation by about 10 degrees around the centre, partly outside the image
+    sx = np.round(((x - 150) * 0.985 - (y - 20) * 0.174 + 150) * 16).astype(np.int64)
+    sy = np.round(((x - 150) * 0.174 + (y - 20) * 0.985 + 20) * 16).astype(np.int64)
+    out.append(('rotated', w, h, 0, sx, sy))
+    w, h = 160, 20
+    out.append(('random', w, h, 1, rng.integers(-300, (w + 20) * 16, (h, w)),
+                rng.integers(-300, (h + 20) * 16, (h, w))))
+    return out
+
+
+def scalar_taps(sx, sy, w, h):
+    ix, fx, iy, fy = sx >> 4, sx & 15, sy >> 4, sy & 15
+    taps = []
+    for t, (u, v) in enumerate(((0, 0), (1, 0), (0, 1), (1, 1))):
+        weight = (fx if u else 16 - fx) * (fy if v else 16 - fy)
+        if weight or t == 0:
+            taps.append((min(max(ix + u, 0), w - 1), min(max(iy + v, 0), h - 1)))
+    return taps
+
+
+def scalar_strip(x, y, bpp):
+    c = x * bpp // 128
+    return c, (y + c % 8) // 8, (y + c % 8) % 8, (x * bpp // 8) % 16
+
+
+@pytest.mark.parametrize('case', range(6))
+def test_rcache_used_taps_held_set_rule_and_word_map(case):
+    name, w, h, pix12, sx, sy = cache_streams()[case]
+    bpp = 2 if pix12 else 1
+    run = rcache_mod.simulate(sx, sy, w, h, pix12, 0x1000, w * bpp + 24)
+    assert run.misses == len(run.fills)
+    for c, b, line in run.fills:
+        assert line // 4 == (c + 2 * b) % 4
+        assert 0 <= c < -(-w * bpp // 128)
+        assert 0 <= b <= (h - 1 + c % 8) // 8
+    lines = [None] * 16
+    filled = 0
+    flat_x, flat_y = np.ravel(sx).tolist(), np.ravel(sy).tolist()
+    for k in range(len(flat_x)):
+        while filled < len(run.fills) and run.fill_coord[filled] <= k:
+            c, b, line = run.fills[filled]
+            lines[line] = (c, b)
+            filled += 1
+        words = []
+        for x, y in scalar_taps(flat_x[k], flat_y[k], w, h):
+            c, b, r, word = scalar_strip(x, y, bpp)
+            assert (c, b) in lines, (name, k, x, y)
+            line = lines.index((c, b))
+            place = (2 * (r % 2) + word % 2, 32 * line + 8 * (r // 2) + word // 2)
+            if place not in words:
+                words.append(place)
+        assert run.reads[k] == words
+        assert len({bank for bank, _ in words}) == len(words) <= 4
+
+
+@pytest.mark.parametrize('case', range(6))
+def test_rcache_victim_is_oldest_of_its_set(case):
+    name, w, h, pix12, sx, sy = cache_streams()[case]
+    run = rcache_mod.simulate(sx, sy, w, h, pix12, 0, 4096, detail=True)
+    # every demand read and every allocation stamps its line; prefetch hits do not
+    stamp = {line: line % 4 - 10 for line in range(16)}
+    now = 0
+    filled = 0
+    for k, taps in enumerate(run.taps):
+        while filled < len(run.fills) and run.fill_coord[filled] == k:
+            line = run.fills[filled][2]
+            ways = range(4 * (line // 4), 4 * (line // 4) + 4)
+            assert line == min(ways, key=lambda way: stamp[way]), (name, k)
+            stamp[line] = now
+            now += 1
+            filled += 1
+        for line in {bank_addr // 32 for _, _, _, bank_addr in taps}:
+            stamp[line] = now
+            now += 1
+    assert filled == len(run.fills)
+
+
+def test_rcache_hand_scenarios():
+    # one column: sets 0 and 2, four ways each
+    w, h = 64, 80
+    rows = [0, 16, 32, 48, 0, 64, 16]
+    run = rcache_mod.simulate([0] * len(rows), [16 * y for y in rows], w, h, 0, 0, 64)
+    assert run.fills == [(0, 0, 0), (0, 2, 1), (0, 4, 2), (0, 6, 3), (0, 8, 1), (0, 2, 2)]
+    # right prefetch on a new tap-0 strip only, so row 7 of strip (0, 0) does not fetch (1, 1)
+    w, h = 640, 32
+    points = [(0, 0), (0, 7), (200, 0), (130, 7), (131, 7)]
+    run = rcache_mod.simulate([16 * x for x, _ in points], [16 * y for _, y in points],
+                              w, h, 0, 0, 640)
+    assert run.fills == [(0, 0, 0), (1, 0, 4), (0, 1, 8), (2, 0, 9), (1, 1, 12), (2, 1, 1)]
+    assert run.fill_coord == [0, 0, 1, 2, 3, 3]
+    # a quad across a column and a band edge uses three strips in tap order
+    run = rcache_mod.simulate([127 * 16 + 8], [7 * 16 + 8], w, h, 0, 0, 640)
+    assert [fill[:2] for fill in run.fills] == [(0, 0), (1, 1), (0, 1)]
+    assert run.misses == 3
+    # the last column of a 12-bit row is short: 333 x 2 bytes leaves 26 bytes in column 5,
+    # whose band 0 starts five rows above the image
+    run = rcache_mod.simulate([332 * 16], [0], 333, 8, 1, 0x100, 700)
+    assert run.fills == [(5, 0, 4)]
+    assert run.requests == [(0x100 + 700 * y + 640, 26) for y in range(3)]
+    assert run.writes == [(2 * (r % 2) + word % 2, 128 + 8 * (r >> 1) + (word >> 1))
+                          for r in (5, 6, 7) for word in range(4)]
+    assert run.reads == [[(3, 128 + 16 + 1)]]
+
+
+def test_rcache_identity_fills_exactly_the_image_strips():
+    w, h, stride, base = 640, 480, 648, 0x10000
+    y, x = np.mgrid[0:h, 0:w]
+    run = rcache_mod.simulate(x * 16, y * 16, w, h, 0, base, stride)
+    strips = {(c, b) for c in range(5) for b in range((h - 1 + c % 8) // 8 + 1)}
+    assert sorted(fill[:2] for fill in run.fills) == sorted(strips)
+    assert run.misses == len(strips) == 304
+    covered = np.zeros((h, w), np.int64)
+    for start, nbytes in run.requests:
+        row, offset = divmod(start - base, stride)
+        covered[row, offset:offset + nbytes] += 1
+    assert (covered == 1).all()
+    assert len(run.writes) == h * w // 8
+
+
+@pytest.mark.parametrize('case', range(6))
+def test_rcache_fills_stay_in_the_image(case):
+    name, w, h, pix12, sx, sy = cache_streams()[case]
+    bpp = 2 if pix12 else 1
+    base, stride = 0x3000 + 2 * case + 1, w * bpp + 36
+    run = rcache_mod.simulate(sx, sy, w, h, pix12, base, stride)
+    index = 0
+    words = 0
+    for c, b, line in run.fills:
+        top = 8 * b - c % 8
+        for y in range(max(0, top), min(h, top + 8)):
+            start, nbytes = run.requests[index]
+            index += 1
+            row, offset = divmod(start - base, stride)
+            assert (row, offset) == (y, 128 * c)
+            assert 0 < nbytes <= 128 and offset + nbytes <= w * bpp
+            words += -(-nbytes // 8)
+    assert index == len(run.requests)
+    assert words == len(run.writes) == len(run.write_fill)
+
+
+def test_rcache_requests_follow_the_burst_rule():
+    w, h, pix12 = 1024, 40, 1
+    sx, sy = radial_coords(w, h)
+    for base, stride in ((0x10000, 2048), (0x10003 * 2, 2056), (0xFC0, 4100)):
+        run = rcache_mod.simulate(sx, sy, w, h, pix12, base, stride)
+        for start, nbytes in run.requests:
+            parts = rcache_mod.bursts(start, nbytes)
+            beats = [a + 8 * i for a, n in parts for i in range(n)]
+            first, last = start - start % 8, start + nbytes - 1 - (start + nbytes - 1) % 8
+            assert beats == list(range(first, last + 8, 8))
+            for a, n in parts:
+                assert a % 8 == 0 and 1 <= n <= 16 and a // 4096 == (a + 8 * n - 1) // 4096
+            crosses = start // 4096 != (start + nbytes - 1) // 4096
+            if nbytes == 128:
+                assert len(parts) == (1 if start % 8 == 0 and not crosses else 2)
+            else:
+                assert len(parts) == (2 if crosses else 1)
+    assert rcache_mod.bursts(0xFF8, 128) == [(0xFF8, 1), (0x1000, 15)]
+    assert rcache_mod.bursts(0x1003, 128) == [(0x1000, 16), (0x1080, 1)]
+
+
+@pytest.mark.parametrize('pix12', [0, 1])
+def test_rcache_pixels_match_map_coordinates(pix12):
+    rng = np.random.default_rng(33 + pix12)
+    w, h = 300, 40
+    bpp = 2 if pix12 else 1
+    src = rng.integers(0, 4096 if pix12 else 256, (h, w))
+    mem = Memory()
+    base, stride = 0x20005 * (1 + pix12), w * bpp + 10
+    mem.put_image(base, stride, src, pix12)
+    for sx, sy in (radial_coords(w, h, -0.12, (3.3, -1.7)), cache_streams()[4][4:]):
+        run = rcache_mod.simulate(sx, sy, w, h, pix12, base, stride, mem)
+        ref = ndimage.map_coordinates(src.astype(np.float64), [sy / 16.0, sx / 16.0],
+                                      order=1, mode='nearest')
+        assert np.abs(run.pixels - ref).max() <= 0.5 + 1e-9
+        img, _ = rectify_mod.rectify(src, sx, sy)
+        assert np.array_equal(run.pixels, img)
