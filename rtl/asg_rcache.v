@@ -46,6 +46,10 @@ module asg_rcache #(
   localparam DATA_BYTES = 16384;
   localparam DATA_WORDS = DATA_BYTES / (`ASG_AXI_DATA_W / 8);
   localparam ADDR_W = $clog2(DATA_WORDS);
+  localparam BANK_W = 2;
+  localparam BANKS = 1 << BANK_W;
+  localparam BANK_WORDS = DATA_WORDS / BANKS;
+  localparam BANK_ADDR_W = ADDR_W - BANK_W;
 
   // DATA RAM SIDE
   wire [         ADDR_W-1:0] fill_addr;
@@ -57,6 +61,13 @@ module asg_rcache #(
   wire                       word_ready;
   wire [`ASG_AXI_DATA_W-1:0] word_data;
   wire                       word_poison;
+
+  // The quad port serves the cache mode, which is not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                             quad_ready;
+  wire [BANKS*`ASG_AXI_DATA_W-1:0] bank_data;
+  wire [                BANKS-1:0] bank_uncorr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The coordinate input belongs to the rectifying cache, which is not built
   // yet, so it is held off and its fields are unused.
@@ -112,24 +123,35 @@ module asg_rcache #(
   );
 
   // DATA RAM
+  // A streaming job word n sits in bank n mod 4 at address n >> 2.
   asg_rcache_data #(
-      .DATA_WORDS(DATA_WORDS)
+      .BANK_WORDS(BANK_WORDS),
+      .BANK_W    (BANK_W)
   ) u_data (
       .clk           (clk),
       .rst_n         (rst_n),
       .job_clear     (job_clear),
+      .cache_mode    (1'b0),
       .s_rsp_valid   (s_rsp_valid),
       .s_rsp_data    (s_rsp_data),
       .m_rsp_credit  (m_rsp_credit),
-      .fill_addr     (fill_addr),
+      .fill_bank     (fill_addr[BANK_W-1:0]),
+      .fill_addr     (fill_addr[ADDR_W-1:BANK_W]),
       .fill_write    (fill_write),
       .s_rd_valid    (rd_valid),
       .s_rd_ready    (rd_ready),
-      .s_rd_addr     (rd_addr),
+      .s_rd_bank     (rd_addr[BANK_W-1:0]),
+      .s_rd_addr     (rd_addr[ADDR_W-1:BANK_W]),
       .m_word_valid  (word_valid),
       .m_word_ready  (word_ready),
       .m_word_data   (word_data),
       .m_word_poison (word_poison),
+      .s_quad_valid  (1'b0),
+      .s_quad_ready  (quad_ready),
+      .s_quad_enable ({BANKS{1'b0}}),
+      .s_quad_addr   ({(BANKS * BANK_ADDR_W) {1'b0}}),
+      .m_bank_data   (bank_data),
+      .m_bank_uncorr (bank_uncorr),
       .ecc_corr_cnt  (ecc_corr_cnt),
       .ecc_uncorr_cnt(ecc_uncorr_cnt)
   );

@@ -133,7 +133,7 @@ module asg_rcache_data_sva (
     input logic [2:0] word_committed,
     input logic       rd_go,
     input logic       wr_go,
-    input logic       ram_rvalid,
+    input logic [3:0] bank_rvalid,
     input logic [1:0] live_reg
 );
 
@@ -148,7 +148,7 @@ module asg_rcache_data_sva (
   a_one_access :
   assert property (!(rd_go && wr_go));
   a_rvalid_live :
-  assert property (live_reg[1] |-> ram_rvalid);
+  assert property (live_reg[1] |-> $onehot(bank_rvalid));
 
 endmodule
 

@@ -36,16 +36,37 @@ task automatic tb_flip(input string site, input logic [31:0] addr, input logic [
 endtask
 
 // CACHE DATA
+// The site cache_l or cache_r takes a ring word address a and arms bank
+// a mod 4 at a >> 2; cache_l0 to cache_r3 arm one bank at a bank address.
 always @(flip_request) begin
-  if (flip_site == "cache_l") begin
-    u_dut.u_rcache_l.u_data.u_ram.arm_flip(flip_addr, flip_writes, flip_mask);
-    flip_taken++;
-  end
-  if (flip_site == "cache_r") begin
-    u_dut.u_rcache_r.u_data.u_ram.arm_flip(flip_addr, flip_writes, flip_mask);
-    flip_taken++;
+  for (int k = 0; k < 4; k++) begin
+    if (flip_site == "cache_l" && flip_addr % 4 == k || flip_site == $sformatf("cache_l%0d", k))
+      begin
+      flip_cache(0, k, flip_site == "cache_l" ? flip_addr >> 2 : flip_addr);
+      flip_taken++;
+    end
+    if (flip_site == "cache_r" && flip_addr % 4 == k || flip_site == $sformatf("cache_r%0d", k))
+      begin
+      flip_cache(1, k, flip_site == "cache_r" ? flip_addr >> 2 : flip_addr);
+      flip_taken++;
+    end
   end
 end
+
+task automatic flip_cache(input int camera, input int bank, input logic [31:0] addr);
+  logic [8:0] bank_addr;
+  bank_addr = addr[8:0];
+  case (camera * 4 + bank)
+    0: u_dut.u_rcache_l.u_data.u_bank0.arm_flip(bank_addr, flip_writes, flip_mask);
+    1: u_dut.u_rcache_l.u_data.u_bank1.arm_flip(bank_addr, flip_writes, flip_mask);
+    2: u_dut.u_rcache_l.u_data.u_bank2.arm_flip(bank_addr, flip_writes, flip_mask);
+    3: u_dut.u_rcache_l.u_data.u_bank3.arm_flip(bank_addr, flip_writes, flip_mask);
+    4: u_dut.u_rcache_r.u_data.u_bank0.arm_flip(bank_addr, flip_writes, flip_mask);
+    5: u_dut.u_rcache_r.u_data.u_bank1.arm_flip(bank_addr, flip_writes, flip_mask);
+    6: u_dut.u_rcache_r.u_data.u_bank2.arm_flip(bank_addr, flip_writes, flip_mask);
+    default: u_dut.u_rcache_r.u_data.u_bank3.arm_flip(bank_addr, flip_writes, flip_mask);
+  endcase
+endtask
 
 // CENSUS PIXEL LINES
 for (genvar k = 0; k < 6; k++) begin : g_flip_pix

@@ -244,6 +244,16 @@ module tb_asg_rcache;
     end
   end
 
+  task automatic arm_bank(input int bank, input logic [8:0] addr, input int writes,
+                          input logic [71:0] mask);
+    case (bank)
+      0: dut.u_data.u_bank0.arm_flip(addr, writes, mask);
+      1: dut.u_data.u_bank1.arm_flip(addr, writes, mask);
+      2: dut.u_data.u_bank2.arm_flip(addr, writes, mask);
+      default: dut.u_data.u_bank3.arm_flip(addr, writes, mask);
+    endcase
+  endtask
+
   // JOB DRIVER
   task automatic run_job(input int width, input int height, input bit pix12, input int stride,
                          input int unsigned addr, input int flip_word, input int flip_bits);
@@ -266,8 +276,9 @@ module tb_asg_rcache;
     if (flip_bits != 0) begin
       logic [71:0] mask;
       mask = (flip_bits == 2) ? 72'h0000_0000_0100_0010 : 72'h0000_0000_0800_0000;
-      // the word with global index n lands at ring address n mod RING_WORDS
-      dut.u_data.u_ram.arm_flip(11'(flip_word % RING_WORDS), flip_word / RING_WORDS + 1, mask);
+      // job word n lands in bank n mod 4 at address (n >> 2) mod 512
+      arm_bank(flip_word % 4, 9'((flip_word >> 2) % (RING_WORDS / 4)), flip_word / RING_WORDS + 1,
+               mask);
     end
     @(posedge clk);
     job_start <= 1'b1;
