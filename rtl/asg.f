@@ -22,6 +22,10 @@ rtl/asg_sgm_rpath.v
 rtl/asg_sgm.v
 rtl/asg_rcache_data.v
 rtl/asg_rcache_stream.v
+rtl/asg_rcache_tap.v
+rtl/asg_rcache_tag.v
+rtl/asg_rcache_fill.v
+rtl/asg_rcache_quad.v
 rtl/asg_rcache.v
 rtl/asg_census_lines.v
 rtl/asg_census_window.v

@@ -1,0 +1,235 @@
+// Cache fill stage: strip row requests in allocation order and landing places of the response words.
+`include "asg_defs.vh"
+
+module asg_rcache_fill #(
+    parameter COL_W  = 4,
+    parameter BAND_W = 9
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          job_start,
+    input  wire                          job_clear,
+    input  wire [       `ASG_ADDR_W-1:0] par_addr,
+    input  wire [     `ASG_STRIDE_W-1:0] par_stride,
+    input  wire [      `ASG_WIDTH_W-1:0] par_width,
+    input  wire [     `ASG_HEIGHT_W-1:0] par_height,
+    input  wire                          par_pix12,
+    // allocations from the lookup stage
+    input  wire                          s_alloc_valid,
+    input  wire [                   3:0] s_alloc_line,
+    input  wire [      COL_W+BAND_W-1:0] s_alloc_key,
+    output wire                          fill_full,
+    // row requests
+    output wire                          m_req_valid,
+    input  wire                          m_req_ready,
+    output wire [       `ASG_ADDR_W-1:0] m_req_addr,
+    output wire [  `ASG_REQ_BYTES_W-1:0] m_req_bytes,
+    // landing place of the next response word
+    output wire [                   1:0] fill_bank,
+    output wire [                   8:0] fill_addr,
+    input  wire                          fill_write,
+    output wire                          fill_done,
+    output wire [                   3:0] fill_done_line
+);
+
+  localparam KEY_W = COL_W + BAND_W;
+  localparam FILLS = 4;
+  localparam PTR_W = 3;  // one bit over the index, so full and empty differ
+  localparam WIDE_W = 18;
+  localparam Y_W = 12;
+  localparam PRODUCT_W = Y_W + `ASG_STRIDE_W;
+  localparam STRIP_BYTES = 128;
+  localparam STRIP_BYTES_LOG = 7;
+
+  // FILL QUEUE
+  reg  [           3:0] line_reg     [0:FILLS-1];
+  reg  [     KEY_W-1:0] key_reg      [0:FILLS-1];
+  reg  [           2:0] last_row_reg [0:FILLS-1];  // strip rows requested, minus one
+  reg  [           2:0] first_row_reg[0:FILLS-1];  // strip row of the first row requested
+  reg  [           3:0] last_word_reg[0:FILLS-1];  // words of a strip row, minus one
+  reg  [     PTR_W-1:0] alloc_ptr_reg;
+  reg  [     PTR_W-1:0] req_ptr_reg;
+  reg  [     PTR_W-1:0] land_ptr_reg;
+  wire [     PTR_W-1:0] outstanding;
+  wire                  req_waiting;
+
+  // REQUEST SEQUENCE
+  localparam [1:0] REQ_IDLE = 2'd0;
+  localparam [1:0] REQ_MULTIPLY = 2'd1;
+  localparam [1:0] REQ_ADDRESS = 2'd2;
+  localparam [1:0] REQ_ROWS = 2'd3;
+
+  reg  [           1:0] req_state_reg;
+  reg  [           1:0] req_state_next;
+  reg  [     Y_W-1:0]   first_y_reg;
+  reg  [   COL_W-1:0]   col_reg;
+  reg  [PRODUCT_W-1:0]  product_reg;
+  reg  [`ASG_ADDR_W-1:0] row_addr_reg;
+  reg  [           2:0] rows_left_reg;
+  reg  [`ASG_REQ_BYTES_W-1:0] bytes_reg;
+  wire                  req_accept;
+  wire                  fill_requested;
+  wire [     KEY_W-1:0] setup_key;
+  wire [   COL_W-1:0]   setup_col;
+  wire [  BAND_W-1:0]   setup_band;
+  wire [    WIDE_W-1:0] col_wide;
+  wire [    WIDE_W-1:0] band_top;  // 8 b, the first row of the band before the stagger
+  wire [    WIDE_W-1:0] stagger;
+  wire [    WIDE_W-1:0] first_y;
+  wire [    WIDE_W-1:0] last_y;
+  wire [    WIDE_W-1:0] height_last;
+  wire [    WIDE_W-1:0] row_bytes;
+  wire [    WIDE_W-1:0] strip_start;
+  wire [    WIDE_W-1:0] strip_bytes;
+  // Both counts fit their fields, so the upper bits are spare.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    WIDE_W-1:0] row_count_less;
+  wire [    WIDE_W-1:0] word_count_less;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // LANDING
+  reg  [           2:0] land_row_reg;
+  reg  [           3:0] land_word_reg;
+  wire [     PTR_W-2:0] land_index;
+  wire [           2:0] land_strip_row;
+  wire                  land_row_end;
+  wire                  land_fill_end;
+
+  // FILL QUEUE
+  assign outstanding = alloc_ptr_reg - land_ptr_reg;
+  assign fill_full = (outstanding == FILLS[PTR_W-1:0]);
+  assign req_waiting = (req_ptr_reg != alloc_ptr_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear || job_start) begin
+      alloc_ptr_reg <= {PTR_W{1'b0}};
+    end else if (s_alloc_valid) begin
+      alloc_ptr_reg <= alloc_ptr_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_alloc_valid) begin
+      line_reg[alloc_ptr_reg[PTR_W-2:0]] <= s_alloc_line;
+      key_reg[alloc_ptr_reg[PTR_W-2:0]]  <= s_alloc_key;
+    end
+  end
+
+  // STRIP GEOMETRY
+  // Band b of column c starts at row 8 b - (c mod 8), so the first band of a
+  // staggered column starts above the image and begins at a later strip row.
+  assign setup_key = key_reg[req_ptr_reg[PTR_W-2:0]];
+  assign setup_col = setup_key[KEY_W-1:BAND_W];
+  assign setup_band = setup_key[BAND_W-1:0];
+  assign col_wide = {{(WIDE_W - COL_W) {1'b0}}, setup_col};
+  assign band_top = {{(WIDE_W - BAND_W - 3) {1'b0}}, setup_band, 3'b000};
+  assign stagger = {{(WIDE_W - 3) {1'b0}}, col_wide[2:0]};
+  assign first_y = (band_top < stagger) ? {WIDE_W{1'b0}} : band_top - stagger;
+  assign height_last = {{(WIDE_W - `ASG_HEIGHT_W) {1'b0}}, par_height} - 1'b1;
+  assign last_y = (band_top + 7 - stagger > height_last) ? height_last : band_top + 7 - stagger;
+  assign row_count_less = last_y - first_y;
+  assign row_bytes = par_pix12 ? {{(WIDE_W - `ASG_WIDTH_W - 1) {1'b0}}, par_width, 1'b0}
+                               : {{(WIDE_W - `ASG_WIDTH_W) {1'b0}}, par_width};
+  assign strip_start = col_wide << STRIP_BYTES_LOG;
+  assign strip_bytes = (row_bytes - strip_start > STRIP_BYTES) ? STRIP_BYTES
+                                                               : row_bytes - strip_start;
+  assign word_count_less = (strip_bytes - 1'b1) >> 3;
+
+  // REQUEST SEQUENCE
+  // The first row address needs y STRIDE, which is multiplied in a cycle of
+  // its own before the rows go out one per accepted request.
+  assign req_accept = m_req_valid & m_req_ready;
+  assign fill_requested = req_accept & (rows_left_reg == 3'd0);
+
+  always @(*) begin
+    req_state_next = req_state_reg;
+    case (req_state_reg)
+      REQ_IDLE: begin
+        if (req_waiting) begin
+          req_state_next = REQ_MULTIPLY;
+        end
+      end
+      REQ_MULTIPLY: begin
+        req_state_next = REQ_ADDRESS;
+      end
+      REQ_ADDRESS: begin
+        req_state_next = REQ_ROWS;
+      end
+      default: begin
+        if (fill_requested) begin
+          req_state_next = REQ_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear || job_start) begin
+      req_state_reg <= REQ_IDLE;
+      req_ptr_reg   <= {PTR_W{1'b0}};
+    end else begin
+      req_state_reg <= req_state_next;
+      if (fill_requested) begin
+        req_ptr_reg <= req_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_state_reg == REQ_IDLE && req_waiting) begin
+      first_y_reg <= first_y[Y_W-1:0];
+      col_reg     <= setup_col;
+      bytes_reg   <= strip_bytes[`ASG_REQ_BYTES_W-1:0];
+      last_row_reg[req_ptr_reg[PTR_W-2:0]]  <= row_count_less[2:0];
+      first_row_reg[req_ptr_reg[PTR_W-2:0]] <= (band_top < stagger) ? stagger[2:0] : 3'd0;
+      last_word_reg[req_ptr_reg[PTR_W-2:0]] <= word_count_less[3:0];
+    end
+    if (req_state_reg == REQ_MULTIPLY) begin
+      product_reg <= first_y_reg * par_stride;
+    end
+    if (req_state_reg == REQ_ADDRESS) begin
+      row_addr_reg  <= par_addr + {{(`ASG_ADDR_W - PRODUCT_W) {1'b0}}, product_reg}
+                       + ({{(`ASG_ADDR_W - COL_W) {1'b0}}, col_reg} << STRIP_BYTES_LOG);
+      rows_left_reg <= last_row_reg[req_ptr_reg[PTR_W-2:0]];
+    end else if (req_accept) begin
+      row_addr_reg  <= row_addr_reg + {{(`ASG_ADDR_W - `ASG_STRIDE_W) {1'b0}}, par_stride};
+      rows_left_reg <= rows_left_reg - 1'b1;
+    end
+  end
+
+  assign m_req_valid = (req_state_reg == REQ_ROWS);
+  assign m_req_addr  = row_addr_reg;
+  assign m_req_bytes = bytes_reg;
+
+  // LANDING
+  // Words come back in request order, so the fill at land_ptr_reg takes them
+  // strip row by strip row.
+  assign land_index = land_ptr_reg[PTR_W-2:0];
+  assign land_strip_row = first_row_reg[land_index] + land_row_reg;
+  assign land_row_end = (land_word_reg == last_word_reg[land_index]);
+  assign land_fill_end = land_row_end & (land_row_reg == last_row_reg[land_index]);
+  assign fill_bank = {land_strip_row[0], land_word_reg[0]};
+  assign fill_addr = {line_reg[land_index], land_strip_row[2:1], land_word_reg[3:1]};
+  assign fill_done = fill_write & land_fill_end;
+  assign fill_done_line = line_reg[land_index];
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear || job_start) begin
+      land_ptr_reg  <= {PTR_W{1'b0}};
+      land_row_reg  <= 3'd0;
+      land_word_reg <= 4'd0;
+    end else if (fill_write) begin
+      if (land_fill_end) begin
+        land_ptr_reg  <= land_ptr_reg + 1'b1;
+        land_row_reg  <= 3'd0;
+        land_word_reg <= 4'd0;
+      end else if (land_row_end) begin
+        land_row_reg  <= land_row_reg + 1'b1;
+        land_word_reg <= 4'd0;
+      end else begin
+        land_word_reg <= land_word_reg + 1'b1;
+      end
+    end
+  end
+
+endmodule

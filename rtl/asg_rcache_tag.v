@@ -1,0 +1,257 @@
+// Cache lookup stage: tags, age order, allocation and the references of queued coordinates.
+module asg_rcache_tag #(
+    parameter COL_W       = 4,
+    parameter BAND_W      = 9,
+    parameter QUEUE_DEPTH = 32,
+    parameter ENTRY_W     = 67
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        job_start,
+    input  wire                        job_clear,
+    // taps from the tap stage
+    input  wire                        s_tap_valid,
+    output wire                        s_tap_ready,
+    input  wire [4*(COL_W+BAND_W)-1:0] s_tap_key,
+    input  wire [             4*2-1:0] s_tap_set,
+    input  wire [             4*3-1:0] s_tap_row,
+    input  wire [             4*4-1:0] s_tap_word,
+    input  wire [             4*3-1:0] s_tap_lane,
+    input  wire [                 3:0] s_tap_used,
+    input  wire [                 3:0] s_tap_demand,
+    input  wire [                 1:0] s_pre_enable,
+    input  wire [2*(COL_W+BAND_W)-1:0] s_pre_key,
+    input  wire [             2*2-1:0] s_pre_set,
+    input  wire [                 3:0] s_tap_fx,
+    input  wire [                 3:0] s_tap_fy,
+    input  wire                        s_tap_poison,
+    input  wire                        s_tap_eol,
+    input  wire                        s_tap_eof,
+    // allocations to the fill stage
+    output wire                        m_alloc_valid,
+    output wire [                 3:0] m_alloc_line,
+    output wire [   COL_W+BAND_W-1:0] m_alloc_key,
+    input  wire                        fill_full,
+    input  wire                        fill_done,
+    input  wire [                 3:0] fill_done_line,
+    // lookup queue
+    output wire                        m_look_valid,
+    input  wire                        m_look_ready,
+    output wire [         ENTRY_W-1:0] m_look_data,
+    input  wire                        release_valid,
+    input  wire [                15:0] release_lines,
+    output wire [                15:0] line_pending,
+    output wire                        cache_miss
+);
+
+  localparam KEY_W = COL_W + BAND_W;
+  localparam LINES = 16;
+  localparam SETS = 4;
+  localparam WAYS = 4;
+  localparam OPS = 6;
+  localparam REF_W = $clog2(QUEUE_DEPTH + 1);
+  localparam TAP_W = 4 + 3 + 4 + 3;
+  localparam [1:0] AGE_NEWEST = 2'd3;
+
+  // TAG STATE
+  reg  [     LINES-1:0] valid_reg;
+  reg  [     KEY_W-1:0] key_reg     [0:LINES-1];
+  reg  [         1:0] age_reg     [0:LINES-1];  // 0 oldest, 3 newest of the set
+  reg  [     LINES-1:0] pending_reg;  // fill outstanding
+  reg  [     REF_W-1:0] ref_reg     [0:LINES-1];  // queued coordinates using the line
+  reg  [     LINES-1:0] busy;
+
+  // OPERATIONS
+  reg  [   OPS*KEY_W-1:0] op_key;
+  reg  [       OPS*2-1:0] op_set;
+  reg  [         OPS-1:0] op_enable;
+  reg  [         OPS-1:0] op_hit;
+  reg  [       OPS*2-1:0] op_way;
+  wire [         OPS-1:0] op_miss;
+  reg  [             2:0] cand;
+  reg  [             1:0] cand_set;
+  reg  [       KEY_W-1:0] cand_key;
+  reg  [      SETS*2-1:0] victim_way;
+  reg  [      SETS-1:0] victim_busy;
+  wire [             3:0] victim_line;
+  wire                    single_miss;
+  wire                    alloc_go;
+  wire                    push;
+
+  // AGE UPDATE
+  reg  [      SETS-1:0] touch;
+  reg  [      SETS*2-1:0] touch_way;
+
+  // QUEUE ENTRY
+  reg  [   4*TAP_W-1:0] entry_taps;
+  reg  [       LINES-1:0] use_lines;
+  reg  [             3:0] tap_line;
+  integer                 k;
+  integer                 w;
+  integer                 l;
+
+  // OPERATIONS
+  // Operations 0 to 3 are the demand lookups of the taps, 4 and 5 the right
+  // and the lower prefetch, in the order in which they may allocate.
+  always @(*) begin
+    op_key    = {s_pre_key, s_tap_key};
+    op_set    = {s_pre_set, s_tap_set};
+    op_enable = {s_pre_enable, s_tap_demand};
+    op_hit    = {OPS{1'b0}};
+    op_way    = {(OPS * 2) {1'b0}};
+    for (k = 0; k < OPS; k = k + 1) begin
+      for (w = 0; w < WAYS; w = w + 1) begin
+        l = op_set[k*2+:2] * WAYS + w;
+        if (valid_reg[l] && key_reg[l] == op_key[k*KEY_W+:KEY_W]) begin
+          op_hit[k]       = 1'b1;
+          op_way[k*2+:2] = w[1:0];
+        end
+      end
+    end
+  end
+
+  assign op_miss = op_enable & ~op_hit;
+
+  // VICTIMS
+  // The oldest way of every set, and whether it may be given away now.
+  always @(*) begin
+    for (l = 0; l < LINES; l = l + 1) begin
+      busy[l] = pending_reg[l] | (ref_reg[l] != {REF_W{1'b0}});
+    end
+    victim_way  = {(SETS * 2) {1'b0}};
+    victim_busy = {SETS{1'b0}};
+    for (k = 0; k < SETS; k = k + 1) begin
+      for (w = 0; w < WAYS; w = w + 1) begin
+        if (age_reg[k*WAYS+w] == 2'd0) begin
+          victim_way[k*2+:2] = w[1:0];
+          victim_busy[k]     = busy[k*WAYS+w];
+        end
+      end
+    end
+  end
+
+  // ALLOCATION
+  // One line per cycle, for the first operation that misses.
+  always @(*) begin
+    cand = 3'd0;
+    for (k = OPS - 1; k >= 0; k = k - 1) begin
+      if (op_miss[k]) begin
+        cand = k[2:0];
+      end
+    end
+    cand_set = op_set[cand*2+:2];
+    cand_key = op_key[cand*KEY_W+:KEY_W];
+  end
+
+  assign victim_line = {cand_set, victim_way[cand_set*2+:2]};
+  assign single_miss = ((op_miss & (op_miss - 1'b1)) == {OPS{1'b0}});
+  assign alloc_go = s_tap_valid & (|op_miss) & ~victim_busy[cand_set] & ~fill_full;
+  assign push = s_tap_valid & m_look_ready & (~(|op_miss) | (alloc_go & single_miss));
+  assign s_tap_ready = push;
+
+  assign m_alloc_valid = alloc_go;
+  assign m_alloc_line = victim_line;
+  assign m_alloc_key = cand_key;
+  assign cache_miss = alloc_go;
+
+  // QUEUE ENTRY
+  // A tap that misses in the pushing cycle belongs to the strip allocated in
+  // the same cycle.
+  always @(*) begin
+    entry_taps = {(4 * TAP_W) {1'b0}};
+    use_lines  = {LINES{1'b0}};
+    tap_line   = 4'd0;
+    for (k = 0; k < 4; k = k + 1) begin
+      tap_line = op_hit[k] ? {op_set[k*2+:2], op_way[k*2+:2]} : victim_line;
+      entry_taps[k*TAP_W+:TAP_W] = {
+        tap_line, s_tap_row[k*3+:3], s_tap_word[k*4+:4], s_tap_lane[k*3+:3]
+      };
+      if (s_tap_used[k]) begin
+        use_lines[tap_line] = 1'b1;
+      end
+    end
+  end
+
+  assign m_look_valid = push;
+  assign m_look_data = {s_tap_fx, s_tap_fy, s_tap_poison, s_tap_eol, s_tap_eof, entry_taps};
+
+  // AGE ORDER
+  always @(*) begin
+    touch     = {SETS{1'b0}};
+    touch_way = {(SETS * 2) {1'b0}};
+    for (k = 0; k < SETS; k = k + 1) begin
+      if (alloc_go && cand_set == k[1:0]) begin
+        touch[k]           = 1'b1;
+        touch_way[k*2+:2] = victim_way[k*2+:2];
+      end
+    end
+    for (k = 0; k < 4; k = k + 1) begin
+      if (push && op_enable[k] && op_hit[k]) begin
+        touch[op_set[k*2+:2]]           = 1'b1;
+        touch_way[op_set[k*2+:2]*2+:2] = op_way[k*2+:2];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear || job_start) begin
+      for (l = 0; l < LINES; l = l + 1) begin
+        age_reg[l] <= l[1:0];
+      end
+    end else begin
+      for (k = 0; k < SETS; k = k + 1) begin
+        if (touch[k]) begin
+          for (w = 0; w < WAYS; w = w + 1) begin
+            if (w[1:0] == touch_way[k*2+:2]) begin
+              age_reg[k*WAYS+w] <= AGE_NEWEST;
+            end else if (age_reg[k*WAYS+w] > age_reg[{k[1:0], touch_way[k*2+:2]}]) begin
+              age_reg[k*WAYS+w] <= age_reg[k*WAYS+w] - 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // TAGS AND FILL FLAGS
+  always @(posedge clk) begin
+    if (!rst_n || job_clear || job_start) begin
+      valid_reg   <= {LINES{1'b0}};
+      pending_reg <= {LINES{1'b0}};
+    end else begin
+      if (alloc_go) begin
+        valid_reg[victim_line]   <= 1'b1;
+        pending_reg[victim_line] <= 1'b1;
+      end
+      if (fill_done) begin
+        pending_reg[fill_done_line] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc_go) begin
+      key_reg[victim_line] <= cand_key;
+    end
+  end
+
+  assign line_pending = pending_reg;
+
+  // REFERENCES
+  always @(posedge clk) begin
+    if (!rst_n || job_clear || job_start) begin
+      for (l = 0; l < LINES; l = l + 1) begin
+        ref_reg[l] <= {REF_W{1'b0}};
+      end
+    end else begin
+      for (l = 0; l < LINES; l = l + 1) begin
+        if (push && use_lines[l] && !(release_valid && release_lines[l])) begin
+          ref_reg[l] <= ref_reg[l] + 1'b1;
+        end else if (!(push && use_lines[l]) && release_valid && release_lines[l]) begin
+          ref_reg[l] <= ref_reg[l] - 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
