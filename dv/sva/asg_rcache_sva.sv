@@ -61,11 +61,9 @@ module asg_rcache_sva (
 
   // STREAMING MODE
   a_no_coord :
-  assert property (!s_coord_ready);
+  assert property (!par_rectify |-> !s_coord_ready);
   a_no_miss :
-  assert property (!cache_miss);
-  a_rectify_quiet :
-  assert property (par_rectify && !job_start |-> !m_req_valid && !m_pix_valid);
+  assert property (!par_rectify |-> !cache_miss);
 
   // CREDIT
   // Words held by the unit are those received and not yet credited back.
@@ -132,6 +130,7 @@ module asg_rcache_data_sva (
     input logic [2:0] land_count,
     input logic [2:0] word_committed,
     input logic       rd_go,
+    input logic       quad_go,
     input logic       wr_go,
     input logic [3:0] bank_rvalid,
     input logic [1:0] live_reg
@@ -142,7 +141,7 @@ module asg_rcache_data_sva (
   default disable iff (!rst_n || job_clear); a_land_bound :
   assert property (land_count <= 2);
   a_land_progress :
-  assert property (!land_empty && !rd_go |-> wr_go);
+  assert property (!land_empty && !rd_go && !quad_go |-> wr_go);
   a_word_bound :
   assert property (word_committed <= 4);
   a_one_access :

@@ -1,4 +1,4 @@
-// Unit testbench of asg_rcache in row streaming mode against a behavioural read client.
+// Unit testbench of asg_rcache in both modes against a behavioural read client.
 `include "asg_defs.vh"
 
 module tb_asg_rcache;
@@ -21,7 +21,13 @@ module tb_asg_rcache;
   logic [   `ASG_HEIGHT_W-1:0] par_height = '0;
   logic                        par_pix12 = 1'b0;
   logic                        par_rectify = 1'b0;
+  logic                        s_coord_valid = 1'b0;
   logic                        s_coord_ready;
+  logic [    `ASG_COORD_W-1:0] s_coord_sx = '0;
+  logic [    `ASG_COORD_W-1:0] s_coord_sy = '0;
+  logic                        s_coord_poison = 1'b0;
+  logic                        s_coord_eol = 1'b0;
+  logic                        s_coord_eof = 1'b0;
   logic                        m_req_valid;
   logic                        m_req_ready = 1'b0;
   logic [     `ASG_ADDR_W-1:0] m_req_addr;
@@ -55,13 +61,13 @@ module tb_asg_rcache;
       .par_height    (par_height),
       .par_pix12     (par_pix12),
       .par_rectify   (par_rectify),
-      .s_coord_valid (1'b0),
+      .s_coord_valid (s_coord_valid),
       .s_coord_ready (s_coord_ready),
-      .s_coord_sx    ('0),
-      .s_coord_sy    ('0),
-      .s_coord_poison(1'b0),
-      .s_coord_eol   (1'b0),
-      .s_coord_eof   (1'b0),
+      .s_coord_sx    (s_coord_sx),
+      .s_coord_sy    (s_coord_sy),
+      .s_coord_poison(s_coord_poison),
+      .s_coord_eol   (s_coord_eol),
+      .s_coord_eof   (s_coord_eof),
       .m_req_valid   (m_req_valid),
       .m_req_ready   (m_req_ready),
       .m_req_addr    (m_req_addr),
@@ -113,6 +119,33 @@ module tb_asg_rcache;
   int     corr_seen;
   int     uncorr_seen;
   int     poison_word = -1;  // global word index of the word with a double error
+  int     miss_seen;
+
+  // CACHE CASES
+  typedef struct {
+    int unsigned addr;
+    int          bytes;
+  } exp_req_t;
+
+  typedef struct {
+    logic [15:0] sx;
+    logic [15:0] sy;
+    bit          poison;
+    bit          eol;
+    bit          eof;
+  } coord_t;
+
+  typedef struct {
+    int value;
+    bit poison;
+  } exp_pix_t;
+
+  exp_req_t exp_req    [$];
+  exp_pix_t exp_pixels [$];
+  coord_t   coords     [$];
+  int       coord_next;
+  bit       coords_on = 1'b0;  // the job has started, so coordinates may flow
+  int       coord_valid_pct = 100;
 
   function automatic int row_bytes();
     return par_pix12 ? 2 * int'(par_width) : int'(par_width);
@@ -150,15 +183,27 @@ module tb_asg_rcache;
       if (m_req_valid && m_req_ready) begin
         req_t r;
         int unsigned exp_addr;
-        exp_addr = par_addr + req_count * par_stride;
-        if (m_req_addr !== exp_addr || int'(m_req_bytes) != row_bytes()) begin
-          $error("request %0d: addr %h bytes %0d, expected %h %0d", req_count, m_req_addr,
-                 m_req_bytes, exp_addr, row_bytes());
-          errors++;
-        end
-        if (req_count >= int'(par_height)) begin
-          $error("request beyond the last row");
-          errors++;
+        if (par_rectify) begin
+          if (req_count >= exp_req.size()) begin
+            $error("request %0d beyond the %0d of the model", req_count, exp_req.size());
+            errors++;
+          end else if (m_req_addr !== exp_req[req_count].addr ||
+                       int'(m_req_bytes) != exp_req[req_count].bytes) begin
+            $error("request %0d: addr %h bytes %0d, expected %h %0d", req_count, m_req_addr,
+                   m_req_bytes, exp_req[req_count].addr, exp_req[req_count].bytes);
+            errors++;
+          end
+        end else begin
+          exp_addr = par_addr + req_count * par_stride;
+          if (m_req_addr !== exp_addr || int'(m_req_bytes) != row_bytes()) begin
+            $error("request %0d: addr %h bytes %0d, expected %h %0d", req_count, m_req_addr,
+                   m_req_bytes, exp_addr, row_bytes());
+            errors++;
+          end
+          if (req_count >= int'(par_height)) begin
+            $error("request beyond the last row");
+            errors++;
+          end
         end
         r.addr  = m_req_addr;
         r.bytes = int'(m_req_bytes);
@@ -204,6 +249,28 @@ module tb_asg_rcache;
     end
   end
 
+  // COORDINATE DRIVER
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      s_coord_valid <= 1'b0;
+    end else begin
+      if (s_coord_valid && s_coord_ready) coord_next++;
+      if (!s_coord_valid || s_coord_ready) begin
+        if (coords_on && coord_next < coords.size() && $urandom_range(99) < coord_valid_pct)
+          begin
+          s_coord_valid  <= 1'b1;
+          s_coord_sx     <= coords[coord_next].sx;
+          s_coord_sy     <= coords[coord_next].sy;
+          s_coord_poison <= coords[coord_next].poison;
+          s_coord_eol    <= coords[coord_next].eol;
+          s_coord_eof    <= coords[coord_next].eof;
+        end else begin
+          s_coord_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
   // PIXEL CHECKER
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -212,12 +279,18 @@ module tb_asg_rcache;
       if (m_pix_valid && m_pix_ready) begin
         int exp_pix;
         bit exp_poison;
-        exp_pix = pixel_at(exp_x, exp_y);
-        exp_poison = pixel_poisoned(exp_x, exp_y);
+        if (par_rectify) begin
+          exp_pix    = pix_count < exp_pixels.size() ? exp_pixels[pix_count].value : -1;
+          exp_poison = pix_count < exp_pixels.size() ? exp_pixels[pix_count].poison : 1'b0;
+        end else begin
+          exp_pix    = pixel_at(exp_x, exp_y);
+          exp_poison = pixel_poisoned(exp_x, exp_y);
+        end
         if (saw_eof) begin
           $error("pixel after the end of frame");
           errors++;
-        end else if (m_pix_poison !== exp_poison || (!exp_poison && m_pix_data !== 12'(exp_pix))
+        end else if (m_pix_poison !== exp_poison
+                     || ((!exp_poison || par_rectify) && m_pix_data !== 12'(exp_pix))
                      || m_pix_eol !== (exp_x == int'(par_width) - 1)
                      || m_pix_eof !== (exp_x == int'(par_width) - 1 &&
                                        exp_y == int'(par_height) - 1)) begin
@@ -237,7 +310,8 @@ module tb_asg_rcache;
       m_pix_ready <= ($urandom_range(99) < pix_ready_pct);
       corr_seen += int'(ecc_corr_cnt);
       uncorr_seen += int'(ecc_uncorr_cnt);
-      if (cache_miss !== 1'b0 || s_coord_ready !== 1'b0) begin
+      miss_seen += int'(cache_miss);
+      if (!par_rectify && (cache_miss !== 1'b0 || s_coord_ready !== 1'b0)) begin
         $error("cache_miss or s_coord_ready high in streaming mode");
         errors++;
       end
@@ -354,28 +428,162 @@ module tb_asg_rcache;
              by_reset ? "reset" : "job_clear", pix_count);
   endtask
 
-  // RECTIFY MODE IS HELD OFF
-  task automatic run_rectify_idle();
+  // CACHE JOBS
+  // A case file of the model gives the job, its flips, every request, the miss
+  // count, the SECDED counts and every coordinate with its expected pixel.
+  int exp_misses;
+  int exp_corr;
+  int exp_uncorr;
+
+  task automatic load_case(input string name);
+    int fd;
+    int n;
+    string tag;
+    int w, h, p12, addr, stride, salt, ncoord, nreq, nflip;
+    fd = $fopen({"dv/tests/cases/rcache/", name, ".txt"}, "r");
+    if (fd == 0) $fatal(1, "case %s not found", name);
+    n = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d", tag, w, h, p12, addr, stride, salt,
+                ncoord, nreq, exp_misses, exp_corr, exp_uncorr, nflip);
+    if (n != 13 || tag != "job") $fatal(1, "case %s: bad job line", name);
+    par_width   = 16'(w);
+    par_height  = 16'(h);
+    par_pix12   = p12[0];
+    par_stride  = 16'(stride);
+    par_addr    = addr;
     par_rectify = 1'b1;
+    for (int i = 0; i < MEM_BYTES; i++) begin
+      int unsigned v;
+      v = (i + salt) * 32'd2654435761;
+      mem[i] = v[23:16];
+    end
+    for (int i = 0; i < nflip; i++) begin
+      int bank, bank_addr, writes, bits;
+      n = $fscanf(fd, "%s %d %d %d %d", tag, bank, bank_addr, writes, bits);
+      if (n != 5 || tag != "flip") $fatal(1, "case %s: bad flip line", name);
+      arm_bank(bank, 9'(bank_addr), writes,
+               bits == 2 ? 72'h0000_0000_0100_0010 : 72'h0000_0000_0800_0000);
+    end
+    exp_req.delete();
+    for (int i = 0; i < nreq; i++) begin
+      exp_req_t r;
+      n = $fscanf(fd, "%s %d %d", tag, r.addr, r.bytes);
+      if (n != 3 || tag != "req") $fatal(1, "case %s: bad request line", name);
+      exp_req.push_back(r);
+    end
+    coords.delete();
+    exp_pixels.delete();
+    for (int i = 0; i < ncoord; i++) begin
+      coord_t c;
+      exp_pix_t e;
+      int sx, sy, flags;
+      n = $fscanf(fd, "%s %d %d %d %d", tag, sx, sy, flags, e.value);
+      if (n != 5 || tag != "pix") $fatal(1, "case %s: bad pixel line", name);
+      c.sx     = 16'(sx);
+      c.sy     = 16'(sy);
+      c.poison = flags[0];
+      c.eol    = flags[1];
+      c.eof    = flags[2];
+      e.poison = flags[3];
+      coords.push_back(c);
+      exp_pixels.push_back(e);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic start_cache_job(input string name);
+    load_case(name);
+    exp_x       = 0;
+    exp_y       = 0;
+    pix_count   = 0;
+    saw_eof     = 1'b0;
+    req_count   = 0;
+    corr_seen   = 0;
+    uncorr_seen = 0;
+    miss_seen   = 0;
+    coord_next  = 0;
+    poison_word = -1;
     @(posedge clk);
     job_start <= 1'b1;
     @(posedge clk);
     job_start <= 1'b0;
-    repeat (200) begin
-      @(posedge clk);
-      if (m_req_valid || m_pix_valid) begin
-        $error("activity with par_rectify set");
-        errors++;
-      end
-    end
+    coords_on = 1'b1;
+  endtask
+
+  task automatic end_job();
+    @(posedge clk);
     job_clear <= 1'b1;
     @(posedge clk);
     job_clear <= 1'b0;
+    coords.delete();
+    coords_on   = 1'b0;
+    par_rectify = 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic run_cache_job(input string name);
+    longint start;
+    longint cycles;
+    start_cache_job(name);
+    start = cycle;
+    while (!saw_eof) begin
+      @(posedge clk);
+      if (cycle - start > WATCHDOG) begin
+        $fatal(1, "watchdog: case %s stalled at pixel %0d of %0d, %0d coordinates taken", name,
+               pix_count, exp_pixels.size(), coord_next);
+      end
+    end
+    cycles = cycle - start;
+    repeat (50) @(posedge clk);
+    if (pix_count != exp_pixels.size() || req_count != exp_req.size() || credit != CREDIT_WORDS
+        || miss_seen != exp_misses) begin
+      $error("case %s end: %0d pixels, %0d requests, %0d misses, credit %0d; expected %0d %0d %0d",
+             name, pix_count, req_count, miss_seen, credit, exp_pixels.size(), exp_req.size(),
+             exp_misses);
+      errors++;
+    end
+    if (corr_seen != exp_corr || uncorr_seen != exp_uncorr) begin
+      $error("case %s: SECDED counts corr %0d uncorr %0d, expected %0d %0d", name, corr_seen,
+             uncorr_seen, exp_corr, exp_uncorr);
+      errors++;
+    end
+    $display("cache %-10s W=%0d H=%0d pix12=%0d lat=%0d..%0d: %0d fills, %0d cycles, %.3f per pixel",
+             name, par_width, par_height, par_pix12, lat_min, lat_max, miss_seen, cycles,
+             real'(cycles) / real'(pix_count));
+    end_job();
+  endtask
+
+  // The job is cut by job_clear or by reset in mid-fill; pixels and requests
+  // seen before the cut are still checked.
+  task automatic abort_cache_job(input string name, input int cut, input bit by_reset);
+    start_cache_job(name);
+    repeat (cut) @(posedge clk);
+    if (by_reset) begin
+      rst_n <= 1'b0;
+      repeat (2) @(posedge clk);
+    end else begin
+      job_clear <= 1'b1;
+    end
+    @(posedge clk);
+    rst_n     <= 1'b1;
+    job_clear <= 1'b0;
+    coords.delete();
+    coords_on = 1'b0;
+    repeat (2) @(posedge clk);
+    if (m_pix_valid !== 1'b0 || m_req_valid !== 1'b0) begin
+      $error("unit not idle after the cut");
+      errors++;
+    end
+    $display("cache %-10s cut after %0d cycles by %s at pixel %0d, %0d requests", name, cut,
+             by_reset ? "reset" : "job_clear", pix_count, req_count);
     par_rectify = 1'b0;
   endtask
 
   initial begin
     static int widths[4] = '{64, 65, 333, 1024};
+    static string cases[11] = '{
+        "identity8", "identity12", "affine8", "affine12", "rotate12", "radial8", "scatter8",
+        "scatter12", "thrash8", "outside8", "wide12"
+    };
     int seed;
     // +tb_seed=N replaces the fixed seed for soak runs
     if (!$value$plusargs("tb_seed=%d", seed)) seed = SEED;
@@ -423,7 +631,36 @@ module tb_asg_rcache;
     run_job(1024, 12, 1'b1, 2050, 32'h0000_0202, RING_WORDS + 300, 2);
     run_job(65, 8, 1'b0, 67, 32'h0000_0311, 20, 2);
 
-    run_rectify_idle();
+    // CACHE MODE
+    // short latency, random stalls everywhere
+    lat_min = 1;
+    lat_max = 8;
+    req_ready_pct = 70;
+    rsp_gap_pct = 20;
+    pix_ready_pct = 70;
+    coord_valid_pct = 80;
+    foreach (cases[i]) run_cache_job(cases[i]);
+
+    // long latency, misses outstanding under hits
+    lat_min = 100;
+    lat_max = 250;
+    req_ready_pct = 90;
+    rsp_gap_pct = 25;
+    pix_ready_pct = 75;
+    coord_valid_pct = 100;
+    run_cache_job("rotate12");
+    run_cache_job("thrash8");
+    pix_ready_pct = 100;
+    run_cache_job("identity8");
+    run_cache_job("wide12");
+
+    // cut in mid-fill, then a checked job
+    lat_min = 20;
+    lat_max = 60;
+    abort_cache_job("scatter12", 700, 1'b0);
+    run_cache_job("affine12");
+    abort_cache_job("wide12", 450, 1'b1);
+    run_cache_job("scatter8");
 
     // cut in mid-traffic, then a clean job
     abort_job(333, 10, 1'b1, 700, 32'h0000_0502, 1500, 1'b0);
