@@ -164,7 +164,7 @@ module asg_rcache #(
       .m_req_addr   (stream_req_addr),
       .m_req_bytes  (stream_req_bytes),
       .fill_addr    (stream_fill_addr),
-      .fill_write   (fill_write),
+      .fill_write   (fill_write & ~par_rectify),
       .m_rd_valid   (rd_valid),
       .m_rd_ready   (rd_ready),
       .m_rd_addr    (rd_addr),
@@ -287,7 +287,7 @@ module asg_rcache #(
       .m_req_bytes   (cache_req_bytes),
       .fill_bank     (cache_fill_bank),
       .fill_addr     (cache_fill_addr),
-      .fill_write    (fill_write),
+      .fill_write    (fill_write & par_rectify),
       .fill_done     (fill_done),
       .fill_done_line(fill_done_line)
   );

@@ -59,6 +59,7 @@ module asg_rcache_tag #(
   reg  [         1:0] age_reg     [0:LINES-1];  // 0 oldest, 3 newest of the set
   reg  [     LINES-1:0] pending_reg;  // fill outstanding
   reg  [     REF_W-1:0] ref_reg     [0:LINES-1];  // queued coordinates using the line
+  reg  [     LINES-1:0] referenced;
   reg  [     LINES-1:0] busy;
 
   // OPERATIONS
@@ -116,7 +117,8 @@ module asg_rcache_tag #(
   // The oldest way of every set, and whether it may be given away now.
   always @(*) begin
     for (l = 0; l < LINES; l = l + 1) begin
-      busy[l] = pending_reg[l] | (ref_reg[l] != {REF_W{1'b0}});
+      referenced[l] = (ref_reg[l] != {REF_W{1'b0}});
+      busy[l] = pending_reg[l] | referenced[l];
     end
     victim_way  = {(SETS * 2) {1'b0}};
     victim_busy = {SETS{1'b0}};
