@@ -37,7 +37,8 @@ module asg_rcache_fill #(
   localparam PTR_W = 3;  // one bit over the index, so full and empty differ
   localparam WIDE_W = 18;
   localparam Y_W = 12;
-  localparam PRODUCT_W = Y_W + `ASG_STRIDE_W;
+  localparam HALF_STRIDE_W = `ASG_STRIDE_W / 2;
+  localparam PRODUCT_W = Y_W + HALF_STRIDE_W;
   localparam STRIP_BYTES = 128;
   localparam STRIP_BYTES_LOG = 7;
 
@@ -63,7 +64,8 @@ module asg_rcache_fill #(
   reg  [           1:0] req_state_next;
   reg  [     Y_W-1:0]   first_y_reg;
   reg  [   COL_W-1:0]   col_reg;
-  reg  [PRODUCT_W-1:0]  product_reg;
+  reg  [PRODUCT_W-1:0]  product_low_reg;  // y STRIDE in two halves of the stride
+  reg  [PRODUCT_W-1:0]  product_high_reg;
   reg  [`ASG_ADDR_W-1:0] row_addr_reg;
   reg  [           2:0] rows_left_reg;
   reg  [`ASG_REQ_BYTES_W-1:0] bytes_reg;
@@ -136,8 +138,9 @@ module asg_rcache_fill #(
   assign word_count_less = (strip_bytes - 1'b1) >> 3;
 
   // REQUEST SEQUENCE
-  // The first row address needs y STRIDE, which is multiplied in a cycle of
-  // its own before the rows go out one per accepted request.
+  // The first row address needs y STRIDE. The stride is multiplied in two
+  // halves in a cycle of their own, and the halves are added with the base in
+  // the next, before the rows go out one per accepted request.
   assign req_accept = m_req_valid & m_req_ready;
   assign fill_requested = req_accept & (rows_left_reg == 3'd0);
 
@@ -185,10 +188,12 @@ module asg_rcache_fill #(
       last_word_reg[req_ptr_reg[PTR_W-2:0]] <= word_count_less[3:0];
     end
     if (req_state_reg == REQ_MULTIPLY) begin
-      product_reg <= first_y_reg * par_stride;
+      product_low_reg  <= first_y_reg * par_stride[HALF_STRIDE_W-1:0];
+      product_high_reg <= first_y_reg * par_stride[`ASG_STRIDE_W-1:HALF_STRIDE_W];
     end
     if (req_state_reg == REQ_ADDRESS) begin
-      row_addr_reg  <= par_addr + {{(`ASG_ADDR_W - PRODUCT_W) {1'b0}}, product_reg}
+      row_addr_reg  <= par_addr + {{(`ASG_ADDR_W - PRODUCT_W) {1'b0}}, product_low_reg}
+                       + ({{(`ASG_ADDR_W - PRODUCT_W) {1'b0}}, product_high_reg} << HALF_STRIDE_W)
                        + ({{(`ASG_ADDR_W - COL_W) {1'b0}}, col_reg} << STRIP_BYTES_LOG);
       rows_left_reg <= last_row_reg[req_ptr_reg[PTR_W-2:0]];
     end else if (req_accept) begin

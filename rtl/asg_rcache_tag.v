@@ -59,6 +59,7 @@ module asg_rcache_tag #(
   reg  [         1:0] age_reg     [0:LINES-1];  // 0 oldest, 3 newest of the set
   reg  [     LINES-1:0] pending_reg;  // fill outstanding
   reg  [     REF_W-1:0] ref_reg     [0:LINES-1];  // queued coordinates using the line
+  reg  [     LINES-1:0] ref_add_reg;  // references of the last push, not yet counted
   reg  [     LINES-1:0] referenced;
   reg  [     LINES-1:0] busy;
 
@@ -117,7 +118,7 @@ module asg_rcache_tag #(
   // The oldest way of every set, and whether it may be given away now.
   always @(*) begin
     for (l = 0; l < LINES; l = l + 1) begin
-      referenced[l] = (ref_reg[l] != {REF_W{1'b0}});
+      referenced[l] = (ref_reg[l] != {REF_W{1'b0}}) | ref_add_reg[l];
       busy[l] = pending_reg[l] | referenced[l];
     end
     victim_way  = {(SETS * 2) {1'b0}};
@@ -178,6 +179,9 @@ module asg_rcache_tag #(
   assign m_look_data = {s_tap_fx, s_tap_fy, s_tap_poison, s_tap_eol, s_tap_eof, entry_taps};
 
   // AGE ORDER
+  // A demand hit is made newest in every cycle of its coordinate, not only in
+  // the pushing one. Repeating it changes nothing, and the coordinate allocates
+  // only in other sets, so the order ends as if it were done once.
   always @(*) begin
     touch     = {SETS{1'b0}};
     touch_way = {(SETS * 2) {1'b0}};
@@ -188,7 +192,7 @@ module asg_rcache_tag #(
       end
     end
     for (k = 0; k < 4; k = k + 1) begin
-      if (push && op_enable[k] && op_hit[k]) begin
+      if (s_tap_valid && op_enable[k] && op_hit[k]) begin
         touch[op_set[k*2+:2]]           = 1'b1;
         touch_way[op_set[k*2+:2]*2+:2] = op_way[k*2+:2];
       end
@@ -240,16 +244,20 @@ module asg_rcache_tag #(
   assign line_pending = pending_reg;
 
   // REFERENCES
+  // The lines of a push are counted one cycle late to keep the adders off the
+  // lookup path, and count as referenced meanwhile.
   always @(posedge clk) begin
     if (!rst_n || job_clear || job_start) begin
+      ref_add_reg <= {LINES{1'b0}};
       for (l = 0; l < LINES; l = l + 1) begin
         ref_reg[l] <= {REF_W{1'b0}};
       end
     end else begin
+      ref_add_reg <= push ? use_lines : {LINES{1'b0}};
       for (l = 0; l < LINES; l = l + 1) begin
-        if (push && use_lines[l] && !(release_valid && release_lines[l])) begin
+        if (ref_add_reg[l] && !(release_valid && release_lines[l])) begin
           ref_reg[l] <= ref_reg[l] + 1'b1;
-        end else if (!(push && use_lines[l]) && release_valid && release_lines[l]) begin
+        end else if (!ref_add_reg[l] && release_valid && release_lines[l]) begin
           ref_reg[l] <= ref_reg[l] - 1'b1;
         end
       end

@@ -258,7 +258,7 @@ module asg_rcache_tag_sva #(
   // REFERENCES
   for (genvar l = 0; l < 16; l++) begin : g_line
     a_ref_no_underflow :
-    assert property (release_valid && release_lines[l] |-> referenced[l] || (push && use_lines[l]));
+    assert property (release_valid && release_lines[l] |-> referenced[l]);
     a_release_filled :
     assert property (release_valid && release_lines[l] |-> !pending_reg[l]);
   end
