@@ -731,6 +731,9 @@ TESTS = [
     _bypass("TOP-PRF-04", 640, 480, 128, ["REQ-PERF-01", "REQ-FUN-05"],
             tags=["rectify", "perf", "long"], seed=44, memory=THROUGHPUT, perf=8.5, odd=False,
             rectify=1, scene="terrain_640_8_radial"),
+    _bypass("TOP-PRF-05", 640, 480, 32, ["REQ-PERF-02", "REQ-FUN-05"],
+            tags=["rectify", "perf", "long"], seed=45, memory=THROUGHPUT, perf=2.3, odd=False,
+            rectify=1, scene="terrain_640_8"),
 
     # features that land later
     _bypass("TOP-WIN-01", 97, 12, 32, ["REQ-FUN-04"], tags=["window"], seed=51, window=3),
