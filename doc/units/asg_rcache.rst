@@ -15,8 +15,16 @@ by MODE.rectify for the whole job.
   decides lookups, fills and CNT_MISSES is part of the interface specification
   (Rectification cache), so the model reproduces it exactly.
 
-Both modes share the request and response plumbing, the four data banks and
-the pixel output stage.
+Both modes share the request and response plumbing and the four data banks.
+The unit is built from these modules:
+
+- ``asg_rcache`` picks the request and pixel outputs of the mode.
+- ``asg_rcache_stream`` is the row streamer.
+- ``asg_rcache_tap``, ``asg_rcache_tag``, ``asg_rcache_fill`` and
+  ``asg_rcache_quad`` are the tap, lookup, fill and data stages of the cache
+  mode.
+- ``asg_rcache_data`` holds the landing buffer, the four banks and their
+  arbitration, and the read word queue of the streamer.
 
 Ports
 -----
@@ -35,7 +43,8 @@ Ports
    * - s_coord_*
      - in
      - 16 + 16 + 3
-     - source coordinates in stream order, cache mode only
+     - signed 12.4 source coordinates with poison, eol and eof, in stream order,
+       cache mode only
    * - m_req_*
      - out
      - 32 + 13
@@ -51,7 +60,8 @@ Ports
    * - m_pix_*
      - out
      - 12 + 3
-     - pixels in raster order with poison, eol and eof
+     - pixels in raster order with poison, eol and eof (in cache mode, eol and
+       eof are those of the coordinate)
    * - cache_miss
      - out
      - 1
@@ -124,18 +134,24 @@ it.
 Port schedule
 -------------
 
-Response words arrive at up to one per cycle into a four-word landing buffer.
-Reads and writes share the single port with this rule:
+Response words arrive at up to one per cycle into a four-word landing buffer,
+and every bank takes one access per cycle. In streaming mode the banks are
+used as one port, so the streaming schedule is the one of a single RAM:
 
 - a read goes when one is pending, the read word queue has room for it, and
   fewer than two words wait in the landing buffer;
 - otherwise the oldest landed word is written, if there is one.
 
+In cache mode a quad read and the landing write share a cycle when they use
+different banks. The write waits only when the quad read uses its bank and
+fewer than two words wait. From two waiting words on, the write takes its bank
+and a quad read that needs the bank waits a cycle.
+
 At most two words ever wait, so the landing buffer never overflows and RREADY
 is never held low. Reads have priority while the landing buffer is nearly
 empty, because an output pixel waits on them. Since a row takes R writes and R
-reads, and the output takes 8 or 4 cycles per word, the port is busy at most
-half of the time at one pixel per cycle.
+reads, and the output takes 8 or 4 cycles per word, the streaming port is busy
+at most half of the time at one pixel per cycle.
 
 A read is issued only while the words already in the read word queue plus the
 reads in flight number fewer than four, so the two-cycle read latency never
@@ -169,41 +185,133 @@ the taps read from the word count as 0.
 Cache mode
 ----------
 
-The cache mode is a pipeline with no search loop and no one-request-at-a-time
-state:
+The cache mode is a pipeline of four stages. Hits flow at one coordinate per
+cycle, and up to four strip fills are outstanding under them.
 
-- The tap stage registers the coordinate and forms the four tap positions,
-  weights, strip keys (c, b), strip rows and words, and both prefetch targets.
-- The lookup stage keeps the 16 tags (valid, strip key, fill outstanding,
-  count of queued coordinates that use the line) and the age order of each
-  set in flops. It applies the demand and prefetch steps of the policy in
-  order, allocating at most one line per cycle, so a hit takes one cycle and a
-  coordinate with k allocations takes k cycles. An allocation stalls while its
-  victim is outstanding or still used by a queued coordinate, or while four
-  fills are outstanding. Each coordinate then enters the in-order lookup
-  queue with the lines, strip rows and words of its used taps.
-- The fill stage turns each allocated strip into its row requests, in
-  allocation order, and lands the response words at the words of their line.
-  A line's outstanding flag clears when its last word is stored. Fills
-  complete in order, because asg_rd returns one client's words in request
-  order.
-- The data stage takes the head of the lookup queue once none of its lines is
-  outstanding, reads its words from the four banks in one cycle, and two
-  cycles later forms the bilinear sum and the poison bit. Reads are issued only
-  when the output queue has room for the result, so a read is never repeated.
+.. list-table::
+   :header-rows: 1
 
-Hits flow at one coordinate per cycle while misses are outstanding, so the
-unit delivers one pixel per cycle on hits and the prefetches hide the strip
-fills of ordinary warps.
+   * - Stage
+     - Module
+     - Cycles
+     - Work
+   * - tap
+     - ``asg_rcache_tap``
+     - 2
+     - two-entry coordinate FIFO, then the clamped taps (first register), then
+       the strip key (c, b), set, strip row, word and byte lane of each tap,
+       the used taps and both prefetch targets (second register)
+   * - lookup
+     - ``asg_rcache_tag``
+     - 1 + allocations
+     - tag compare of six operations, allocation, age order, push into the
+       lookup queue
+   * - fill
+     - ``asg_rcache_fill``
+     - 3 per fill, then 1 per row
+     - strip row requests in allocation order, landing places of the words
+   * - data
+     - ``asg_rcache_quad``
+     - 4 from the read
+     - quad read of the head of the lookup queue, tap select, bilinear sum,
+       output queue
+
+Tap stage
+~~~~~~~~~
+
+The coordinate FIFO keeps ``s_coord_ready`` off the lookup logic. It is
+cleared by ``job_start`` and ``s_coord_ready`` is low in that cycle. The first
+register holds the clamped tap columns and rows and the fractions, the second
+the strip data of the four taps and of the two prefetch targets. A tap is
+marked as demand when it is used and its strip differs from the strips of the
+used taps before it, so each strip is looked up once. A prefetch target that
+is the strip of a used tap is dropped, because the demand step holds it
+already. The right prefetch compares the strip of tap 0 with the one of the
+previous coordinate, which the stage keeps.
+
+Lookup stage
+~~~~~~~~~~~~
+
+The stage keeps in flops, for each of the 16 lines, the valid bit, the strip
+key, the fill-outstanding flag, the age within its set (2 bits, 0 oldest) and
+the count of queued coordinates that use the line. It looks up six operations
+at once: the four demand taps and the right and lower prefetch, in that
+order. The strips of one coordinate lie in four different sets, so the
+operations never compete for a set, and their order only matters for the
+allocation order.
+
+- A demand hit makes its way the newest of the set. This is done in every
+  cycle that the coordinate spends in the stage, which changes nothing after
+  the first.
+- The first operation that misses allocates the oldest way of its set, makes
+  it the newest, marks it outstanding and hands (line, c, b) to the fill
+  stage. ``cache_miss`` is high in that cycle.
+- The coordinate is pushed into the lookup queue in the cycle with no miss, or
+  in the cycle of its last allocation. A hit therefore takes one cycle and a
+  coordinate with k allocations takes k cycles.
+
+The allocation stalls while the victim is outstanding, while the victim is
+used by a queued coordinate (count not zero), or while four fills are
+outstanding. The lines of a push are counted one cycle late, to keep the
+counters off the lookup path, and a line counts as used meanwhile. The count
+falls when the coordinate's quad read is issued.
+
+A queue entry is 67 bits: line, strip row, word and byte lane of each tap,
+the two fractions, and the poison, eol and eof bits of the coordinate. The
+lookup queue is 32 entries of flops (2,144 bits, under the 4,096 bits from
+which arrays go to SRAM macros). With one pixel per two cycles it covers 64
+cycles of a fill that was not prefetched.
+
+Fill stage
+~~~~~~~~~~
+
+The fill queue holds the four outstanding fills with an allocation, a request
+and a landing pointer. The request side takes one fill at a time:
+
+1. It computes the first and last row of the band inside the image, the strip
+   row bytes min(128, RB - 128c) and the first strip row, which is o(c) for a
+   band that starts above the image and 0 otherwise.
+2. It multiplies the first row by STRIDE in two halves of the stride.
+3. It adds ADDR, both halves and 128c.
+4. It issues one request per row, adding STRIDE after each accepted one.
+
+The fill's geometry is stored with it in step 1, before any of its words can
+arrive. The landing side walks the fill at the landing pointer strip row by
+strip row and word by word and gives the bank and address of the next word
+from the word map. The outstanding flag of the line clears with the write of
+its last word, and the next quad read can use the line from the following
+cycle on.
+
+Data stage
+~~~~~~~~~~
+
+The head of the lookup queue is read when none of its lines is outstanding
+and the output queue (8 entries) has room for the result counted with the
+reads in flight. Each used tap enables the bank of its word, so a word that
+holds several taps is read once. Two cycles after the read the tap values are
+selected from the bank outputs, a tap of zero weight or from an uncorrectable
+word taken as 0, and the poison bit is formed. The next cycle forms the two
+row sums (16 - fx) P0 + fx P1, and the one after the vertical sum with the
+rounding constant, which enters the output queue.
+
+Timing
+~~~~~~
+
+The lookup stage is a loop of one cycle: tag compare, first miss, victim and
+its stall flags, then the tags, ages and counts. The victim of each set and
+whether it may be given away are formed from the state alone, next to the
+compare. The fill address multiply has a cycle of its own, and the bilinear
+sum is split over two cycles.
 
 Job control
 -----------
 
-``job_clear`` and reset return every pointer, count and queue to idle. A RAM
-read that is in flight at ``job_clear`` completes after it, and its word is
-dropped, although its SECDED outcome is still counted. The unit does not use
-``job_stop``, because asg_rd stops issuing bursts and drains the responses
-before ``job_clear``.
+``job_clear`` and reset return every pointer, count and queue to idle, and
+``job_start`` also empties the tags and sets every age order to way 0 to way
+3. A RAM read that is in flight at ``job_clear`` completes after it, and its
+word is dropped, although its SECDED outcome is still counted. The unit does
+not use ``job_stop``, because asg_rd stops issuing bursts and drains the
+responses before ``job_clear``, so no fill of one job lands in the next.
 
 Verification
 ------------
@@ -211,37 +319,159 @@ Verification
 The unit testbench (``dv/unit/asg_rcache``) connects the unit to a
 behavioural read client that packs each request from a byte memory, delays it
 by a random latency, inserts random gaps between response words, obeys the
-credit and randomizes ``m_req_ready``. Every pixel, poison bit and marker is
-compared with the image in the byte memory. One run covers widths 64, 65, 333
-and 1024 at 8 and 12 bits with odd strides and unaligned bases, a memory
-latency of 100 cycles with 25% gaps and 25% output back-pressure, a corrected
-and two uncorrectable words (one past the ring wrap), a rectify job that must
-stay idle, and jobs cut by ``job_clear`` and by reset in mid-traffic, each
-followed by a checked job. It takes under a second.
+credit and randomizes ``m_req_ready``.
+
+In streaming mode every pixel, poison bit and marker is compared with the
+image in the byte memory. One run covers widths 64, 65, 333 and 1024 at 8 and
+12 bits with odd strides and unaligned bases, a memory latency of 100 cycles
+with 25% gaps and 25% output back-pressure, a corrected and two uncorrectable
+words (one past the ring wrap), and jobs cut by ``job_clear`` and by reset in
+mid-traffic, each followed by a checked job.
+
+In cache mode the expected values come from the model. The script
+``dv/tests/cases/gen_rcache.py`` replays each job through the cache policy
+model and the rectification model and writes one case file to
+``dv/tests/cases/rcache``. A case holds the job, the armed flips, every row
+request in order, CNT_MISSES, the SECDED counts and every coordinate with its
+expected pixel and poison bit. The memory byte at address i is a hash of i
+and a salt of the case, which both sides compute. The testbench compares every
+pixel, poison bit and marker, every request (address, length and order), the
+number of ``cache_miss`` pulses and the SECDED counts, and checks that the
+credit comes back in full.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run (100-cycle latency, 25% response gaps)
+   * - Case
+     - Image
+     - Coordinates
+     - Fills
+   * - identity8, identity12
+     - 333 x 12, 8-bit; 200 x 11, 12-bit
+     - identity grid
+     - 6, 8
+   * - affine8, affine12
+     - 256 x 16, stride 4099; 150 x 14, 12-bit
+     - rotation, scale and shift, fractions; flips (corrected and double)
+     - 5, 6
+   * - rotate12
+     - 160 x 40, 12-bit
+     - 25 degrees, scale 1.3; a double and a corrected flip
+     - 17
+   * - radial8
+     - 320 x 10
+     - radial distortion
+     - 5
+   * - scatter8, scatter12
+     - 256 x 16; 72 x 72, 12-bit
+     - random within 40 pixels around the image; coordinate poison, flips
+     - 5, 854
+   * - thrash8
+     - 32 x 80
+     - random among five strips of set 0
+     - 641
+   * - outside8
+     - 128 x 24
+     - warps that leave the image on all four sides
+     - 3
+   * - wide12
+     - 1024 x 9, 12-bit, 16 strip columns
+     - rotation
+     - 116
+
+Every case runs once with latency 1 to 8, 20% response gaps, 30% output
+back-pressure and 20% coordinate gaps. rotate12, thrash8, identity8 and wide12
+run again with latency 100 to 250, so that four fills are outstanding with
+hits under them. scatter12 is cut by ``job_clear`` and wide12 by reset in
+mid-fill, and each is followed by a checked job. Both streaming and cache runs
+take about 5 seconds in the simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit run (latency 100 to 250, 25% gaps)
+     - Output ready
+     - Cycles per pixel
+   * - identity8, 333 x 12
+     - always
+     - 1.153
+   * - rotate12, 160 x 40
+     - 75%
+     - 1.735
+   * - wide12, 1024 x 9
+     - always
+     - 2.919
+   * - thrash8, 32 x 80
+     - 75%
+     - 30.68
+
+The figures include the first fills of the job. The thrash case is limited by
+its fills, one per coordinate at 128 words each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit run (streaming, 100-cycle latency, 25% gaps)
      - Output ready
      - Cycles per pixel
    * - 640 x 8, 8-bit
      - always
-     - 1.022
+     - 1.021
    * - 640 x 8, 12-bit
      - always
-     - 1.071
+     - 1.065
    * - 1024 x 12, 12-bit
      - 75%
-     - 1.342
+     - 1.357
    * - 333 x 10, 8-bit
      - 75%
-     - 1.386
+     - 1.357
 
-The figures include the first row latency of the job. At 75% output ready,
-the ideal is 1.333 cycles per pixel.
+At 75% output ready, the ideal is 1.333 cycles per pixel.
 
-The bound checkers (``dv/sva/asg_rcache_sva.sv``) check the request and pixel
-handshakes, the credit balance, the response last marker, the pixel markers
-against their own count, the streaming-mode outputs, the landing buffer bound
-and that a read and a write never share the port.
+At the top level the rectified throughput tests (``dv/run_tests.py --long``,
+``make test-long``) run 640 x 480 with 16 lanes, 100-cycle latency, reordering
+and 25% back-pressure and gaps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Image and grid
+     - D
+     - Cycles per pixel
+     - Limit
+   * - TOP-PRF-03
+     - 12-bit, identity
+     - 32
+     - 2.023
+     - 2.3
+   * - TOP-PRF-05
+     - 8-bit, identity
+     - 32
+     - 2.018
+     - 2.3
+   * - TOP-PRF-04
+     - 8-bit, radial
+     - 128
+     - 8.025
+     - 8.5
+
+The bound checkers (``dv/sva/asg_rcache_sva.sv``) check the request, response,
+coordinate and pixel handshakes, the credit balance, the response last marker
+against the length of each request, the pixel markers against their own
+count, that every cache-mode pixel has an accepted coordinate, the
+streaming-mode outputs, the landing buffer bound and one access per bank and
+cycle. In the cache stages they check that no allocation takes an outstanding
+or used victim or a fifth fill, that a count never falls below zero and only
+for a filled line, that the ages of each set are a permutation and no set
+holds a strip twice, that at most four fills are outstanding and words land
+only for one of them, and that the lookup and output queues never overflow.
+
+A unit synthesis of the default build at the slow corner (1.08 V, 125 C) with
+the project constraints (``make synth-unit UNIT=asg_rcache``) gave 25,277
+cells including 3,852 flops and the eight SRAM macros of the four banks, and
+met the 96 MHz clock by the synthesis estimate with 0.07 ns to spare. The
+paths nearest the limit start at the parameter inputs, which carry the
+constraint's 40% input delay. The latest internal path is the lookup loop,
+from the tap register to the age order. No layout of the unit was run.
