@@ -12,6 +12,7 @@ from asgmodel import (ABORTED, BUS_ERROR, DONE, PROT_ERROR, Build, Engine,  # no
 from asgmodel import census as census_mod  # noqa: E402
 from asgmodel import cost as cost_mod  # noqa: E402
 from asgmodel import post as post_mod  # noqa: E402
+from asgmodel import ram_map as ram_map_mod  # noqa: E402
 from asgmodel import rcache as rcache_mod  # noqa: E402
 from asgmodel import rectify as rectify_mod  # noqa: E402
 from asgmodel import select as select_mod  # noqa: E402
@@ -1045,3 +1046,154 @@ def test_rcache_pixels_match_map_coordinates(pix12):
         assert np.abs(run.pixels - ref).max() <= 0.5 + 1e-9
         img, _ = rectify_mod.rectify(src, sx, sy)
         assert np.array_equal(run.pixels, img)
+
+
+
+# RAM WORD MAPS OF THE CACHE DATA AND THE GRID ROWS
+
+def test_ram_map_streaming_banks():
+    p = make_params(333, 40, 32, pix12=1)
+    words = -(-666 // 8)
+    for n in (0, 1, 5, 2047, 2048, 2049, words * 40 - 1):
+        flip = ram_map_mod.stream_flip(1, n)
+        assert flip.instance == (1, n % 4)
+        assert (flip.address, flip.writes) == ((n >> 2) % 512, n // 2048 + 1)
+        y, w = divmod(n, words)
+        assert ram_map_mod.reads(flip, p, Build()) == [
+            [(1, x, y) for x in range(4 * w, min(4 * w + 4, 333))]]
+    # past the last word of the job: never written
+    flip = ram_map_mod.stream_flip(0, words * 40)
+    assert ram_map_mod.reads(flip, p, Build()) == []
+
+
+def test_ram_map_grid_node_reads():
+    build = Build()
+    p = make_params(65, 40, 32, rectify=1)
+    flip = ram_map_mod.grid_flip(4, 2, build)
+    assert (flip.address, flip.writes) == (2 * 65 + 4, 1)
+    uses = ram_map_mod.reads(flip, p, build)
+    assert [read[0] for read in uses] == [(4, 2, y) for y in range(17, 40)]
+    p = make_params(1024, 40, 32, rectify=1)
+    flip = ram_map_mod.grid_flip(10, 3, build)
+    assert (flip.address, flip.writes) == (10, 2)
+    assert len(ram_map_mod.reads(flip, p, build)) == 40 - 33
+    # a slot address past NX is never written
+    p = make_params(64, 16, 32, rectify=1)
+    assert ram_map_mod.reads(ram_map_mod.grid_flip(p.nx, 0, build), p, build) == []
+    small = Build(256, 64, 8)
+    assert ram_map_mod.grid_flip(3, 4, small).address == 1 * 17 + 3
+
+
+def cache_mode_job(w=256, h=40, pix12=1, seed=41):
+    rng = np.random.default_rng(seed)
+    p = make_params(w, h, 32, pix12=pix12, rectify=1)
+    nodes = identity_grid(p)
+    nodes[:, 1::2, 1] += 16 * 40
+    nodes[:, ::2, 3] += 16 * 40
+    top = 4096 if pix12 else 256
+    mem = Memory()
+    load(mem, p, rng.integers(0, top, (h, w)), rng.integers(0, top, (h, w)), nodes)
+    return p, mem
+
+
+def test_ram_map_cache_mode_follows_the_writes():
+    p, mem = cache_mode_job()
+    coords = ram_map_mod.job_coords(p, mem)
+    run = rcache_mod.simulate(coords[..., 0], coords[..., 1], p.width, p.height, p.pix12,
+                              0, 0, detail=True)
+    assert len(run.writes) > 4 * 2048
+    rng = np.random.default_rng(42)
+    checked = 0
+    for index in rng.integers(0, len(run.writes), 100):
+        bank, address = run.writes[index]
+        writes = run.writes[:index + 1].count((bank, address))
+        # replay in stream order: fills of a lookup are written before its reads
+        damaged, expect, position = False, [], 0
+        seen = 0
+        for k, words in enumerate(run.reads):
+            while position < len(run.writes) and \
+                    run.fill_coord[run.write_fill[position]] == k:
+                if run.writes[position] == (bank, address):
+                    seen += 1
+                    damaged = seen == writes
+                position += 1
+            if damaged and (bank, address) in words:
+                expect.append(k)
+        uses = ram_map_mod.cache_word_reads(run, 0, bank, address, writes, p.width)
+        assert [read[0][3] + p.width * read[0][4] for read in uses] == expect
+        for read, k in zip(uses, expect):
+            taps = [(x, y) for x, y, b, a in run.taps[k] if (b, a) == (bank, address)]
+            assert [item[1:3] for item in read] == taps and taps
+        checked += bool(expect)
+    assert checked >= 10
+
+
+def test_cache_mode_injection_counts_and_poison():
+    p, mem = cache_mode_job(pix12=1, seed=43)
+    coords = ram_map_mod.job_coords(p, mem)
+    run = rcache_mod.simulate(coords[..., 2], coords[..., 3], p.width, p.height, 1, 0, 0,
+                              detail=True)
+    index = next(i for i in range(len(run.writes) // 2, len(run.writes))
+                 if run.writes[i + 1:].count(run.writes[i]) and
+                 len(ram_map_mod.cache_word_reads(run, 1, *run.writes[i],
+                                                  run.writes[:i + 1].count(run.writes[i]),
+                                                  p.width)) > 1)
+    bank, address = run.writes[index]
+    writes = run.writes[:index + 1].count((bank, address))
+    readers = ram_map_mod.cache_word_reads(run, 1, bank, address, writes, p.width)
+    flip = ram_map_mod.Flip(ram_map_mod.CLASS_CACHE, (1, bank), address, writes,
+                            ram_map_mod.bit_mask([3, 40]))
+    inj = ram_map_mod.inject([flip], p, Build(), mem)
+    assert ram_map_mod.counts(inj) == ([0] * 6, [len(readers), 0, 0, 0, 0, 0])
+    res = run_job(p, mem.copy(), inject=inj, write=False)
+    outputs = {(read[0][4], read[0][3]) for read in readers}
+    assert set(zip(*np.nonzero(res.poison_right))) == outputs
+    assert not res.poison_left.any()
+    clean = run_job(p, mem.copy(), write=False)
+    src = clean.source_right
+    for read in readers:
+        xo, yo = read[0][3], read[0][4]
+        bad = {(x, y) for _, x, y, _, _ in read}
+        total = 128
+        for tx, ty, weight in rectify_mod.taps(coords[yo, xo, 2], coords[yo, xo, 3],
+                                                p.width, p.height):
+            if weight and (int(tx), int(ty)) not in bad:
+                total += int(weight) * int(src[ty, tx])
+        assert res.rect_right[yo, xo] == total >> 8
+    single = ram_map_mod.Flip(ram_map_mod.CLASS_CACHE, (1, bank), address, writes, 1 << 70)
+    assert ram_map_mod.counts(ram_map_mod.inject([single], p, Build(), mem))[0][0] == \
+        len(readers)
+
+
+def test_grid_flip_moves_the_cache_lookups():
+    p, mem = cache_mode_job(pix12=0, seed=44)
+    flip = ram_map_mod.grid_flip(3, 1, Build())
+    flip.mask = ram_map_mod.bit_mask([5, 9])
+    inj = ram_map_mod.inject([flip], p, Build(), mem)
+    assert ram_map_mod.counts(inj)[1][4] == len(ram_map_mod.reads(flip, p, Build()))
+    res = run_job(p, mem.copy(), inject=inj, write=False)
+    nodes = mem.get_grid(p.grid_addr, p.grid_stride, p.nx, p.ny)
+    users = warp_mod.node_users(3, 1, p.width, p.height)
+    assert np.array_equal(res.poison_left, users) and np.array_equal(res.poison_right, users)
+    zeroed = nodes.copy()
+    zeroed[1, 3] = 0
+    coords = warp_mod.interpolate(zeroed, p.width, p.height)
+    assert np.array_equal(res.coords, coords)
+    expect = sum(rcache_mod.simulate(coords[..., 2 * c], coords[..., 2 * c + 1], p.width,
+                                     p.height, 0, 0, 0).misses for c in (0, 1))
+    assert res.stats['misses'] == expect
+    # the zero node pulls the lookups towards the image origin
+    clean = run_job(p, mem.copy(), write=False).coords
+    before = rcache_mod.simulate(clean[..., 0], clean[..., 1], p.width, p.height, 0, 0, 0)
+    after = rcache_mod.simulate(coords[..., 0], coords[..., 1], p.width, p.height, 0, 0, 0)
+    moved = [k for k in range(p.width * p.height) if before.reads[k] != after.reads[k]]
+    assert moved and all(users.flat[k] for k in moved)
+
+
+def test_misses_in_job_statistics():
+    p, mem = cache_mode_job(w=128, h=24, pix12=0, seed=45)
+    res = run_job(p, mem.copy(), write=False)
+    runs = rcache_mod.camera_runs(p, res.coords)
+    assert res.stats['misses'] == runs[0].misses + runs[1].misses > 0
+    p.rectify = 0
+    assert run_job(p, mem.copy(), write=False).stats['misses'] == 0

@@ -1,3 +1,4 @@
+from . import rcache, ram_map
 from .engine import (ABORTED, BUS_ERROR, DONE, PROT_ERROR, Engine, Job, Record)
 from .job import JobResult, run_job
 from .memory import Memory

@@ -250,6 +250,10 @@ class Engine:
             if self.running is not None:
                 self.running.memerr = True
 
+    def cache_fills(self, count):
+        """Strip fills of both cameras' caches."""
+        self.cnt_misses = (self.cnt_misses + count) & COUNTER_MASK
+
     # REGISTERS
 
     @property

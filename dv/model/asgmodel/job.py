@@ -5,6 +5,7 @@ import numpy as np
 from . import census as census_mod
 from . import cost as cost_mod
 from . import post as post_mod
+from . import rcache as rcache_mod
 from . import rectify as rectify_mod
 from . import select as select_mod
 from . import sgm as sgm_mod
@@ -67,7 +68,8 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
     the effects of SECDED events. keep_paths keeps the four Lr planes.
     write=False leaves mem untouched. Raises ValueError for a descriptor the
     engine would refuse. stats holds ecc_corr and ecc_uncorr (six counts
-    each) and memerr (the record's MEMERR bit).
+    each), memerr (the record's MEMERR bit) and misses (the CNT_MISSES
+    increment, strip fills of both cameras).
     """
     p = params.masked()
     refused = validate(p, build)
@@ -95,6 +97,7 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
 
     # RECTIFICATION
     rect, poison = [None, None], [None, None]
+    misses = 0
     if p.rectify:
         nodes = mem.get_grid(p.grid_addr, p.grid_stride, p.nx, p.ny)
         coords, grid_poison = warp_mod.interpolate_with_faults(
@@ -105,6 +108,7 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
                 src[cam], coords[..., 2 * cam], coords[..., 2 * cam + 1],
                 cache_all[cam], cache_uses[cam])
             poison[cam] |= grid_poison
+        misses = sum(run.misses for run in rcache_mod.camera_runs(p, coords))
     else:
         for cam in (CAMERA_LEFT, CAMERA_RIGHT):
             rect[cam], poison[cam] = rectify_mod.bypass(
@@ -191,7 +195,7 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
     uncorr = inj.uncorr_counts()
     corr = list(inj.corr) + [0] * (CLASSES - len(inj.corr))
     res.stats = dict(ecc_corr=corr[:CLASSES], ecc_uncorr=uncorr,
-                     memerr=any(uncorr))
+                     memerr=any(uncorr), misses=misses)
 
     if write:
         mem.put_plane16(p.disp_addr, p.disp_stride, res.disp)

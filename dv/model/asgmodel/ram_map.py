@@ -1,9 +1,13 @@
 from dataclasses import dataclass
 
+from . import rcache as rcache_mod
+from . import warp as warp_mod
 from .secded import (CLASS_CACHE, CLASS_DESC, CLASS_GRID, CLASS_MEDIAN,
                      CLASS_PATH, CLASS_PIXLINE, CLASSES, Inject, outcome)
 
 CACHE_WORDS = 2048
+CACHE_BANKS = 4
+CACHE_BANK_WORDS = 512
 CENSUS_LINES = 6
 CENSUS_LANES = 4
 COST_LINES = 4
@@ -16,9 +20,9 @@ PATH_OFFSET = {1: -1, 2: 0, 3: 1}   # upper left, up, upper right
 class Flip:
     """One armed flip: RAM class, instance, word address, write count and stored-bit mask.
 
-    instance per class: cache (camera), pixline (camera, line), desc (camera,
-    line), path (path number, bank), median None. writes is the arm_flip
-    argument, counted from an arm before job_start.
+    instance per class: cache (camera, bank), pixline (camera, line), desc
+    (camera, line), path (path number, bank), grid None, median None. writes
+    is the arm_flip argument, counted from an arm before job_start.
     """
 
     ram: int
@@ -28,27 +32,54 @@ class Flip:
     mask: int
 
 
-def reads(flip, params, build):
-    """Every read of the damaged word in one job, as a list of per-read item lists."""
+def reads(flip, params, build, mem=None, coords=None):
+    """Every read of the damaged word in one job, as a list of per-read item lists.
+
+    A rectified job needs its coordinate stream for the cache data: coords
+    (H x W x 4, as the lookups see them) or mem, from which they are
+    interpolated.
+    """
     p = params.masked()
     w, h = p.width, p.height
     kind = {CLASS_CACHE: _cache, CLASS_PIXLINE: _pixline, CLASS_DESC: _desc,
-            CLASS_PATH: _path, CLASS_MEDIAN: _median}
+            CLASS_PATH: _path, CLASS_GRID: _grid, CLASS_MEDIAN: _median}
     if flip.ram not in kind:
         raise NotImplementedError("RAM class %d has no word map" % flip.ram)
     if flip.writes < 1:
         raise ValueError("the flip must land on a write of the job")
+    if flip.ram == CLASS_CACHE and p.rectify:
+        if coords is None:
+            coords = job_coords(p, mem)
+        return _cache_lines(flip, p, coords)
     return kind[flip.ram](flip, p, build, w, h)
 
 
-def inject(flips, params, build):
-    """Inject of the model for a list of flips, with the counter increments per class."""
+def job_coords(p, mem, grid_items=()):
+    """Coordinates of a rectified job as the lookups see them, zeroed nodes included."""
+    if mem is None:
+        raise ValueError("cache mode needs the memory holding the grid")
+    nodes = mem.get_grid(p.grid_addr, p.grid_stride, p.nx, p.ny)
+    coords, _ = warp_mod.interpolate_with_faults(nodes, p.width, p.height, grid_items)
+    return coords
+
+
+def inject(flips, params, build, mem=None):
+    """Inject of the model for a list of flips, with the counter increments per class.
+
+    Grid flips are mapped first, because the coordinates that the cache sees
+    are computed with their zeroed nodes.
+    """
     inj = Inject()
     names = {CLASS_CACHE: "cache", CLASS_PIXLINE: "pixline", CLASS_DESC: "desc",
              CLASS_PATH: "path", CLASS_GRID: "grid", CLASS_MEDIAN: "median"}
-    for flip in flips:
+    p = params.masked()
+    coords = None
+    order = sorted(flips, key=lambda flip: flip.ram != CLASS_GRID)
+    for flip in order:
         kind = outcome(bin(flip.mask).count("1"))
-        uses = reads(flip, params, build)
+        if flip.ram == CLASS_CACHE and p.rectify and coords is None:
+            coords = job_coords(p, mem, inj.items("grid"))
+        uses = reads(flip, params, build, mem, coords)
         if kind == "corr":
             inj.corr[flip.ram] += len(uses)
         elif kind == "uncorr":
@@ -63,17 +94,54 @@ def counts(inj):
 
 # CACHE DATA, STREAMING MODE
 
+def stream_flip(camera, n):
+    """Flip of job word n in streaming mode: bank n mod 4, address (n >> 2) mod 512."""
+    return Flip(CLASS_CACHE, (camera, n % CACHE_BANKS), (n >> 2) % CACHE_BANK_WORDS,
+                n // CACHE_WORDS + 1, 0)
+
+
 def _cache(flip, p, build, w, h):
-    camera = flip.instance
+    camera, bank = flip.instance
     row_bytes = 2 * w if p.pix12 else w
     words = -(-row_bytes // 8)
-    n = (flip.writes - 1) * CACHE_WORDS + flip.address
+    n = (flip.writes - 1) * CACHE_WORDS + CACHE_BANKS * flip.address + bank
     if n >= words * h:
         return []
     y, word = divmod(n, words)
     per_word = 4 if p.pix12 else 8
     pixels = [x for x in range(per_word * word, per_word * (word + 1)) if x < w]
     return [[(camera, x, y) for x in pixels]]
+
+
+# CACHE DATA, CACHE MODE
+
+def _cache_lines(flip, p, coords):
+    camera, bank = flip.instance
+    run = rcache_mod.simulate(coords[..., 2 * camera], coords[..., 2 * camera + 1], p.width,
+                              p.height, p.pix12, 0, 0, detail=True)
+    return cache_word_reads(run, camera, bank, flip.address, flip.writes, p.width)
+
+
+def cache_word_reads(run, camera, bank, address, writes, w):
+    """Reads of (bank, address) from its given write until the next, in cache mode.
+
+    Each read is the list of (camera, x, y, xo, yo) of the taps that the
+    coordinate of output pixel (xo, yo) takes from the word.
+    """
+    place = (bank, address)
+    hits = [i for i, item in enumerate(run.writes) if item == place]
+    if len(hits) < writes:
+        return []
+    first = run.fill_coord[run.write_fill[hits[writes - 1]]]
+    last = (run.fill_coord[run.write_fill[hits[writes]]] if len(hits) > writes
+            else len(run.reads))
+    out = []
+    for k in range(first, last):
+        if place not in run.reads[k]:
+            continue
+        yo, xo = divmod(k, w)
+        out.append([(camera, x, y, xo, yo) for x, y, b, a in run.taps[k] if (b, a) == place])
+    return out
 
 
 # CENSUS PIXEL LINES
@@ -126,6 +194,29 @@ def _path(flip, p, build, w, h):
     if group >= groups or column >= w or not 1 <= row <= h - 1 or not 0 <= pixel < w:
         return []
     return [[(path, pixel, row)]]
+
+
+# GRID ROWS
+
+def max_nx(build):
+    return -(-(build.max_width - 1) // 16) + 1
+
+
+def grid_flip(i, j, build):
+    """Flip of node (i, j): address (j mod 3) MAX_NX + i, write j / 3 + 1."""
+    return Flip(CLASS_GRID, None, (j % 3) * max_nx(build) + i, j // 3 + 1, 0)
+
+
+def _grid(flip, p, build, w, h):
+    slot, i = divmod(flip.address, max_nx(build))
+    j = 3 * (flip.writes - 1) + slot
+    if slot >= 3 or i >= p.nx or j >= p.ny:
+        return []
+    out = []
+    for y in range(h):
+        if y >> 4 == j or (y >> 4 == j - 1 and y & 15):
+            out.append([(i, j, y)])
+    return out
 
 
 # MEDIAN LINES

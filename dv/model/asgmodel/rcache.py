@@ -21,6 +21,7 @@ class CacheRun:
     writes: (bank, bank_addr) of every word of every fill, in write order.
     reads: per coordinate, the distinct (bank, bank_addr) words read.
     write_fill: fill index of each write.
+    request_fill: fill index of each request.
     fill_coord: coordinate index whose lookup allocated each fill.
     taps: per coordinate, (tx, ty, bank, bank_addr) of each used tap, with detail.
     pixels: rectified pixels read through the banks, with mem.
@@ -32,6 +33,7 @@ class CacheRun:
     writes: list = field(default_factory=list)
     reads: list = field(default_factory=list)
     write_fill: list = field(default_factory=list)
+    request_fill: list = field(default_factory=list)
     fill_coord: list = field(default_factory=list)
     taps: list = None
     pixels: np.ndarray = None
@@ -138,6 +140,7 @@ def simulate(sx, sy, w, h, pix12, addr, stride, mem=None, detail=False):
         for r, y in strip_rows(c, b, h):
             start = addr + y * stride + STRIP_BYTES * c
             run.requests.append((start, nbytes))
+            run.request_fill.append(fill)
             data = mem.read(start, nbytes) if banks is not None else None
             for word in range(-(-nbytes // WORD_BYTES)):
                 bank, bank_addr = word_address(line, r, word)
@@ -205,6 +208,20 @@ def simulate(sx, sy, w, h, pix12, addr, stride, mem=None, detail=False):
     if banks is not None:
         run.pixels = pixels.reshape(np.shape(sx)) if np.ndim(sx) == 2 else pixels
     return run
+
+
+def fills_used(run):
+    """Per fill, whether a coordinate reads its line before the line is given away."""
+    used = [False] * len(run.fills)
+    current = {}
+    fill = 0
+    for k, words in enumerate(run.reads):
+        while fill < len(run.fills) and run.fill_coord[fill] == k:
+            current[run.fills[fill][2]] = fill
+            fill += 1
+        for _, bank_addr in words:
+            used[current[bank_addr // 32]] = True
+    return used
 
 
 def camera_runs(params, coords, mem=None, detail=False):
