@@ -358,7 +358,7 @@ def test_run_job_bypass_bit_exact_pieces():
     for y in range(h):
         pad = mem.read(p.disp_addr + y * p.disp_stride + 2 * w, p.disp_stride - 2 * w)
         assert pad == bytes(len(pad))
-    assert res.stats == dict(ecc_corr=[0] * 6, ecc_uncorr=[0] * 6, memerr=False)
+    assert res.stats == dict(ecc_corr=[0] * 6, ecc_uncorr=[0] * 6, memerr=False, misses=0)
     # the selection and confidence follow from the sums
     assert np.array_equal(res.E, np.where(res.valid, 16 * res.dstar + res.offset, 0xFFFF))
     assert np.array_equal(res.conf >> 7, (res.disp != 0xFFFF).astype(np.uint8))
