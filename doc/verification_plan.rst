@@ -50,12 +50,18 @@ an ID. AR, AW and W ready and R and B valid are dropped at random with set
 probabilities. An address range can answer SLVERR or DECERR on reads, writes
 or both. The responses a correct memory never sends can each be injected at
 a chosen burst: an unknown RID, an unknown BID, RLAST early, RLAST missing,
-EXOKAY on R or B, and a lost R or B burst. The model is reset with the engine.
+EXOKAY on R or B, and a lost R or B burst. A read that touches a hold range is
+answered a set number of cycles after the B that leaves no write outstanding,
+which keeps it in flight past the last B of a job while later reads of its ID
+wait behind it. The model is reset with the engine.
 
 The scoreboard holds the expected bytes of each output plane row. A write
 outside those rows, a second write of one byte, a burst spanning two rows and
 a burst below the previous one of its plane are errors at once. Reads are
-checked beat by beat against the input plane rows, and a new AR or AW after
+checked beat by beat against the input plane rows. For a rectified job the
+bursts of IDs 0 and 1 must also match the model's strip fills in order, split
+as the read port splits a request, and every expected burst must have been
+issued by the end of the job. A new AR or AW after
 an abort, or after the first error response of a job, is an error once a
 short grace period has passed. Rows of a job that is aborted or ends in error
 may be written, but are not compared.
@@ -93,7 +99,15 @@ Numbers in the script are hexadecimal.
        mask or a bound
    * - ``submit``, ``abort``, ``abort_at``, ``reset``, ``reset_at``,
        ``wait_reset``
-     - CMD writes and resets, now, at a cycle or after a number of bursts
+     - CMD writes and resets, now, at a cycle, after a number of bursts, or
+       (abort only) once a number of reads are outstanding after a number of
+       bursts
+   * - ``ar_order``, ``check_ar_order``
+     - set the expected read bursts per ID, require all of them issued
+   * - ``hold_rd``, ``check_late``
+     - hold reads of an address range until after the last B, require that
+       the held read came back after the last B and that no read was
+       outstanding at the interrupt
    * - ``wait``, ``wait_irq``, ``wait_status``, ``record``
      - wait for cycles, the interrupt, a STATUS value or a completion record,
        each with a cycle limit
@@ -102,7 +116,8 @@ Numbers in the script are hexadecimal.
        require no burst outstanding, arm the no-new-burst check after an
        error
    * - ``perf``
-     - cycles per pixel from CNT_CYCLES against a limit
+     - cycles per pixel from CNT_CYCLES against a limit, or printed only
+       with a limit of 0
    * - ``flip``
      - arm a SECDED flip at a named RAM
 
@@ -264,15 +279,35 @@ Tests
    * - TOP-PRF-01, 02
      - 640x480 terrain pair, bypass, D = 128 and 32, limits 8.5 and 2.3
      - REQ-PERF-01, 02
-   * - TOP-PRF-03, 04
-     - 640x480 with rectification, 12-bit identity grid and 8-bit radial grid
-     - REQ-PERF-01, 02, REQ-FUN-05
+   * - TOP-PRF-03 to 07
+     - 640x480 terrain pairs with rectification: 12-bit identity at D = 32,
+       8-bit radial at D = 128, 8-bit identity and 8-bit radial at D = 32,
+       12-bit identity at D = 128, limits 2.3 and 8.5
+     - REQ-PERF-01, 02, REQ-FUN-03, 05
+   * - TOP-PRF-08
+     - 1024x480, 12-bit, radial grid, D = 32, cycles per pixel printed with
+       no limit (the requirements set none at this width)
+     - REQ-FUN-05
    * - TOP-WIN-01 to 03
      - 3x3 and 5x5 windows at D = 32, 64 and 128
      - REQ-FUN-04
    * - TOP-RCT-01 to 04
      - identity and radial grids, 8 and 12 bits, width 1024, back-pressure
      - REQ-FUN-05
+   * - TOP-RCT-05
+     - grids zoomed out by 1.5 and shifted apart, so both cameras look up
+       far past every border of the source image, 3x3 window
+     - REQ-FUN-05, REQ-MEM-03
+   * - TOP-RCT-06
+     - 12-bit zigzag grid whose rows cross more strips than the cache holds,
+       at least four fills per strip of the image (the generator checks the
+       ratio), 5x5 window, beat interleaving and back-pressure
+     - REQ-FUN-05, 03, REQ-MEM-04
+   * - TOP-RCT-07
+     - grid lifted by two rows, so the last prefetches below are never used,
+       one of them held until 1,500 cycles after the last B; the job waits
+       for it, and a second rectified job is exact
+     - REQ-FUN-05, REQ-JOB-02, REQ-MEM-04
    * - TOP-QUE-01
      - five jobs submitted back to back, sixth refused QUEUE_FULL, descriptor
        rewritten while jobs wait, five records in order, five planes exact
@@ -289,6 +324,12 @@ Tests
    * - TOP-ABT-03
      - abort with nothing running, SUBMIT and ABORT in one write
      - REQ-JOB-03, REQ-REG-02
+   * - TOP-ABT-04
+     - rectified job aborted once eight reads are outstanding during strip
+       fills, no AR or AW after the acknowledge, CNT_MISSES between 1 and the
+       job's full count, then counters cleared and a 12-bit rectified job
+       exact with its fills
+     - REQ-JOB-03, REQ-FUN-05
    * - TOP-ERR-01, 02, 11
      - SLVERR on reads, DECERR on writes, SLVERR with a queued job
      - REQ-ERR-01, REQ-JOB-01
@@ -301,8 +342,17 @@ Tests
        refused, reset
      - REQ-ERR-03
    * - TOP-ECC-01 to 12
-     - one single and one double flip per RAM class, mid-frame
+     - one single and one double flip per RAM class, mid-frame (grid rows
+       with rectification)
      - REQ-ECC-01, 02
+   * - TOP-ECC-13 to 15
+     - double flips in right-camera words of the streaming cache data, the
+       census pixel lines and the descriptor lines
+     - REQ-ECC-02
+   * - TOP-ECC-16 to 19
+     - single and double flips in cache-mode data words, radial grid and a
+       thrashing 12-bit grid with a word that is written again later
+     - REQ-ECC-01, 02, REQ-FUN-03, 05
    * - TOP-ACC-01 to 04
      - 320x240 terrain pairs (8 bits, 12 bits, radial) and slanted plane,
        bit-exact, and the model's output measured against ground truth
@@ -321,11 +371,13 @@ Requirement coverage
    * - REQ-FUN-02
      - TOP-BYP-01 to 08
    * - REQ-FUN-03
-     - TOP-PIX-01, 02, TOP-BLD-02, TOP-RCT-03, TOP-ACC-02
+     - TOP-PIX-01, 02, TOP-BLD-02, TOP-RCT-03, 06, TOP-ECC-18, 19, TOP-PRF-07,
+       TOP-ACC-02
    * - REQ-FUN-04
      - TOP-WIN-01 to 03
    * - REQ-FUN-05
-     - TOP-RCT-01 to 04, TOP-PRF-03, 04, TOP-ACC-03
+     - TOP-RCT-01 to 07, TOP-ABT-04, TOP-ECC-09, 10, 16 to 19, TOP-PRF-03 to
+       08, TOP-ACC-03
    * - REQ-FUN-06
      - TOP-BYP-05 to 09, TOP-BLD-04
    * - REQ-MEM-01
@@ -333,9 +385,9 @@ Requirement coverage
    * - REQ-MEM-02
      - checkers in every test, TOP-MEM-01
    * - REQ-MEM-03
-     - scoreboard in every test, TOP-MEM-01, 02
+     - scoreboard in every test, TOP-MEM-01, 02, TOP-RCT-05
    * - REQ-MEM-04
-     - TOP-MEM-01 to 04, random latency in every job test
+     - TOP-MEM-01 to 04, TOP-RCT-06, 07, random latency in every job test
    * - REQ-REG-01
      - TOP-REG-01 to 03
    * - REQ-REG-02
@@ -343,9 +395,9 @@ Requirement coverage
    * - REQ-JOB-01
      - TOP-QUE-01, 02, TOP-ABT-02, TOP-ERR-11, 12
    * - REQ-JOB-02
-     - every job test (record, interrupt, counters), TOP-QUE-02
+     - every job test (record, interrupt, counters), TOP-QUE-02, TOP-RCT-07
    * - REQ-JOB-03
-     - TOP-ABT-01 to 03, TOP-QUE-02
+     - TOP-ABT-01 to 04, TOP-QUE-02
    * - REQ-ERR-01
      - TOP-ERR-01, 02, 11
    * - REQ-ERR-02
@@ -357,9 +409,9 @@ Requirement coverage
    * - REQ-RST-02
      - TOP-RST-01
    * - REQ-ECC-01, 02
-     - TOP-ECC-01 to 12
+     - TOP-ECC-01 to 19
    * - REQ-PERF-01, 02
-     - TOP-PRF-01 to 04
+     - TOP-PRF-01 to 07
    * - REQ-ACC-01, 02
      - TOP-ACC-01 to 04
    * - REQ-BLD-01
@@ -403,7 +455,16 @@ Negative tests
      - TOP-RST-01
    * - single and double SECDED flips
      - class rule, counts, MEMERR
-     - TOP-ECC-01 to 12
+     - TOP-ECC-01 to 19
+   * - uncorrectable grid node
+     - node taken as zero, lookups moved, pixels of both cameras poisoned
+     - TOP-ECC-10
+   * - abort with eight reads outstanding during strip fills
+     - aborted record, no AR or AW after the acknowledge, next job exact
+     - TOP-ABT-04
+   * - unused prefetch answered 1,500 cycles after the last B
+     - record only after the read is back, next job exact
+     - TOP-RCT-07
 
 Checked counters
 ----------------
@@ -413,8 +474,11 @@ model, CNT_BUS_ERR and CNT_PROT_ERR against the responses the memory model
 had accepted, all twelve ECC counters against the model, and CNT_CYCLES
 against the ideal W H D / LANES as a lower bound. The throughput tests
 compare CNT_CYCLES with the limits. TOP-REG tests check every counter's
-reset value and CMD.CLEAR_COUNTERS. CNT_MISSES is read only for its reset
-value, because the model does not yet count cache fills.
+reset value and CMD.CLEAR_COUNTERS. CNT_MISSES is checked exactly in every
+job test that completes normally: 0 without rectify, and the strip fills of
+both cameras that the model's cache replay allocates with it. After an abort
+it is only bounded, because the fills allocated before the stop depend on
+timing.
 
 SECDED injection
 ----------------
@@ -424,8 +488,10 @@ testbench include ``dv/tb/tb_flip_sites.svh`` (compiled with
 ``+define+ASG_TB_FLIP_SITES``) defines ``tb_flip``, which passes the word
 address, the write count and a mask of the named stored bits to the
 ``arm_flip`` task of one behavioural RAM array. Site names give the class, the
-camera or path and the line or bank: ``cache_l``, ``pix_r3``, ``desc_l0``,
-``path_upleft1``, ``median``. An unknown site fails the test.
+camera or path and the line or bank: ``cache_l2``, ``pix_r3``, ``desc_l0``,
+``path_upleft1``, ``grid``, ``median``. An unknown site fails the test. The
+grid site is compiled only with ``+define+ASG_TB_GRID_SITE``, because a top
+without the warp unit has no ring to reach.
 
 Each test arms its flip before SUBMIT with a write count that makes it land
 on the write of the word in row H/2, so the damage appears mid-frame and at a
@@ -445,10 +511,16 @@ vacuously.
      - Word of row r
      - Reads of the word
      - Damage of an uncorrectable read
-   * - 0 cache data
-     - job word n = r R + w at n mod 2048, write n / 2048 + 1
+   * - 0 cache data, streaming
+     - job word n = r R + w in bank n mod 4 at (n >> 2) mod 512, write
+       n / 2048 + 1
      - 1
      - the 8 (or 4) pixels of the word poisoned
+   * - 0 cache data, cache mode
+     - a word of a fill in the middle half of the camera's writes, write
+       count found by replaying the fills through the word map
+     - each coordinate that reads the word until a later fill writes it
+     - the taps read from the word count as 0 and the pixel is poisoned
    * - 1 census pixel lines
      - line r mod 6, word of 4 columns, write r / 6 + 1
      - passes r + 1 to min(r + 6, H + 2)
@@ -461,6 +533,11 @@ vacuously.
      - bank x mod 2, address (x / 2) MAX_G + g, write r
      - 1, in row r by the next pixel of the path
      - path restart at that pixel
+   * - 4 grid rows
+     - node (i, j) at (j mod 3) MAX_NX + i, write j / 3 + 1
+     - once per output row in which the node has a nonzero weight
+     - node taken as zero in that row, pixels of both cameras poisoned, and
+       the lookups use the coordinates computed with it
    * - 5 median lines
      - address of the column, write r + 1
      - 1, in row r + 1 or the flush
@@ -502,8 +579,10 @@ put a double flip into a right-camera word of the cache data, the census
 pixel lines and the descriptor lines, where the damaged descriptors are
 matched by other left pixels, all of which must be flagged.
 
-Grid rows are read only with rectification, which does not run yet, so
-TOP-ECC-09 and 10 have no site and stay known issues.
+TOP-ECC-09 and 10 run a rectified job with a radial grid and flip a node
+drawn over the whole grid. TOP-ECC-16 and 17 flip a cache-mode word of a
+radial grid job, and TOP-ECC-18 and 19 a word of a thrashing 12-bit job that
+a later fill writes again, so the reads stop at the rewrite.
 
 Beyond the listed tests, a sweep of 80 runs placed the single and the double
 flip of each reachable class in rows 0, 1, H/2, H - 2 and H - 1 (row 1 for

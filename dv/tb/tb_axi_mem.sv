@@ -49,6 +49,7 @@ module tb_axi_mem (
     logic [31:0] addr;
     int          beats;
     int          sent;
+    int          hold;
     longint      due;
     logic [1:0]  resp;
     int          fault;
@@ -77,6 +78,8 @@ module tb_axi_mem (
   int         gap_pct = 0;            // R and B valid gap probability
   int         reorder = 1;            // 0 in order, 1 across IDs by burst, 2 beat interleave
   err_range_t err_ranges[$];
+  err_range_t hold_ranges[$];         // reads held until after the last B, lo and hi only
+  int         hold_cycles[$];
   int         fault_kind = ILL_NONE;
   int         fault_at = 0;           // burst number (1-based) the fault applies to
   bit         fault_done = 0;
@@ -88,6 +91,9 @@ module tb_axi_mem (
   int         bus_err_sent = 0;       // accepted responses of the bus-error class
   int         prot_err_sent = 0;      // accepted responses a correct memory never sends
   longint     last_activity = 0;      // cycle of the last handshake on any channel
+  longint     last_b_cycle = 0;       // cycle of the last accepted B
+  longint     last_late_r_cycle = -1; // cycle of the last accepted beat of a held burst
+  int         late_bursts = 0;        // AR bursts held
   int         errors = 0;
 
   burst_t     rd_q[$];
@@ -125,6 +131,27 @@ module tb_axi_mem (
     range.on_read = on_read;
     range.on_write = on_write;
     err_ranges.push_back(range);
+  endfunction
+
+  // A read touching a hold range is answered that many cycles after the B that
+  // leaves no write outstanding, counted again at every such B.
+  function automatic void add_hold_range(logic [31:0] lo, logic [31:0] hi, int cycles);
+    err_range_t range;
+    range.lo = lo;
+    range.hi = hi;
+    range.resp = 2'b00;
+    range.on_read = 1'b1;
+    range.on_write = 1'b0;
+    hold_ranges.push_back(range);
+    hold_cycles.push_back(cycles);
+  endfunction
+
+  function automatic int hold_of(logic [31:0] addr, int beats);
+    logic [31:0] last_byte;
+    last_byte = addr + 32'(beats * 8) - 32'd1;
+    foreach (hold_ranges[i])
+      if (addr <= hold_ranges[i].hi && last_byte >= hold_ranges[i].lo) return hold_cycles[i];
+    return 0;
   endfunction
 
   function automatic void set_fault(int kind, int at);
@@ -253,6 +280,7 @@ module tb_axi_mem (
           burst = rd_q[r_cur];
           if (rresp == 2'b01 || rlast != (burst.sent == burst.beats - 1)) prot_err_sent++;
           rd_q[r_cur].sent++;
+          if (burst.hold > 0) last_late_r_cycle = cycle;
           if (rlast || rd_q[r_cur].sent == burst.beats) rd_q.delete(r_cur);
         end
         r_cur = -1;
@@ -262,12 +290,16 @@ module tb_axi_mem (
       // B completion
       if (bvalid && bready) begin
         if (bresp == 2'b10 || bresp == 2'b11) bus_err_sent++;
+        last_b_cycle = cycle;
         if (b_stray) begin
           prot_err_sent++;
           stray_b_pending--;
         end else begin
           if (bresp == 2'b01) prot_err_sent++;
           b_q.delete(b_cur);
+          if (b_q.size() == 0 && aw_q.size() == 0 && w_q.size() == 0)
+            foreach (rd_q[i])
+              if (rd_q[i].hold > 0 && rd_q[i].sent == 0) rd_q[i].due = cycle + longint'(rd_q[i].hold);
         end
         b_cur = -1;
         b_stray = 0;
@@ -282,6 +314,11 @@ module tb_axi_mem (
         burst.beats = int'(arlen) + 1;
         burst.sent = 0;
         burst.due = due_cycle();
+        burst.hold = hold_of(araddr, burst.beats);
+        if (burst.hold > 0) begin
+          burst.due = 64'h7FFF_FFFF_FFFF_FFFF;
+          late_bursts++;
+        end
         burst.resp = range_resp(araddr, burst.beats, 1'b1);
         burst.fault = ILL_NONE;
         if (!fault_done && ar_count >= fault_at) begin
@@ -314,6 +351,7 @@ module tb_axi_mem (
         burst.addr = awaddr;
         burst.beats = int'(awlen) + 1;
         burst.sent = 0;
+        burst.hold = 0;
         burst.due = 0;
         burst.resp = range_resp(awaddr, burst.beats, 1'b0);
         burst.fault = ILL_NONE;

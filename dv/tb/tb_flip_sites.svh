@@ -1,6 +1,6 @@
 // SECDED FLIP SITES
-// Sites are named by class, camera or path, and line or bank: cache_l, pix_r3,
-// desc_l0, path_upleft1, median. The request is posted to always blocks inside
+// Sites are named by class, camera or path, and line or bank: cache_l2, pix_r3,
+// desc_l0, path_upleft1, grid, median. The request is posted to always blocks inside
 // generate blocks, because a hierarchical call from a task declared inside a
 // generate block stopped Verilator, and the descriptor lines exist as one-port
 // or two-port RAMs depending on the build.
@@ -36,16 +36,43 @@ task automatic tb_flip(input string site, input logic [31:0] addr, input logic [
 endtask
 
 // CACHE DATA
+// cache_l0 to cache_r3 name one data bank of one camera, at a bank address.
 always @(flip_request) begin
-  if (flip_site == "cache_l") begin
-    u_dut.u_rcache_l.u_data.u_ram.arm_flip(flip_addr, flip_writes, flip_mask);
-    flip_taken++;
+  for (int k = 0; k < 4; k++) begin
+    if (flip_site == $sformatf("cache_l%0d", k)) begin
+      flip_cache(k, flip_addr[8:0]);
+      flip_taken++;
+    end
+    if (flip_site == $sformatf("cache_r%0d", k)) begin
+      flip_cache(4 + k, flip_addr[8:0]);
+      flip_taken++;
+    end
   end
-  if (flip_site == "cache_r") begin
-    u_dut.u_rcache_r.u_data.u_ram.arm_flip(flip_addr, flip_writes, flip_mask);
+end
+
+task automatic flip_cache(input int bank, input logic [8:0] addr);
+  case (bank)
+    0: u_dut.u_rcache_l.u_data.u_bank0.arm_flip(addr, flip_writes, flip_mask);
+    1: u_dut.u_rcache_l.u_data.u_bank1.arm_flip(addr, flip_writes, flip_mask);
+    2: u_dut.u_rcache_l.u_data.u_bank2.arm_flip(addr, flip_writes, flip_mask);
+    3: u_dut.u_rcache_l.u_data.u_bank3.arm_flip(addr, flip_writes, flip_mask);
+    4: u_dut.u_rcache_r.u_data.u_bank0.arm_flip(addr, flip_writes, flip_mask);
+    5: u_dut.u_rcache_r.u_data.u_bank1.arm_flip(addr, flip_writes, flip_mask);
+    6: u_dut.u_rcache_r.u_data.u_bank2.arm_flip(addr, flip_writes, flip_mask);
+    default: u_dut.u_rcache_r.u_data.u_bank3.arm_flip(addr, flip_writes, flip_mask);
+  endcase
+endtask
+
+// GRID ROWS
+// Compiled only with ASG_TB_GRID_SITE, because a top without the warp unit has no ring.
+`ifdef ASG_TB_GRID_SITE
+always @(flip_request) begin
+  if (flip_site == "grid") begin
+    u_dut.u_warp.u_ram.arm_flip(flip_addr, flip_writes, flip_mask);
     flip_taken++;
   end
 end
+`endif
 
 // CENSUS PIXEL LINES
 for (genvar k = 0; k < 6; k++) begin : g_flip_pix

@@ -32,6 +32,10 @@ module tb_scoreboard (
   bit          partial[logic [31:0]];    // may be written, not compared (jobs that do not finish)
   bit          read_ok[logic [28:0]];    // allowed 8-byte read beats
   bit          check_reads = 0;
+  logic [31:0] ar_order_addr[$];         // expected bursts of IDs 0 and 1, in order per ID
+  int          ar_order_beats[$];
+  logic [ 3:0] ar_order_id[$];
+  bit          ar_order_on = 0;
 
   // OBSERVED
   logic [7:0]  written[logic [31:0]];
@@ -81,6 +85,39 @@ module tb_scoreboard (
     read_ok.delete();
     check_reads = 0;
     bytes_written = 0;
+    ar_order_addr.delete();
+    ar_order_beats.delete();
+    ar_order_id.delete();
+    ar_order_on = 0;
+  endfunction
+
+  function automatic void expect_ar(logic [3:0] id, logic [31:0] addr, int beats);
+    ar_order_id.push_back(id);
+    ar_order_addr.push_back(addr);
+    ar_order_beats.push_back(beats);
+    ar_order_on = 1;
+  endfunction
+
+  function automatic int ar_order_left();
+    return ar_order_id.size();
+  endfunction
+
+  // The oldest expected burst of the ID must match.
+  function automatic void check_ar_order(logic [3:0] id, logic [31:0] addr, int beats);
+    int index;
+    index = -1;
+    foreach (ar_order_id[i])
+      if (index < 0 && ar_order_id[i] == id) index = i;
+    if (index < 0) begin
+      fail($sformatf("AR 0x%08x on ID %0d beyond the expected fills", addr, id));
+      return;
+    end
+    if (ar_order_addr[index] != addr || ar_order_beats[index] != beats)
+      fail($sformatf("AR 0x%08x, %0d beats on ID %0d, expected 0x%08x, %0d beats", addr, beats,
+                     id, ar_order_addr[index], ar_order_beats[index]));
+    ar_order_id.delete(index);
+    ar_order_addr.delete(index);
+    ar_order_beats.delete(index);
   endfunction
 
   function automatic void clear_writes();
@@ -181,6 +218,7 @@ module tb_scoreboard (
               fail($sformatf("read beat 0x%08x outside the input planes (AR 0x%08x)", addr,
                              araddr));
           end
+        if (ar_order_on && arid < 4'd2) check_ar_order(arid, araddr, int'(arlen) + 1);
       end
 
       if (awvalid && awready) begin

@@ -201,6 +201,8 @@ module tb_top #(
   bit     abort_armed = 0;
   longint abort_cycle = -1;
   int     abort_bursts = -1;
+  int     abort_reads = -1;          // read bursts outstanding that fire the armed abort
+  int     irq_reads = 0;             // read bursts outstanding when the interrupt was seen
   bit     reset_armed = 0;
   longint reset_cycle = -1;
   int     reset_bursts = -1;
@@ -264,7 +266,9 @@ module tb_top #(
     if (stop_check > 0 && u_sb.forbid_after < 0 && u_mem.bus_err_sent + u_mem.prot_err_sent > 0)
       u_sb.forbid_after = u_sb.cycle + longint'(stop_check);
     if (abort_armed && ((abort_cycle >= 0 && cycle >= abort_cycle) ||
-                        (abort_bursts >= 0 && bursts() >= abort_bursts))) begin
+                        (abort_reads < 0 && abort_bursts >= 0 && bursts() >= abort_bursts) ||
+                        (abort_reads >= 0 && bursts() >= abort_bursts &&
+                         u_mem.rd_q.size() >= abort_reads))) begin
       abort_armed = 0;
       do_abort();
     end
@@ -293,7 +297,8 @@ module tb_top #(
     return -1;
   endfunction
 
-  // Lines of "addr hexbytes"; kind 0 preloads memory, 1 expected output, 2 allowed reads.
+  // Lines of "addr hexbytes"; kind 0 preloads memory, 1 expected output, 2 allowed reads,
+  // 3 expected read bursts ("id addr beats").
   function automatic int load_file(string name, int kind);
     int fd;
     int count = 0;
@@ -316,6 +321,13 @@ module tb_top #(
         word = "";
         void'($sscanf(text, "plane %d %s", plane, word));
         unchecked = word == "partial";
+        continue;
+      end
+      if (kind == 3) begin
+        logic [3:0] id;
+        if ($sscanf(text, "%h %h %h", id, addr, bytes) != 3) return -1;
+        u_sb.expect_ar(id, addr, bytes);
+        count++;
         continue;
       end
       if (kind == 2) begin
@@ -392,6 +404,27 @@ module tb_top #(
           void'($sscanf(line_text, "reads %s", s0));
           if (load_file(s0, 2) < 0) fail({"bad read-region file ", s0});
         end
+        "ar_order": begin
+          void'($sscanf(line_text, "ar_order %s", s0));
+          if (load_file(s0, 3) < 0) fail({"bad read-order file ", s0});
+        end
+        "check_ar_order": begin
+          if (u_sb.ar_order_left() != 0)
+            fail($sformatf("%0d expected read bursts never issued", u_sb.ar_order_left()));
+        end
+        "hold_rd": begin
+          // hold_rd LO HI CYCLES: reads touching the range are answered after the last B
+          void'($sscanf(line_text, "hold_rd %h %h %h", a0, a1, a2));
+          u_mem.add_hold_range(a0, a1, int'(a2));
+        end
+        "check_late": begin
+          if (u_mem.late_bursts == 0) fail("no read burst was held");
+          else if (u_mem.last_late_r_cycle <= u_mem.last_b_cycle)
+            fail($sformatf("the held read ended at cycle %0d, before the last B at %0d",
+                           u_mem.last_late_r_cycle, u_mem.last_b_cycle));
+          if (irq_reads != 0)
+            fail($sformatf("interrupt with %0d read bursts outstanding", irq_reads));
+        end
         "clear_writes": u_sb.clear_writes();
         "latency": begin
           void'($sscanf(line_text, "latency %h %h", a0, a1));
@@ -461,13 +494,19 @@ module tb_top #(
         end
         "abort": do_abort();
         "abort_at": begin
-          // abort_at CYCLES_AFTER_LAST_SUBMIT | abort_at b BURSTS
+          // abort_at CYCLES_AFTER_LAST_SUBMIT | abort_at b BURSTS | abort_at r READS BURSTS
           n = $sscanf(line_text, "abort_at %s %h", s0, a0);
           abort_armed = 1;
           abort_cycle = -1;
           abort_bursts = -1;
+          abort_reads = -1;
           if (s0 == "b") abort_bursts = bursts() + int'(a0);
-          else begin
+          else if (s0 == "r") begin
+            // abort_at r READS BURSTS: that many reads outstanding, after that many bursts
+            void'($sscanf(line_text, "abort_at r %h %h", a0, a1));
+            abort_reads = int'(a0);
+            abort_bursts = bursts() + int'(a1);
+          end else begin
             void'($sscanf(line_text, "abort_at %h", a0));
             abort_cycle = job_cycle + longint'(a0);
           end
@@ -511,6 +550,7 @@ module tb_top #(
             n++;
           end
           expect_activity = 0;
+          irq_reads = u_mem.rd_q.size();
           if (!irq) fail($sformatf("no interrupt within %0d cycles", a0));
         end
         "wait_status": begin
@@ -566,9 +606,10 @@ module tb_top #(
           logic [31:0] value;
           void'($sscanf(line_text, "perf %h %h", a0, a1));
           reg_read(`ASG_REG_CNT_CYCLES, value, 1'b0);
+          // a limit of 0 measures only
           $display("  perf: %0d cycles, %0d pixels, %0.3f cycles per pixel (limit %0.3f)",
                    value, a0, real'(value) / real'(a0), real'(a1) / 1000.0);
-          if (longint'(value) * 1000 > longint'(a0) * longint'(a1))
+          if (a1 != 0 && longint'(value) * 1000 > longint'(a0) * longint'(a1))
             fail($sformatf("%0.3f cycles per pixel over the limit %0.3f",
                            real'(value) / real'(a0), real'(a1) / 1000.0));
         end

@@ -146,6 +146,17 @@ class Case:
         self.files[name] = "\n".join(out) + "\n"
         self.cmd("reads", name)
 
+    def ar_order_file(self, name, job):
+        """Expected AR bursts of both cameras of a rectified job, in order within each ID."""
+        out = []
+        runs = M.rcache.camera_runs(job.params, job.result.coords)
+        for camera, run in enumerate(runs):
+            for addr, nbytes in run.requests:
+                for start, beats in M.rcache.bursts(addr, nbytes):
+                    out.append("%x %08x %x" % (camera, start, beats))
+        self.files[name] = "\n".join(out) + "\n"
+        self.cmd("ar_order", name)
+
     def save(self, folder):
         folder = Path(folder)
         folder.mkdir(parents=True, exist_ok=True)
@@ -199,6 +210,50 @@ def radial_grid(w, h, nx, ny, k1=-0.08):
     return np.clip(nodes, -32768, 32767)
 
 
+def mapped_grid(nx, ny, left, right):
+    """Grid from two maps of output (x, y) to source (x, y) in pixels."""
+    nodes = np.zeros((ny, nx, 4), np.int64)
+    for j in range(ny):
+        for i in range(nx):
+            x, y = 16 * i, 16 * j
+            nodes[j, i] = [round(16 * v) for v in left(x, y) + right(x, y)]
+    return np.clip(nodes, -32768, 32767)
+
+
+def outside_grid(w, h, nx, ny):
+    """Zoomed out by 1.5 and shifted apart, so both cameras read far past every border."""
+    cx, cy = (w - 1) / 2, (h - 1) / 2
+    return mapped_grid(nx, ny,
+                       lambda x, y: (cx + 1.5 * (x - cx) - 30, cy + 1.5 * (y - cy) + 10),
+                       lambda x, y: (cx + 1.5 * (x - cx) + 45, cy + 1.5 * (y - cy) - 12))
+
+
+def zigzag_grid(w, h, nx, ny, swing=48):
+    """Every other node column moved down by swing rows, so each output row crosses many bands."""
+    return mapped_grid(nx, ny,
+                       lambda x, y: (x, y - 8 + swing * ((x // 16) % 2)),
+                       lambda x, y: (x - 3, y - 8 + swing * ((x // 16 + 1) % 2)))
+
+
+def zoom_grid(w, h, nx, ny, scale=0.5):
+    """Magnified centre: the warp reads only the middle of each image."""
+    cx, cy = (w - 1) / 2, (h - 1) / 2
+    return mapped_grid(nx, ny,
+                       lambda x, y: (cx + scale * (x - cx), cy + scale * (y - cy)),
+                       lambda x, y: (cx + scale * (x - cx) - 2, cy + scale * (y - cy)))
+
+
+def lifted_grid(w, h, nx, ny, rows=2):
+    """Identity moved up by a few rows, so the last image rows are never used."""
+    return mapped_grid(nx, ny, lambda x, y: (x, y - rows), lambda x, y: (x - 1, y - rows))
+
+
+GRIDS = {"identity": lambda w, h, nx, ny: identity_grid(w, h, nx, ny),
+         "lifted": lifted_grid,
+         "radial": radial_grid, "outside": outside_grid, "zigzag": zigzag_grid,
+         "zoom": zoom_grid}
+
+
 # DESCRIPTORS
 
 def layout(rng, w, h, pix12=0, rectify=0, odd=True, base=0x1000_0000):
@@ -243,8 +298,7 @@ def make_job(rng, build, w, h, d, window=1, pix12=0, rectify=0, odd=True, base=0
     left, right = stereo_pair(rng, w, h, pix12, min(d - 1, w // 4))
     nodes = None
     if rectify:
-        nodes = (identity_grid(w, h, params.nx, params.ny) if grid == "identity"
-                 else radial_grid(w, h, params.nx, params.ny))
+        nodes = GRIDS[grid](w, h, params.nx, params.ny)
     return Job(params, left, right, nodes, inject=inject)
 
 
@@ -286,6 +340,7 @@ def check_counters(case, engine, cycles_floor=None):
     for k in range(6):
         case.read(ECC_CORR + 4 * k, engine.ecc_corr[k])
         case.read(ECC_UNCORR + 4 * k, engine.ecc_uncorr[k])
+    case.read(CNT_MISSES, engine.cnt_misses)
     if cycles_floor is not None:
         case.cmd("read_ge", CNT_CYCLES, cycles_floor)
 
@@ -304,6 +359,8 @@ def single_job_case(test_id, build, job, memory=None, perf_limit=None, read_back
     case.memory_file()
     case.expect_file("expect.txt", [job])
     case.reads_file("reads.txt", [job])
+    if p.rectify:
+        case.ar_order_file("ar_order.txt", job)
     for line in memory or []:
         case.cmd(*line)
     case.write(IRQ_ENABLE, 0x1F)
@@ -314,6 +371,7 @@ def single_job_case(test_id, build, job, memory=None, perf_limit=None, read_back
     case.read(SUBMIT_TAG, 0x100 | tag)
     case.cmd("wait_irq", job_timeout(p, build))
     engine.ecc(job.result.stats["ecc_corr"], job.result.stats["ecc_uncorr"])
+    engine.cache_fills(job.result.stats["misses"])
     engine.job_end(DONE)
     rec = engine.read_completion()
     case.cmd("record", rec, ALL, 0x1000)

@@ -410,6 +410,130 @@ def gen_abort(test, build, rng, bursts=12, queued=0):
     return case
 
 
+def gen_abort_fills(test, build, rng, reads=8, after_bursts=12):
+    """Abort a rectified job once eight reads are outstanding during strip fills.
+
+    CNT_MISSES then holds a timing-dependent count, so it is bounded, cleared
+    and checked exactly on the rectified job that follows.
+    """
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    running = C.make_job(rng, build, 333, 24, 64, rectify=1, grid="radial", base=0x1000_0000)
+    after = C.make_job(rng, build, 200, 16, 32, rectify=1, pix12=1, grid="radial",
+                       base=0x3000_0000)
+    for job in (running, after):
+        C.add_job(case, job)
+        C.compute(case, job)
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[running])
+    case.reads_file("reads_aborted.txt", [], partial=[running])
+    for line in [("latency", 150, 250), ("reorder", 1), ("ready_low", 10)]:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, running.params)
+    engine.submit(running.params)
+    case.cmd("submit")
+    case.cmd("abort_at", "r", reads, after_bursts)
+    engine.abort()
+    case.cmd("wait_status", 0x73, 0x00, 2_000_000)
+    for record in list(engine.fifo):
+        case.cmd("record", record.value, C.ALL, 0x1000)
+    case.read(C.IRQ_STATUS, engine.irq_status, 0x3)
+    case.read(C.CNT_ABORTED, engine.cnt_aborted)
+    case.cmd("read_ge", C.CNT_MISSES, 1)
+    case.cmd("read_le", C.CNT_MISSES, running.result.stats["misses"])
+    case.cmd("check_counter", C.CNT_BUS_ERR, "bus")
+    case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
+    case.cmd("check_idle")
+    case.write(C.IRQ_STATUS, 0x1F)
+    case.write(C.CMD, 0x4)
+    engine.fifo.clear()
+    engine.irq_status = 0
+    engine.clear_counters()
+    case.read(C.CNT_MISSES, 0)
+
+    case.comment("the next rectified job is bit-exact with exact fills")
+    next_job(case, engine, build, after)
+    return case
+
+
+def next_job(case, engine, build, job, checks=()):
+    """Run one more job after the first: planes, read order, record and counters exact."""
+    case.expect_file("expect_%d.txt" % case.jobs.index(job), [job])
+    case.reads_file("reads_%d.txt" % case.jobs.index(job), [job])
+    if job.params.rectify:
+        case.ar_order_file("ar_order_%d.txt" % case.jobs.index(job), job)
+    C.program(case, job.params)
+    ok, tag, _ = engine.submit(job.params)
+    assert ok
+    case.cmd("submit")
+    case.cmd("wait_irq", C.job_timeout(job.params, build))
+    for line in checks:
+        case.cmd(*line)
+    engine.ecc(job.result.stats["ecc_corr"], job.result.stats["ecc_uncorr"])
+    engine.cache_fills(job.result.stats["misses"])
+    engine.job_end(C.DONE)
+    case.cmd("record", engine.read_completion(), C.ALL, 0x1000)
+    C.check_counters(case, engine)
+    case.cmd("check_output")
+    if job.params.rectify:
+        case.cmd("check_ar_order")
+    case.cmd("check_idle")
+    case.write(C.IRQ_STATUS, 0x1F)
+    engine.irq_status = 0
+
+
+def gen_late_prefetch(test, build, rng, hold=1500):
+    """A prefetch that no lookup uses is answered 1,500 cycles after the last B.
+
+    The job must wait for it before its record, and the next job must be exact.
+    """
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    job = C.make_job(rng, build, 333, 24, 32, rectify=1, grid="lifted", base=0x1000_0000)
+    after = C.make_job(rng, build, 200, 16, 32, rectify=1, grid="radial", base=0x3000_0000)
+    for each in (job, after):
+        C.add_job(case, each)
+        C.compute(case, each)
+    run = M.rcache.camera_runs(job.params, job.result.coords)[0]
+    used = M.rcache.fills_used(run)
+    trailing = len(used)
+    while trailing > 0 and not used[trailing - 1]:
+        trailing -= 1
+    if trailing == len(used):
+        raise AssertionError("the grid leaves no unused prefetch at the end of the job")
+    late = [request for request, fill in zip(run.requests, run.request_fill) if fill == trailing]
+    case.comment("fill %d of the left camera, strip %s, allocated at coordinate %d of %d" %
+                 ((trailing,) + (run.fills[trailing][:2], run.fill_coord[trailing],
+                                 len(run.reads))))
+    case.memory_file()
+    for line in [("latency", 40, 80), ("reorder", 1)]:
+        case.cmd(*line)
+    for addr, nbytes in late:
+        # the interior only, because the row's first and last beats can belong to neighbours
+        case.cmd("hold_rd", addr + 8, addr + nbytes - 9, hold)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    next_job(case, engine, build, job, checks=[("check_late",)])
+    case.comment("the next job is bit-exact")
+    next_job(case, engine, build, after)
+    return case
+
+
+def gen_thrash(test, build, rng, w, h, d, ratio=4, **extra):
+    """A warp whose rows cross more strips than the cache holds; fills are counted exactly."""
+    job = C.make_job(rng, build, w, h, d, rectify=1, **extra)
+    case = C.single_job_case(test.test_id, build, job, memory=STRESS)
+    p = job.params
+    bpp = 2 if p.pix12 else 1
+    strips = 2 * sum(M.rcache.bands(c, h) for c in range(-(-w * bpp // 128)))
+    misses = job.result.stats["misses"]
+    if misses < ratio * strips:
+        raise AssertionError("the warp does not thrash: %d fills for %d strips" %
+                             (misses, strips))
+    case.lines.insert(0, "# %d strip fills for the %d strips of both images" % (misses, strips))
+    return case
+
+
 def gen_abort_idle(test, build, rng):
     """Abort with nothing running, and SUBMIT together with ABORT."""
     case = C.Case(test.test_id, build)
@@ -548,18 +672,41 @@ def secded_code_width(data_bits):
     return data_bits + check + 1
 
 
-def secded_site(ram, build, params, rng, row=None, camera=None):
-    """(site, flip, data bits) of one word written in a chosen row, by default the middle one."""
+def secded_site(ram, build, params, rng, row=None, camera=None, coords=None, rewritten=False):
+    """(site, flip, data bits) of one word written in a chosen row, by default the middle one.
+
+    In cache mode the word is one written by a fill in the middle half of the
+    camera's writes (with rewritten, one that a later fill writes again), and
+    the grid node is drawn from the whole grid.
+    """
     w, h = params.width, params.height
     row = h // 2 if row is None else row
     drawn = int(rng.integers(0, 2))
     camera = drawn if camera is None else camera
     side = "lr"[camera]
+    if ram == "cache" and params.rectify:
+        run = M.rcache.simulate(coords[..., 2 * camera], coords[..., 2 * camera + 1], w, h,
+                                params.pix12, 0, 0, detail=True)
+        count = len(run.writes)
+        start = int(rng.integers(count // 4, 3 * count // 4))
+        for index in list(range(start, count)) + list(range(start)):
+            bank, address = run.writes[index]
+            writes = run.writes[:index + 1].count((bank, address))
+            if rewritten and run.writes[index + 1:].count((bank, address)) == 0:
+                continue
+            if R.cache_word_reads(run, camera, bank, address, writes, w):
+                flip = R.Flip(R.CLASS_CACHE, (camera, bank), address, writes, 0)
+                return "cache_%s%d" % (side, bank), flip, 64
+        raise AssertionError("no cache word is read after its write")
     if ram == "cache":
         words = -(-(2 * w if params.pix12 else w) // 8)
         n = row * words + int(rng.integers(0, words))
-        flip = R.Flip(R.CLASS_CACHE, camera, n % R.CACHE_WORDS, n // R.CACHE_WORDS + 1, 0)
-        return "cache_" + side, flip, 64
+        flip = R.stream_flip(camera, n)
+        return "cache_%s%d" % (side, n % R.CACHE_BANKS), flip, 64
+    if ram == "grid":
+        i = int(rng.integers(0, params.nx))
+        j = int(rng.integers(0, params.ny))
+        return "grid", R.grid_flip(i, j, build), 64
     if ram == "pixline":
         line = row % R.CENSUS_LINES
         word = int(rng.integers(0, w // R.CENSUS_LANES))
@@ -581,25 +728,33 @@ def secded_site(ram, build, params, rng, row=None, camera=None):
     if ram == "median":
         flip = R.Flip(R.CLASS_MEDIAN, None, int(rng.integers(0, w)), row + 1, 0)
         return "median", flip, 40
-    raise NotImplementedError("class %s is reached only with rectify, whose cache mode is "
-                              "not built" % ram)
+    raise NotImplementedError("class %s has no flip site" % ram)
 
 
 def gen_secded(test, build, rng, ram="path", flips=1, row=None, window=1, pix12=0,
-               camera=None):
-    """One flip armed before SUBMIT on a word written mid-frame; the model gets its damage."""
+               camera=None, rectify=0, grid="radial", size=None, rewritten=False):
+    """One flip armed before SUBMIT on a word written mid-frame; the model gets its damage.
+
+    Grid rows exist only with rectify, so the grid class always runs rectified.
+    """
     w = int(rng.integers(64, 101))
     h = int(rng.integers(12, 17))
-    job = C.make_job(rng, build, w, h, 32, window=window, pix12=pix12, base=0x1000_0000)
-    site, flip, data_bits = secded_site(ram, build, job.params, rng, row, camera)
+    if size is not None:
+        w, h = size
+    rectify = 1 if ram == "grid" else rectify
+    job = C.make_job(rng, build, w, h, 32, window=window, pix12=pix12, base=0x1000_0000,
+                     rectify=rectify, grid=grid)
+    scratch = C.Case(test.test_id, build)
+    C.add_job(scratch, job)
+    coords = R.job_coords(job.params, scratch.mem) if rectify else None
+    site, flip, data_bits = secded_site(ram, build, job.params, rng, row, camera, coords,
+                                        rewritten)
     stored = secded_code_width(data_bits)
     bits = sorted(int(b) for b in rng.choice(stored, flips, replace=False))
     flip.mask = R.bit_mask(bits)
-    job.inject = R.inject([flip], job.params, build)
+    job.inject = R.inject([flip], job.params, build, scratch.mem)
     corr, uncorr = R.counts(job.inject)
 
-    scratch = C.Case(test.test_id, build)
-    C.add_job(scratch, job)
     clean = M.run_job(job.params, scratch.mem.copy(), build, write=False)
     damaged = M.run_job(job.params, scratch.mem.copy(), build, inject=job.inject, write=False)
     if flips == 1:
@@ -731,6 +886,19 @@ TESTS = [
     _bypass("TOP-PRF-04", 640, 480, 128, ["REQ-PERF-01", "REQ-FUN-05"],
             tags=["rectify", "perf", "long"], seed=44, memory=THROUGHPUT, perf=8.5, odd=False,
             rectify=1, scene="terrain_640_8_radial"),
+    _bypass("TOP-PRF-05", 640, 480, 32, ["REQ-PERF-02", "REQ-FUN-05"],
+            tags=["rectify", "perf", "long"], seed=45, memory=THROUGHPUT, perf=2.3, odd=False,
+            rectify=1, scene="terrain_640_8"),
+    _bypass("TOP-PRF-06", 640, 480, 32, ["REQ-PERF-02", "REQ-FUN-05"],
+            tags=["rectify", "perf", "long"], seed=46, memory=THROUGHPUT, perf=2.3, odd=False,
+            rectify=1, scene="terrain_640_8_radial"),
+    _bypass("TOP-PRF-07", 640, 480, 128, ["REQ-PERF-01", "REQ-FUN-05", "REQ-FUN-03"],
+            tags=["rectify", "perf", "long"], seed=47, memory=THROUGHPUT, perf=8.5, odd=False,
+            rectify=1, pix12=1, scene="terrain_640_12"),
+    # measured only: the requirements set no figure at width 1024
+    _bypass("TOP-PRF-08", 1024, 480, 32, ["REQ-FUN-05"], tags=["rectify", "perf", "long"],
+            seed=48, memory=THROUGHPUT, perf=0.0, odd=False, rectify=1, pix12=1,
+            grid="radial"),
 
     # features that land later
     _bypass("TOP-WIN-01", 97, 12, 32, ["REQ-FUN-04"], tags=["window"], seed=51, window=3),
@@ -743,6 +911,13 @@ TESTS = [
     _bypass("TOP-RCT-03", 200, 20, 32, ["REQ-FUN-05", "REQ-FUN-03"], tags=["rectify"],
             seed=63, rectify=1, pix12=1, grid="radial", memory=STRESS),
     _bypass("TOP-RCT-04", 1024, 8, 32, ["REQ-FUN-05"], tags=["rectify"], seed=64, rectify=1),
+    _bypass("TOP-RCT-05", 333, 24, 64, ["REQ-FUN-05", "REQ-MEM-03"], tags=["rectify"],
+            seed=65, rectify=1, grid="outside", window=3),
+    Test("TOP-RCT-06", ["REQ-FUN-05", "REQ-FUN-03", "REQ-MEM-04"], gen_thrash,
+         tags=["rectify"], seed=66,
+         args=dict(w=256, h=40, d=32, pix12=1, grid="zigzag", window=5)),
+    Test("TOP-RCT-07", ["REQ-FUN-05", "REQ-JOB-02", "REQ-MEM-04"], gen_late_prefetch,
+         tags=["rectify"], seed=67),
     Test("TOP-QUE-01", ["REQ-JOB-01", "REQ-JOB-02"], gen_queue, tags=["queue"], seed=71),
     Test("TOP-QUE-02", ["REQ-JOB-01", "REQ-JOB-02", "REQ-JOB-03", "REQ-REG-02"],
          gen_full_abort, tags=["queue", "abort", "negative"], seed=72),
@@ -751,6 +926,8 @@ TESTS = [
          args=dict(bursts=30, queued=3)),
     Test("TOP-ABT-03", ["REQ-JOB-03", "REQ-REG-02"], gen_abort_idle,
          tags=["abort", "negative"], seed=83),
+    Test("TOP-ABT-04", ["REQ-JOB-03", "REQ-FUN-05"], gen_abort_fills,
+         tags=["abort", "rectify", "negative"], seed=84),
     Test("TOP-ERR-01", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=91,
          args=dict(channel="rd", resp=C.RESP_SLVERR)),
     Test("TOP-ERR-02", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=92,
@@ -786,6 +963,21 @@ TESTS = [
     Test("TOP-ECC-%02d" % (13 + k), ["REQ-ECC-02"], gen_secded, tags=["secded", "negative"],
          seed=131 + k, args=dict(ram=ram, flips=2, camera=1))
     for k, ram in enumerate(("cache", "pixline", "desc"))
+] + [
+    # cache data in cache mode: the word is read by every coordinate that uses it
+    # until its line is refilled
+    Test("TOP-ECC-16", ["REQ-ECC-01", "REQ-FUN-05"], gen_secded, tags=["secded", "rectify"],
+         seed=136, args=dict(ram="cache", flips=1, rectify=1)),
+    Test("TOP-ECC-17", ["REQ-ECC-02", "REQ-FUN-05"], gen_secded,
+         tags=["secded", "rectify", "negative"], seed=137,
+         args=dict(ram="cache", flips=2, rectify=1)),
+    Test("TOP-ECC-18", ["REQ-ECC-02", "REQ-FUN-05", "REQ-FUN-03"], gen_secded,
+         tags=["secded", "rectify", "negative"], seed=138,
+         args=dict(ram="cache", flips=2, rectify=1, pix12=1, camera=1, grid="zigzag",
+                   size=(256, 40), rewritten=True)),
+    Test("TOP-ECC-19", ["REQ-ECC-01", "REQ-FUN-05"], gen_secded, tags=["secded", "rectify"],
+         seed=139, args=dict(ram="cache", flips=1, rectify=1, pix12=1, grid="zigzag",
+                             size=(256, 40), rewritten=True)),
 ] + [
     Test("TOP-ACC-01", ["REQ-ACC-01"], gen_accuracy, tags=["accuracy", "long"], seed=121,
          args=dict(scene="terrain_320_8", limits=dict(within=0.95, density=0.90))),
