@@ -383,7 +383,11 @@ Every case runs once with latency 1 to 8, 20% response gaps, 30% output
 back-pressure and 20% coordinate gaps. rotate12, thrash8, identity8 and wide12
 run again with latency 100 to 250, so that four fills are outstanding with
 hits under them. scatter12 is cut by ``job_clear`` and wide12 by reset in
-mid-fill, and each is followed by a checked job. Both streaming and cache runs
+mid-fill, and each is followed by a checked job. The testbench counts the
+lookup cycles stalled by a pending victim, by a used victim and by four
+outstanding fills, and the pushes made while four fills are outstanding, and
+fails the run when one of them stays at zero (each was above 3,000 in the
+last run). Both streaming and cache runs
 take about 5 seconds in the simulator.
 
 .. list-table::

@@ -249,6 +249,22 @@ module tb_asg_rcache;
     end
   end
 
+  // SCENARIO COUNTS
+  // Stall causes and hits under four outstanding fills, taken from inside the
+  // unit, so the run shows that it reached them.
+  int stall_pending = 0;
+  int stall_referenced = 0;
+  int stall_fills = 0;
+  int push_under_four = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_tag.s_tap_valid && dut.u_tag.op_miss != 0) begin
+      if (dut.u_tag.fill_full) stall_fills++;
+      else if (dut.u_tag.pending_reg[dut.u_tag.victim_line]) stall_pending++;
+      else if (dut.u_tag.referenced[dut.u_tag.victim_line]) stall_referenced++;
+    end
+    if (rst_n && dut.u_tag.push && dut.u_tag.fill_full) push_under_four++;
+  end
+
   // COORDINATE DRIVER
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
@@ -669,6 +685,13 @@ module tb_asg_rcache;
     run_job(65, 8, 1'b0, 65, 32'h0000_0003, 0, 0);
     run_job(64, 8, 1'b0, 64, 32'h0000_0400, 0, 0);
 
+    $display("lookup stalls: %0d on a pending victim, %0d on a used victim, %0d on four fills; %0d pushes under four fills",
+             stall_pending, stall_referenced, stall_fills, push_under_four);
+    if (stall_pending == 0 || stall_referenced == 0 || stall_fills == 0 || push_under_four == 0)
+      begin
+      $error("a cache scenario was not reached");
+      errors++;
+    end
     if (errors != 0) $fatal(1, "FAIL tb_asg_rcache: %0d errors", errors);
     $display("PASS tb_asg_rcache");
     $finish;
