@@ -763,8 +763,8 @@ Against the integrated RTL, the default run passes every test of the first
 set, the windows, the queue, abort, bus errors, every illegal response and
 the drain timeout. The tests still listed in ``dv/known_issues.txt`` are:
 
-- rectification (TOP-RCT, TOP-PRF-03, 04, TOP-ACC-03), because the cache
-  mode of asg_rcache is not built;
+- the rectified thrash jobs (TOP-RCT-06, TOP-ECC-18, 19), whose interrupt
+  wait is shorter than their strip fills take at the read credit;
 - SECDED injection into the grid rows (TOP-ECC-09, 10), which are read only
   with rectification.
 

@@ -48,7 +48,8 @@ Ports
    * - m_req_*
      - out
      - 32 + 13
-     - one request per row, address and byte count
+     - one request per image row (streaming) or strip row (cache mode),
+       address and byte count
    * - s_rsp_valid, s_rsp_data, s_rsp_last
      - in
      - 1, 64, 1
@@ -455,11 +456,25 @@ and 25% back-pressure and gaps:
      - 32
      - 2.018
      - 2.3
+   * - TOP-PRF-06
+     - 8-bit, radial
+     - 32
+     - 2.025
+     - 2.3
    * - TOP-PRF-04
      - 8-bit, radial
      - 128
      - 8.025
      - 8.5
+   * - TOP-PRF-07
+     - 12-bit, identity
+     - 128
+     - 8.023
+     - 8.5
+
+At width 1024 a 12-bit band fills the whole cache, and TOP-PRF-08 (1024 x 480,
+12-bit, radial, D = 32, no limit in the requirements) measured 7.818 cycles
+per pixel.
 
 The bound checkers (``dv/sva/asg_rcache_sva.sv``) check the request, response,
 coordinate and pixel handshakes, the credit balance, the response last marker
