@@ -6,38 +6,38 @@ module asg_rcache_data #(
     parameter BANK_W     = 2,
     parameter ADDR_W     = $clog2(BANK_WORDS)
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
-    input  wire                                 job_clear,
-    input  wire                                 cache_mode,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   job_clear,
+    input  wire                                   cache_mode,
     // response words from the read manager
-    input  wire                                 s_rsp_valid,
-    input  wire [          `ASG_AXI_DATA_W-1:0] s_rsp_data,
-    output wire                                 m_rsp_credit,
+    input  wire                                   s_rsp_valid,
+    input  wire [            `ASG_AXI_DATA_W-1:0] s_rsp_data,
+    output wire                                   m_rsp_credit,
     // landing place of the oldest landed word, advanced by fill_write
-    input  wire [                   BANK_W-1:0] fill_bank,
-    input  wire [                   ADDR_W-1:0] fill_addr,
-    output wire                                 fill_write,
+    input  wire [                     BANK_W-1:0] fill_bank,
+    input  wire [                     ADDR_W-1:0] fill_addr,
+    output wire                                   fill_write,
     // streaming word reads, one bank at a time
-    input  wire                                 s_rd_valid,
-    output wire                                 s_rd_ready,
-    input  wire [                   BANK_W-1:0] s_rd_bank,
-    input  wire [                   ADDR_W-1:0] s_rd_addr,
+    input  wire                                   s_rd_valid,
+    output wire                                   s_rd_ready,
+    input  wire [                     BANK_W-1:0] s_rd_bank,
+    input  wire [                     ADDR_W-1:0] s_rd_addr,
     // streaming read words in request order
-    output wire                                 m_word_valid,
-    input  wire                                 m_word_ready,
-    output wire [          `ASG_AXI_DATA_W-1:0] m_word_data,
-    output wire                                 m_word_poison,
+    output wire                                   m_word_valid,
+    input  wire                                   m_word_ready,
+    output wire [            `ASG_AXI_DATA_W-1:0] m_word_data,
+    output wire                                   m_word_poison,
     // cache quad reads, up to one word per bank
-    input  wire                                 s_quad_valid,
-    output wire                                 s_quad_ready,
-    input  wire [               (1<<BANK_W)-1:0] s_quad_enable,
-    input  wire [ (1<<BANK_W)*ADDR_W-1:0] s_quad_addr,
+    input  wire                                   s_quad_valid,
+    output wire                                   s_quad_ready,
+    input  wire [                (1<<BANK_W)-1:0] s_quad_enable,
+    input  wire [         (1<<BANK_W)*ADDR_W-1:0] s_quad_addr,
     // bank read outputs, two cycles after the read
     output wire [(1<<BANK_W)*`ASG_AXI_DATA_W-1:0] m_bank_data,
-    output wire [               (1<<BANK_W)-1:0] m_bank_uncorr,
-    output wire [              `ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
-    output wire [              `ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
+    output wire [                (1<<BANK_W)-1:0] m_bank_uncorr,
+    output wire [             `ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
+    output wire [             `ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
 );
 
   localparam DATA_W = `ASG_AXI_DATA_W;
@@ -50,43 +50,43 @@ module asg_rcache_data #(
   localparam EVENT_W = 3;
 
   // LANDING BUFFER
-  wire [    DATA_W-1:0] land_head;
-  wire                  land_empty;
+  wire [DATA_W-1:0] land_head;
+  wire land_empty;
   wire [LAND_CNT_W-1:0] land_count;
-  wire                  land_urgent;
+  wire land_urgent;
 
   // READ WORD QUEUE
-  reg  [           1:0] live_reg;  // streaming reads in flight that belong to this job
+  reg [1:0] live_reg;  // streaming reads in flight that belong to this job
   wire [WORD_CNT_W-1:0] word_count;
   wire [WORD_CNT_W-1:0] word_committed;
-  wire                  word_space;
-  wire                  word_push;
-  wire                  word_pop;
-  wire                  word_empty;
-  reg  [    DATA_W-1:0] stream_data;
-  reg                   stream_uncorr;
+  wire word_space;
+  wire word_push;
+  wire word_pop;
+  wire word_empty;
+  reg [DATA_W-1:0] stream_data;
+  reg stream_uncorr;
 
   // Both queues are bounded through their counts, so the full flags are spare.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                  land_full;
-  wire                  word_full;
+  wire land_full;
+  wire word_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // BANK PORTS
-  wire                  rd_go;
-  wire                  quad_go;
-  wire                  quad_hits_fill;
-  wire                  wr_go;
-  reg  [     BANKS-1:0] bank_en;
-  reg  [     BANKS-1:0] bank_we;
-  reg  [    ADDR_W-1:0] bank_addr          [0:BANKS-1];
-  wire [    DATA_W-1:0] bank_rdata         [0:BANKS-1];
-  wire [     BANKS-1:0] bank_rvalid;
-  wire [     BANKS-1:0] bank_corr;
-  wire [     BANKS-1:0] bank_uncorr;
-  reg  [   EVENT_W-1:0] corr_sum;
-  reg  [   EVENT_W-1:0] uncorr_sum;
-  integer               k;
+  wire rd_go;
+  wire quad_go;
+  wire quad_hits_fill;
+  wire wr_go;
+  reg [BANKS-1:0] bank_en;
+  reg [BANKS-1:0] bank_we;
+  reg [ADDR_W-1:0] bank_addr[0:BANKS-1];
+  wire [DATA_W-1:0] bank_rdata[0:BANKS-1];
+  wire [BANKS-1:0] bank_rvalid;
+  wire [BANKS-1:0] bank_corr;
+  wire [BANKS-1:0] bank_uncorr;
+  reg [EVENT_W-1:0] corr_sum;
+  reg [EVENT_W-1:0] uncorr_sum;
+  integer k;
 
   // ARBITRATION
   // Landed words take a bank whenever no read wants it, and take it

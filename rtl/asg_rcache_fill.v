@@ -5,31 +5,31 @@ module asg_rcache_fill #(
     parameter COL_W  = 4,
     parameter BAND_W = 9
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          job_start,
-    input  wire                          job_clear,
-    input  wire [       `ASG_ADDR_W-1:0] par_addr,
-    input  wire [     `ASG_STRIDE_W-1:0] par_stride,
-    input  wire [      `ASG_WIDTH_W-1:0] par_width,
-    input  wire [     `ASG_HEIGHT_W-1:0] par_height,
-    input  wire                          par_pix12,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        job_start,
+    input  wire                        job_clear,
+    input  wire [     `ASG_ADDR_W-1:0] par_addr,
+    input  wire [   `ASG_STRIDE_W-1:0] par_stride,
+    input  wire [    `ASG_WIDTH_W-1:0] par_width,
+    input  wire [   `ASG_HEIGHT_W-1:0] par_height,
+    input  wire                        par_pix12,
     // allocations from the lookup stage
-    input  wire                          s_alloc_valid,
-    input  wire [                   3:0] s_alloc_line,
-    input  wire [      COL_W+BAND_W-1:0] s_alloc_key,
-    output wire                          fill_full,
+    input  wire                        s_alloc_valid,
+    input  wire [                 3:0] s_alloc_line,
+    input  wire [    COL_W+BAND_W-1:0] s_alloc_key,
+    output wire                        fill_full,
     // row requests
-    output wire                          m_req_valid,
-    input  wire                          m_req_ready,
-    output wire [       `ASG_ADDR_W-1:0] m_req_addr,
-    output wire [  `ASG_REQ_BYTES_W-1:0] m_req_bytes,
+    output wire                        m_req_valid,
+    input  wire                        m_req_ready,
+    output wire [     `ASG_ADDR_W-1:0] m_req_addr,
+    output wire [`ASG_REQ_BYTES_W-1:0] m_req_bytes,
     // landing place of the next response word
-    output wire [                   1:0] fill_bank,
-    output wire [                   8:0] fill_addr,
-    input  wire                          fill_write,
-    output wire                          fill_done,
-    output wire [                   3:0] fill_done_line
+    output wire [                 1:0] fill_bank,
+    output wire [                 8:0] fill_addr,
+    input  wire                        fill_write,
+    output wire                        fill_done,
+    output wire [                 3:0] fill_done_line
 );
 
   localparam KEY_W = COL_W + BAND_W;
@@ -43,16 +43,16 @@ module asg_rcache_fill #(
   localparam STRIP_BYTES_LOG = 7;
 
   // FILL QUEUE
-  reg  [           3:0] line_reg     [0:FILLS-1];
-  reg  [     KEY_W-1:0] key_reg      [0:FILLS-1];
-  reg  [           2:0] last_row_reg [0:FILLS-1];  // strip rows requested, minus one
-  reg  [           2:0] first_row_reg[0:FILLS-1];  // strip row of the first row requested
-  reg  [           3:0] last_word_reg[0:FILLS-1];  // words of a strip row, minus one
-  reg  [     PTR_W-1:0] alloc_ptr_reg;
-  reg  [     PTR_W-1:0] req_ptr_reg;
-  reg  [     PTR_W-1:0] land_ptr_reg;
-  wire [     PTR_W-1:0] outstanding;
-  wire                  req_waiting;
+  reg  [      3:0] line_reg      [0:FILLS-1];
+  reg  [KEY_W-1:0] key_reg       [0:FILLS-1];
+  reg  [      2:0] last_row_reg  [0:FILLS-1];  // strip rows requested, minus one
+  reg  [      2:0] first_row_reg [0:FILLS-1];  // strip row of the first row requested
+  reg  [      3:0] last_word_reg [0:FILLS-1];  // words of a strip row, minus one
+  reg  [PTR_W-1:0] alloc_ptr_reg;
+  reg  [PTR_W-1:0] req_ptr_reg;
+  reg  [PTR_W-1:0] land_ptr_reg;
+  wire [PTR_W-1:0] outstanding;
+  wire             req_waiting;
 
   // REQUEST SEQUENCE
   localparam [1:0] REQ_IDLE = 2'd0;
@@ -60,46 +60,46 @@ module asg_rcache_fill #(
   localparam [1:0] REQ_ADDRESS = 2'd2;
   localparam [1:0] REQ_ROWS = 2'd3;
 
-  reg  [           1:0] req_state_reg;
-  reg  [           1:0] req_state_next;
-  reg  [     Y_W-1:0]   first_y_reg;
-  reg  [   COL_W-1:0]   col_reg;
-  reg  [PRODUCT_W-1:0]  product_low_reg;  // y STRIDE in two halves of the stride
-  reg  [PRODUCT_W-1:0]  product_high_reg;
-  reg  [`ASG_ADDR_W-1:0] row_addr_reg;
-  reg  [           2:0] rows_left_reg;
+  reg  [                 1:0] req_state_reg;
+  reg  [                 1:0] req_state_next;
+  reg  [             Y_W-1:0] first_y_reg;
+  reg  [           COL_W-1:0] col_reg;
+  reg  [       PRODUCT_W-1:0] product_low_reg;  // y STRIDE in two halves of the stride
+  reg  [       PRODUCT_W-1:0] product_high_reg;
+  reg  [     `ASG_ADDR_W-1:0] row_addr_reg;
+  reg  [                 2:0] rows_left_reg;
   reg  [`ASG_REQ_BYTES_W-1:0] bytes_reg;
-  wire                  req_accept;
-  wire                  fill_requested;
-  wire [     KEY_W-1:0] setup_key;
-  wire [   COL_W-1:0]   setup_col;
-  wire [  BAND_W-1:0]   setup_band;
-  wire [    WIDE_W-1:0] col_wide;
-  wire [    WIDE_W-1:0] band_top;  // 8 b, the first row of the band before the stagger
-  wire [    WIDE_W-1:0] stagger;
-  wire [    WIDE_W-1:0] first_y;
-  wire [    WIDE_W-1:0] last_y;
-  wire [    WIDE_W-1:0] height_last;
-  wire [    WIDE_W-1:0] row_bytes;
-  wire [    WIDE_W-1:0] strip_start;
-  wire [    WIDE_W-1:0] strip_bytes;
+  wire                        req_accept;
+  wire                        fill_requested;
+  wire [           KEY_W-1:0] setup_key;
+  wire [           COL_W-1:0] setup_col;
+  wire [          BAND_W-1:0] setup_band;
+  wire [          WIDE_W-1:0] col_wide;
+  wire [          WIDE_W-1:0] band_top;  // 8 b, the first row of the band before the stagger
+  wire [          WIDE_W-1:0] stagger;
+  wire [          WIDE_W-1:0] first_y;
+  wire [          WIDE_W-1:0] last_y;
+  wire [          WIDE_W-1:0] height_last;
+  wire [          WIDE_W-1:0] row_bytes;
+  wire [          WIDE_W-1:0] strip_start;
+  wire [          WIDE_W-1:0] strip_bytes;
   // Both counts fit their fields, so the upper bits are spare.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    WIDE_W-1:0] row_count_less;
-  wire [    WIDE_W-1:0] word_count_less;
+  wire [          WIDE_W-1:0] row_count_less;
+  wire [          WIDE_W-1:0] word_count_less;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // LANDING
-  reg  [           2:0] land_row_reg;
-  reg  [           3:0] land_word_reg;
-  wire [     PTR_W-2:0] land_index;
-  wire [           2:0] land_strip_row;
-  wire                  land_row_end;
-  wire                  land_fill_end;
+  reg  [                 2:0] land_row_reg;
+  reg  [                 3:0] land_word_reg;
+  wire [           PTR_W-2:0] land_index;
+  wire [                 2:0] land_strip_row;
+  wire                        land_row_end;
+  wire                        land_fill_end;
 
   // FILL QUEUE
   assign outstanding = alloc_ptr_reg - land_ptr_reg;
-  assign fill_full = (outstanding == FILLS[PTR_W-1:0]);
+  assign fill_full   = (outstanding == FILLS[PTR_W-1:0]);
   assign req_waiting = (req_ptr_reg != alloc_ptr_reg);
 
   always @(posedge clk) begin
@@ -180,9 +180,9 @@ module asg_rcache_fill #(
 
   always @(posedge clk) begin
     if (req_state_reg == REQ_IDLE && req_waiting) begin
-      first_y_reg <= first_y[Y_W-1:0];
-      col_reg     <= setup_col;
-      bytes_reg   <= strip_bytes[`ASG_REQ_BYTES_W-1:0];
+      first_y_reg                           <= first_y[Y_W-1:0];
+      col_reg                               <= setup_col;
+      bytes_reg                             <= strip_bytes[`ASG_REQ_BYTES_W-1:0];
       last_row_reg[req_ptr_reg[PTR_W-2:0]]  <= row_count_less[2:0];
       first_row_reg[req_ptr_reg[PTR_W-2:0]] <= (band_top < stagger) ? stagger[2:0] : 3'd0;
       last_word_reg[req_ptr_reg[PTR_W-2:0]] <= word_count_less[3:0];
@@ -203,7 +203,7 @@ module asg_rcache_fill #(
   end
 
   assign m_req_valid = (req_state_reg == REQ_ROWS);
-  assign m_req_addr  = row_addr_reg;
+  assign m_req_addr = row_addr_reg;
   assign m_req_bytes = bytes_reg;
 
   // LANDING

@@ -21,7 +21,7 @@ module asg_rcache_quad #(
     output wire                         m_quad_valid,
     input  wire                         m_quad_ready,
     output wire [                  3:0] m_quad_enable,
-    output wire [                4*9-1:0] m_quad_addr,
+    output wire [              4*9-1:0] m_quad_addr,
     input  wire [4*`ASG_AXI_DATA_W-1:0] s_bank_data,
     input  wire [                  3:0] s_bank_uncorr,
     // pixels
@@ -48,66 +48,66 @@ module asg_rcache_quad #(
   localparam [WEIGHT_W-1:0] WEIGHT_ONE = 16;
 
   // LOOKUP QUEUE
-  wire [    ENTRY_W-1:0] head;
-  wire                   queue_empty;
-  wire                   queue_full;
+  wire [ENTRY_W-1:0] head;
+  wire queue_empty;
+  wire queue_full;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [QUEUE_CNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [            3:0] head_fx;
-  wire [            3:0] head_fy;
-  wire                   head_poison;
-  wire                   head_eol;
-  wire                   head_eof;
-  wire [      4*TAP_W-1:0] head_taps;
-  reg  [            3:0] head_used;
-  reg  [            7:0] head_bank;  // bank of each tap
-  reg  [           11:0] head_lane;
-  reg  [            3:0] quad_enable;
-  reg  [          4*9-1:0] quad_addr;
-  reg  [           15:0] head_lines;
-  reg  [            3:0] tap_line;
-  reg  [            2:0] tap_row;
-  reg  [            3:0] tap_word;
-  reg  [            1:0] tap_bank;
-  wire                   issue;
+  wire [3:0] head_fx;
+  wire [3:0] head_fy;
+  wire head_poison;
+  wire head_eol;
+  wire head_eof;
+  wire [4*TAP_W-1:0] head_taps;
+  reg [3:0] head_used;
+  reg [7:0] head_bank;  // bank of each tap
+  reg [11:0] head_lane;
+  reg [3:0] quad_enable;
+  reg [4*9-1:0] quad_addr;
+  reg [15:0] head_lines;
+  reg [3:0] tap_line;
+  reg [2:0] tap_row;
+  reg [3:0] tap_word;
+  reg [1:0] tap_bank;
+  wire issue;
 
   // READ PIPELINE
-  reg  [     STAGES-1:0] stage_valid_reg;
-  reg  [            7:0] bank_reg     [0:1];
-  reg  [           11:0] lane_reg     [0:1];
-  reg  [            3:0] used_reg     [0:1];
-  reg  [            3:0] fx_reg       [0:3];
-  reg  [            3:0] fy_reg       [0:3];
-  reg  [            2:0] flags_reg    [0:3];  // poison, eol, eof
-  reg  [            3:0] bad;
-  reg  [    4*PIX_W-1:0] tap_value;
-  reg  [DATA_W+HALF_W-1:0] tap_data;  // word padded for the last byte lane
+  reg [STAGES-1:0] stage_valid_reg;
+  reg [7:0] bank_reg[0:1];
+  reg [11:0] lane_reg[0:1];
+  reg [3:0] used_reg[0:1];
+  reg [3:0] fx_reg[0:3];
+  reg [3:0] fy_reg[0:3];
+  reg [2:0] flags_reg[0:3];  // poison, eol, eof
+  reg [3:0] bad;
+  reg [4*PIX_W-1:0] tap_value;
+  reg [DATA_W+HALF_W-1:0] tap_data;  // word padded for the last byte lane
   // A 12-bit pixel takes 12 bits of its halfword.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [     HALF_W-1:0] tap_half;
+  reg [HALF_W-1:0] tap_half;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [    4*PIX_W-1:0] value_reg;
-  reg  [          SUM_W-1:0] row_sum_reg  [0:1];
-  wire [          SUM_W-1:0] row_sum      [0:1];
-  wire [          WEIGHT_W-1:0] low_weight;
-  wire [          WEIGHT_W-1:0] high_weight;
+  reg [4*PIX_W-1:0] value_reg;
+  reg [SUM_W-1:0] row_sum_reg[0:1];
+  wire [SUM_W-1:0] row_sum[0:1];
+  wire [WEIGHT_W-1:0] low_weight;
+  wire [WEIGHT_W-1:0] high_weight;
   // The sum is rounded and shifted, so its low byte and top bits are spare.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    WEIGHT_W+SUM_W-1:0] pix_sum;
+  wire [WEIGHT_W+SUM_W-1:0] pix_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [          PIX_W-1:0] pix_value;
-  wire [    OUT_CNT_W-1:0] in_flight;
-  integer                t;
+  wire [PIX_W-1:0] pix_value;
+  wire [OUT_CNT_W-1:0] in_flight;
+  integer t;
 
   // OUTPUT QUEUE
-  wire [      OUT_W-1:0] out_head;
-  wire                   out_empty;
+  wire [OUT_W-1:0] out_head;
+  wire out_empty;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   out_full;
+  wire out_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [  OUT_CNT_W-1:0] out_count;
-  wire                   out_room;
+  wire [OUT_CNT_W-1:0] out_count;
+  wire out_room;
 
   // LOOKUP QUEUE
   asg_fifo #(
@@ -143,9 +143,9 @@ module asg_rcache_quad #(
       tap_bank = {tap_row[0], tap_word[0]};
       head_bank[t*2+:2] = tap_bank;
       if (head_used[t]) begin
-        quad_enable[tap_bank]      = 1'b1;
-        quad_addr[tap_bank*9+:9]   = {tap_line, tap_row[2:1], tap_word[3:1]};
-        head_lines[tap_line]       = 1'b1;
+        quad_enable[tap_bank]    = 1'b1;
+        quad_addr[tap_bank*9+:9] = {tap_line, tap_row[2:1], tap_word[3:1]};
+        head_lines[tap_line]     = 1'b1;
       end
     end
   end
@@ -226,7 +226,7 @@ module asg_rcache_quad #(
     input [PIX_W-1:0] high;
     reg [WEIGHT_W-1:0] frac_low;
     begin
-      frac_low = WEIGHT_ONE - {1'b0, frac};
+      frac_low   = WEIGHT_ONE - {1'b0, frac};
       weight_sum = frac_low * low + {1'b0, frac} * high;
     end
   endfunction

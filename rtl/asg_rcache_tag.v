@@ -30,7 +30,7 @@ module asg_rcache_tag #(
     // allocations to the fill stage
     output wire                        m_alloc_valid,
     output wire [                 3:0] m_alloc_line,
-    output wire [   COL_W+BAND_W-1:0] m_alloc_key,
+    output wire [    COL_W+BAND_W-1:0] m_alloc_key,
     input  wire                        fill_full,
     input  wire                        fill_done,
     input  wire [                 3:0] fill_done_line,
@@ -54,43 +54,43 @@ module asg_rcache_tag #(
   localparam [1:0] AGE_NEWEST = 2'd3;
 
   // TAG STATE
-  reg  [     LINES-1:0] valid_reg;
-  reg  [     KEY_W-1:0] key_reg     [0:LINES-1];
-  reg  [         1:0] age_reg     [0:LINES-1];  // 0 oldest, 3 newest of the set
-  reg  [     LINES-1:0] pending_reg;  // fill outstanding
-  reg  [     REF_W-1:0] ref_reg     [0:LINES-1];  // queued coordinates using the line
-  reg  [     LINES-1:0] ref_add_reg;  // references of the last push, not yet counted
-  reg  [     LINES-1:0] referenced;
-  reg  [     LINES-1:0] busy;
+  reg [LINES-1:0] valid_reg;
+  reg [KEY_W-1:0] key_reg[0:LINES-1];
+  reg [1:0] age_reg[0:LINES-1];  // 0 oldest, 3 newest of the set
+  reg [LINES-1:0] pending_reg;  // fill outstanding
+  reg [REF_W-1:0] ref_reg[0:LINES-1];  // queued coordinates using the line
+  reg [LINES-1:0] ref_add_reg;  // references of the last push, not yet counted
+  reg [LINES-1:0] referenced;
+  reg [LINES-1:0] busy;
 
   // OPERATIONS
-  reg  [   OPS*KEY_W-1:0] op_key;
-  reg  [       OPS*2-1:0] op_set;
-  reg  [         OPS-1:0] op_enable;
-  reg  [         OPS-1:0] op_hit;
-  reg  [       OPS*2-1:0] op_way;
-  wire [         OPS-1:0] op_miss;
-  reg  [             2:0] cand;
-  reg  [             1:0] cand_set;
-  reg  [       KEY_W-1:0] cand_key;
-  reg  [      SETS*2-1:0] victim_way;
-  reg  [      SETS-1:0] victim_busy;
-  wire [             3:0] victim_line;
-  wire                    single_miss;
-  wire                    alloc_go;
-  wire                    push;
+  reg [OPS*KEY_W-1:0] op_key;
+  reg [OPS*2-1:0] op_set;
+  reg [OPS-1:0] op_enable;
+  reg [OPS-1:0] op_hit;
+  reg [OPS*2-1:0] op_way;
+  wire [OPS-1:0] op_miss;
+  reg [2:0] cand;
+  reg [1:0] cand_set;
+  reg [KEY_W-1:0] cand_key;
+  reg [SETS*2-1:0] victim_way;
+  reg [SETS-1:0] victim_busy;
+  wire [3:0] victim_line;
+  wire single_miss;
+  wire alloc_go;
+  wire push;
 
   // AGE UPDATE
-  reg  [      SETS-1:0] touch;
-  reg  [      SETS*2-1:0] touch_way;
+  reg [SETS-1:0] touch;
+  reg [SETS*2-1:0] touch_way;
 
   // QUEUE ENTRY
-  reg  [   4*TAP_W-1:0] entry_taps;
-  reg  [       LINES-1:0] use_lines;
-  reg  [             3:0] tap_line;
-  integer                 k;
-  integer                 w;
-  integer                 l;
+  reg [4*TAP_W-1:0] entry_taps;
+  reg [LINES-1:0] use_lines;
+  reg [3:0] tap_line;
+  integer k;
+  integer w;
+  integer l;
 
   // OPERATIONS
   // Operations 0 to 3 are the demand lookups of the taps, 4 and 5 the right
@@ -105,7 +105,7 @@ module asg_rcache_tag #(
       for (w = 0; w < WAYS; w = w + 1) begin
         l = op_set[k*2+:2] * WAYS + w;
         if (valid_reg[l] && key_reg[l] == op_key[k*KEY_W+:KEY_W]) begin
-          op_hit[k]       = 1'b1;
+          op_hit[k]      = 1'b1;
           op_way[k*2+:2] = w[1:0];
         end
       end
@@ -176,7 +176,7 @@ module asg_rcache_tag #(
   end
 
   assign m_look_valid = push;
-  assign m_look_data = {s_tap_fx, s_tap_fy, s_tap_poison, s_tap_eol, s_tap_eof, entry_taps};
+  assign m_look_data  = {s_tap_fx, s_tap_fy, s_tap_poison, s_tap_eol, s_tap_eof, entry_taps};
 
   // AGE ORDER
   // A demand hit is made newest in every cycle of its coordinate, not only in
@@ -187,13 +187,13 @@ module asg_rcache_tag #(
     touch_way = {(SETS * 2) {1'b0}};
     for (k = 0; k < SETS; k = k + 1) begin
       if (alloc_go && cand_set == k[1:0]) begin
-        touch[k]           = 1'b1;
+        touch[k]          = 1'b1;
         touch_way[k*2+:2] = victim_way[k*2+:2];
       end
     end
     for (k = 0; k < 4; k = k + 1) begin
       if (s_tap_valid && op_enable[k] && op_hit[k]) begin
-        touch[op_set[k*2+:2]]           = 1'b1;
+        touch[op_set[k*2+:2]]          = 1'b1;
         touch_way[op_set[k*2+:2]*2+:2] = op_way[k*2+:2];
       end
     end

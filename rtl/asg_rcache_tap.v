@@ -6,40 +6,40 @@ module asg_rcache_tap #(
     parameter COL_W     = 4,
     parameter BAND_W    = 9
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          job_start,
-    input  wire                          job_clear,
-    input  wire                          enable,
-    input  wire [      `ASG_WIDTH_W-1:0] par_width,
-    input  wire [     `ASG_HEIGHT_W-1:0] par_height,
-    input  wire                          par_pix12,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        job_start,
+    input  wire                        job_clear,
+    input  wire                        enable,
+    input  wire [    `ASG_WIDTH_W-1:0] par_width,
+    input  wire [   `ASG_HEIGHT_W-1:0] par_height,
+    input  wire                        par_pix12,
     // source coordinates
-    input  wire                          s_coord_valid,
-    output wire                          s_coord_ready,
-    input  wire [      `ASG_COORD_W-1:0] s_coord_sx,
-    input  wire [      `ASG_COORD_W-1:0] s_coord_sy,
-    input  wire                          s_coord_poison,
-    input  wire                          s_coord_eol,
-    input  wire                          s_coord_eof,
+    input  wire                        s_coord_valid,
+    output wire                        s_coord_ready,
+    input  wire [    `ASG_COORD_W-1:0] s_coord_sx,
+    input  wire [    `ASG_COORD_W-1:0] s_coord_sy,
+    input  wire                        s_coord_poison,
+    input  wire                        s_coord_eol,
+    input  wire                        s_coord_eof,
     // taps to the lookup stage
-    output wire                          m_tap_valid,
-    input  wire                          m_tap_ready,
-    output wire [4*(COL_W+BAND_W)-1:0]   m_tap_key,      // strip of each tap, tap 0 lowest
-    output wire [               4*2-1:0] m_tap_set,
-    output wire [               4*3-1:0] m_tap_row,      // strip row
-    output wire [               4*4-1:0] m_tap_word,     // strip word
-    output wire [               4*3-1:0] m_tap_lane,     // byte of the word
-    output wire [                   3:0] m_tap_used,
-    output wire [                   3:0] m_tap_demand,   // used and first of its strip
-    output wire [                   1:0] m_pre_enable,   // right, below
-    output wire [2*(COL_W+BAND_W)-1:0]   m_pre_key,
-    output wire [               2*2-1:0] m_pre_set,
-    output wire [                   3:0] m_tap_fx,
-    output wire [                   3:0] m_tap_fy,
-    output wire                          m_tap_poison,
-    output wire                          m_tap_eol,
-    output wire                          m_tap_eof
+    output wire                        m_tap_valid,
+    input  wire                        m_tap_ready,
+    output wire [4*(COL_W+BAND_W)-1:0] m_tap_key,       // strip of each tap, tap 0 lowest
+    output wire [             4*2-1:0] m_tap_set,
+    output wire [             4*3-1:0] m_tap_row,       // strip row
+    output wire [             4*4-1:0] m_tap_word,      // strip word
+    output wire [             4*3-1:0] m_tap_lane,      // byte of the word
+    output wire [                 3:0] m_tap_used,
+    output wire [                 3:0] m_tap_demand,    // used and first of its strip
+    output wire [                 1:0] m_pre_enable,    // right, below
+    output wire [2*(COL_W+BAND_W)-1:0] m_pre_key,
+    output wire [             2*2-1:0] m_pre_set,
+    output wire [                 3:0] m_tap_fx,
+    output wire [                 3:0] m_tap_fy,
+    output wire                        m_tap_poison,
+    output wire                        m_tap_eol,
+    output wire                        m_tap_eof
 );
 
   localparam KEY_W = COL_W + BAND_W;
@@ -54,89 +54,89 @@ module asg_rcache_tap #(
   localparam WORD_BYTES_LOG = 3;
 
   // COORDINATE FIFO
-  wire [COORD_FIFO_W-1:0] coord_head;
-  wire                    coord_empty;
-  wire                    coord_full;
-  wire                    coord_pop;
+  wire        [COORD_FIFO_W-1:0] coord_head;
+  wire                           coord_empty;
+  wire                           coord_full;
+  wire                           coord_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [             1:0] coord_count;
+  wire        [             1:0] coord_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [`ASG_COORD_W-1:0] head_sx;
-  wire [`ASG_COORD_W-1:0] head_sy;
-  wire                    head_poison;
-  wire                    head_eol;
-  wire                    head_eof;
+  wire        [`ASG_COORD_W-1:0] head_sx;
+  wire        [`ASG_COORD_W-1:0] head_sy;
+  wire                           head_poison;
+  wire                           head_eol;
+  wire                           head_eof;
 
   // CLAMP STAGE
-  reg                     clamp_valid_reg;
-  reg  [         X_W-1:0] clamp_x0_reg;
-  reg  [         X_W-1:0] clamp_x1_reg;
-  reg  [         Y_W-1:0] clamp_y0_reg;
-  reg  [         Y_W-1:0] clamp_y1_reg;
-  reg  [             3:0] clamp_fx_reg;
-  reg  [             3:0] clamp_fy_reg;
-  reg                     clamp_poison_reg;
-  reg                     clamp_eol_reg;
-  reg                     clamp_eof_reg;
-  wire                    clamp_load;
-  wire                    clamp_advance;
-  wire signed [WIDE_W-1:0] ix;
-  wire signed [WIDE_W-1:0] iy;
-  wire signed [WIDE_W-1:0] x_last;
-  wire signed [WIDE_W-1:0] y_last;
-  wire [         X_W-1:0] x0;
-  wire [         X_W-1:0] x1;
-  wire [         Y_W-1:0] y0;
-  wire [         Y_W-1:0] y1;
+  reg                            clamp_valid_reg;
+  reg         [         X_W-1:0] clamp_x0_reg;
+  reg         [         X_W-1:0] clamp_x1_reg;
+  reg         [         Y_W-1:0] clamp_y0_reg;
+  reg         [         Y_W-1:0] clamp_y1_reg;
+  reg         [             3:0] clamp_fx_reg;
+  reg         [             3:0] clamp_fy_reg;
+  reg                            clamp_poison_reg;
+  reg                            clamp_eol_reg;
+  reg                            clamp_eof_reg;
+  wire                           clamp_load;
+  wire                           clamp_advance;
+  wire signed [      WIDE_W-1:0] ix;
+  wire signed [      WIDE_W-1:0] iy;
+  wire signed [      WIDE_W-1:0] x_last;
+  wire signed [      WIDE_W-1:0] y_last;
+  wire        [         X_W-1:0] x0;
+  wire        [         X_W-1:0] x1;
+  wire        [         Y_W-1:0] y0;
+  wire        [         Y_W-1:0] y1;
 
   // STRIP STAGE
-  reg                     tap_valid_reg;
-  reg  [     4*KEY_W-1:0] tap_key_reg;
-  reg  [         4*2-1:0] tap_set_reg;
-  reg  [         4*3-1:0] tap_row_reg;
-  reg  [         4*4-1:0] tap_word_reg;
-  reg  [         4*3-1:0] tap_lane_reg;
-  reg  [             3:0] tap_used_reg;
-  reg  [             3:0] tap_demand_reg;
-  reg  [             1:0] pre_enable_reg;
-  reg  [     2*KEY_W-1:0] pre_key_reg;
-  reg  [         2*2-1:0] pre_set_reg;
-  reg  [             3:0] tap_fx_reg;
-  reg  [             3:0] tap_fy_reg;
-  reg                     tap_poison_reg;
-  reg                     tap_eol_reg;
-  reg                     tap_eof_reg;
-  reg                     first_reg;  // no coordinate of the job has passed yet
-  reg  [       KEY_W-1:0] prev_key_reg;  // strip of tap 0 of the previous coordinate
-  wire                    tap_load;
+  reg                            tap_valid_reg;
+  reg         [     4*KEY_W-1:0] tap_key_reg;
+  reg         [         4*2-1:0] tap_set_reg;
+  reg         [         4*3-1:0] tap_row_reg;
+  reg         [         4*4-1:0] tap_word_reg;
+  reg         [         4*3-1:0] tap_lane_reg;
+  reg         [             3:0] tap_used_reg;
+  reg         [             3:0] tap_demand_reg;
+  reg         [             1:0] pre_enable_reg;
+  reg         [     2*KEY_W-1:0] pre_key_reg;
+  reg         [         2*2-1:0] pre_set_reg;
+  reg         [             3:0] tap_fx_reg;
+  reg         [             3:0] tap_fy_reg;
+  reg                            tap_poison_reg;
+  reg                            tap_eol_reg;
+  reg                            tap_eof_reg;
+  reg                            first_reg;  // no coordinate of the job has passed yet
+  reg         [       KEY_W-1:0] prev_key_reg;  // strip of tap 0 of the previous coordinate
+  wire                           tap_load;
 
   // STRIP GEOMETRY
-  reg  [     4*KEY_W-1:0] key;
-  reg  [         4*2-1:0] set;
-  reg  [         4*3-1:0] row;
-  reg  [         4*4-1:0] word;
-  reg  [         4*3-1:0] lane;
-  reg  [             3:0] used;
-  reg  [             3:0] demand;
-  reg  [             1:0] pre_enable;
-  reg  [     2*KEY_W-1:0] pre_key;
-  reg  [         2*2-1:0] pre_set;
-  reg  [      WIDE_W-1:0] tap_x;
-  reg  [      WIDE_W-1:0] tap_y;
-  reg  [      WIDE_W-1:0] tap_byte;
+  reg         [     4*KEY_W-1:0] key;
+  reg         [         4*2-1:0] set;
+  reg         [         4*3-1:0] row;
+  reg         [         4*4-1:0] word;
+  reg         [         4*3-1:0] lane;
+  reg         [             3:0] used;
+  reg         [             3:0] demand;
+  reg         [             1:0] pre_enable;
+  reg         [     2*KEY_W-1:0] pre_key;
+  reg         [         2*2-1:0] pre_set;
+  reg         [      WIDE_W-1:0] tap_x;
+  reg         [      WIDE_W-1:0] tap_y;
+  reg         [      WIDE_W-1:0] tap_byte;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [      WIDE_W-1:0] tap_col;
+  reg         [      WIDE_W-1:0] tap_col;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [      WIDE_W-1:0] tap_rowpos;
-  reg  [      WIDE_W-1:0] first_byte;
-  reg  [      WIDE_W-1:0] first_col;
-  reg  [      WIDE_W-1:0] right_col;
-  reg  [      WIDE_W-1:0] right_rowpos;
-  reg  [      WIDE_W-1:0] below_limit;
-  wire [      WIDE_W-1:0] row_bytes;
-  wire [      WIDE_W-1:0] height_wide;
-  integer                 t;
-  integer                 s;
+  reg         [      WIDE_W-1:0] tap_rowpos;
+  reg         [      WIDE_W-1:0] first_byte;
+  reg         [      WIDE_W-1:0] first_col;
+  reg         [      WIDE_W-1:0] right_col;
+  reg         [      WIDE_W-1:0] right_rowpos;
+  reg         [      WIDE_W-1:0] below_limit;
+  wire        [      WIDE_W-1:0] row_bytes;
+  wire        [      WIDE_W-1:0] height_wide;
+  integer                        t;
+  integer                        s;
 
   // COORDINATE FIFO
   // Two entries keep the ready of the coordinate port off the lookup logic.
@@ -259,7 +259,9 @@ module asg_rcache_tap #(
       tap_byte = par_pix12 ? (tap_x << 1) : tap_x;
       tap_col = tap_byte >> STRIP_BYTES_LOG;
       tap_rowpos = tap_y + {{(WIDE_W - 3) {1'b0}}, tap_col[2:0]};
-      key[t*KEY_W+:KEY_W] = {tap_col[COL_W-1:0], tap_rowpos[BAND_W+STRIP_ROWS_LOG-1:STRIP_ROWS_LOG]};
+      key[t*KEY_W+:KEY_W] = {
+        tap_col[COL_W-1:0], tap_rowpos[BAND_W+STRIP_ROWS_LOG-1:STRIP_ROWS_LOG]
+      };
       set[t*2+:2] = tap_col[1:0] + {tap_rowpos[STRIP_ROWS_LOG], 1'b0};
       row[t*3+:3] = tap_rowpos[STRIP_ROWS_LOG-1:0];
       word[t*4+:4] = tap_byte[STRIP_BYTES_LOG-1:WORD_BYTES_LOG];
@@ -291,8 +293,9 @@ module asg_rcache_tap #(
     right_rowpos = {{(WIDE_W - Y_W) {1'b0}}, clamp_y0_reg}
                    + {{(WIDE_W - 3) {1'b0}}, right_col[2:0]};
     below_limit = height_wide - 1'b1 + {{(WIDE_W - 3) {1'b0}}, first_col[2:0]};
-    pre_key[0+:KEY_W] = {right_col[COL_W-1:0],
-                         right_rowpos[BAND_W+STRIP_ROWS_LOG-1:STRIP_ROWS_LOG]};
+    pre_key[0+:KEY_W] = {
+      right_col[COL_W-1:0], right_rowpos[BAND_W+STRIP_ROWS_LOG-1:STRIP_ROWS_LOG]
+    };
     pre_key[KEY_W+:KEY_W] = {key[BAND_W+:COL_W], key[BAND_W-1:0] + 1'b1};
     pre_set[1:0] = right_col[1:0] + {right_rowpos[STRIP_ROWS_LOG], 1'b0};
     pre_set[3:2] = set[1:0] + 2'd2;
