@@ -258,10 +258,61 @@ counters off the lookup path, and a line counts as used meanwhile. The count
 falls when the coordinate's quad read is issued.
 
 A queue entry is 67 bits: line, strip row, word and byte lane of each tap,
-the two fractions, and the poison, eol and eof bits of the coordinate. The
-lookup queue is 32 entries of flops (2,144 bits, under the 4,096 bits from
-which arrays go to SRAM macros). With one pixel per two cycles it covers 64
-cycles of a fill that was not prefetched.
+the two fractions, and the poison, eol and eof bits of the coordinate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line state (16 lines)
+     - Bits
+     - Set by
+     - Cleared by
+   * - valid
+     - 1
+     - allocation
+     - job start, job_clear, reset
+   * - strip key (c, b)
+     - 4 + 9 at the default build
+     - allocation
+     - not cleared
+   * - fill outstanding
+     - 1
+     - allocation
+     - last word of its fill stored
+   * - age in the set
+     - 2
+     - allocation or demand hit (newest)
+     - reset to the way number at job start
+   * - queued coordinates using the line
+     - 6
+     - push (one cycle late)
+     - quad read of the coordinate
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Entries x bits
+     - Storage
+   * - coordinate FIFO
+     - 2 x 35
+     - flops
+   * - lookup queue
+     - 32 x 67
+     - flops (2,144 bits, under the 4,096 bits from which arrays go to SRAM
+       macros)
+   * - fill queue
+     - 4 x 27
+     - flops
+   * - landing buffer
+     - 4 x 64
+     - flops, at most 2 used
+   * - output queue
+     - 8 x 15
+     - flops
+
+With one pixel per two cycles the lookup queue covers 64 cycles of a fill
+that was not prefetched.
 
 Fill stage
 ~~~~~~~~~~
