@@ -19,9 +19,9 @@ module asg_rcache_tag #(
     input  wire [             4*3-1:0] s_tap_lane,
     input  wire [                 3:0] s_tap_used,
     input  wire [                 3:0] s_tap_demand,
-    input  wire [                 1:0] s_pre_enable,
-    input  wire [2*(COL_W+BAND_W)-1:0] s_pre_key,
-    input  wire [             2*2-1:0] s_pre_set,
+    input  wire [                 1:0] s_prefetch_enable,
+    input  wire [2*(COL_W+BAND_W)-1:0] s_prefetch_key,
+    input  wire [             2*2-1:0] s_prefetch_set,
     input  wire [                 3:0] s_tap_fx,
     input  wire [                 3:0] s_tap_fy,
     input  wire                        s_tap_poison,
@@ -70,9 +70,9 @@ module asg_rcache_tag #(
   reg [OPS-1:0] op_hit;
   reg [OPS*2-1:0] op_way;
   wire [OPS-1:0] op_miss;
-  reg [2:0] cand;
-  reg [1:0] cand_set;
-  reg [KEY_W-1:0] cand_key;
+  reg [2:0] candidate;
+  reg [1:0] candidate_set;
+  reg [KEY_W-1:0] candidate_key;
   reg [SETS*2-1:0] victim_way;
   reg [SETS-1:0] victim_busy;
   wire [3:0] victim_line;
@@ -96,9 +96,9 @@ module asg_rcache_tag #(
   // Operations 0 to 3 are the demand lookups of the taps, 4 and 5 the right
   // and the lower prefetch, in the order in which they may allocate.
   always @(*) begin
-    op_key    = {s_pre_key, s_tap_key};
-    op_set    = {s_pre_set, s_tap_set};
-    op_enable = {s_pre_enable, s_tap_demand};
+    op_key    = {s_prefetch_key, s_tap_key};
+    op_set    = {s_prefetch_set, s_tap_set};
+    op_enable = {s_prefetch_enable, s_tap_demand};
     op_hit    = {OPS{1'b0}};
     op_way    = {(OPS * 2) {1'b0}};
     for (k = 0; k < OPS; k = k + 1) begin
@@ -136,25 +136,25 @@ module asg_rcache_tag #(
   // ALLOCATION
   // One line per cycle, for the first operation that misses.
   always @(*) begin
-    cand = 3'd0;
+    candidate = 3'd0;
     for (k = OPS - 1; k >= 0; k = k - 1) begin
       if (op_miss[k]) begin
-        cand = k[2:0];
+        candidate = k[2:0];
       end
     end
-    cand_set = op_set[cand*2+:2];
-    cand_key = op_key[cand*KEY_W+:KEY_W];
+    candidate_set = op_set[candidate*2+:2];
+    candidate_key = op_key[candidate*KEY_W+:KEY_W];
   end
 
-  assign victim_line = {cand_set, victim_way[cand_set*2+:2]};
+  assign victim_line = {candidate_set, victim_way[candidate_set*2+:2]};
   assign single_miss = ((op_miss & (op_miss - 1'b1)) == {OPS{1'b0}});
-  assign alloc_go = s_tap_valid & (|op_miss) & ~victim_busy[cand_set] & ~fill_full;
+  assign alloc_go = s_tap_valid & (|op_miss) & ~victim_busy[candidate_set] & ~fill_full;
   assign push = s_tap_valid & m_look_ready & (~(|op_miss) | (alloc_go & single_miss));
   assign s_tap_ready = push;
 
   assign m_alloc_valid = alloc_go;
   assign m_alloc_line = victim_line;
-  assign m_alloc_key = cand_key;
+  assign m_alloc_key = candidate_key;
   assign cache_miss = alloc_go;
 
   // QUEUE ENTRY
@@ -186,7 +186,7 @@ module asg_rcache_tag #(
     touch     = {SETS{1'b0}};
     touch_way = {(SETS * 2) {1'b0}};
     for (k = 0; k < SETS; k = k + 1) begin
-      if (alloc_go && cand_set == k[1:0]) begin
+      if (alloc_go && candidate_set == k[1:0]) begin
         touch[k]          = 1'b1;
         touch_way[k*2+:2] = victim_way[k*2+:2];
       end
@@ -237,7 +237,7 @@ module asg_rcache_tag #(
 
   always @(posedge clk) begin
     if (alloc_go) begin
-      key_reg[victim_line] <= cand_key;
+      key_reg[victim_line] <= candidate_key;
     end
   end
 

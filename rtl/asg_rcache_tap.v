@@ -25,16 +25,16 @@ module asg_rcache_tap #(
     // taps to the lookup stage
     output wire                        m_tap_valid,
     input  wire                        m_tap_ready,
-    output wire [4*(COL_W+BAND_W)-1:0] m_tap_key,       // strip of each tap, tap 0 lowest
+    output wire [4*(COL_W+BAND_W)-1:0] m_tap_key,          // strip of each tap, tap 0 lowest
     output wire [             4*2-1:0] m_tap_set,
-    output wire [             4*3-1:0] m_tap_row,       // strip row
-    output wire [             4*4-1:0] m_tap_word,      // strip word
-    output wire [             4*3-1:0] m_tap_lane,      // byte of the word
+    output wire [             4*3-1:0] m_tap_row,          // strip row
+    output wire [             4*4-1:0] m_tap_word,         // strip word
+    output wire [             4*3-1:0] m_tap_lane,         // byte of the word
     output wire [                 3:0] m_tap_used,
-    output wire [                 3:0] m_tap_demand,    // used and first of its strip
-    output wire [                 1:0] m_pre_enable,    // right, below
-    output wire [2*(COL_W+BAND_W)-1:0] m_pre_key,
-    output wire [             2*2-1:0] m_pre_set,
+    output wire [                 3:0] m_tap_demand,       // used and first of its strip
+    output wire [                 1:0] m_prefetch_enable,  // right, below
+    output wire [2*(COL_W+BAND_W)-1:0] m_prefetch_key,
+    output wire [             2*2-1:0] m_prefetch_set,
     output wire [                 3:0] m_tap_fx,
     output wire [                 3:0] m_tap_fy,
     output wire                        m_tap_poison,
@@ -98,9 +98,9 @@ module asg_rcache_tap #(
   reg         [         4*3-1:0] tap_lane_reg;
   reg         [             3:0] tap_used_reg;
   reg         [             3:0] tap_demand_reg;
-  reg         [             1:0] pre_enable_reg;
-  reg         [     2*KEY_W-1:0] pre_key_reg;
-  reg         [         2*2-1:0] pre_set_reg;
+  reg         [             1:0] prefetch_enable_reg;
+  reg         [     2*KEY_W-1:0] prefetch_key_reg;
+  reg         [         2*2-1:0] prefetch_set_reg;
   reg         [             3:0] tap_fx_reg;
   reg         [             3:0] tap_fy_reg;
   reg                            tap_poison_reg;
@@ -118,9 +118,9 @@ module asg_rcache_tap #(
   reg         [         4*3-1:0] lane;
   reg         [             3:0] used;
   reg         [             3:0] demand;
-  reg         [             1:0] pre_enable;
-  reg         [     2*KEY_W-1:0] pre_key;
-  reg         [         2*2-1:0] pre_set;
+  reg         [             1:0] prefetch_enable;
+  reg         [     2*KEY_W-1:0] prefetch_key;
+  reg         [         2*2-1:0] prefetch_set;
   reg         [      WIDE_W-1:0] tap_x;
   reg         [      WIDE_W-1:0] tap_y;
   reg         [      WIDE_W-1:0] tap_byte;
@@ -293,23 +293,23 @@ module asg_rcache_tap #(
     right_rowpos = {{(WIDE_W - Y_W) {1'b0}}, clamp_y0_reg}
                    + {{(WIDE_W - 3) {1'b0}}, right_col[2:0]};
     below_limit = height_wide - 1'b1 + {{(WIDE_W - 3) {1'b0}}, first_col[2:0]};
-    pre_key[0+:KEY_W] = {
+    prefetch_key[0+:KEY_W] = {
       right_col[COL_W-1:0], right_rowpos[BAND_W+STRIP_ROWS_LOG-1:STRIP_ROWS_LOG]
     };
-    pre_key[KEY_W+:KEY_W] = {key[BAND_W+:COL_W], key[BAND_W-1:0] + 1'b1};
-    pre_set[1:0] = right_col[1:0] + {right_rowpos[STRIP_ROWS_LOG], 1'b0};
-    pre_set[3:2] = set[1:0] + 2'd2;
-    pre_enable[0] = (first_reg || key[0+:KEY_W] != prev_key_reg)
+    prefetch_key[KEY_W+:KEY_W] = {key[BAND_W+:COL_W], key[BAND_W-1:0] + 1'b1};
+    prefetch_set[1:0] = right_col[1:0] + {right_rowpos[STRIP_ROWS_LOG], 1'b0};
+    prefetch_set[3:2] = set[1:0] + 2'd2;
+    prefetch_enable[0] = (first_reg || key[0+:KEY_W] != prev_key_reg)
                     && ((right_col << STRIP_BYTES_LOG) < row_bytes);
-    pre_enable[1] = (row[2:1] == 2'b11)
+    prefetch_enable[1] = (row[2:1] == 2'b11)
                     && ({{(WIDE_W - BAND_W) {1'b0}}, key[BAND_W-1:0]}
                         < (below_limit >> STRIP_ROWS_LOG));
     for (t = 1; t < 4; t = t + 1) begin
-      if (used[t] && key[t*KEY_W+:KEY_W] == pre_key[0+:KEY_W]) begin
-        pre_enable[0] = 1'b0;
+      if (used[t] && key[t*KEY_W+:KEY_W] == prefetch_key[0+:KEY_W]) begin
+        prefetch_enable[0] = 1'b0;
       end
-      if (used[t] && key[t*KEY_W+:KEY_W] == pre_key[KEY_W+:KEY_W]) begin
-        pre_enable[1] = 1'b0;
+      if (used[t] && key[t*KEY_W+:KEY_W] == prefetch_key[KEY_W+:KEY_W]) begin
+        prefetch_enable[1] = 1'b0;
       end
     end
   end
@@ -335,39 +335,39 @@ module asg_rcache_tap #(
 
   always @(posedge clk) begin
     if (tap_load) begin
-      tap_key_reg    <= key;
-      tap_set_reg    <= set;
-      tap_row_reg    <= row;
-      tap_word_reg   <= word;
-      tap_lane_reg   <= lane;
-      tap_used_reg   <= used;
-      tap_demand_reg <= demand;
-      pre_enable_reg <= pre_enable;
-      pre_key_reg    <= pre_key;
-      pre_set_reg    <= pre_set;
-      tap_fx_reg     <= clamp_fx_reg;
-      tap_fy_reg     <= clamp_fy_reg;
-      tap_poison_reg <= clamp_poison_reg;
-      tap_eol_reg    <= clamp_eol_reg;
-      tap_eof_reg    <= clamp_eof_reg;
+      tap_key_reg         <= key;
+      tap_set_reg         <= set;
+      tap_row_reg         <= row;
+      tap_word_reg        <= word;
+      tap_lane_reg        <= lane;
+      tap_used_reg        <= used;
+      tap_demand_reg      <= demand;
+      prefetch_enable_reg <= prefetch_enable;
+      prefetch_key_reg    <= prefetch_key;
+      prefetch_set_reg    <= prefetch_set;
+      tap_fx_reg          <= clamp_fx_reg;
+      tap_fy_reg          <= clamp_fy_reg;
+      tap_poison_reg      <= clamp_poison_reg;
+      tap_eol_reg         <= clamp_eol_reg;
+      tap_eof_reg         <= clamp_eof_reg;
     end
   end
 
-  assign m_tap_valid  = tap_valid_reg;
-  assign m_tap_key    = tap_key_reg;
-  assign m_tap_set    = tap_set_reg;
-  assign m_tap_row    = tap_row_reg;
-  assign m_tap_word   = tap_word_reg;
-  assign m_tap_lane   = tap_lane_reg;
-  assign m_tap_used   = tap_used_reg;
-  assign m_tap_demand = tap_demand_reg;
-  assign m_pre_enable = pre_enable_reg;
-  assign m_pre_key    = pre_key_reg;
-  assign m_pre_set    = pre_set_reg;
-  assign m_tap_fx     = tap_fx_reg;
-  assign m_tap_fy     = tap_fy_reg;
-  assign m_tap_poison = tap_poison_reg;
-  assign m_tap_eol    = tap_eol_reg;
-  assign m_tap_eof    = tap_eof_reg;
+  assign m_tap_valid       = tap_valid_reg;
+  assign m_tap_key         = tap_key_reg;
+  assign m_tap_set         = tap_set_reg;
+  assign m_tap_row         = tap_row_reg;
+  assign m_tap_word        = tap_word_reg;
+  assign m_tap_lane        = tap_lane_reg;
+  assign m_tap_used        = tap_used_reg;
+  assign m_tap_demand      = tap_demand_reg;
+  assign m_prefetch_enable = prefetch_enable_reg;
+  assign m_prefetch_key    = prefetch_key_reg;
+  assign m_prefetch_set    = prefetch_set_reg;
+  assign m_tap_fx          = tap_fx_reg;
+  assign m_tap_fy          = tap_fy_reg;
+  assign m_tap_poison      = tap_poison_reg;
+  assign m_tap_eol         = tap_eol_reg;
+  assign m_tap_eof         = tap_eof_reg;
 
 endmodule
