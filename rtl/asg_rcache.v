@@ -265,7 +265,8 @@ module asg_rcache #(
 
   // FILL STAGE
   asg_rcache_fill #(
-      .COL_W (COL_W),
+      .BANK_ADDR_W(BANK_ADDR_W),
+      .COL_W(COL_W),
       .BAND_W(BAND_W)
   ) u_fill (
       .clk           (clk),
@@ -294,6 +295,7 @@ module asg_rcache #(
 
   // DATA STAGE
   asg_rcache_quad #(
+      .BANK_ADDR_W(BANK_ADDR_W),
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .ENTRY_W    (ENTRY_W)
   ) u_quad (

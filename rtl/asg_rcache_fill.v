@@ -2,7 +2,8 @@
 `include "asg_defs.vh"
 
 module asg_rcache_fill #(
-    parameter COL_W  = 4,
+    parameter BANK_ADDR_W = 9,
+    parameter COL_W = 4,
     parameter BAND_W = 9
 ) (
     input  wire                        clk,
@@ -26,7 +27,7 @@ module asg_rcache_fill #(
     output wire [`ASG_REQ_BYTES_W-1:0] m_req_bytes,
     // landing place of the next response word
     output wire [                 1:0] fill_bank,
-    output wire [                 8:0] fill_addr,
+    output wire [     BANK_ADDR_W-1:0] fill_addr,
     input  wire                        fill_write,
     output wire                        fill_done,
     output wire [                 3:0] fill_done_line

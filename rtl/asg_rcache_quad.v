@@ -2,6 +2,7 @@
 `include "asg_defs.vh"
 
 module asg_rcache_quad #(
+    parameter BANK_ADDR_W = 9,
     parameter QUEUE_DEPTH = 32,
     parameter ENTRY_W     = 67
 ) (
@@ -21,7 +22,7 @@ module asg_rcache_quad #(
     output wire                         m_quad_valid,
     input  wire                         m_quad_ready,
     output wire [                  3:0] m_quad_enable,
-    output wire [              4*9-1:0] m_quad_addr,
+    output wire [    4*BANK_ADDR_W-1:0] m_quad_addr,
     input  wire [4*`ASG_AXI_DATA_W-1:0] s_bank_data,
     input  wire [                  3:0] s_bank_uncorr,
     // pixels
@@ -64,7 +65,7 @@ module asg_rcache_quad #(
   reg [7:0] head_bank;  // bank of each tap
   reg [11:0] head_lane;
   reg [3:0] quad_enable;
-  reg [4*9-1:0] quad_addr;
+  reg [4*BANK_ADDR_W-1:0] quad_addr;
   reg [15:0] head_lines;
   reg [3:0] tap_line;
   reg [2:0] tap_row;
@@ -136,16 +137,16 @@ module asg_rcache_quad #(
     head_bank   = 8'd0;
     head_lane   = 12'd0;
     quad_enable = 4'd0;
-    quad_addr   = {(4 * 9) {1'b0}};
+    quad_addr   = {(4 * BANK_ADDR_W) {1'b0}};
     head_lines  = 16'd0;
     for (t = 0; t < 4; t = t + 1) begin
       {tap_line, tap_row, tap_word, head_lane[t*3+:3]} = head_taps[t*TAP_W+:TAP_W];
       tap_bank = {tap_row[0], tap_word[0]};
       head_bank[t*2+:2] = tap_bank;
       if (head_used[t]) begin
-        quad_enable[tap_bank]    = 1'b1;
-        quad_addr[tap_bank*9+:9] = {tap_line, tap_row[2:1], tap_word[3:1]};
-        head_lines[tap_line]     = 1'b1;
+        quad_enable[tap_bank]                        = 1'b1;
+        quad_addr[tap_bank*BANK_ADDR_W+:BANK_ADDR_W] = {tap_line, tap_row[2:1], tap_word[3:1]};
+        head_lines[tap_line]                         = 1'b1;
       end
     end
   end
