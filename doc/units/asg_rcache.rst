@@ -538,6 +538,16 @@ for a filled line, that the ages of each set are a permutation and no set
 holds a strip twice, that at most four fills are outstanding and words land
 only for one of them, and that the lookup and output queues never overflow.
 
+We tried four hand-made faults of the cache stages on copies of the tree,
+outside the mutation table. The unit run caught a lower prefetch from strip
+row 4 (request 21 differs), a dropped uncorrectable tap (poison missing) and
+a first strip row of 0 for staggered top bands (pixels differ). It did not
+catch a line that stops counting as used in the cycle after its push. That
+fault cannot change the behaviour, because the push makes every line of its
+coordinate the newest of its set, so none of them is a victim in the next
+cycle. The term stays, because the count of such a line may fall in that
+cycle when the queue was empty.
+
 A unit synthesis of the default build at the slow corner (1.08 V, 125 C) with
 the project constraints (``make synth-unit UNIT=asg_rcache``) gave 25,277
 cells including 3,852 flops and the eight SRAM macros of the four banks, and
