@@ -507,7 +507,10 @@ response of a job, until the next job starts. A valid already raised is held
 until its handshake, as AXI requires.
 
 A drain that sees no response for DRAIN_TIMEOUT (4096) consecutive cycles while
-a burst is still outstanding means the memory has lost a response. The engine
+a burst is still outstanding means the memory has lost a response. The wait of a
+job whose output is complete for its last read responses (an unused prefetch
+of the cache, for example) is a drain too, so the timeout applies to it, and
+the job's record is then aborted. The engine
 then halts. The running job gets its record (its error status, or aborted),
 every queued job gets an aborted record, a pending abort is acknowledged,
 STATUS.HALTED and IRQ_STATUS.HALT are set, and every later SUBMIT is refused
@@ -699,8 +702,9 @@ A fill of strip (c, b) requests, for each row y of the band inside the image
 the bytes 128c to min(128c + 128, RB) - 1 of row y, at ADDR + y STRIDE +
 128c. Fills are requested in allocation order, and a fill is outstanding from
 its allocation until its last word has been stored. With bursts split as in
-AXI usage, a strip row is one burst, or two when its start is not 8-byte
-aligned or it crosses a 4 KiB boundary.
+AXI usage, a strip row is one burst, or two when it needs more than 16 beats
+(a full strip row whose start is not 8-byte aligned) or crosses a 4 KiB
+boundary.
 
 For every used tap the pixel is read from the line that holds its strip. The
 taps of one coordinate lie in at most four RAM words, one per data bank, and
