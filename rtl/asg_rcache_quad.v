@@ -75,9 +75,11 @@ module asg_rcache_quad #(
 
   // READ PIPELINE
   reg [STAGES-1:0] stage_valid_reg;
-  reg [7:0] bank_reg[0:1];
-  reg [11:0] lane_reg[0:1];
-  reg [3:0] used_reg[0:1];
+  reg [7:0] bank_reg;
+  reg [11:0] lane_reg;
+  reg [3:0] used_reg;
+  reg [4*4-1:0] bank_hot_reg;  // bank of each used tap, one-hot
+  reg [4*8-1:0] lane_hot_reg;  // byte lane of each tap, one-hot
   reg [3:0] fx_reg[0:3];
   reg [3:0] fy_reg[0:3];
   reg [2:0] flags_reg[0:3];  // poison, eol, eof
@@ -100,6 +102,7 @@ module asg_rcache_quad #(
   wire [PIX_W-1:0] pix_value;
   wire [OUT_CNT_W-1:0] in_flight;
   integer t;
+  integer b;
 
   // OUTPUT QUEUE
   wire [OUT_W-1:0] out_head;
@@ -177,15 +180,16 @@ module asg_rcache_quad #(
   end
 
   always @(posedge clk) begin
-    bank_reg[0]  <= head_bank;
-    lane_reg[0]  <= head_lane;
-    used_reg[0]  <= head_used;
+    bank_reg     <= head_bank;
+    lane_reg     <= head_lane;
+    used_reg     <= head_used;
     fx_reg[0]    <= head_fx;
     fy_reg[0]    <= head_fy;
     flags_reg[0] <= {head_poison, head_eol, head_eof};
-    bank_reg[1]  <= bank_reg[0];
-    lane_reg[1]  <= lane_reg[0];
-    used_reg[1]  <= used_reg[0];
+    for (t = 0; t < 4; t = t + 1) begin
+      bank_hot_reg[t*4+:4] <= {3'b000, used_reg[t]} << bank_reg[t*2+:2];
+      lane_hot_reg[t*8+:8] <= 8'b0000_0001 << lane_reg[t*3+:3];
+    end
     for (t = 1; t < STAGES; t = t + 1) begin
       fx_reg[t]    <= fx_reg[t-1];
       fy_reg[t]    <= fy_reg[t-1];
@@ -196,17 +200,25 @@ module asg_rcache_quad #(
 
   // TAP VALUES
   // A tap of zero weight was not read and a tap from an uncorrectable word
-  // counts as 0, so both are forced to 0 before the sum.
+  // counts as 0, so both are forced to 0 before the sum. The selects are
+  // one-hot, so the bank and lane muxes are AND-OR trees behind the decoder.
   always @(*) begin
     tap_value = {(4 * PIX_W) {1'b0}};
     bad       = 4'd0;
     tap_data  = {(DATA_W + HALF_W) {1'b0}};
     tap_half  = {HALF_W{1'b0}};
     for (t = 0; t < 4; t = t + 1) begin
-      tap_data = {{HALF_W{1'b0}}, s_bank_data[bank_reg[1][t*2+:2]*DATA_W+:DATA_W]};
-      tap_half = tap_data[lane_reg[1][t*3+:3]*8+:HALF_W];
-      bad[t]   = used_reg[1][t] & s_bank_uncorr[bank_reg[1][t*2+:2]];
-      if (used_reg[1][t] && !bad[t]) begin
+      tap_data = {(DATA_W + HALF_W) {1'b0}};
+      for (b = 0; b < 4; b = b + 1) begin
+        tap_data = tap_data | ({{HALF_W{1'b0}}, s_bank_data[b*DATA_W+:DATA_W]}
+                               & {(DATA_W + HALF_W) {bank_hot_reg[t*4+b]}});
+      end
+      tap_half = {HALF_W{1'b0}};
+      for (b = 0; b < 8; b = b + 1) begin
+        tap_half = tap_half | (tap_data[b*8+:HALF_W] & {HALF_W{lane_hot_reg[t*8+b]}});
+      end
+      bad[t] = |(bank_hot_reg[t*4+:4] & s_bank_uncorr);
+      if (!bad[t]) begin
         tap_value[t*PIX_W+:PIX_W] = par_pix12 ? tap_half[PIX_W-1:0] : {4'd0, tap_half[7:0]};
       end
     end

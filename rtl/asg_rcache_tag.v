@@ -69,6 +69,7 @@ module asg_rcache_tag #(
   reg [OPS-1:0] op_enable;
   reg [OPS-1:0] op_hit;
   reg [OPS*2-1:0] op_way;
+  reg [OPS*WAYS-1:0] op_way_hit;  // one bit per way of the operation's set
   wire [OPS-1:0] op_miss;
   reg [2:0] candidate;
   reg [1:0] candidate_set;
@@ -81,8 +82,9 @@ module asg_rcache_tag #(
   wire push;
 
   // AGE UPDATE
-  reg [SETS-1:0] touch;
-  reg [SETS*2-1:0] touch_way;
+  reg [SETS*WAYS-1:0] touch;  // way made newest, one bit per line
+  reg [SETS*WAYS-1:0] victim_hit;
+  reg [LINES*WAYS-1:0] newer;  // age of a line above the one of each way of its set
 
   // QUEUE ENTRY
   reg [4*TAP_W-1:0] entry_taps;
@@ -90,6 +92,7 @@ module asg_rcache_tag #(
   reg [3:0] tap_line;
   integer k;
   integer w;
+  integer t;
   integer l;
 
   // OPERATIONS
@@ -101,12 +104,14 @@ module asg_rcache_tag #(
     op_enable = {s_prefetch_enable, s_tap_demand};
     op_hit    = {OPS{1'b0}};
     op_way    = {(OPS * 2) {1'b0}};
+    op_way_hit = {(OPS * WAYS) {1'b0}};
     for (k = 0; k < OPS; k = k + 1) begin
       for (w = 0; w < WAYS; w = w + 1) begin
         l = op_set[k*2+:2] * WAYS + w;
         if (valid_reg[l] && key_reg[l] == op_key[k*KEY_W+:KEY_W]) begin
-          op_hit[k]      = 1'b1;
-          op_way[k*2+:2] = w[1:0];
+          op_hit[k]            = 1'b1;
+          op_way[k*2+:2]       = w[1:0];
+          op_way_hit[k*WAYS+w] = 1'b1;
         end
       end
     end
@@ -181,20 +186,26 @@ module asg_rcache_tag #(
   // AGE ORDER
   // A demand hit is made newest in every cycle of its coordinate, not only in
   // the pushing one. Repeating it changes nothing, and the coordinate allocates
-  // only in other sets, so the order ends as if it were done once.
+  // only in other sets, so the order ends as if it were done once. The age
+  // comparisons come from the state alone, so the hit only selects them.
   always @(*) begin
-    touch     = {SETS{1'b0}};
-    touch_way = {(SETS * 2) {1'b0}};
+    newer      = {(LINES * WAYS) {1'b0}};
+    victim_hit = {(SETS * WAYS) {1'b0}};
+    for (l = 0; l < LINES; l = l + 1) begin
+      for (w = 0; w < WAYS; w = w + 1) begin
+        newer[l*WAYS+w] = (age_reg[l] > age_reg[(l/WAYS)*WAYS+w]);
+      end
+      victim_hit[l] = (age_reg[l] == 2'd0);
+    end
+    touch = {(SETS * WAYS) {1'b0}};
     for (k = 0; k < SETS; k = k + 1) begin
       if (alloc_go && candidate_set == k[1:0]) begin
-        touch[k]          = 1'b1;
-        touch_way[k*2+:2] = victim_way[k*2+:2];
+        touch[k*WAYS+:WAYS] = victim_hit[k*WAYS+:WAYS];
       end
-    end
-    for (k = 0; k < 4; k = k + 1) begin
-      if (s_tap_valid && op_enable[k] && op_hit[k]) begin
-        touch[op_set[k*2+:2]]          = 1'b1;
-        touch_way[op_set[k*2+:2]*2+:2] = op_way[k*2+:2];
+      for (t = 0; t < 4; t = t + 1) begin
+        if (s_tap_valid && op_enable[t] && op_set[t*2+:2] == k[1:0]) begin
+          touch[k*WAYS+:WAYS] = touch[k*WAYS+:WAYS] | op_way_hit[t*WAYS+:WAYS];
+        end
       end
     end
   end
@@ -205,15 +216,11 @@ module asg_rcache_tag #(
         age_reg[l] <= l[1:0];
       end
     end else begin
-      for (k = 0; k < SETS; k = k + 1) begin
-        if (touch[k]) begin
-          for (w = 0; w < WAYS; w = w + 1) begin
-            if (w[1:0] == touch_way[k*2+:2]) begin
-              age_reg[k*WAYS+w] <= AGE_NEWEST;
-            end else if (age_reg[k*WAYS+w] > age_reg[{k[1:0], touch_way[k*2+:2]}]) begin
-              age_reg[k*WAYS+w] <= age_reg[k*WAYS+w] - 1'b1;
-            end
-          end
+      for (l = 0; l < LINES; l = l + 1) begin
+        if (touch[l]) begin
+          age_reg[l] <= AGE_NEWEST;
+        end else if ((touch[(l/WAYS)*WAYS+:WAYS] & newer[l*WAYS+:WAYS]) != {WAYS{1'b0}}) begin
+          age_reg[l] <= age_reg[l] - 1'b1;
         end
       end
     end
