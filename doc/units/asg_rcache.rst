@@ -350,10 +350,12 @@ Timing
 ~~~~~~
 
 The lookup stage is a loop of one cycle: tag compare, first miss, victim and
-its stall flags, then the tags, ages and counts. The victim of each set and
-whether it may be given away are formed from the state alone, next to the
-compare. The fill address multiply has a cycle of its own, and the bilinear
-sum is split over two cycles.
+its stall flags, then the tags, ages and counts. The victim of each set,
+whether it may be given away and the pairwise age comparisons are formed from
+the state alone, next to the compare, and the hit of each way selects among
+them one-hot. The fill address multiply has a cycle of its own, the tap
+selects of the data stage are registered one-hot, and the bilinear sum is
+split over two cycles.
 
 Job control
 -----------
@@ -549,9 +551,9 @@ cycle. The term stays, because the count of such a line may fall in that
 cycle when the queue was empty.
 
 A unit synthesis of the default build at the slow corner (1.08 V, 125 C) with
-the project constraints (``make synth-unit UNIT=asg_rcache``) gave 25,277
-cells including 3,852 flops and the eight SRAM macros of the four banks, and
-met the 96 MHz clock by the synthesis estimate with 0.07 ns to spare. The
+the project constraints (``make synth-unit UNIT=asg_rcache``) gave 25,047
+cells including 3,869 flops and the eight SRAM macros of the four banks, and
+met the 96 MHz clock by the synthesis estimate with 0.05 ns to spare. The
 paths nearest the limit start at the parameter inputs, which carry the
-constraint's 40% input delay. The latest internal path is the lookup loop,
-from the tap register to the age order. No layout of the unit was run.
+constraint's 40% input delay. With ideal clocks, every path from a register
+of the unit has at least 0.76 ns of slack. No layout of the unit was run.
