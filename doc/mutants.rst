@@ -81,8 +81,8 @@ Two rows are waived, the most the requirements allow. Both are equivalent, but
 their proofs need an invariant over pipeline state that we did not complete:
 
 * M21 removes the job clear of the horizontal path's running minima and
-  ``path_min``. The first group and the first column of every job write them
-  before they are read.
+  ``path_min_reg``. The first group and the first column of every job write
+  them before they are read.
 * M23 lets the third history entry of the cost sums be clocked at radius 0.
   That entry is not read at radius 0, and every row refills it before a wider
   window reads it, so the change costs power only.

@@ -35,12 +35,12 @@ module asg_sgm #(
     // path sums
     output wire                         m_sum_valid,
     input  wire                         m_sum_ready,
-    output reg  [ `ASG_SUM_W*LANES-1:0] m_sum_data,
-    output reg                          m_sum_flag,
-    output reg                          m_sum_first,
-    output reg                          m_sum_last,
-    output reg                          m_sum_eol,
-    output reg                          m_sum_eof,
+    output wire [ `ASG_SUM_W*LANES-1:0] m_sum_data,
+    output wire                         m_sum_flag,
+    output wire                         m_sum_first,
+    output wire                         m_sum_last,
+    output wire                         m_sum_eol,
+    output wire                         m_sum_eof,
     // path-row RAM reads with a SECDED outcome this cycle
     output wire [   `ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
     output wire [   `ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
@@ -150,47 +150,47 @@ module asg_sgm #(
   end
 
   // STAGE 1: INPUT
-  reg                    s1_slot;
-  reg                    s1_real;
-  reg [         X_W-1:0] s1_x;
-  reg [         Y_W-1:0] s1_y;
-  reg [       CNT_W-1:0] s1_group;
-  reg                    s1_flag;
-  reg [COST_W*LANES-1:0] s1_cost;
-  reg [`ASG_GRADS_W-1:0] s1_grads;
+  reg                    s1_slot_reg;
+  reg                    s1_real_reg;
+  reg [         X_W-1:0] s1_x_reg;
+  reg [         Y_W-1:0] s1_y_reg;
+  reg [       CNT_W-1:0] s1_group_reg;
+  reg                    s1_flag_reg;
+  reg [COST_W*LANES-1:0] s1_cost_reg;
+  reg [`ASG_GRADS_W-1:0] s1_grads_reg;
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      s1_slot <= 1'b0;
-      s1_real <= 1'b0;
+      s1_slot_reg <= 1'b0;
+      s1_real_reg <= 1'b0;
     end else if (advance) begin
-      s1_slot <= slot_open;
-      s1_real <= slot_real;
+      s1_slot_reg <= slot_open;
+      s1_real_reg <= slot_real;
     end
   end
 
   always @(posedge clk) begin
     if (advance && slot_open) begin
-      s1_x     <= x_reg;
-      s1_y     <= y_reg;
-      s1_group <= slot_reg;
+      s1_x_reg     <= x_reg;
+      s1_y_reg     <= y_reg;
+      s1_group_reg <= slot_reg;
     end
     if (advance && slot_real) begin
-      s1_flag  <= s_cost_flag;
-      s1_cost  <= s_cost_data;
-      s1_grads <= s_cost_grads;
+      s1_flag_reg  <= s_cost_flag;
+      s1_cost_reg  <= s_cost_data;
+      s1_grads_reg <= s_cost_grads;
     end
   end
 
   // STAGE 2
-  reg                         s2_slot;
-  reg                         s2_real;
-  reg  [             X_W-1:0] s2_x;
-  reg  [             Y_W-1:0] s2_y;
-  reg  [           CNT_W-1:0] s2_group;
-  reg                         s2_flag;
-  reg  [    COST_W*LANES-1:0] s2_cost;
-  reg  [COST_W*CMIN1_OUT-1:0] s2_cost_min;
+  reg                         s2_slot_reg;
+  reg                         s2_real_reg;
+  reg  [             X_W-1:0] s2_x_reg;
+  reg  [             Y_W-1:0] s2_y_reg;
+  reg  [           CNT_W-1:0] s2_group_reg;
+  reg                         s2_flag_reg;
+  reg  [    COST_W*LANES-1:0] s2_cost_reg;
+  reg  [COST_W*CMIN1_OUT-1:0] s2_cost_min_reg;
 
   wire [COST_W*CMIN1_OUT-1:0] s1_cost_min;
 
@@ -200,42 +200,42 @@ module asg_sgm #(
       .LEVELS(2),
       .N_OUT (CMIN1_OUT)
   ) u_cost_min1 (
-      .in_values (s1_cost),
+      .in_values (s1_cost_reg),
       .out_values(s1_cost_min)
   );
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      s2_slot <= 1'b0;
-      s2_real <= 1'b0;
+      s2_slot_reg <= 1'b0;
+      s2_real_reg <= 1'b0;
     end else if (advance) begin
-      s2_slot <= s1_slot;
-      s2_real <= s1_real;
+      s2_slot_reg <= s1_slot_reg;
+      s2_real_reg <= s1_real_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (advance && s1_slot) begin
-      s2_x     <= s1_x;
-      s2_y     <= s1_y;
-      s2_group <= s1_group;
+    if (advance && s1_slot_reg) begin
+      s2_x_reg     <= s1_x_reg;
+      s2_y_reg     <= s1_y_reg;
+      s2_group_reg <= s1_group_reg;
     end
-    if (advance && s1_real) begin
-      s2_flag     <= s1_flag;
-      s2_cost     <= s1_cost;
-      s2_cost_min <= s1_cost_min;
+    if (advance && s1_real_reg) begin
+      s2_flag_reg     <= s1_flag_reg;
+      s2_cost_reg     <= s1_cost_reg;
+      s2_cost_min_reg <= s1_cost_min;
     end
   end
 
   // STAGE 3
-  reg                     s3_slot;
-  reg                     s3_real;
-  reg  [         X_W-1:0] s3_x;
-  reg  [         Y_W-1:0] s3_y;
-  reg  [       CNT_W-1:0] s3_group;
-  reg                     s3_flag;
-  reg  [COST_W*LANES-1:0] s3_cost;
-  reg  [      COST_W-1:0] s3_cost_min;
+  reg                     s3_slot_reg;
+  reg                     s3_real_reg;
+  reg  [         X_W-1:0] s3_x_reg;
+  reg  [         Y_W-1:0] s3_y_reg;
+  reg  [       CNT_W-1:0] s3_group_reg;
+  reg                     s3_flag_reg;
+  reg  [COST_W*LANES-1:0] s3_cost_reg;
+  reg  [      COST_W-1:0] s3_cost_min_reg;
 
   wire [      COST_W-1:0] s2_cost_min_all;
 
@@ -245,63 +245,63 @@ module asg_sgm #(
       .LEVELS(CMIN2_LEVELS),
       .N_OUT (1)
   ) u_cost_min2 (
-      .in_values (s2_cost_min),
+      .in_values (s2_cost_min_reg),
       .out_values(s2_cost_min_all)
   );
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      s3_slot <= 1'b0;
-      s3_real <= 1'b0;
+      s3_slot_reg <= 1'b0;
+      s3_real_reg <= 1'b0;
     end else if (advance) begin
-      s3_slot <= s2_slot;
-      s3_real <= s2_real;
+      s3_slot_reg <= s2_slot_reg;
+      s3_real_reg <= s2_real_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (advance && s2_slot) begin
-      s3_x     <= s2_x;
-      s3_y     <= s2_y;
-      s3_group <= s2_group;
+    if (advance && s2_slot_reg) begin
+      s3_x_reg     <= s2_x_reg;
+      s3_y_reg     <= s2_y_reg;
+      s3_group_reg <= s2_group_reg;
     end
-    if (advance && s2_real) begin
-      s3_flag     <= s2_flag;
-      s3_cost     <= s2_cost;
-      s3_cost_min <= s2_cost_min_all;
+    if (advance && s2_real_reg) begin
+      s3_flag_reg     <= s2_flag_reg;
+      s3_cost_reg     <= s2_cost_reg;
+      s3_cost_min_reg <= s2_cost_min_all;
     end
   end
 
   // STAGE 4
-  reg                    s4_slot;
-  reg                    s4_real;
-  reg [         X_W-1:0] s4_x;
-  reg [         Y_W-1:0] s4_y;
-  reg [       CNT_W-1:0] s4_group;
-  reg                    s4_flag;
-  reg [COST_W*LANES-1:0] s4_cost;
-  reg [      COST_W-1:0] s4_cost_min;
+  reg                    s4_slot_reg;
+  reg                    s4_real_reg;
+  reg [         X_W-1:0] s4_x_reg;
+  reg [         Y_W-1:0] s4_y_reg;
+  reg [       CNT_W-1:0] s4_group_reg;
+  reg                    s4_flag_reg;
+  reg [COST_W*LANES-1:0] s4_cost_reg;
+  reg [      COST_W-1:0] s4_cost_min_reg;
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      s4_slot <= 1'b0;
-      s4_real <= 1'b0;
+      s4_slot_reg <= 1'b0;
+      s4_real_reg <= 1'b0;
     end else if (advance) begin
-      s4_slot <= s3_slot;
-      s4_real <= s3_real;
+      s4_slot_reg <= s3_slot_reg;
+      s4_real_reg <= s3_real_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (advance && s3_slot) begin
-      s4_x     <= s3_x;
-      s4_y     <= s3_y;
-      s4_group <= s3_group;
+    if (advance && s3_slot_reg) begin
+      s4_x_reg     <= s3_x_reg;
+      s4_y_reg     <= s3_y_reg;
+      s4_group_reg <= s3_group_reg;
     end
-    if (advance && s3_real) begin
-      s4_flag     <= s3_flag;
-      s4_cost     <= s3_cost;
-      s4_cost_min <= s3_cost_min;
+    if (advance && s3_real_reg) begin
+      s4_flag_reg     <= s3_flag_reg;
+      s4_cost_reg     <= s3_cost_reg;
+      s4_cost_min_reg <= s3_cost_min_reg;
     end
   end
 
@@ -314,52 +314,52 @@ module asg_sgm #(
   asg_sgm_p2 u_p2_left (
       .clk         (clk),
       .rst_n       (rst_n),
-      .load_table  (advance && s1_real),
-      .load_product(advance && s2_real),
-      .load_result (advance && s3_real),
+      .load_table  (advance && s1_real_reg),
+      .load_product(advance && s2_real_reg),
+      .load_result (advance && s3_real_reg),
       .par_p1      (p1_reg),
       .par_p2      (p2_reg),
       .par_shift   (shift_reg),
-      .grad        (s1_grads[`ASG_GRAD_LEFT*GRAD_W+:GRAD_W]),
+      .grad        (s1_grads_reg[`ASG_GRAD_LEFT*GRAD_W+:GRAD_W]),
       .p2_adapt    (p2_left)
   );
 
   asg_sgm_p2 u_p2_up (
       .clk         (clk),
       .rst_n       (rst_n),
-      .load_table  (advance && s1_real),
-      .load_product(advance && s2_real),
-      .load_result (advance && s3_real),
+      .load_table  (advance && s1_real_reg),
+      .load_product(advance && s2_real_reg),
+      .load_result (advance && s3_real_reg),
       .par_p1      (p1_reg),
       .par_p2      (p2_reg),
       .par_shift   (shift_reg),
-      .grad        (s1_grads[`ASG_GRAD_UP*GRAD_W+:GRAD_W]),
+      .grad        (s1_grads_reg[`ASG_GRAD_UP*GRAD_W+:GRAD_W]),
       .p2_adapt    (p2_up)
   );
 
   asg_sgm_p2 u_p2_upleft (
       .clk         (clk),
       .rst_n       (rst_n),
-      .load_table  (advance && s1_real),
-      .load_product(advance && s2_real),
-      .load_result (advance && s3_real),
+      .load_table  (advance && s1_real_reg),
+      .load_product(advance && s2_real_reg),
+      .load_result (advance && s3_real_reg),
       .par_p1      (p1_reg),
       .par_p2      (p2_reg),
       .par_shift   (shift_reg),
-      .grad        (s1_grads[`ASG_GRAD_UPLEFT*GRAD_W+:GRAD_W]),
+      .grad        (s1_grads_reg[`ASG_GRAD_UPLEFT*GRAD_W+:GRAD_W]),
       .p2_adapt    (p2_upleft)
   );
 
   asg_sgm_p2 u_p2_upright (
       .clk         (clk),
       .rst_n       (rst_n),
-      .load_table  (advance && s1_real),
-      .load_product(advance && s2_real),
-      .load_result (advance && s3_real),
+      .load_table  (advance && s1_real_reg),
+      .load_product(advance && s2_real_reg),
+      .load_result (advance && s3_real_reg),
       .par_p1      (p1_reg),
       .par_p2      (p2_reg),
       .par_shift   (shift_reg),
-      .grad        (s1_grads[`ASG_GRAD_UPRIGHT*GRAD_W+:GRAD_W]),
+      .grad        (s1_grads_reg[`ASG_GRAD_UPRIGHT*GRAD_W+:GRAD_W]),
       .p2_adapt    (p2_upright)
   );
 
@@ -374,12 +374,12 @@ module asg_sgm #(
   wire [           2:0] corr_path;
   wire [           2:0] uncorr_path;
 
-  reg                   s5_slot;
-  reg                   s5_real;
-  reg  [       X_W-1:0] s5_x;
-  reg  [       Y_W-1:0] s5_y;
-  reg  [     CNT_W-1:0] s5_group;
-  reg                   s5_flag;
+  reg                   s5_slot_reg;
+  reg                   s5_real_reg;
+  reg  [       X_W-1:0] s5_x_reg;
+  reg  [       Y_W-1:0] s5_y_reg;
+  reg  [     CNT_W-1:0] s5_group_reg;
+  reg                   s5_flag_reg;
 
   asg_sgm_hpath #(
       .LANES(LANES),
@@ -392,14 +392,14 @@ module asg_sgm #(
       .advance     (advance),
       .group_count (group_count_reg),
       .par_p1      (p1_reg),
-      .s3_real     (s3_real),
-      .s3_group    (s3_group),
-      .s3_cost     (s3_cost),
-      .s4_real     (s4_real),
-      .s4_group    (s4_group),
-      .s4_first_col(s4_x == 0),
-      .s4_cost     (s4_cost),
-      .s4_cost_min (s4_cost_min),
+      .s3_real     (s3_real_reg),
+      .s3_group    (s3_group_reg),
+      .s3_cost     (s3_cost_reg),
+      .s4_real     (s4_real_reg),
+      .s4_group    (s4_group_reg),
+      .s4_first_col(s4_x_reg == 0),
+      .s4_cost     (s4_cost_reg),
+      .s4_cost_min (s4_cost_min_reg),
       .s4_p2_adapt (p2_left),
       .lr          (lr_left)
   );
@@ -424,20 +424,20 @@ module asg_sgm #(
       .row_slots  (row_slots_reg),
       .ahead      (VERT_AHEAD),
       .par_p1     (p1_reg),
-      .s3_real    (s3_real),
-      .s3_x       (s3_x),
-      .s3_y       (s3_y),
-      .s3_group   (s3_group),
-      .s4_real    (s4_real),
-      .s4_group   (s4_group),
-      .s4_cost    (s4_cost),
+      .s3_real    (s3_real_reg),
+      .s3_x       (s3_x_reg),
+      .s3_y       (s3_y_reg),
+      .s3_group   (s3_group_reg),
+      .s4_real    (s4_real_reg),
+      .s4_group   (s4_group_reg),
+      .s4_cost    (s4_cost_reg),
       .s4_p2_adapt(p2_up),
       .s4_error   (error_up),
-      .s5_slot    (s5_slot),
-      .s5_real    (s5_real),
-      .s5_x       (s5_x),
-      .s5_y       (s5_y),
-      .s5_group   (s5_group),
+      .s5_slot    (s5_slot_reg),
+      .s5_real    (s5_real_reg),
+      .s5_x       (s5_x_reg),
+      .s5_y       (s5_y_reg),
+      .s5_group   (s5_group_reg),
       .lr         (lr_up),
       .ecc_corr   (corr_path[0]),
       .ecc_uncorr (uncorr_path[0])
@@ -463,20 +463,20 @@ module asg_sgm #(
       .row_slots  (row_slots_reg),
       .ahead      (diag_ahead_reg),
       .par_p1     (p1_reg),
-      .s3_real    (s3_real),
-      .s3_x       (s3_x),
-      .s3_y       (s3_y),
-      .s3_group   (s3_group),
-      .s4_real    (s4_real),
-      .s4_group   (s4_group),
-      .s4_cost    (s4_cost),
+      .s3_real    (s3_real_reg),
+      .s3_x       (s3_x_reg),
+      .s3_y       (s3_y_reg),
+      .s3_group   (s3_group_reg),
+      .s4_real    (s4_real_reg),
+      .s4_group   (s4_group_reg),
+      .s4_cost    (s4_cost_reg),
       .s4_p2_adapt(p2_upleft),
       .s4_error   (error_upleft),
-      .s5_slot    (s5_slot),
-      .s5_real    (s5_real),
-      .s5_x       (s5_x),
-      .s5_y       (s5_y),
-      .s5_group   (s5_group),
+      .s5_slot    (s5_slot_reg),
+      .s5_real    (s5_real_reg),
+      .s5_x       (s5_x_reg),
+      .s5_y       (s5_y_reg),
+      .s5_group   (s5_group_reg),
       .lr         (lr_upleft),
       .ecc_corr   (corr_path[1]),
       .ecc_uncorr (uncorr_path[1])
@@ -502,20 +502,20 @@ module asg_sgm #(
       .row_slots  (row_slots_reg),
       .ahead      (diag_ahead_reg),
       .par_p1     (p1_reg),
-      .s3_real    (s3_real),
-      .s3_x       (s3_x),
-      .s3_y       (s3_y),
-      .s3_group   (s3_group),
-      .s4_real    (s4_real),
-      .s4_group   (s4_group),
-      .s4_cost    (s4_cost),
+      .s3_real    (s3_real_reg),
+      .s3_x       (s3_x_reg),
+      .s3_y       (s3_y_reg),
+      .s3_group   (s3_group_reg),
+      .s4_real    (s4_real_reg),
+      .s4_group   (s4_group_reg),
+      .s4_cost    (s4_cost_reg),
       .s4_p2_adapt(p2_upright),
       .s4_error   (error_upright),
-      .s5_slot    (s5_slot),
-      .s5_real    (s5_real),
-      .s5_x       (s5_x),
-      .s5_y       (s5_y),
-      .s5_group   (s5_group),
+      .s5_slot    (s5_slot_reg),
+      .s5_real    (s5_real_reg),
+      .s5_x       (s5_x_reg),
+      .s5_y       (s5_y_reg),
+      .s5_group   (s5_group_reg),
       .lr         (lr_upright),
       .ecc_corr   (corr_path[2]),
       .ecc_uncorr (uncorr_path[2])
@@ -532,22 +532,22 @@ module asg_sgm #(
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      s5_slot <= 1'b0;
-      s5_real <= 1'b0;
+      s5_slot_reg <= 1'b0;
+      s5_real_reg <= 1'b0;
     end else if (advance) begin
-      s5_slot <= s4_slot;
-      s5_real <= s4_real;
+      s5_slot_reg <= s4_slot_reg;
+      s5_real_reg <= s4_real_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (advance && s4_slot) begin
-      s5_x     <= s4_x;
-      s5_y     <= s4_y;
-      s5_group <= s4_group;
+    if (advance && s4_slot_reg) begin
+      s5_x_reg     <= s4_x_reg;
+      s5_y_reg     <= s4_y_reg;
+      s5_group_reg <= s4_group_reg;
     end
-    if (advance && s4_real) begin
-      s5_flag <= s4_flag || s4_error;
+    if (advance && s4_real_reg) begin
+      s5_flag_reg <= s4_flag_reg || s4_error;
     end
   end
 
@@ -562,30 +562,43 @@ module asg_sgm #(
     end
   end
 
-  wire s5_last = (s5_group == group_count_reg - 1'b1);
-  wire s5_eol = s5_last && (s5_x == width_reg - 1'b1);
+  reg  [SUM_W*LANES-1:0] sum_data_reg;
+  reg                    sum_flag_reg;
+  reg                    sum_first_reg;
+  reg                    sum_last_reg;
+  reg                    sum_eol_reg;
+  reg                    sum_eof_reg;
+
+  wire                   s5_last = (s5_group_reg == group_count_reg - 1'b1);
+  wire                   s5_eol = s5_last && (s5_x_reg == width_reg - 1'b1);
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
       out_valid_reg <= 1'b0;
     end else if (advance) begin
-      out_valid_reg <= s5_real;
+      out_valid_reg <= s5_real_reg;
     end else if (m_sum_ready) begin
       out_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (advance && s5_real) begin
-      m_sum_data  <= sum_next;
-      m_sum_flag  <= s5_flag;
-      m_sum_first <= (s5_group == 0);
-      m_sum_last  <= s5_last;
-      m_sum_eol   <= s5_eol;
-      m_sum_eof   <= s5_eol && (s5_y == height_reg - 1'b1);
+    if (advance && s5_real_reg) begin
+      sum_data_reg  <= sum_next;
+      sum_flag_reg  <= s5_flag_reg;
+      sum_first_reg <= (s5_group_reg == 0);
+      sum_last_reg  <= s5_last;
+      sum_eol_reg   <= s5_eol;
+      sum_eof_reg   <= s5_eol && (s5_y_reg == height_reg - 1'b1);
     end
   end
 
   assign m_sum_valid = out_valid_reg;
+  assign m_sum_data  = sum_data_reg;
+  assign m_sum_flag  = sum_flag_reg;
+  assign m_sum_first = sum_first_reg;
+  assign m_sum_last  = sum_last_reg;
+  assign m_sum_eol   = sum_eol_reg;
+  assign m_sum_eof   = sum_eof_reg;
 
 endmodule

@@ -24,7 +24,7 @@ module asg_sgm_hpath #(
     input  wire [      `ASG_COST_W-1:0] s4_cost_min,
     input  wire [       `ASG_PEN_W-1:0] s4_p2_adapt,
     // stage 5
-    output reg  [  `ASG_LR_W*LANES-1:0] lr
+    output wire [  `ASG_LR_W*LANES-1:0] lr
 );
 
   localparam LR_W = `ASG_LR_W;
@@ -136,13 +136,13 @@ module asg_sgm_hpath #(
       .out_values(q_group)
   );
 
-  reg [LR_W-1:0] path_min;  // M of the previous pixel
+  reg [LR_W-1:0] path_min_reg;  // M of the previous pixel
   reg [TERM_W-1:0] q_run_reg;
   reg [COST_W-1:0] cost_min_run_reg;
   wire first_group = (s4_group == 0);
   wire [TERM_W-1:0] q_all = (first_group || (q_group < q_run_reg)) ? q_group : q_run_reg;
   wire [COST_W-1:0] cost_min_all = (first_group || (s4_cost_min < cost_min_run_reg)) ? s4_cost_min : cost_min_run_reg;
-  wire [TERM_W-1:0] q_rise = q_all - {2'b00, path_min};
+  wire [TERM_W-1:0] q_rise = q_all - {2'b00, path_min_reg};
   wire [TERM_W-1:0] jump_min = {3'b000, cost_min_all} + {2'b00, s4_p2_adapt};
   // M never exceeds 254, which the bound checker holds.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -153,17 +153,18 @@ module asg_sgm_hpath #(
     if (!rst_n || clear) begin
       q_run_reg        <= {TERM_W{1'b0}};
       cost_min_run_reg <= {COST_W{1'b0}};
-      path_min         <= {LR_W{1'b0}};
+      path_min_reg     <= {LR_W{1'b0}};
     end else if (advance && s4_real) begin
       q_run_reg        <= q_all;
       cost_min_run_reg <= cost_min_all;
       if (s4_group == last_group) begin
-        path_min <= min_next[LR_W-1:0];
+        path_min_reg <= min_next[LR_W-1:0];
       end
     end
   end
 
   // STAGE 4: UPDATE
+  reg  [WORD_W-1:0] lr_reg;
   wire [WORD_W-1:0] lr_next;
 
   asg_sgm_lr #(
@@ -175,7 +176,7 @@ module asg_sgm_hpath #(
       .has_below (s4_group != 0),
       .has_above (s4_group != last_group),
       .cost      (s4_cost),
-      .prev_min  (path_min),
+      .prev_min  (path_min_reg),
       .p1        (par_p1),
       .p2_adapt  (s4_p2_adapt),
       .restart   (s4_first_col),
@@ -185,8 +186,10 @@ module asg_sgm_hpath #(
   always @(posedge clk) begin
     if (advance && s4_real) begin
       prev_word_reg[s4_index] <= lr_next;
-      lr                      <= lr_next;
+      lr_reg                  <= lr_next;
     end
   end
+
+  assign lr = lr_reg;
 
 endmodule

@@ -14,7 +14,7 @@ module asg_sgm_p2 (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`ASG_SHIFT_W-1:0] par_shift,
     input  wire [ `ASG_GRAD_W-1:0] grad,
-    output reg  [  `ASG_PEN_W-1:0] p2_adapt
+    output wire [  `ASG_PEN_W-1:0] p2_adapt
 );
 
   localparam PEN_W = `ASG_PEN_W;
@@ -73,12 +73,16 @@ module asg_sgm_p2 (
   end
 
   // STAGE 3: never below P1
+  reg [PEN_W-1:0] p2_adapt_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      p2_adapt <= {PEN_W{1'b0}};
+      p2_adapt_reg <= {PEN_W{1'b0}};
     end else if (load_result) begin
-      p2_adapt <= ({1'b0, quotient_reg} < par_p1) ? par_p1 : {1'b0, quotient_reg};
+      p2_adapt_reg <= ({1'b0, quotient_reg} < par_p1) ? par_p1 : {1'b0, quotient_reg};
     end
   end
+
+  assign p2_adapt = p2_adapt_reg;
 
 endmodule

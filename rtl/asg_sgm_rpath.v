@@ -38,7 +38,7 @@ module asg_sgm_rpath #(
     input  wire [              X_W-1:0] s5_x,
     input  wire [              Y_W-1:0] s5_y,
     input  wire [            CNT_W-1:0] s5_group,
-    output reg  [  `ASG_LR_W*LANES-1:0] lr,
+    output wire [  `ASG_LR_W*LANES-1:0] lr,
     // SECDED outcome of a read returning this cycle
     output wire                         ecc_corr,
     output wire                         ecc_uncorr
@@ -132,11 +132,12 @@ module asg_sgm_rpath #(
   end
 
   // STAGE 4: UPDATE
-  reg  [  LR_W-1:0] head_min;  // M' of the stage 4 pixel
-  reg               head_err;
+  reg  [WORD_W-1:0] lr_reg;
+  reg  [  LR_W-1:0] head_min_reg;  // M' of the stage 4 pixel
+  reg               head_err_reg;
   wire [WORD_W-1:0] lr_next;
 
-  assign s4_error = uses_row_reg && head_err;
+  assign s4_error = uses_row_reg && head_err_reg;
 
   asg_sgm_lr #(
       .LANES(LANES)
@@ -147,10 +148,10 @@ module asg_sgm_rpath #(
       .has_below (s4_group != 0),
       .has_above (s4_group != last_group),
       .cost      (s4_cost),
-      .prev_min  (head_min),
+      .prev_min  (head_min_reg),
       .p1        (par_p1),
       .p2_adapt  (s4_p2_adapt),
-      .restart   (!uses_row_reg || head_err),
+      .restart   (!uses_row_reg || head_err_reg),
       .lr        (lr_next)
   );
 
@@ -167,7 +168,7 @@ module asg_sgm_rpath #(
 
   always @(posedge clk) begin
     if (advance && s4_real) begin
-      lr <= lr_next;
+      lr_reg <= lr_next;
     end
   end
 
@@ -219,7 +220,7 @@ module asg_sgm_rpath #(
           .en    (bank_read[b] || bank_write[b]),
           .we    (bank_write[b]),
           .addr  (bank_write[b] ? write_addr : read_addr),
-          .wdata (lr),
+          .wdata (lr_reg),
           .rdata (bank_rdata[b]),
           .rvalid(bank_rvalid[b]),
           .corr  (bank_corr[b]),
@@ -329,12 +330,14 @@ module asg_sgm_rpath #(
   // next head.
   always @(posedge clk) begin
     if (min_push && (min_wr_ptr_reg == min_rd_ptr_next)) begin
-      head_min <= min_all;
-      head_err <= err_all;
+      head_min_reg <= min_all;
+      head_err_reg <= err_all;
     end else begin
-      head_min <= min_reg[min_rd_ptr_next];
-      head_err <= err_reg[min_rd_ptr_next];
+      head_min_reg <= min_reg[min_rd_ptr_next];
+      head_err_reg <= err_reg[min_rd_ptr_next];
     end
   end
+
+  assign lr = lr_reg;
 
 endmodule

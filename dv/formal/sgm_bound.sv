@@ -171,7 +171,7 @@ module asg_sgm_hpath_formal #(
     input wire [  `ASG_LR_W*LANES-1:0] cur_prev_reg,
     input wire [        `ASG_LR_W-1:0] below_prev_reg,
     input wire [        `ASG_LR_W-1:0] above_lane,
-    input wire [        `ASG_LR_W-1:0] path_min,
+    input wire [        `ASG_LR_W-1:0] path_min_reg,
     input wire [  `ASG_LR_W*LANES-1:0] lr_next
 );
 
@@ -190,7 +190,7 @@ module asg_sgm_hpath_formal #(
       .has_below  (s4_group != 0),
       .has_above  (s4_group != last_group),
       .cost       (s4_cost),
-      .prev_min   (path_min),
+      .prev_min   (path_min_reg),
       .p1         (par_p1),
       .p2_adapt   (s4_p2_adapt),
       .restart    (s4_first_col),
@@ -238,7 +238,7 @@ module asg_sgm_hpath_formal #(
   end
 
   always @* begin
-    if (rst_n && !clear && check_pending) assert (path_min == expect_min);
+    if (rst_n && !clear && check_pending) assert (path_min_reg == expect_min);
   end
 
 endmodule
@@ -268,8 +268,8 @@ module asg_sgm_rpath_formal #(
     input wire [        `ASG_LR_W-1:0] below_prev_reg,
     input wire [        `ASG_LR_W-1:0] above_prev_reg,
     input wire                         uses_row_reg,
-    input wire [        `ASG_LR_W-1:0] head_min,
-    input wire                         head_err,
+    input wire [        `ASG_LR_W-1:0] head_min_reg,
+    input wire                         head_err_reg,
     input wire [  `ASG_LR_W*LANES-1:0] lr_next
 );
 
@@ -288,10 +288,10 @@ module asg_sgm_rpath_formal #(
       .has_below  (s4_group != 0),
       .has_above  (s4_group != last_group),
       .cost       (s4_cost),
-      .prev_min   (head_min),
+      .prev_min   (head_min_reg),
       .p1         (par_p1),
       .p2_adapt   (s4_p2_adapt),
-      .restart    (!uses_row_reg || head_err),
+      .restart    (!uses_row_reg || head_err_reg),
       .under_min  (under_min),
       .over_max   (over_max),
       .lr_wide_low(lr_wide_low)
@@ -338,8 +338,8 @@ module asg_sgm_rpath_formal #(
 
   always @* begin
     if (update && uses_row_reg) begin
-      assert (!head_err);
-      assert (head_min == row_min[{!s4_odd_row, prev_x}]);
+      assert (!head_err_reg);
+      assert (head_min_reg == row_min[{!s4_odd_row, prev_x}]);
     end
   end
 

@@ -30,7 +30,7 @@ module asg_sgm_sva #(
     input wire [           CNT_W-1:0] group_count_reg,
     input wire [             X_W-1:0] width_reg,
     input wire [             Y_W-1:0] height_reg,
-    input wire                        s5_real,
+    input wire                        s5_real_reg,
     input wire [ `ASG_LR_W*LANES-1:0] lr_left,
     input wire [ `ASG_LR_W*LANES-1:0] lr_up,
     input wire [ `ASG_LR_W*LANES-1:0] lr_upleft,
@@ -67,7 +67,7 @@ module asg_sgm_sva #(
   endfunction
 
   a_lr_range :
-  assert property (s5_real |-> below_max(
+  assert property (s5_real_reg |-> below_max(
       lr_left
   ) && below_max(
       lr_up
@@ -92,7 +92,7 @@ module asg_sgm_hpath_sva #(
     input wire [          CNT_W-1:0] s4_group,
     input wire [          CNT_W-1:0] last_group,
     input wire [`ASG_LR_W*LANES-1:0] lr_next,
-    input wire [      `ASG_LR_W-1:0] path_min
+    input wire [      `ASG_LR_W-1:0] path_min_reg
 );
 
   localparam LR_W = `ASG_LR_W;
@@ -126,7 +126,7 @@ module asg_sgm_hpath_sva #(
   end
 
   a_true_min :
-  assert property (check_pending |-> path_min == expect_min);
+  assert property (check_pending |-> path_min_reg == expect_min);
 
 endmodule
 
@@ -156,8 +156,8 @@ module asg_sgm_rpath_sva #(
     input wire                       s4_real,
     input wire [          CNT_W-1:0] s4_group,
     input wire                       uses_row_reg,
-    input wire [      `ASG_LR_W-1:0] head_min,
-    input wire                       head_err,
+    input wire [      `ASG_LR_W-1:0] head_min_reg,
+    input wire                       head_err_reg,
     input wire [`ASG_LR_W*LANES-1:0] lr_next,
     input wire [                1:0] bank_read,
     input wire [                1:0] bank_write,
@@ -235,7 +235,7 @@ module asg_sgm_rpath_sva #(
   end
 
   a_true_min :
-  assert property (s4_real && uses_row_reg && !head_err |-> head_min == row_min[!s4_odd_row][prev_x]);
+  assert property (s4_real && uses_row_reg && !head_err_reg |-> head_min_reg == row_min[!s4_odd_row][prev_x]);
 
 endmodule
 
