@@ -32,6 +32,8 @@ module asg_rd_split #(
   localparam OFFSET_W = 3;  // byte offset inside a beat
   localparam SPAN_W = 10;  // beat counts up to 513
   localparam PAGE_BEATS = 512;  // beats in 4 KiB
+  localparam PAGE_W = 9;  // beat index inside a page
+  localparam FRAME_W = BEAT_W - PAGE_W;  // page number
 
   // REQUEST STATE
   reg                 active_reg;
@@ -57,11 +59,6 @@ module asg_rd_split #(
   wire [        12:0] tail;  // offset of the last requested byte from the first beat
   wire                skip_first;
 
-  reg  [         4:0] beats;
-  reg                 last;
-  reg                 trim;
-  reg  [ WORDS_W-1:0] words;
-
   assign s_req_ready = !active_reg && rst_n;
   assign accept      = s_req_valid && s_req_ready;
   assign load        = active_reg && (!cand_valid_reg || m_burst_ready);
@@ -72,25 +69,82 @@ module asg_rd_split #(
   assign skip_first  = first_reg && (offset_reg != 3'd0);
 
   // BURST SIZE
-  always @(*) begin
-    beats = 5'd16;
-    if (left_reg < 10'd16) begin
-      beats = left_reg[4:0];
-    end
-    if (page_reg < {5'd0, beats}) begin
-      beats = page_reg[4:0];
-    end
-    last = ({5'd0, beats} == left_reg);
+  // The size is one of four cases decided by compares on the registers, and
+  // every next count and address is formed for each case from the registers.
+  // The chosen size then only steers multiplexers, which keeps the adders off
+  // the path from the counts back to the counts.
+  wire size_page = (page_reg < 10'd16) && (page_reg < left_reg);  // to the end of the page
+  wire left_short = (left_reg <= 10'd16);
+  wire trim;  // a last burst of 16 beats cut to 15
+  wire size_left;  // to the end of the request, the last burst
 
-    // A last burst of 16 beats can need 17 words. A client with less credit
-    // gets 15 beats here and the tail in a burst of its own.
-    trim = (MAX_WORDS < 17) && (beats == 5'd16) && last && extra_reg && !skip_first;
-    if (trim) begin
+  // A last burst of 16 beats can need 17 words. A client with less credit
+  // gets 15 beats here and the tail in a burst of its own.
+  assign trim = (MAX_WORDS < 17) && !size_page && (left_reg == 10'd16) && extra_reg && !skip_first;
+  assign size_left = !size_page && left_short && !trim;
+
+  reg  [        4:0] beats;
+  reg  [WORDS_W-1:0] words;
+  wire               last = size_left;
+
+  always @(*) begin
+    if (size_page) begin
+      beats = page_reg[4:0];
+    end else if (trim) begin
       beats = 5'd15;
-      last  = 1'b0;
+    end else if (size_left) begin
+      beats = left_reg[4:0];
+    end else begin
+      beats = 5'd16;
     end
     words = beats - {4'd0, skip_first} + {4'd0, last && extra_reg};
   end
+
+  // NEXT COUNTS AND ADDRESS, ONE OF EACH CASE
+  wire [ PAGE_W-1:0] in_page = next_beat_reg[PAGE_W-1:0];
+  wire [FRAME_W-1:0] frame = next_beat_reg[BEAT_W-1:PAGE_W];
+  wire [FRAME_W-1:0] frame_up = frame + 1'b1;
+
+  wire [   PAGE_W:0] in_page_page = {1'b0, in_page} + {5'd0, page_reg[4:0]};
+  wire [   PAGE_W:0] in_page_trim = {1'b0, in_page} + 10'd15;
+  wire [   PAGE_W:0] in_page_left = {1'b0, in_page} + {5'd0, left_reg[4:0]};
+  wire [   PAGE_W:0] in_page_full = {1'b0, in_page} + 10'd16;
+
+  wire [ SPAN_W-1:0] left_page = left_reg - page_reg;
+  wire [ SPAN_W-1:0] left_trim = left_reg - 10'd15;
+  wire [ SPAN_W-1:0] left_full = left_reg - 10'd16;
+  wire [ SPAN_W-1:0] page_trim = page_reg - 10'd15;
+  wire [ SPAN_W-1:0] page_left = page_reg - left_reg;
+  wire [ SPAN_W-1:0] page_full = page_reg - 10'd16;
+
+  reg  [   PAGE_W:0] in_page_next;
+  reg  [ SPAN_W-1:0] left_next;
+  reg  [ SPAN_W-1:0] page_next;
+
+  // A burst that reaches the end of the page starts the next one at 512 beats.
+  always @(*) begin
+    if (size_page) begin
+      in_page_next = in_page_page;
+      left_next    = left_page;
+      page_next    = PAGE_BEATS[SPAN_W-1:0];
+    end else if (trim) begin
+      in_page_next = in_page_trim;
+      left_next    = left_trim;
+      page_next    = page_trim;
+    end else if (size_left) begin
+      in_page_next = in_page_left;
+      left_next    = {SPAN_W{1'b0}};
+      page_next    = (page_reg == left_reg) ? PAGE_BEATS[SPAN_W-1:0] : page_left;
+    end else begin
+      in_page_next = in_page_full;
+      left_next    = left_full;
+      page_next    = (page_reg == 10'd16) ? PAGE_BEATS[SPAN_W-1:0] : page_full;
+    end
+  end
+
+  wire [BEAT_W-1:0] next_beat_next = {
+    in_page_next[PAGE_W] ? frame_up : frame, in_page_next[PAGE_W-1:0]
+  };
 
   // REQUEST REGISTERS
   always @(posedge clk) begin
@@ -112,13 +166,9 @@ module asg_rd_split #(
       extra_reg     <= (s_req_addr[2:0] != 3'd0) && (tail[2:0] >= s_req_addr[2:0]);
     end else if (load) begin
       first_reg     <= 1'b0;
-      next_beat_reg <= next_beat_reg + {{(BEAT_W - 5) {1'b0}}, beats};
-      left_reg      <= left_reg - {5'd0, beats};
-      if ({5'd0, beats} == page_reg) begin
-        page_reg <= PAGE_BEATS[SPAN_W-1:0];
-      end else begin
-        page_reg <= page_reg - {5'd0, beats};
-      end
+      next_beat_reg <= next_beat_next;
+      left_reg      <= left_next;
+      page_reg      <= page_next;
       if (last) begin
         active_reg <= 1'b0;
       end

@@ -210,14 +210,35 @@ Timing
 ------
 
 The AR outputs come from registers (ARVALID gated by rst_n), RREADY is rst_n,
-and the R inputs are registered before any logic. The splitter keeps the beats left in the request and the
-beats left in the page as counts, so a burst is sized by two small compares
-and the next address is one add. Synthesis of the unit alone at the slow
-corner, with 40% of the cycle taken by the port delays, gives about 10,400
-cells, 1,685 of them flops, and meets the 10.4 ns target by the synthesis
-estimate. The worst path runs from the splitter's beat count to its next
-address. The pad FIFOs and pad registers account for about 2,400 cells and
-300 flops.
+and the R inputs are registered before any logic.
+
+The splitter keeps the beats left in the request and the beats left in the
+page as counts. A burst takes one of four sizes (to the end of the page, the
+15 beats of a trimmed burst, to the end of the request, or 16 beats), chosen
+by compares on those counts alone. The next counts and the next address are
+formed for each of the four sizes from the registers, and the chosen size only
+selects among them. The address adds the size to the beat index inside the
+page, and the page number takes its increment, formed beside it, when that
+sum reaches the page end. No adder then waits for the size.
+
+Synthesis of the unit alone (``make synth-unit UNIT=asg_rd``, slow corner, 40%
+of the cycle taken by the port delays) gives the figures below. Both slacks
+are explained in the synthesis notes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 10,762, of them 1,686 registers
+   * - setup slack, estimate
+     - +0.011 ns, from ``m_axi_arready`` through the grant to a splitter count
+   * - setup slack, plain netlist timing
+     - +0.227 ns, from ``job_stop`` through the grant to a splitter count
+
+The splitter's own paths are no longer among the worst of the unit. The pad
+FIFOs and pad registers account for about 2,400 cells and 300 flops.
 
 Stop, clear and reset
 ---------------------
