@@ -35,7 +35,7 @@ module asg_sgm_hpath #(
   localparam Q_TERMS = LANES + 1;
   localparam Q1_LEVELS = 2;
   localparam Q1_OUT = (Q_TERMS + 3) / 4;
-  localparam Q2_LEVELS = $clog2(Q1_OUT);
+  localparam CANDS = Q1_OUT + 1;
   localparam INDEX_W = (MAX_G > 1) ? $clog2(MAX_G) : 1;
 
   // PREVIOUS PIXEL
@@ -124,29 +124,73 @@ module asg_sgm_hpath #(
   end
 
   // STAGE 4: Q OF THE GROUP AND THE PIXEL MINIMUM
-  wire [TERM_W-1:0] q_group;
+  // The rest of the Q tree, the running Q and M(x) share one level of
+  // all-pairs compares. A tree of compare levels here takes most of the cycle,
+  // and at two groups M(x) must be ready for group 0 of the next pixel.
+  reg     [        LR_W-1:0] path_min_reg;  // M of the previous pixel
+  reg     [      TERM_W-1:0] q_run_reg;
+  reg     [      COST_W-1:0] cost_min_run_reg;
 
-  asg_sgm_min #(
-      .N     (Q1_OUT),
-      .W     (TERM_W),
-      .LEVELS(Q2_LEVELS),
-      .N_OUT (1)
-  ) u_q2_min (
-      .in_values (q1_reg),
-      .out_values(q_group)
-  );
+  wire                       first_group = (s4_group == 0);
+  wire                       cost_take = first_group || (s4_cost_min < cost_min_run_reg);
+  wire    [      COST_W-1:0] cost_min_all = cost_take ? s4_cost_min : cost_min_run_reg;
+  wire    [      TERM_W-1:0] jump_min = {3'b000, cost_min_all} + {2'b00, s4_p2_adapt};
 
-  reg [LR_W-1:0] path_min_reg;  // M of the previous pixel
-  reg [TERM_W-1:0] q_run_reg;
-  reg [COST_W-1:0] cost_min_run_reg;
-  wire first_group = (s4_group == 0);
-  wire [TERM_W-1:0] q_all = (first_group || (q_group < q_run_reg)) ? q_group : q_run_reg;
-  wire [COST_W-1:0] cost_min_all = (first_group || (s4_cost_min < cost_min_run_reg)) ? s4_cost_min : cost_min_run_reg;
-  wire [TERM_W-1:0] q_rise = q_all - {2'b00, path_min_reg};
-  wire [TERM_W-1:0] jump_min = {3'b000, cost_min_all} + {2'b00, s4_p2_adapt};
+  // M(x) = min(Q - M', Cmin + P2'). The compare is made as Q < Cmin + P2' + M'
+  // for every candidate, beside the subtractions rather than after them.
+  // A Q below M' fails it, as the wrapped difference would.
+  wire    [      TERM_W-1:0] jump_base = {2'b00, s4_p2_adapt} + {2'b00, path_min_reg};
+  wire    [      TERM_W-1:0] jump_new = jump_base + {3'b000, s4_cost_min};
+  wire    [      TERM_W-1:0] jump_run = jump_base + {3'b000, cost_min_run_reg};
+  wire    [      TERM_W-1:0] jump_level = cost_take ? jump_new : jump_run;
+
+  // candidates: the tree entries, then the running Q from group 1 up
+  wire    [CANDS*TERM_W-1:0] cand_values = {q_run_reg, q1_reg};
+  wire    [       CANDS-1:0] cand_used = {!first_group, {Q1_OUT{1'b1}}};
+  reg     [ CANDS*CANDS-1:0] cand_le;  // entry a*CANDS+b: candidate a at most b, for a < b
+  reg     [       CANDS-1:0] cand_wins;
+  reg     [      TERM_W-1:0] cand;
+  reg     [      TERM_W-1:0] q_all;
+  reg     [      TERM_W-1:0] q_rise;
+  reg                        rise_below;
+  integer                    a;
+  integer                    b;
+
+  // The lowest candidate wins, the first of equal ones.
+  always @* begin
+    cand_le = {(CANDS * CANDS) {1'b0}};
+    for (a = 0; a < CANDS; a = a + 1) begin
+      for (b = a + 1; b < CANDS; b = b + 1) begin
+        cand_le[a*CANDS+b] = (cand_values[a*TERM_W+:TERM_W] <= cand_values[b*TERM_W+:TERM_W]);
+      end
+    end
+    for (a = 0; a < CANDS; a = a + 1) begin
+      cand_wins[a] = cand_used[a];
+      for (b = 0; b < CANDS; b = b + 1) begin
+        if (b < a) begin
+          cand_wins[a] = cand_wins[a] && (!cand_used[b] || !cand_le[b*CANDS+a]);
+        end else if (b > a) begin
+          cand_wins[a] = cand_wins[a] && (!cand_used[b] || cand_le[a*CANDS+b]);
+        end
+      end
+    end
+
+    q_all      = {TERM_W{1'b0}};
+    q_rise     = {TERM_W{1'b0}};
+    rise_below = 1'b0;
+    for (a = 0; a < CANDS; a = a + 1) begin
+      cand = cand_values[a*TERM_W+:TERM_W];
+      if (cand_wins[a]) begin
+        q_all      = q_all | cand;
+        q_rise     = q_rise | (cand - {2'b00, path_min_reg});
+        rise_below = rise_below || ((cand >= {2'b00, path_min_reg}) && (cand < jump_level));
+      end
+    end
+  end
+
   // M never exceeds 254, which the bound checker holds.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [TERM_W-1:0] min_next = s4_first_col ? {3'b000, cost_min_all} : ((q_rise < jump_min) ? q_rise : jump_min);
+  wire [TERM_W-1:0] min_next = s4_first_col ? {3'b000, cost_min_all} : (rise_below ? q_rise : jump_min);
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin

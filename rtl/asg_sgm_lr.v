@@ -14,7 +14,7 @@ module asg_sgm_lr #(
     input  wire [       `ASG_PEN_W-1:0] p1,
     input  wire [       `ASG_PEN_W-1:0] p2_adapt,
     input  wire                         restart,
-    output reg  [  `ASG_LR_W*LANES-1:0] lr
+    output wire [  `ASG_LR_W*LANES-1:0] lr
 );
 
   localparam LR_W = `ASG_LR_W;
@@ -22,45 +22,51 @@ module asg_sgm_lr #(
   localparam TERM_W = LR_W + 2;
   localparam [TERM_W-1:0] TERM_NONE = {TERM_W{1'b1}};
 
-  reg [TERM_W-1:0] same_term;
-  reg [TERM_W-1:0] below_term;
-  reg [TERM_W-1:0] above_term;
-  reg [TERM_W-1:0] jump_term;
-  reg [TERM_W-1:0] min_low;
-  reg [TERM_W-1:0] min_high;
-  reg [TERM_W-1:0] min_all;
-  reg [TERM_W-1:0] rise;
-  // Lr never exceeds 254, which the bound checker holds.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [TERM_W-1:0] lane_lr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  integer l;
+  // Lr = C + min(A, M' + P2') - M', with A the smallest of the three
+  // neighbour terms. Where M' + P2' wins, Lr = C + P2', so M' + P2' only
+  // steers the choice and every lane value is formed beside the compare.
+  wire [TERM_W-1:0] jump_term = {2'b00, prev_min} + {2'b00, p2_adapt};
 
-  always @* begin
-    jump_term = {2'b00, prev_min} + {2'b00, p2_adapt};
-    for (l = 0; l < LANES; l = l + 1) begin
-      same_term = {2'b00, prev_lr[l*LR_W+:LR_W]};
+  genvar l;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      wire [TERM_W-1:0] same_term = {2'b00, prev_lr[l*LR_W+:LR_W]};
+      wire [TERM_W-1:0] below_term;
+      wire [TERM_W-1:0] above_term;
+      wire [TERM_W-1:0] near_min;
+      wire [TERM_W-1:0] cost_term = {3'b000, cost[l*COST_W+:COST_W]};
+      wire [TERM_W-1:0] near_lr = near_min + (cost_term - {2'b00, prev_min});
+      wire [TERM_W-1:0] jump_lr = cost_term + {2'b00, p2_adapt};
+      // Lr never exceeds 254, which the bound checker holds.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [TERM_W-1:0] lane_lr = restart ? cost_term : ((near_min < jump_term) ? near_lr : jump_lr);
+      /* verilator lint_on UNUSEDSIGNAL */
 
       // neighbours
-      if (l == 0) begin
-        below_term = has_below ? {2'b00, prev_below} + {2'b00, p1} : TERM_NONE;
-      end else begin
-        below_term = {2'b00, prev_lr[(l-1)*LR_W+:LR_W]} + {2'b00, p1};
+      if (l == 0) begin : g_bottom
+        assign below_term = has_below ? {2'b00, prev_below} + {2'b00, p1} : TERM_NONE;
+      end else begin : g_below
+        assign below_term = {2'b00, prev_lr[(l-1)*LR_W+:LR_W]} + {2'b00, p1};
       end
-      if (l == LANES - 1) begin
-        above_term = has_above ? {2'b00, prev_above} + {2'b00, p1} : TERM_NONE;
-      end else begin
-        above_term = {2'b00, prev_lr[(l+1)*LR_W+:LR_W]} + {2'b00, p1};
+      if (l == LANES - 1) begin : g_top
+        assign above_term = has_above ? {2'b00, prev_above} + {2'b00, p1} : TERM_NONE;
+      end else begin : g_above
+        assign above_term = {2'b00, prev_lr[(l+1)*LR_W+:LR_W]} + {2'b00, p1};
       end
 
-      // smallest term, normalized by M'
-      min_low          = (below_term < same_term) ? below_term : same_term;
-      min_high         = (above_term < jump_term) ? above_term : jump_term;
-      min_all          = (min_high < min_low) ? min_high : min_low;
-      rise             = min_all - {2'b00, prev_min};
-      lane_lr          = {3'b000, cost[l*COST_W+:COST_W]} + (restart ? {TERM_W{1'b0}} : rise);
-      lr[l*LR_W+:LR_W] = lane_lr[LR_W-1:0];
+      // smallest neighbour term
+      asg_sgm_min #(
+          .N     (3),
+          .W     (TERM_W),
+          .LEVELS(2),
+          .N_OUT (1)
+      ) u_min (
+          .in_values ({above_term, below_term, same_term}),
+          .out_values(near_min)
+      );
+
+      assign lr[l*LR_W+:LR_W] = lane_lr[LR_W-1:0];
     end
-  end
+  endgenerate
 
 endmodule

@@ -15,6 +15,13 @@ minimum), ``asg_sgm_rpath`` (one RAM path, three instances), ``asg_sgm_p2``
 (adaptive P2, four instances), ``asg_sgm_lr`` (the lane update shared by all
 paths) and ``asg_sgm_min`` (a minimum tree of a given number of levels).
 
+A minimum tree takes two levels at once as a minimum of four values by
+all-pairs compares, which is about half as deep as two levels of compare and
+select. The lane update takes the smallest of its three neighbour terms A
+(Lr', Lr'(d-1) + P1, Lr'(d+1) + P1) that way. Because C + min(A, M' + P2') - M'
+is C + P2' wherever M' + P2' wins, the update forms both A + C - M' and
+C + P2' beside the compare, and M' + P2' only selects between them.
+
 Ports
 -----
 
@@ -133,6 +140,19 @@ in time for group 0 of pixel x + 1. With the deferral, the horizontal loop
 closes at one group per cycle for every G of 2 or more, and with the bubble
 at G = 1.
 
+At G = 2 this stage 4 work is the loop of the unit, so it is laid out flat:
+
+- the tree entries of the group and the running Q (from group 1 up) meet in
+  one level of all-pairs compares;
+- Q - M' is compared with Cmin + P2' as Q < Cmin + P2' + M', for every
+  candidate, while the subtractions Q - M' are formed beside it;
+- Cmin + P2' + M' is formed for both cost minimum candidates before the
+  compare of the cost minima has settled.
+
+M' and P2' fit in 8 bits and Cmin in 7, so Cmin + P2' + M' stays below 1,024
+and the compare gives the same result as the subtraction followed by a
+compare. A Q below M' would fail both forms.
+
 Path-row RAM
 ------------
 
@@ -241,10 +261,10 @@ Synthesis
 ---------
 
 The unit alone (default build: MAX_WIDTH 1024, MAX_DISP 128, LANES 16) was
-synthesized at the slow corner (1.08 V, 125 C) at 96 MHz (10.417 ns), with
-the SRAM macros' slow models and one fifth of the period at every port. The
-penalties and the shift are registered on job_start, so no port reaches the
-update logic in the same cycle.
+synthesized with ``make synth-unit UNIT=asg_sgm`` at the slow corner (1.08 V,
+125 C) at 96 MHz (10.417 ns), with the SRAM macros' slow models and 40% of
+the period at every port. The penalties and the shift are registered on
+job_start, so no port reaches the update logic in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -252,14 +272,22 @@ update logic in the same cycle.
    * - Figure
      - Value
    * - cells
-     - 93,305, of them 15,081 registers and 48 SRAM macros
+     - 95,908, of them 15,081 registers and 48 SRAM macros
    * - area
-     - 15.17 mm2, of it 13.71 mm2 of macros
-   * - worst slack
-     - +0.02 ns (estimate of the layout), met
-   * - latest path
-     - registered P1 to the Lr register of the vertical path
+     - 15.20 mm2, of it 13.71 mm2 of macros
+   * - setup slack, estimate
+     - +0.183 ns, met, from a path-row RAM read register to
+       ``ecc_uncorr_cnt``
+   * - setup slack, plain netlist timing
+     - -2.975 ns, from the previous-pixel word of the horizontal path through
+       the lane update to its previous-pixel register
 
-The synthesis trades spare time for area, so the slack of the estimate stays
-close to zero whenever the clock is met. About 10,000 of the registers are the
-three read-ahead buffers, and 1,024 hold the horizontal path's previous pixel.
+The two slacks are explained in the synthesis notes. In plain netlist timing
+the horizontal minimum (into ``path_min_reg``) has -1.26 ns. The other
+failing paths are the lane updates of the four paths (-1.5 to -3.0 ns) and
+the stage 3 Q terms of the horizontal path (-2.6 ns), which select the
+previous-pixel word by group before their adds and compares. The synthesis
+trades spare time for area, so the estimate stays close to zero whenever the
+clock is met, and a path with time to spare by the estimate can be built
+slower than it needs. About 10,000 of the registers are the three read-ahead
+buffers, and 1,024 hold the horizontal path's previous pixel.
