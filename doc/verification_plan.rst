@@ -203,14 +203,19 @@ Builds
      - 256
      - 128
      - 32
+   * - w512_d128_l32
+     - 512
+     - 128
+     - 32
    * - w16_d8_l4
      - 16
      - 8
      - 4
 
-The first three builds cover both ends of MAX_WIDTH and MAX_DISP and every
-lane count while keeping the CI build time short. The fourth is the formal
-proof build, where one job shows that the small sizes still run jobs.
+The first four builds cover both ends of MAX_WIDTH and MAX_DISP, the middle
+width of the lint sweep and every lane count while keeping the CI build time
+short. The last is the formal proof build, where one job shows that the small
+sizes still run jobs.
 
 Tests
 -----
@@ -256,6 +261,10 @@ Tests
    * - TOP-BLD-05
      - a 16x8 job with D = 8 on the proof build
      - REQ-BLD-01, REQ-FUN-01
+   * - TOP-BLD-06
+     - a 512x8 job with D = 128 (four lane groups of 32) and odd strides on
+       the 512-pixel build
+     - REQ-BLD-01, REQ-FUN-01, 06
    * - TOP-RST-01
      - reset after 20 bursts of a job, read in the first cycle after it; reset
        again, SUBMIT in the first cycle (refused, zero descriptor); then a
@@ -289,6 +298,11 @@ Tests
    * - TOP-ABT-03
      - abort with nothing running, SUBMIT and ABORT in one write
      - REQ-JOB-03, REQ-REG-02
+   * - TOP-ABT-04
+     - memory latency raised to 4000 cycles while the job writes, so that 8
+       reads and 8 writes are outstanding, then ABORT; record, no AR or AW
+       afterwards, next job bit-exact
+     - REQ-JOB-03, REQ-MEM-02
    * - TOP-ERR-01, 02, 11
      - SLVERR on reads, DECERR on writes, SLVERR with a queued job
      - REQ-ERR-01, REQ-JOB-01
@@ -327,11 +341,11 @@ Requirement coverage
    * - REQ-FUN-05
      - TOP-RCT-01 to 04, TOP-PRF-03, 04, TOP-ACC-03
    * - REQ-FUN-06
-     - TOP-BYP-05 to 09, TOP-BLD-04
+     - TOP-BYP-05 to 09, TOP-BLD-04, 06
    * - REQ-MEM-01
      - TOP-BYP-02, 03, TOP-PIX-01, TOP-MEM-02, TOP-RCT-02
    * - REQ-MEM-02
-     - checkers in every test, TOP-MEM-01
+     - checkers in every test, TOP-MEM-01, TOP-ABT-04
    * - REQ-MEM-03
      - scoreboard in every test, TOP-MEM-01, 02
    * - REQ-MEM-04
@@ -345,7 +359,7 @@ Requirement coverage
    * - REQ-JOB-02
      - every job test (record, interrupt, counters), TOP-QUE-02
    * - REQ-JOB-03
-     - TOP-ABT-01 to 03, TOP-QUE-02
+     - TOP-ABT-01 to 04, TOP-QUE-02
    * - REQ-ERR-01
      - TOP-ERR-01, 02, 11
    * - REQ-ERR-02
@@ -363,7 +377,7 @@ Requirement coverage
    * - REQ-ACC-01, 02
      - TOP-ACC-01 to 04
    * - REQ-BLD-01
-     - TOP-REG-02, 03, TOP-REF-02, 03, TOP-BLD-01 to 05
+     - TOP-REG-02, 03, TOP-REF-02, 03, TOP-BLD-01 to 06
 
 Negative tests
 --------------

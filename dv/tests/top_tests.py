@@ -10,6 +10,7 @@ BUILDS = {
     "w1024_d128_l16": M.Build(1024, 128, 16),
     "w256_d64_l8": M.Build(256, 64, 8),
     "w256_d128_l32": M.Build(256, 128, 32),
+    "w512_d128_l32": M.Build(512, 128, 32),
     "w16_d8_l4": M.Build(16, 8, 4),
 }
 DEFAULT = "w1024_d128_l16"
@@ -363,8 +364,13 @@ def gen_full_abort(test, build, rng, done=3, submitted=5):
     return case
 
 
-def gen_abort(test, build, rng, bursts=12, queued=0):
-    """Abort with bursts in flight, then a job after it must be bit-exact."""
+def gen_abort(test, build, rng, bursts=12, queued=0, stall=None):
+    """Abort with bursts in flight, then a job after it must be bit-exact.
+
+    With stall=(cycles, latency, cycles), the memory latency is raised while the job
+    writes, so that reads and writes both fill up to the outstanding limit before the
+    abort.
+    """
     case = C.Case(test.test_id, build)
     engine = M.Engine(build)
     running = C.make_job(rng, build, 333, 24, 64, base=0x1000_0000)
@@ -384,7 +390,13 @@ def gen_abort(test, build, rng, bursts=12, queued=0):
         C.program(case, job.params)
         engine.submit(job.params)
         case.cmd("submit")
-    case.cmd("abort_at", "b", bursts)
+    if stall:
+        case.cmd("wait", stall[0])
+        case.cmd("latency", stall[1], stall[1])
+        case.cmd("wait", stall[2])
+        case.cmd("abort")
+    else:
+        case.cmd("abort_at", "b", bursts)
     engine.abort()
     case.cmd("wait_status", 0x73, 0x00, 2_000_000)
     for record in list(engine.fifo):
@@ -395,6 +407,7 @@ def gen_abort(test, build, rng, bursts=12, queued=0):
     case.write(C.IRQ_STATUS, 0x1F)
     engine.fifo.clear()
     engine.irq_status = 0
+    case.cmd(*STRESS[0])
 
     case.comment("the next job is bit-exact")
     case.expect_file("expect.txt", [after])
@@ -718,6 +731,8 @@ TESTS = [
 
     _bypass("TOP-BLD-05", 16, 8, 8, ["REQ-BLD-01", "REQ-FUN-01"], "w16_d8_l4",
             ["bypass", "sweep"], seed=35),
+    _bypass("TOP-BLD-06", 512, 8, 128, ["REQ-BLD-01", "REQ-FUN-01", "REQ-FUN-06"],
+            "w512_d128_l32", ["bypass", "sweep"], seed=36),
 
     Test("TOP-RST-01", ["REQ-RST-01", "REQ-RST-02"], gen_reset, tags=["reset"]),
 
@@ -751,6 +766,8 @@ TESTS = [
          args=dict(bursts=30, queued=3)),
     Test("TOP-ABT-03", ["REQ-JOB-03", "REQ-REG-02"], gen_abort_idle,
          tags=["abort", "negative"], seed=83),
+    Test("TOP-ABT-04", ["REQ-JOB-03", "REQ-MEM-02"], gen_abort, tags=["abort"], seed=84,
+         args=dict(stall=(12000, 4000, 3000))),
     Test("TOP-ERR-01", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=91,
          args=dict(channel="rd", resp=C.RESP_SLVERR)),
     Test("TOP-ERR-02", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=92,
