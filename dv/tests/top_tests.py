@@ -364,16 +364,16 @@ def gen_full_abort(test, build, rng, done=3, submitted=5):
     return case
 
 
-def gen_abort(test, build, rng, bursts=12, queued=0, stall=None):
+def gen_abort(test, build, rng, bursts=12, queued=0, stall=None, size=(333, 24, 64), pix12=0):
     """Abort with bursts in flight, then a job after it must be bit-exact.
 
     With stall=(cycles, latency, cycles), the memory latency is raised while the job
     writes, so that reads and writes both fill up to the outstanding limit before the
-    abort.
+    abort. The job must then be larger than the input buffers, or its reads are done.
     """
     case = C.Case(test.test_id, build)
     engine = M.Engine(build)
-    running = C.make_job(rng, build, 333, 24, 64, base=0x1000_0000)
+    running = C.make_job(rng, build, *size, pix12=pix12, base=0x1000_0000)
     extra = [C.make_job(rng, build, 64, 8, 32, base=0x2000_0000 + 0x0100_0000 * k)
              for k in range(queued)]
     after = C.make_job(rng, build, 200, 12, 32, base=0x3000_0000)
@@ -767,7 +767,9 @@ TESTS = [
     Test("TOP-ABT-03", ["REQ-JOB-03", "REQ-REG-02"], gen_abort_idle,
          tags=["abort", "negative"], seed=83),
     Test("TOP-ABT-04", ["REQ-JOB-03", "REQ-MEM-02"], gen_abort, tags=["abort"], seed=84,
-         args=dict(stall=(12000, 4000, 3000))),
+         args=dict(stall=(20000, 4000, 3000), size=(1024, 32, 32), pix12=1)),
+    Test("TOP-ABT-05", ["REQ-JOB-03"], gen_abort, tags=["abort"], seed=85,
+         args=dict(bursts=400, size=(1024, 24, 64))),
     Test("TOP-ERR-01", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=91,
          args=dict(channel="rd", resp=C.RESP_SLVERR)),
     Test("TOP-ERR-02", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=92,
