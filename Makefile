@@ -74,7 +74,7 @@ test-long:
 test-mutants:
 	$(PYTHON) dv/mutants/run.py -j $(JOBS) --out $(BUILD_DIR)/mutants
 
-# COVERAGE (Verilator; not in CI until every unit runs at the top level)
+# COVERAGE (Verilator: lines, branches and the cover points of dv/tb/tb_cover.sv)
 coverage:
 	$(PYTHON) dv/coverage.py -j $(JOBS) --out $(BUILD_DIR)/coverage
 

@@ -3,7 +3,8 @@
 
 The passing runs of the default test set are merged and reported per file of
 rtl/ after the exclusions of dv/coverage_waivers.txt; the annotated sources
-go to <out>/annotated.
+go to <out>/annotated. Every covergroup bin and checker cover property is
+listed as hit, missed or known (a COVER-<name> line of dv/known_issues.txt).
 """
 import argparse
 import concurrent.futures
@@ -12,6 +13,8 @@ import re
 import subprocess
 import sys
 import time
+
+from run_units import load_known
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
@@ -132,7 +135,7 @@ def report(merged, out, waivers, target):
     """Filters the merged data to the RTL, applies the waivers and prints the figures."""
     rtl_points, kept_points, user = [], [], []
     for keys, count in read_points(merged):
-        if keys.get("t") == "user":
+        if keys.get("t") in ("user", "covergroup"):
             user.append((keys, count))
         name = keys.get("f", "")
         if not re.fullmatch(r"rtl/[^/]+\.v", name):
@@ -199,24 +202,47 @@ def report(merged, out, waivers, target):
     branch_pct = 100.0 * total["branch"][0] / total["branch"][1]
     print("%-32s %s %s" % ("total", percent(total["line"]), percent(total["branch"])))
 
-    # a cover point counts once over all its instances
-    hits = {}
+    # A cover point counts once over all its instances and builds: a covergroup bin by its
+    # group.point.bin name, a checker's cover property by its checker and label.
+    hits, groups = {}, 0
     for keys, count in user:
-        point = (keys.get("f"), int(keys.get("l", 0)), keys.get("o", ""))
-        hits[point] = hits.get(point, 0) + count
-    print("cover points:")
-    for (name, line, label), count in sorted(hits.items()):
-        print("  %-10d %s:%d %s" % (count, name, line, label))
-        if count == 0:
-            problems.append("cover point never hit: %s:%d %s" % (name, line, label))
-    if not user:
-        print("  none in the build")
+        if keys.get("t") == "covergroup":
+            name = keys["h"]
+            groups += 1
+        else:
+            name = "%s.%s" % (pathlib.Path(keys.get("f", "")).stem, keys.get("o", keys.get("l")))
+        hits[name] = hits.get(name, 0) + count
+    known = {name[len("COVER-"):]: reason for name, reason in load_known().items()
+             if name.startswith("COVER-")}
+    missed = [name for name, count in hits.items() if count == 0]
+    print("cover points: %d of %d hit, %d missed, %d of them known"
+          % (len(hits) - len(missed), len(hits), len(missed),
+             len([m for m in missed if m in known])))
+    for name, count in sorted(hits.items()):
+        if count and name in known:
+            print("  HIT   %10d %s, listed as a known miss" % (count, name))
+            problems.append("cover point listed in known_issues.txt but hit: %s" % name)
+        elif count:
+            print("  HIT   %10d %s" % (count, name))
+        elif name in known:
+            print("  KNOWN %10d %s (%s)" % (count, name, known[name]))
+        else:
+            print("  MISS  %10d %s" % (count, name))
+            problems.append("cover point never hit: %s" % name)
+    if not groups:
+        problems.append("no covergroup bins in the coverage data")
+    problems += ["known cover point miss that is not in the build: %s" % name
+                 for name in known if name not in hits]
     problems += ["waiver matches no coverage point: %s" % w["text"]
                  for w in waivers if not w["used"] and w["first"] > 0]
-    if line_pct < target or branch_pct < target:
+    met = [pct >= target for pct in (line_pct, branch_pct)]
+    if not all(met):
         problems.append("line %.1f%% and branch %.1f%% against a target of %.0f%%"
                         % (line_pct, branch_pct, target))
-    return problems
+    print("summary: line %.1f%% %s, branch %.1f%% %s, cover points %d/%d hit, %d known misses"
+          % (line_pct, "%d/%d" % total["line"], branch_pct, "%d/%d" % total["branch"],
+             len(hits) - len(missed), len(hits), len([m for m in missed if m in known])))
+    return problems, len(hits) - len(missed) + sum(met)
 
 
 def main():
@@ -246,10 +272,13 @@ def main():
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(p) for p in data],
                    cwd=ROOT, check=True)
     print("%d runs merged into %s" % (len(data), merged))
-    problems = failures + report(merged, out, waivers, args.target)
+    problems, passed = report(merged, out, waivers, args.target)
+    problems = failures + problems
     print("annotated RTL in %s, %.0f s" % (out / "annotated", time.time() - start))
     for problem in problems:
         print("FAIL %s" % problem)
+    # checks: each cover point and the line and branch figures
+    print("coverage: %d passed, %d failed" % (passed, len(problems)))
     return 1 if problems else 0
 
 

@@ -14,10 +14,12 @@ ROOT = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import top_tests  # noqa: E402
-from run_units import load_known  # noqa: E402
+from run_units import UNOPTIMISED, load_known  # noqa: E402
 
 TB_FILES = ["dv/tb/tb_apb_host.sv", "dv/tb/tb_axi_mem.sv", "dv/tb/tb_scoreboard.sv",
             "dv/tb/tb_top.sv"]
+# Covergroups of the test plan, bound into asg_top in coverage builds only
+COVER_FILE = "dv/tb/tb_cover.sv"
 TEST_TIMEOUT = 1800
 # Tests that also start the engine from unknown values (four-state), so that a
 # control register left out of reset shows up as X; all others start from
@@ -73,7 +75,11 @@ def build(config, out_dir, jobs, log, sim="verilator", coverage=None):
     cmd += ["--top-module", "tb_top", "-GMAX_WIDTH=%d" % cfg.max_width,
             "-GMAX_DISP=%d" % cfg.max_disp, "-GLANES=%d" % cfg.lanes, "-Mdir", str(mdir)]
     if coverage:
-        cmd += ["--coverage-line", "--coverage-user"]
+        cmd += ["--coverage-line", "--coverage-user", COVER_FILE]
+        # The sweep builds run a few short tests each, so they compile without optimisation,
+        # which takes about a third of the time.
+        if config != top_tests.DEFAULT:
+            cmd += ["-MAKEFLAGS", UNOPTIMISED]
     mdir.mkdir(parents=True, exist_ok=True)
     with open(mdir / "build.log", "w") as handle:
         handle.write(" ".join(cmd) + "\n")
@@ -164,9 +170,10 @@ def main():
     configs = sorted({t.build for t in tests})
     binaries = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs)) as pool:
-        share = max(1, args.jobs // len(configs))
-        futures = {c: pool.submit(build, c, out_dir, share, out_dir / c / "build.log",
-                                  args.sim, coverage)
+        # The default build runs most tests and takes longest, so it gets every job slot.
+        share = max(2, args.jobs // len(configs))
+        futures = {c: pool.submit(build, c, out_dir, args.jobs if c == top_tests.DEFAULT else share,
+                                  out_dir / c / "build.log", args.sim, coverage)
                    for c in configs}
         for config, future in futures.items():
             ok, value = future.result()

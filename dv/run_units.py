@@ -21,6 +21,7 @@ TIMEOUT = 900
 SEEDS = (1, 2)
 COMPILE_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error", re.M)
 SIMULATE = ROOT / "tools" / "simulate.py"
+UNOPTIMISED = "OPT_FAST=-O0 OPT_GLOBAL=-O0"
 
 
 def load_known():
@@ -53,8 +54,10 @@ def sim_command(sim, unit, seed, root, params=(), coverage=None):
     build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "4",
              "+define+ASG_BEHAVIOURAL_RAM", "-Irtl", "-f", "rtl/asg.f"] + tb_files + sva
     if coverage:
+        # Without optimisation the C++ compile takes about a third of the time, and the
+        # short unit runs lose less than that.
         mdir = coverage / "unit" / unit
-        build += ["--coverage-line", "--coverage-user"]
+        build += ["--coverage-line", "--coverage-user", "-MAKEFLAGS", UNOPTIMISED]
     build += ["--top-module", top, "-Mdir", str(mdir)] + ["-G%s" % p for p in params]
     run = [str(mdir / ("V" + top)), "+verilator+rand+reset+2",
            "+verilator+seed+%d" % seed, "+seed=%d" % seed]
