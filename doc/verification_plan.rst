@@ -299,12 +299,18 @@ Tests
      - abort with nothing running, SUBMIT and ABORT in one write
      - REQ-JOB-03, REQ-REG-02
    * - TOP-ABT-04
-     - memory latency raised to 4000 cycles while the job writes, so that 8
-       reads and 8 writes are outstanding, then ABORT; record, no AR or AW
-       afterwards, next job bit-exact
+     - a 1024x32 job of 12-bit pixels, larger than the input buffers; memory
+       latency raised to 4000 cycles while it writes, so that 8 reads and 8
+       writes are outstanding, then ABORT; record, no AR or AW afterwards,
+       next job bit-exact
      - REQ-JOB-03, REQ-MEM-02
-   * - TOP-ERR-01, 02, 11
-     - SLVERR on reads, DECERR on writes, SLVERR with a queued job
+   * - TOP-ABT-05
+     - abort after 400 bursts of a 1024x24 job, with reads and writes in
+       flight, then as TOP-ABT-01
+     - REQ-JOB-03
+   * - TOP-ERR-01, 02, 11, 13, 14
+     - SLVERR on reads, DECERR on writes, SLVERR with a queued job, DECERR
+       on reads, SLVERR on writes
      - REQ-ERR-01, REQ-JOB-01
    * - TOP-ERR-03 to 08, 12
      - unknown RID, early RLAST, missing RLAST, EXOKAY on R, unknown BID,
@@ -359,9 +365,9 @@ Requirement coverage
    * - REQ-JOB-02
      - every job test (record, interrupt, counters), TOP-QUE-02
    * - REQ-JOB-03
-     - TOP-ABT-01 to 04, TOP-QUE-02
+     - TOP-ABT-01 to 05, TOP-QUE-02
    * - REQ-ERR-01
-     - TOP-ERR-01, 02, 11
+     - TOP-ERR-01, 02, 11, 13, 14
    * - REQ-ERR-02
      - TOP-ERR-03 to 08, 12
    * - REQ-ERR-03
@@ -405,7 +411,7 @@ Negative tests
      - TOP-REG-01 to 03
    * - SLVERR, DECERR
      - status 3, IRQ ERROR, CNT_BUS_ERR
-     - TOP-ERR-01, 02, 11
+     - TOP-ERR-01, 02, 11, 13, 14
    * - unknown RID or BID, RLAST early or missing, EXOKAY
      - status 4, IRQ ERROR, CNT_PROT_ERR
      - TOP-ERR-03 to 08, 12
@@ -543,9 +549,9 @@ Coverage
 --------
 
 Line and branch coverage is measured in Verilator, because the simulator of
-the regular runs counts none. ``python3 dv/coverage.py`` builds every unit
-testbench and ``tb_top`` with ``--coverage-line --coverage-user`` into
-``build/coverage/``, runs both seeds of each unit test and the default
+the regular runs counts none. ``make coverage`` (``dv/coverage.py``) builds
+every unit testbench and ``tb_top`` with ``--coverage-line --coverage-user``
+into ``build/coverage/``, runs both seeds of each unit test and the default
 top-level set with one data file per run, and merges the data of the passing
 runs with ``verilator_coverage``. Runs of tests listed in
 ``dv/known_issues.txt`` are not counted. The figures are those of
@@ -557,133 +563,161 @@ conditional operator carries no point. The annotated sources are written to
 ``build/coverage/annotated/`` and the report to ``build/coverage/report.txt``.
 
 The run fails when line or branch coverage is below 90%, when a test fails,
-when a cover point is never hit, when an RTL file with procedural code has
-no point and no exclusion, or when an exclusion matches no point. Exclusions
-are listed in ``dv/coverage_waivers.txt``, one a line with the file, a
-source line, a line range (``first-last``) or ``all``, and the reason. An
-exclusion removes every point with a line in it. The annotated sources carry
-one extra line at the top, so their line numbers are one higher. The only
-exclusions are the four SRAM macro mapping files (``asg_ram_macro_1p``,
-``asg_ram_macro_2p`` and their cell tilings), which simulation replaces with
-the behavioural array. No line of ``asg_rcache`` is excluded: its cache mode
-is not written yet, so no code of it exists to cover.
+when a cover point is never hit and is not a listed known miss, when a listed
+known miss is hit, when an RTL file with procedural code has no point and no
+exclusion, or when an exclusion matches no point. Its last line reads
+``coverage: N passed, N failed``, counting the cover points and the two
+figures. Exclusions are listed in ``dv/coverage_waivers.txt``, one a line
+with the file, a source line, a line range (``first-last``) or ``all``, and
+the reason. An exclusion removes every point with a line in it. The annotated
+sources carry one extra line at the top, so their line numbers are one
+higher. The only exclusions are the four SRAM macro mapping files
+(``asg_ram_macro_1p``, ``asg_ram_macro_2p`` and their cell tilings), which
+simulation replaces with the behavioural array. No line of ``asg_rcache`` is
+excluded: its cache mode is not written yet, so no code of it exists to
+cover.
 
-Measured with ``python3 dv/coverage.py -j 8`` in 8 minutes on eight shared
-cores, over 79 passing runs: 22 unit runs and 57 top-level tests, with
-TOP-RCT-01 to 04 and TOP-ECC-09, 10 not counted.
+To keep the CI time down, the unit testbenches and the sweep builds of
+``tb_top`` are compiled without C++ optimisation, which takes about a third
+of the time of an optimised compile. Their runs are short, so they lose less
+than that. The default build, which runs most tests, keeps the optimised
+compile. Every test of the default set runs, on the same fixed seeds as in
+the regular runs.
 
-.. list-table::
-   :header-rows: 1
+Cover points
+~~~~~~~~~~~~
 
-   * - Unit
-     - Lines, all tests
-     - Branches, all tests
-     - Lines, top level only
-     - Branches, top level only
-   * - asg_census
-     - 42/42
-     - 60/60
-     - 42/42
-     - 60/60
-   * - asg_cost
-     - 59/59
-     - 98/98
-     - 59/59
-     - 98/98
-   * - asg_sgm
-     - 63/63
-     - 158/158
-     - 63/63
-     - 158/158
-   * - asg_select
-     - 72/72
-     - 166/166
-     - 72/72
-     - 166/166
-   * - asg_post
-     - 20/20
-     - 82/82
-     - 20/20
-     - 82/82
-   * - asg_rd
-     - 68/68
-     - 88/88
-     - 68/68
-     - 87/88
-   * - asg_wr
-     - 37/37
-     - 52/52
-     - 37/37
-     - 52/52
-   * - asg_rcache
-     - 14/14
-     - 32/32
-     - 14/14
-     - 32/32
-   * - asg_warp
-     - 26/26
-     - 72/72
-     - 22/26
-     - 30/72
-   * - asg_regs
-     - 95/95
-     - 70/70
-     - 93/95
-     - 67/70
-   * - asg_ram (behavioural)
-     - 10/10
-     - 20/20
-     - 10/10
-     - 19/20
-   * - asg_pwr, FIFO, SECDED, clock gate
-     - 15/15
-     - 32/32
-     - 15/15
-     - 32/32
-   * - total
-     - 521/521 (100%)
-     - 930/930 (100%)
-     - 515/521 (98.8%)
-     - 883/930 (94.9%)
-
-Every cover point of the checkers is hit:
+The cover points are covergroups in ``dv/tb/tb_cover.sv``, which binds
+``tb_cover`` into ``asg_top``. Only the coverage builds compile the file.
+Most groups watch the ports: a register read samples the value that software
+sees, and the AXI handshakes give the bursts, responses and outstanding
+counts. Where an event cannot be seen at the ports, the group reads a wire of
+``asg_top``: the active descriptor at ``job_start``, the path gradients on the
+cost stream and the warped source coordinates. Verilator's ``get_coverage()``
+returns 0, so the script reads every bin from the coverage database and
+lists it as hit, missed or known, named ``group.point.bin``. A bin counts
+once over all builds. The cover properties of the bound checkers are listed
+the same way, named by checker and label.
 
 .. list-table::
    :header-rows: 1
 
-   * - Cover point
-     - Checker
-     - Hits, all tests
-     - Hits, top level only
-   * - c_cost_stall
-     - asg_cost
-     - 47230
-     - 21172
-   * - c_cost_eof
-     - asg_cost
-     - 83
-     - 54
-   * - c_streams_apart
-     - asg_warp
-     - 106266
-     - 0
-   * - c_queue_full
-     - asg_warp
-     - 927124
-     - 0
-   * - c_band_fetch
-     - asg_warp
-     - 6058
-     - 0
+   * - Group
+     - Sampled at
+     - Bins
+     - Requirements
+   * - cg_job
+     - ``job_start``
+     - row of whole or partial 8-byte beats, of whole or partial 128-byte
+       bursts, width at the minimum and at MAX_WIDTH, even or odd input
+       stride, aligned or unaligned left base, windows 1, 3 and 5, 8 and
+       12 bits, bypass or rectified, one, two and all lane groups, pixel
+       size by mode
+     - REQ-FUN-02 to 06, REQ-MEM-01
+   * - cg_gradient
+     - each pixel on the cost stream
+     - per path gradient: zero, non-zero but shifted to zero, reduced, and
+       clamped to the last reciprocal step; the left path gradient crossed
+       with P2 above P1 (adaptive P2)
+     - REQ-FUN-01
+   * - cg_read_burst, cg_write_burst
+     - AR, AW
+     - client (left, right, grid) or plane, 1, 2 to 15 and 16 beats, a burst
+       that ends on a 4 KiB boundary, 1 to 7 and 8 outstanding
+     - REQ-MEM-02
+   * - cg_write_beat
+     - W
+     - full and partial strobes
+     - REQ-FUN-02, REQ-MEM-01
+   * - cg_response
+     - R beat, B
+     - channel by OKAY, EXOKAY, SLVERR and DECERR, a read burst returned
+       ahead of an older one of another ID, interleaved read beats
+     - REQ-MEM-04, REQ-ERR-01, 02
+   * - cg_command
+     - CMD write
+     - SUBMIT, ABORT, both in one write, CLEAR_COUNTERS
+     - REQ-JOB-03, REQ-REG-01
+   * - cg_abort
+     - CMD.ABORT write
+     - reads by writes outstanding, each none, 1 to 7 or 8, and the engine
+       idle or running
+     - REQ-JOB-03
+   * - cg_reset
+     - ``rst_n`` asserted
+     - reads, writes outstanding (none, some), job idle or running
+     - REQ-RST-02
+   * - cg_status
+     - STATUS read
+     - queued jobs 0, 1 to 3 and 4 (full), unread records 0, 1 to 7 and 8
+       (completion FIFO full), RUNNING, ABORTING, HALTED
+     - REQ-JOB-01
+   * - cg_refusal
+     - REFUSE read
+     - each of the twelve bits
+     - REQ-REG-02
+   * - cg_completion
+     - COMPLETION read with VALID
+     - every status, MEMERR clear and set
+     - REQ-JOB-02, REQ-ERR-01 to 03
+   * - cg_interrupt
+     - IRQ_STATUS read
+     - each of the five bits
+     - REQ-JOB-02
+   * - cg_secded
+     - non-zero ECC counter read
+     - RAM class by single and double error
+     - REQ-ECC-01, 02
+   * - cg_rectify
+     - warped coordinate, AR of an input plane
+     - left or right coordinate outside the source image, one input burst
+       requested twice in a rectified job (a block fetched again after
+       eviction)
+     - REQ-FUN-05
 
-The top-level tests alone miss most of the warp unit and the 15-beat trim
-of a grid read burst (``asg_rd_split``), which only a rectified job reaches,
-so these wait for TOP-RCT. They also miss an abort in the cycle a job is
-loaded, an error or abort while a job drains after its last write, and a
-drain timeout after the last write (``asg_regs_job``), and an injected flip
-with no write count (``asg_ram_array``). The unit tests reach all of these.
-``asg_pwr`` has no unit testbench and is covered by the top-level tests
-only.
+The bins that only a rectified job reaches stay in the groups and are listed
+in ``dv/known_issues.txt`` as ``COVER-<bin>`` until the cache mode of
+``asg_rcache`` is built: the rectified mode bins of cg_job, the grid client,
+the grid row class of cg_secded and all of cg_rectify. A listed bin that is
+hit fails the run, so the list is kept true.
+
+Results
+~~~~~~~
+
+CI runs ``make coverage`` after ``make test``. The figures below were
+measured with ``make coverage JOBS=3`` over 87 passing runs: 22 unit runs
+and 65 top-level tests, with TOP-RCT-01 to 04 and TOP-ECC-09, 10 not
+counted. The run took 19 minutes and 21 CPU-minutes on eight cores that
+were shared with other work (load about 40).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Result
+     - Target
+   * - lines of ``rtl/``
+     - 519/519 (100%)
+     - 90%
+   * - branches of ``rtl/``
+     - 926/926 (100%)
+     - 90%
+   * - cover points
+     - 146 of 156 hit, the 10 rectification bins known misses
+     - every point
+
+Every RTL file with procedural code reaches all of its lines and branches,
+and every cover property of the checkers is hit. The per-file figures are
+printed by the run and kept in ``build/coverage/report.txt``.
+
+The top-level tests alone reach 513/519 lines (98.8%) and 879/926 branches
+(94.9%), merged from the same data files. They miss most of the warp unit
+and its three cover properties, and the 15-beat trim of a grid read burst
+(``asg_rd_split``), which only a rectified job reaches. They also miss an
+abort in the cycle a job is loaded, an error or abort while a job drains
+after its last write, a drain timeout after the last write
+(``asg_regs_job``), and an injected flip with no write count
+(``asg_ram_array``). The unit tests reach all of these.
 
 Status
 ------
