@@ -407,7 +407,8 @@ def gen_abort(test, build, rng, bursts=12, queued=0, stall=None, size=(333, 24, 
     case.write(C.IRQ_STATUS, 0x1F)
     engine.fifo.clear()
     engine.irq_status = 0
-    case.cmd(*STRESS[0])
+    if stall:
+        case.cmd(*STRESS[0])
 
     case.comment("the next job is bit-exact")
     case.expect_file("expect.txt", [after])
