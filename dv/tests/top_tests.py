@@ -10,6 +10,7 @@ BUILDS = {
     "w1024_d128_l16": M.Build(1024, 128, 16),
     "w256_d64_l8": M.Build(256, 64, 8),
     "w256_d128_l32": M.Build(256, 128, 32),
+    "w512_d128_l32": M.Build(512, 128, 32),
     "w16_d8_l4": M.Build(16, 8, 4),
 }
 DEFAULT = "w1024_d128_l16"
@@ -363,11 +364,16 @@ def gen_full_abort(test, build, rng, done=3, submitted=5):
     return case
 
 
-def gen_abort(test, build, rng, bursts=12, queued=0):
-    """Abort with bursts in flight, then a job after it must be bit-exact."""
+def gen_abort(test, build, rng, bursts=12, queued=0, stall=None, size=(333, 24, 64), pix12=0):
+    """Abort with bursts in flight, then a job after it must be bit-exact.
+
+    With stall=(cycles, latency, cycles), the memory latency is raised while the job
+    writes, so that reads and writes both fill up to the outstanding limit before the
+    abort. The job must then be larger than the input buffers, or its reads are done.
+    """
     case = C.Case(test.test_id, build)
     engine = M.Engine(build)
-    running = C.make_job(rng, build, 333, 24, 64, base=0x1000_0000)
+    running = C.make_job(rng, build, *size, pix12=pix12, base=0x1000_0000)
     extra = [C.make_job(rng, build, 64, 8, 32, base=0x2000_0000 + 0x0100_0000 * k)
              for k in range(queued)]
     after = C.make_job(rng, build, 200, 12, 32, base=0x3000_0000)
@@ -384,7 +390,13 @@ def gen_abort(test, build, rng, bursts=12, queued=0):
         C.program(case, job.params)
         engine.submit(job.params)
         case.cmd("submit")
-    case.cmd("abort_at", "b", bursts)
+    if stall:
+        case.cmd("wait", stall[0])
+        case.cmd("latency", stall[1], stall[1])
+        case.cmd("wait", stall[2])
+        case.cmd("abort")
+    else:
+        case.cmd("abort_at", "b", bursts)
     engine.abort()
     case.cmd("wait_status", 0x73, 0x00, 2_000_000)
     for record in list(engine.fifo):
@@ -395,6 +407,8 @@ def gen_abort(test, build, rng, bursts=12, queued=0):
     case.write(C.IRQ_STATUS, 0x1F)
     engine.fifo.clear()
     engine.irq_status = 0
+    if stall:
+        case.cmd(*STRESS[0])
 
     case.comment("the next job is bit-exact")
     case.expect_file("expect.txt", [after])
@@ -873,6 +887,8 @@ TESTS = [
 
     _bypass("TOP-BLD-05", 16, 8, 8, ["REQ-BLD-01", "REQ-FUN-01"], "w16_d8_l4",
             ["bypass", "sweep"], seed=35),
+    _bypass("TOP-BLD-06", 512, 8, 128, ["REQ-BLD-01", "REQ-FUN-01", "REQ-FUN-06"],
+            "w512_d128_l32", ["bypass", "sweep"], seed=36),
 
     Test("TOP-RST-01", ["REQ-RST-01", "REQ-RST-02"], gen_reset, tags=["reset"]),
 
@@ -928,6 +944,10 @@ TESTS = [
          tags=["abort", "negative"], seed=83),
     Test("TOP-ABT-04", ["REQ-JOB-03", "REQ-FUN-05"], gen_abort_fills,
          tags=["abort", "rectify", "negative"], seed=84),
+    Test("TOP-ABT-06", ["REQ-JOB-03", "REQ-MEM-02"], gen_abort, tags=["abort"], seed=84,
+         args=dict(stall=(20000, 4000, 3000), size=(1024, 32, 32), pix12=1)),
+    Test("TOP-ABT-05", ["REQ-JOB-03"], gen_abort, tags=["abort"], seed=85,
+         args=dict(bursts=400, size=(1024, 24, 64))),
     Test("TOP-ERR-01", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=91,
          args=dict(channel="rd", resp=C.RESP_SLVERR)),
     Test("TOP-ERR-02", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=92,
@@ -948,6 +968,10 @@ TESTS = [
          tags=["error", "negative"], seed=101, args=dict(channel="rd", queued=True)),
     Test("TOP-ERR-12", ["REQ-ERR-02", "REQ-JOB-01"], gen_protocol_error,
          tags=["error", "negative"], seed=102, args=dict(fault="early_rlast", queued=True)),
+    Test("TOP-ERR-13", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=103,
+         args=dict(channel="rd", resp=C.RESP_DECERR)),
+    Test("TOP-ERR-14", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=104,
+         args=dict(channel="wr", resp=C.RESP_SLVERR)),
     Test("TOP-ERR-09", ["REQ-ERR-03"], gen_halt, tags=["error", "negative"], seed=99,
          args=dict(fault="lose_r")),
     Test("TOP-ERR-10", ["REQ-ERR-03"], gen_halt, tags=["error", "negative"], seed=100,
