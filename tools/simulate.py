@@ -23,6 +23,14 @@ def main():
     ap.add_argument("--filelist", action="append", default=[])
     ap.add_argument("--random-init", metavar="MODULE",
                     help="start MODULE's registers from random values (else unknown)")
+    ap.add_argument("--library", action="append", default=[],
+                    help="file of cell or macro models, whose modules are never tops")
+    ap.add_argument("--gate-level", action="store_true",
+                    help="a netlist run: the cell models' delays and timing checks off")
+    ap.add_argument("--activity", metavar="FILE", help="write switching activity (SAIF)")
+    ap.add_argument("--activity-scope", metavar="PATH", help="instance whose nets are counted")
+    ap.add_argument("--activity-from", metavar="NS", type=float, default=0.0,
+                    help="start of the counted window")
     ap.add_argument("sources", nargs="*", help="source files, then +plusargs")
     args = ap.parse_args()
 
@@ -32,6 +40,16 @@ def main():
     for f in args.filelist:
         cmd += ["-f", f]
     cmd += [s for s in args.sources if not s.startswith("+")]
+    for f in args.library:
+        cmd += ["-v", f]
+    if args.gate_level:
+        cmd += ["-nospecify"]
+    if args.activity:
+        # the window starts at a time in ticks of the 1 ps precision
+        ticks = int(round(args.activity_from * 1000))
+        cmd += ["--activity", args.activity, "--activity-from", str(ticks)]
+        if args.activity_scope:
+            cmd += ["--activity-scope", args.activity_scope]
     cmd += ["--top", args.top, "--seed", str(args.seed), "--threads", str(args.threads)]
     cmd += ["-G%s" % p for p in args.param]
     if args.random_init:

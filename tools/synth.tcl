@@ -1,9 +1,9 @@
 # OPTIONS
-set opt [dict create -G {} -lib {} -dont_use {}]
+set opt [dict create -G {} -lib {} -dont_use {} -cell_paths 0]
 foreach {key value} $argv {
   switch -- $key {
     -G - -lib - -dont_use {dict lappend opt $key $value}
-    -top - -out - -sdc - -f - -I - -threads - -lef {dict set opt $key $value}
+    -top - -out - -sdc - -f - -I - -threads - -lef - -cell_paths {dict set opt $key $value}
     default {error "synth.tcl: unknown word $key"}
   }
 }
@@ -18,6 +18,13 @@ set_thread_count [dict get $opt -threads]
 read_liberty -dont_use [dict get $opt -dont_use] {*}[dict get $opt -lib]
 read_lef -tech [dict get $opt -lef]
 set_design_rules -same_polarity
+
+# Cells are grouped by the module that they came from and named by its path,
+# so that power can be summed unit by unit. Logic is still optimised over the
+# module borders, and the netlist stays flat.
+if {[dict get $opt -cell_paths]} {
+  set_keep_hierarchy -all -across
+}
 
 set list_file [open [dict get $opt -f]]
 set sources [regexp -all -inline {\S+} [regsub -all -line {//.*$|#.*$} [read $list_file] {}]]
@@ -37,7 +44,11 @@ report_checks -path_count 20 -digits 3 > $out/paths.txt
 report_checks -path_count 1000 -format end -digits 3 > $out/endpoints.txt
 report_cell_usage -flat > $out/cells.txt
 report_memories > $out/memories.txt
-write_netlist $out/netlist.v
+if {[dict get $opt -cell_paths]} {
+  write_netlist -flat -paths $out/netlist.v
+} else {
+  write_netlist $out/netlist.v
+}
 
 # SUMMARY
 # Two slacks: the estimate that synthesis builds for (placed wires, clock tree,
