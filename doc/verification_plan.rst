@@ -64,6 +64,9 @@ Tests start from a random register state (``+verilator+rand+reset+2``) with a
 fixed seed per test. A test passes only when its last line is
 ``PASS <test>`` and the simulator exits with 0. Any failed check, assertion
 or watchdog stops it with a ``FAIL`` line that names the script line.
+Whenever reset is released, tb_top also requires every AXI valid and ready
+output, PREADY, PSLVERR and the interrupt to be known, which matters in the
+tests that start from unknown values and in netlist runs.
 
 Case folders
 ------------
@@ -97,6 +100,8 @@ Numbers in the script are hexadecimal.
    * - ``wait``, ``wait_irq``, ``wait_status``, ``record``
      - wait for cycles, the interrupt, a STATUS value or a completion record,
        each with a cycle limit
+   * - ``start_at``, ``show``
+     - wait until a given cycle (fails if it has passed), print a register
    * - ``check_output``, ``check_counter``, ``check_idle``, ``stop_check``
      - compare the planes, compare an error counter with the memory side,
        require no burst outstanding, arm the no-new-burst check after an
@@ -176,6 +181,14 @@ Requirements
      - Subpixel RMS error at most 0.3 pixel on the slanted plane
    * - REQ-BLD-01
      - Correct results across the build parameters
+   * - REQ-PWR-01
+     - Energy a frame at D = 32 at most 35% of that at D = 128, 128x64 job,
+       typical corner
+   * - REQ-PWR-02
+     - Power with the queue empty at most 5% of active power, typical corner
+   * - REQ-NET-01
+     - The synthesized netlist runs a bit-exact job and, started from X, has
+       every control output known whenever reset is released
 
 The throughput figures hold with the memory at a fixed 100-cycle latency and
 25% random back-pressure, which the throughput tests apply to AR, AW and W
@@ -207,10 +220,20 @@ Builds
      - 16
      - 8
      - 4
+   * - w256_d64_l16
+     - 256
+     - 64
+     - 16
+   * - w256_d128_l16
+     - 256
+     - 128
+     - 16
 
 The first three builds cover both ends of MAX_WIDTH and MAX_DISP and every
 lane count while keeping the CI build time short. The fourth is the formal
-proof build, where one job shows that the small sizes still run jobs.
+proof build, where one job shows that the small sizes still run jobs. The
+last two are the layout and power builds, whose tests are tagged long and run
+mainly on synthesized netlists (``make netlist-test``, ``make power``).
 
 Tests
 -----
@@ -307,6 +330,20 @@ Tests
      - 320x240 terrain pairs (8 bits, 12 bits, radial) and slanted plane,
        bit-exact, and the model's output measured against ground truth
      - REQ-ACC-01, 02
+   * - TOP-GLS-01
+     - a 64x8 job at D = 32 on the layout build, run on its netlist from
+       unknown values
+     - REQ-NET-01
+   * - TOP-PWR-01, 02
+     - 128x64 jobs at D = 32 and 128 under the throughput memory settings,
+       submitted at a fixed cycle that opens the activity window
+     - REQ-PWR-01
+   * - TOP-PWR-03
+     - 4,096 cycles with the queue empty after reset
+     - REQ-PWR-02
+   * - TOP-PWR-04, 05
+     - TOP-PWR-01 and 02 with rectification (identity grid)
+     - REQ-PWR-01, REQ-FUN-05
 
 Requirement coverage
 --------------------
@@ -364,6 +401,13 @@ Requirement coverage
      - TOP-ACC-01 to 04
    * - REQ-BLD-01
      - TOP-REG-02, 03, TOP-REF-02, 03, TOP-BLD-01 to 05
+   * - REQ-PWR-01
+     - TOP-PWR-01, 02 (TOP-PWR-04, 05 with rectification) under ``make power``
+   * - REQ-PWR-02
+     - TOP-PWR-03 against TOP-PWR-01, 02 under ``make power``
+   * - REQ-NET-01
+     - TOP-GLS-01 under ``make netlist-test``, control output check in every
+       test
 
 Negative tests
 --------------

@@ -8,6 +8,7 @@ import subprocess
 import sys
 import time
 import traceback
+from dataclasses import dataclass
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -37,18 +38,43 @@ def select(tests, patterns, run_long, run_all):
     return chosen
 
 
-def sim_command(config, test, case_dir):
-    """The simulator command that compiles and runs one case of tb_top."""
+def sim_command(config, test, case_dir, netlist=None):
+    """The simulator command that compiles and runs one case of tb_top.
+
+    A netlist (a Netlist) replaces the RTL: it runs from unknown values with the
+    cell models, without the bound checkers and injection sites.
+    """
     cfg = top_tests.BUILDS[config]
-    sva = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "sva").glob("*.sv"))
     cmd = [sys.executable, str(ROOT / "tools" / "simulate.py"), "--top", "tb_top",
-           "--seed", str(test.seed), "--define", "ASG_BEHAVIOURAL_RAM",
-           "--define", "ASG_TB_FLIP_SITES", "--incdir", "rtl", "--incdir", "dv/tb",
-           "--filelist", "rtl/asg.f", "--param=MAX_WIDTH=%d" % cfg.max_width,
+           "--seed", str(test.seed), "--incdir", "rtl", "--incdir", "dv/tb",
+           "--param=MAX_WIDTH=%d" % cfg.max_width,
            "--param=MAX_DISP=%d" % cfg.max_disp, "--param=LANES=%d" % cfg.lanes]
+    if netlist:
+        cmd += ["--define", "ASG_NETLIST", "--gate-level", "--threads", str(netlist.threads)]
+        for cells in netlist.cells:
+            cmd += ["--library", cells]
+        if netlist.activity:
+            cmd += ["--activity", str(netlist.activity), "--activity-scope", "tb_top.u_dut",
+                    "--activity-from", "%.3f" % netlist.activity_from]
+        return cmd + [netlist.path] + TB_FILES + ["+test=%s" % test.test_id,
+                                                  "+case=%s" % case_dir]
+    sva = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "sva").glob("*.sv"))
+    cmd += ["--define", "ASG_BEHAVIOURAL_RAM", "--define", "ASG_TB_FLIP_SITES",
+            "--filelist", "rtl/asg.f"]
     if test.test_id not in X_START:
         cmd += ["--random-init", "asg_top"]
     return cmd + TB_FILES + sva + ["+test=%s" % test.test_id, "+case=%s" % case_dir]
+
+
+@dataclass
+class Netlist:
+    """A synthesized netlist of one build, with the cell and macro models it needs."""
+
+    path: str
+    cells: list
+    threads: int = 2
+    activity: Path = None
+    activity_from: float = 0.0
 
 
 def build(config, out_dir, jobs, log, sim="verilator", coverage=None):
@@ -86,7 +112,7 @@ def build(config, out_dir, jobs, log, sim="verilator", coverage=None):
     return True, binary
 
 
-def run_one(test, binary, out_dir, coverage=None):
+def run_one(test, binary, out_dir, coverage=None, netlist=None, timeout=TEST_TIMEOUT):
     """Generate and run one case; returns (passed, message, seconds)."""
     start = time.time()
     case_dir = out_dir / test.build / "cases" / test.test_id
@@ -98,7 +124,7 @@ def run_one(test, binary, out_dir, coverage=None):
         shutil.rmtree(case_dir)
     case.save(case_dir)
     if binary == "default":
-        cmd = sim_command(test.build, test, case_dir)
+        cmd = sim_command(test.build, test, case_dir, netlist)
     else:
         cmd = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+%d" % test.seed,
                "+test=%s" % test.test_id, "+case=%s" % case_dir]
@@ -107,9 +133,9 @@ def run_one(test, binary, out_dir, coverage=None):
                        % (coverage / "data" / ("top_%s.dat" % test.test_id)))
     try:
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, timeout=TEST_TIMEOUT, cwd=ROOT)
+                                text=True, timeout=timeout, cwd=ROOT)
     except subprocess.TimeoutExpired:
-        return False, "timed out after %d s" % TEST_TIMEOUT, time.time() - start
+        return False, "timed out after %d s" % timeout, time.time() - start
     (case_dir / "run.log").write_text(" ".join(cmd) + "\n" + result.stdout)
     lines = result.stdout.splitlines()
     passed = result.returncode == 0 and any(l.startswith("PASS %s" % test.test_id)
@@ -139,14 +165,37 @@ def main():
     parser.add_argument("--coverage", metavar="DIR", default=None,
                         help="count lines, branches and cover points (verilator only); "
                              "each test writes DIR/data/top_<test>.dat")
+    parser.add_argument("--netlist", metavar="FILE", default=None,
+                        help="run a synthesized netlist of asg_top instead of the RTL")
+    parser.add_argument("--netlist-build", metavar="NAME", default=None,
+                        help="the build that the netlist was synthesized at")
+    parser.add_argument("--cells", metavar="FILE", action="append", default=[],
+                        help="cell or macro models of the netlist, repeated")
+    parser.add_argument("--timeout", type=int, default=TEST_TIMEOUT,
+                        help="seconds a test (default %(default)s)")
     args = parser.parse_args()
     if args.coverage and args.sim != "verilator":
         parser.error("--coverage needs --sim verilator")
+    netlist = None
+    if args.netlist:
+        if args.sim != "default" or args.coverage:
+            parser.error("--netlist runs in the default simulator, without coverage")
+        if args.netlist_build not in top_tests.BUILDS or not args.cells:
+            parser.error("--netlist needs --netlist-build (one of %s) and --cells"
+                         % ", ".join(top_tests.BUILDS))
+        if not Path(args.netlist).is_file():
+            parser.error("no netlist %s" % args.netlist)
+        netlist = Netlist(str(Path(args.netlist).resolve()), args.cells,
+                          threads=max(1, args.jobs))
     coverage = Path(args.coverage).resolve() if args.coverage else None
     if coverage:
         (coverage / "data").mkdir(parents=True, exist_ok=True)
 
     tests = select(top_tests.TESTS, args.patterns, args.long, args.all)
+    if netlist:
+        other = [t.test_id for t in tests if t.build != args.netlist_build]
+        if other:
+            parser.error("not of build %s: %s" % (args.netlist_build, " ".join(other)))
     known = load_known()
     if args.list:
         for t in tests:
@@ -180,7 +229,7 @@ def main():
         if binary is None:
             return test, False, "build %s failed" % test.build, 0.0
         try:
-            return (test,) + run_one(test, binary, out_dir, coverage)
+            return (test,) + run_one(test, binary, out_dir, coverage, netlist, args.timeout)
         except Exception:
             return test, False, traceback.format_exc().splitlines()[-1], 0.0
 

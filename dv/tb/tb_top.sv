@@ -63,11 +63,16 @@ module tb_top #(
   logic        m_axi_rready;
   logic        irq;
 
+  // A synthesized netlist has its build fixed and takes no parameters.
+`ifdef ASG_NETLIST
+  asg_top u_dut (
+`else
   asg_top #(
       .MAX_WIDTH(MAX_WIDTH),
       .MAX_DISP (MAX_DISP),
       .LANES    (LANES)
   ) u_dut (
+`endif
       .clk          (clk),
       .rst_n        (rst_n),
       .s_apb_paddr  (s_apb_paddr),
@@ -196,6 +201,20 @@ module tb_top #(
   string  line_text;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // CONTROL OUTPUTS KNOWN OUT OF RESET
+  wire [7:0] control_outputs = {m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid,
+                                m_axi_rready, s_apb_pready, s_apb_pslverr, irq};
+  int unknown_reports = 0;
+
+  assert property (@(posedge clk) rst_n |-> !$isunknown(control_outputs))
+  else begin
+    if (unknown_reports < 4)
+      $display("FAIL %s: control output unknown out of reset at cycle %0d: %b", test_name, cycle,
+               $sampled(control_outputs));
+    unknown_reports++;
+    failures++;
+  end
 
   // armed actions, fired from tick()
   bit     abort_armed = 0;
@@ -496,6 +515,19 @@ module tb_top #(
           void'($sscanf(line_text, "stop_check %h", a0));
           stop_check = int'(a0);
           u_sb.forbid_after = -1;
+        end
+        "start_at": begin
+          // start_at CYCLE: the next command starts at a fixed cycle, for activity windows
+          void'($sscanf(line_text, "start_at %h", a0));
+          if (cycle > longint'(a0))
+            fail($sformatf("cycle %0d already passed (now %0d)", a0, cycle));
+          while (cycle < longint'(a0)) tick();
+        end
+        "show": begin
+          logic [31:0] value;
+          void'($sscanf(line_text, "show %h", a0));
+          reg_read(a0[11:0], value, 1'b0);
+          $display("  register 0x%03x: %0d", a0[11:0], value);
         end
         "wait": begin
           void'($sscanf(line_text, "wait %h", a0));

@@ -11,7 +11,11 @@ BUILDS = {
     "w256_d64_l8": M.Build(256, 64, 8),
     "w256_d128_l32": M.Build(256, 128, 32),
     "w16_d8_l4": M.Build(16, 8, 4),
+    "w256_d64_l16": M.Build(256, 64, 16),
+    "w256_d128_l16": M.Build(256, 128, 16),
 }
+LAYOUT = "w256_d64_l16"
+POWER = "w256_d128_l16"
 DEFAULT = "w1024_d128_l16"
 
 # memory settings
@@ -660,6 +664,49 @@ def gen_accuracy(test, build, rng, scene="terrain_320_8", limits=None, window=5)
     return case
 
 
+# POWER
+# The activity window of a power case opens at a fixed cycle, so that the
+# simulator can be told its start before the run, and closes at the end.
+POWER_START = 0x400
+
+
+def gen_power_job(test, build, rng, w, h, d, rectify=0, grid="identity"):
+    """One job under the throughput memory settings, submitted as the window opens."""
+    job = C.make_job(rng, build, w, h, d, rectify=rectify, odd=False, grid=grid)
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    C.add_job(case, job)
+    C.compute(case, job)
+    case.memory_file()
+    case.expect_file("expect.txt", [job])
+    case.reads_file("reads.txt", [job])
+    for line in THROUGHPUT:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1)
+    C.program(case, job.params)
+    ok, tag, bits = engine.submit(job.params)
+    assert ok, bits
+    case.cmd("start_at", POWER_START)
+    case.cmd("submit")
+    case.cmd("wait_irq", C.job_timeout(job.params, build))
+    case.cmd("show", C.CNT_CYCLES)
+    engine.job_end(C.DONE)
+    case.cmd("record", engine.read_completion(), C.ALL, 0x1000)
+    case.cmd("check_output")
+    case.cmd("check_idle")
+    return case
+
+
+def gen_power_idle(test, build, rng, cycles=0x1000):
+    """The engine out of reset with the queue empty and both buses at rest."""
+    case = C.Case(test.test_id, build)
+    case.read(C.STATUS, 0)
+    case.cmd("start_at", POWER_START)
+    case.cmd("wait", cycles)
+    case.cmd("check_idle")
+    return case
+
+
 # THE LIST
 
 def _bypass(test_id, w, h, d, reqs, build=DEFAULT, tags=(), seed=1, **args):
@@ -786,6 +833,18 @@ TESTS = [
     Test("TOP-ECC-%02d" % (13 + k), ["REQ-ECC-02"], gen_secded, tags=["secded", "negative"],
          seed=131 + k, args=dict(ram=ram, flips=2, camera=1))
     for k, ram in enumerate(("cache", "pixline", "desc"))
+] + [
+    # the netlist run and the power cases, which also run on the RTL
+    _bypass("TOP-GLS-01", 64, 8, 32, ["REQ-NET-01"], LAYOUT, ["netlist", "long"], seed=140),
+    Test("TOP-PWR-01", ["REQ-PWR-01"], gen_power_job, POWER, ["power", "long"], seed=141,
+         args=dict(w=128, h=64, d=32)),
+    Test("TOP-PWR-02", ["REQ-PWR-01"], gen_power_job, POWER, ["power", "long"], seed=142,
+         args=dict(w=128, h=64, d=128)),
+    Test("TOP-PWR-03", ["REQ-PWR-02"], gen_power_idle, POWER, ["power", "long"], seed=143),
+    Test("TOP-PWR-04", ["REQ-PWR-01", "REQ-FUN-05"], gen_power_job, POWER,
+         ["power", "rectify", "long"], seed=144, args=dict(w=128, h=64, d=32, rectify=1)),
+    Test("TOP-PWR-05", ["REQ-PWR-01", "REQ-FUN-05"], gen_power_job, POWER,
+         ["power", "rectify", "long"], seed=145, args=dict(w=128, h=64, d=128, rectify=1)),
 ] + [
     Test("TOP-ACC-01", ["REQ-ACC-01"], gen_accuracy, tags=["accuracy", "long"], seed=121,
          args=dict(scene="terrain_320_8", limits=dict(within=0.95, density=0.90))),
