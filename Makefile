@@ -1,6 +1,7 @@
 # Ansbach-SGM build, check and test entry points.
 include tools/tools.mk
 include tools/synth.mk
+include syn/power/power.mk
 
 BUILD_DIR ?= build
 PYTHON    ?= python3
@@ -19,7 +20,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 
 .PHONY: all lint lint-verilator lint-slang check-pdk test test-python test-unit test-top \
-        test-long test-mutants coverage formal elab clean
+        test-long test-mutants netlist-test coverage formal elab clean
 
 all: lint test elab
 
@@ -69,6 +70,21 @@ test-top:
 
 test-long:
 	$(PYTHON) dv/run_tests.py --long --sim $(TOP_SIM) -j $(JOBS) --out $(BUILD_DIR)/top
+
+# NETLIST RUN (release gate, outside CI)
+# The layout build's netlist at the slow corner runs a bit-exact job from
+# unknown values with the PDK's cell and SRAM models. The testbench checks that
+# every control output is known whenever reset is released.
+NETLIST_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+                 $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v \
+                 $(sort $(wildcard $(SRAM_MODELS)/RM_IHPSG13_*.v))
+NETLIST_TESTS  = TOP-GLS-01
+
+netlist-test: check-pdk
+	$(MAKE) synth MAX_WIDTH=256 MAX_DISP=64 LANES=16 NPROC=$(JOBS)
+	$(PYTHON) dv/run_tests.py $(NETLIST_TESTS) -j $(JOBS) --out $(BUILD_DIR)/netlist \
+	  --netlist $(BUILD_DIR)/synth/asg_top_256_64_16/netlist.v --netlist-build w256_d64_l16 \
+	  $(addprefix --cells ,$(NETLIST_MODELS))
 
 # MUTANTS (deliberate test bugs, each applied to a copy of the tree)
 test-mutants:
