@@ -63,6 +63,8 @@ def simulate(label, test, args, out_dir):
         match = re.match(r"\s*register 0x110: (\d+)", line)
         if match:
             cycles = int(match.group(1))
+    if label != "idle" and cycles is None:
+        raise RuntimeError("%s: no CNT_CYCLES in the run" % label)
     return {"case_dir": case_dir, "saif": saif, "cycles": cycles,
             "sim_s": time.time() - start}
 
@@ -154,8 +156,7 @@ def report(runs, args):
     d32, d128, idle = runs["d32"], runs["d128"], runs["idle"]
     for run in (d32, d128):
         run["energy_j"] = run["power"]["Total"][3] * run["window_s"]
-        run["energy_cycles_j"] = (run["power"]["Total"][3] * run["cycles"] * ENGINE_PERIOD_NS
-                                  * 1e-9 if run["cycles"] else float("nan"))
+        run["energy_cycles_j"] = run["power"]["Total"][3] * run["cycles"] * ENGINE_PERIOD_NS * 1e-9
     energy_ratio = d32["energy_j"] / d128["energy_j"]
     active = min(d32["power"]["Total"][3], d128["power"]["Total"][3])
     idle_ratio = idle["power"]["Total"][3] / active
