@@ -36,6 +36,10 @@ Testbench
    * - checkers
      - ``dv/sva/asg_top_sva.sv``
      - AXI4 and APB4 rules, bound to ``asg_top``
+   * - idle checker
+     - ``dv/sva/asg_idle_sva.sv``
+     - RAM selects and unit clock enables while the engine is idle, bound to
+       ``asg_top`` and to every RAM wrapper
    * - generators
      - ``dv/tests/casegen.py``, ``dv/tests/top_tests.py``
      - case folders and the test list
@@ -176,6 +180,8 @@ Requirements
      - Subpixel RMS error at most 0.3 pixel on the slanted plane
    * - REQ-BLD-01
      - Correct results across the build parameters
+   * - REQ-PWR-01
+     - No SRAM selected and no unit clock enabled while the engine is idle
 
 The throughput figures hold with the memory at a fixed 100-cycle latency and
 25% random back-pressure, which the throughput tests apply to AR, AW and W
@@ -274,9 +280,10 @@ Tests
      - identity and radial grids, 8 and 12 bits, width 1024, back-pressure
      - REQ-FUN-05
    * - TOP-QUE-01
-     - five jobs submitted back to back, sixth refused QUEUE_FULL, descriptor
-       rewritten while jobs wait, five records in order, five planes exact
-     - REQ-JOB-01, 02
+     - 200 idle cycles after reset, five jobs submitted back to back, sixth
+       refused QUEUE_FULL, descriptor rewritten while jobs wait, five records
+       in order, five planes exact
+     - REQ-JOB-01, 02, REQ-PWR-01
    * - TOP-QUE-02
      - three records left unread, one running and four queued jobs, SUBMIT
        refused with QUEUE_FULL and COMPL_FULL, ABORT, eight records in
@@ -284,8 +291,9 @@ Tests
      - REQ-JOB-01 to 03, REQ-REG-02
    * - TOP-ABT-01, 02
      - abort after 12 or 30 bursts, with none or three queued jobs, records,
-       ABORT_DONE, no AR or AW afterwards, next job bit-exact
-     - REQ-JOB-01 to 03
+       ABORT_DONE, no AR or AW afterwards, 200 idle cycles, next job
+       bit-exact
+     - REQ-JOB-01 to 03, REQ-PWR-01
    * - TOP-ABT-03
      - abort with nothing running, SUBMIT and ABORT in one write
      - REQ-JOB-03, REQ-REG-02
@@ -364,6 +372,8 @@ Requirement coverage
      - TOP-ACC-01 to 04
    * - REQ-BLD-01
      - TOP-REG-02, 03, TOP-REF-02, 03, TOP-BLD-01 to 05
+   * - REQ-PWR-01
+     - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02
 
 Negative tests
 --------------
@@ -415,6 +425,67 @@ against the ideal W H D / LANES as a lower bound. The throughput tests
 compare CNT_CYCLES with the limits. TOP-REG tests check every counter's
 reset value and CMD.CLEAR_COUNTERS. CNT_MISSES is read only for its reset
 value, because the model does not yet count cache fills.
+
+Idle checker
+------------
+
+The engine is idle when ``rst_n`` is high, the queue is empty, the sequencer
+is in IDLE and ``job_clear`` is low. In every idle cycle the checker asserts
+that every RAM wrapper has its select low (``en`` of a one-port RAM, ``wen``
+and ``ren`` of a two-port RAM) and that the clock enables of asg_warp,
+asg_rcache, asg_census, asg_cost, asg_sgm, asg_select and asg_post are off.
+The asg_rd and asg_wr enables must be off as well, except in the first cycle
+after reset, in a cycle in which the bus offers an R beat or a B response,
+and while the engine is halted, as the asg_pwr page describes under
+Clock enables.
+
+The RAM wrappers run on gated clocks that stop while the engine is idle, so
+their checkers sample on the free clock, which the part bound into
+``asg_top`` publishes in the package ``asg_idle_pkg`` together with the idle
+state. A RAM wrapper added anywhere in the design is checked without further
+work. In a unit testbench nothing drives the package and the RAM checkers
+stay silent.
+
+Every top-level run prints one line with the idle cycles, the RAM selects
+checked and the idle gaps of 16 cycles or more that end in a SUBMIT, counted
+after reset and after a job. The cover points ``c_idle``,
+``c_gap_after_reset`` and ``c_gap_between_jobs`` count the same events for
+``make coverage``. TOP-QUE-01 waits 200 cycles after reset, and TOP-ABT-01
+and 02 wait 200 cycles between the aborted and the next job. In the
+simulator of ``make test-top`` these runs gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Idle cycles
+     - RAM selects checked
+     - Gaps after reset
+     - Gaps between jobs
+   * - TOP-REG-01
+     - 410
+     - 12,300
+     - 0
+     - 0
+   * - TOP-QUE-01
+     - 269
+     - 8,070
+     - 1
+     - 0
+   * - TOP-ABT-01
+     - 300
+     - 9,000
+     - 1
+     - 1
+   * - TOP-ABT-02
+     - 306
+     - 9,180
+     - 1
+     - 1
+
+All 30 RAM wrappers of the default build are checked in every idle cycle.
+The deliberate test bugs D01 to D03 of ``dv/mutants/directed.tsv`` show that
+the checker fires on a RAM select and on a unit enable left on while idle.
 
 SECDED injection
 ----------------

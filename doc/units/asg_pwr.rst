@@ -123,3 +123,10 @@ Assertions
 low every unit enable is off, except the rd enable while ``m_axi_rvalid`` is
 high or the engine is halted and the wr enable while ``m_axi_bvalid`` is high
 or the engine is halted.
+
+``dv/sva/asg_idle_sva.sv`` checks the same enables at the level of the
+engine. Whenever the queue is empty, no job runs and ``job_clear`` is low, it
+asserts that the enables are off, with the same exceptions for asg_rd and
+asg_wr and for the first cycle after reset, and that every RAM wrapper has
+its select low. The top-level verification plan describes it under Idle
+checker.

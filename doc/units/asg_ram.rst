@@ -214,6 +214,11 @@ cycle, that ``rvalid`` follows every read by exactly two cycles and never
 comes otherwise, that ``corr`` and ``uncorr`` come only with ``rvalid`` and
 never together, and that ``rdata`` holds while ``rvalid`` is low.
 
+``dv/sva/asg_idle_sva.sv`` binds a second checker to each wrapper, which
+asserts that the select (``en``, or ``wen`` and ``ren``) is low whenever the
+engine is idle. It samples on the free clock of ``asg_top``, because the
+wrapper's own clock is stopped while the engine is idle.
+
 Verification
 ------------
 

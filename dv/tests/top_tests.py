@@ -18,6 +18,7 @@ DEFAULT = "w1024_d128_l16"
 RANDOM_LATENCY = [("latency", 40, 200), ("reorder", 1)]
 STRESS = [("latency", 40, 200), ("reorder", 2), ("ready_low", 30), ("gap", 20)]
 THROUGHPUT = [("latency", 100, 100), ("reorder", 1), ("ready_low", 25), ("gap", 25)]
+IDLE_GAP = 200  # cycles with the queue empty, for the idle checker
 
 FIELD_MASKS = {
     0x040: 0xFFFFFFFF, 0x044: 0xFFFFFFFF, 0x048: 0xFFFFFFFF, 0x04C: 0xFFFFFFFF,
@@ -283,6 +284,8 @@ def gen_queue(test, build, rng):
     case.reads_file("reads.txt", jobs)
     for line in RANDOM_LATENCY:
         case.cmd(*line)
+    case.comment("idle after reset")
+    case.cmd("wait", IDLE_GAP)
     case.write(C.IRQ_ENABLE, 0x1F)
     for job in jobs:
         C.program(case, job.params)
@@ -396,7 +399,8 @@ def gen_abort(test, build, rng, bursts=12, queued=0):
     engine.fifo.clear()
     engine.irq_status = 0
 
-    case.comment("the next job is bit-exact")
+    case.comment("idle between jobs, then the next job is bit-exact")
+    case.cmd("wait", IDLE_GAP)
     case.expect_file("expect.txt", [after])
     case.reads_file("reads.txt", [after])
     C.program(case, after.params)
