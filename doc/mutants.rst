@@ -27,6 +27,8 @@ takes four forms:
      - the unit testbench fails in the simulator
    * - ``top:<TEST-ID>``
      - the top-level test fails
+   * - ``top:<TEST-ID>/<assertion>``
+     - the top-level test fails and its log names the assertion
    * - ``eqy:<file>``
      - eqy proves the original and the mutated unit equivalent (status PASS)
    * - ``waived: <reason>``
@@ -217,3 +219,29 @@ Results
      - cost
      - data
      - killed by the ``asg_cost`` testbench
+
+Directed checker tests
+----------------------
+
+The table ``dv/mutants/directed.tsv`` holds deliberate test bugs written by
+hand for one checker, in the columns of the drawn table. They show that the
+checker fires, and they are not part of the drawn set or its figures.
+``run.py`` applies and runs them after the drawn rows, in the same way, and
+each must fail its test with the named assertion in the log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Change
+     - Caught by
+   * - D01
+     - asg_warp selects its grid RAM whenever no job runs
+     - ``a_ram_off_when_idle`` in TOP-REG-01
+   * - D02
+     - asg_post selects its line RAM (two-port) in every cycle of the first
+       row, which includes the idle state
+     - ``a_ram_off_when_idle`` in TOP-REG-01
+   * - D03
+     - the asg_post clock enable is left on
+     - ``a_units_off_when_idle`` in TOP-REG-01

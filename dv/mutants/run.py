@@ -7,8 +7,11 @@ time-out is not a kill. The test column names the check of each row:
 unit:<unit> or top:<TEST-ID> must fail, eqy:<file> must prove the mutant
 equivalent (the proof runs on a copy of the original and of the mutated RTL),
 and "waived: <reason>" is reported and counted apart. A row with "-" fails.
-With --find, each mutant is tried against the candidate tests of its unit, and
-the first that kills it is written into the table.
+A top-level check may name an assertion (top:<TEST-ID>/<assertion>), which
+must then appear in the failing log. The rows of dv/mutants/directed.tsv are
+deliberate test bugs written for one checker and run after the drawn ones.
+With --find, each drawn mutant is tried against the candidate tests of its
+unit, and the first that kills it is written into the table.
 """
 import argparse
 import concurrent.futures
@@ -24,6 +27,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 from run_units import load_known  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+DIRECTED = ROOT / "dv" / "mutants" / "directed.tsv"
 WALL_TIMEOUT = 900
 EQY_TIMEOUT = 600
 TOP_CANDIDATES = ["TOP-BYP-02", "TOP-ABT-01", "TOP-ERR-03", "TOP-ERR-01", "TOP-ERR-09",
@@ -31,10 +35,10 @@ TOP_CANDIDATES = ["TOP-BYP-02", "TOP-ABT-01", "TOP-ERR-03", "TOP-ERR-01", "TOP-E
                   "TOP-PIX-01", "TOP-RST-01"]
 
 
-def read_table():
-    lines = TABLE.read_text().splitlines()
+def read_table(path=TABLE):
+    lines = [l for l in path.read_text().splitlines() if l.strip() and not l.startswith("#")]
     head = lines[0].split("\t")
-    return head, [dict(zip(head, l.split("\t"))) for l in lines[1:] if l.strip()]
+    return head, [dict(zip(head, l.split("\t"))) for l in lines[1:]]
 
 
 def write_table(head, rows):
@@ -84,8 +88,10 @@ def top_case(test_id, cases):
 
 
 def run_test(test, tree, cases, log):
-    """Returns 'pass', 'fail' or 'error' (build error or wall-clock time-out)."""
+    """Returns 'pass', 'fail', 'other' (failed without the named assertion) or
+    'error' (build error or wall-clock time-out)."""
     kind, _, name = test.partition(":")
+    name, _, assertion = name.partition("/")
     if kind == "unit":
         cmd = [sys.executable, str(tree / "dv" / "run_units.py"), name, "--root", str(tree),
                "--seeds", "1", "-j", "2", "--out", str(log.parent / (log.stem + "_units"))]
@@ -114,7 +120,9 @@ def run_test(test, tree, cases, log):
             and "PASS" not in out and "FAIL" not in out:
         return "error"
     passed = res.returncode == 0 and any(l.startswith("PASS %s" % name) for l in out.splitlines())
-    return "pass" if passed else "fail"
+    if passed:
+        return "pass"
+    return "fail" if not assertion or re.search(r"\b%s\b" % re.escape(assertion), out) else "other"
 
 
 def run_eqy(config, copy, log):
@@ -160,12 +168,14 @@ def process(row, work, cases, find):
         outcome = run_eqy(tests[0][4:], copy, log)
         return row["id"], "%s by %s" % (outcome, tests[0]), None
     for test in tests:
-        log = work / ("%s_%s.log" % (row["id"], test.replace(":", "_")))
+        log = work / ("%s_%s.log" % (row["id"], test.replace(":", "_").replace("/", "_")))
         outcome = run_test(test, copy, cases, log)
         if outcome == "error":
             return row["id"], "does not build or timed out (%s)" % test, None
         if outcome == "fail":
             return row["id"], "killed by %s" % test, test
+        if outcome == "other":
+            return row["id"], "failed %s, but not by its assertion" % test, None
     return row["id"], "survived %s" % ",".join(tests), None
 
 
@@ -181,7 +191,8 @@ def main():
     cases = work / "cases"
     work.mkdir(parents=True, exist_ok=True)
     head, rows = read_table()
-    chosen = [r for r in rows if not args.ids or r["id"] in args.ids]
+    directed = [] if args.find else read_table(DIRECTED)[1]
+    chosen = [r for r in rows + directed if not args.ids or r["id"] in args.ids]
     failed = waived = 0
     if not args.find:
         for r in [r for r in chosen if r["test"] == "-"]:
@@ -191,7 +202,7 @@ def main():
             print("%s %s" % (r["id"], r["test"]))
             waived += 1
         chosen = [r for r in chosen if r["test"] != "-" and not r["test"].startswith("waived:")]
-    for name in {r["test"].partition(":")[2] for r in chosen
+    for name in {r["test"].partition(":")[2].partition("/")[0] for r in chosen
                  if r["test"].startswith("top:")} | (set(TOP_CANDIDATES) if args.find else set()):
         top_case(name, cases)
 
