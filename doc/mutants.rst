@@ -43,14 +43,15 @@ check, as is a row without a check. The last line of the run is
 tests on every row and writes the first that kills it into the table.
 
 With six rows at a time on eight cores, the 24 test rows take about two
-minutes. The M04 proof takes about five minutes, and the M07 proof is stopped
-by the 10-minute limit, so the whole run now takes 10 minutes.
+minutes. The M04 proof takes about five minutes and the M07 proof about four,
+so the proofs set the length of the run.
 
 Equivalence proofs
 ------------------
 
 Six mutants survived every test. On reading the RTL we found all six
-equivalent, so no test can kill them. A proof runs eqy on the unit at its
+equivalent, so no test can kill them. Four are proved and two are waived.
+A proof runs eqy on the unit at its
 default parameters, with the original RTL in ``gold/`` and the mutated copy in
 ``gate/`` of the row's build folder. Submodules that the mutant does not touch
 are the same on both sides, so they are kept as black boxes and eqy proves
@@ -63,21 +64,31 @@ their inputs equal.
   and the run flag that guards its use are left unmatched, and the sby strategy
   with the PDR engine proves that the value is never read before ``job_start``
   loads it, over all later inputs, including further resets and clears.
+* M07 adds an iteration to the group read loop of ``asg_cost_window`` that
+  writes past the end of ``ham_next``, and the write is dropped. The SAT
+  strategy did not finish the ``ham_reg`` partition, which holds all 80
+  popcounts, in 10 minutes, because it compares the two adder trees without
+  merging them. That partition is therefore given to ABC's PDR engine, which
+  hashes both sides into one structure, and the proof ends in about four
+  minutes.
+* M17 changes the reset value of the burst start beat in ``asg_wr_pack``,
+  which ``job_start`` reloads before any pixel is taken. The pixel handshake
+  reads ``s_out_ready``, an output port of ``asg_wr``, and eqy cuts partitions
+  at ports, which separates the handshake from the run flag. The config
+  therefore amends ``s_out_ready``, which keeps its logic inside every
+  partition that reads it. The 16 burst queue entries, the only partitions
+  that read the start beat, are pinned to PDR, so they are proved from reset
+  in two-valued logic. The proof takes about two minutes.
 
-Two proofs are not finished, so their rows fail the run:
+As a check that each set-up can fail, we ran it once on a pair that is not
+equivalent:
 
-* M07 adds an iteration to the group read loop that writes past the end of
-  ``ham_next``, which is dropped. Its proof on ``asg_cost_window`` did not end
-  within 10 minutes, in the SAT check of the ``ham_reg`` partition, which holds
-  all 80 popcounts.
-* M17 changes the reset value of the burst start beat, which is loaded at
-  ``job_start`` before any pixel is taken. Its proof on ``asg_wr`` fails
-  because eqy cuts the design at the output port ``s_out_ready``, so the
-  pixel handshake inside the partition no longer depends on the run flag.
-
-As a check that the set-up can fail, the M26 proof was also run with
-``start_groups < 4``, which is not equivalent, and eqy failed on
-``slot_last_reg``.
+* M26 with ``start_groups < 4``, where eqy failed on ``slot_last_reg``
+* M07 with ``<`` in place of ``<=`` in the bank row select, where PDR found
+  ``ham_reg`` not equivalent
+* M17 with the ``job_start`` load of the start beat removed from both sides,
+  so that the first burst of a job reads the reset value, where PDR found the
+  burst queue entries not equivalent
 
 Two rows are waived, the most the requirements allow. Both are equivalent, but
 their proofs need an invariant over pipeline state that we did not complete:
@@ -126,7 +137,7 @@ Results
    * - M07
      - cost
      - data
-     - proof not finished (``dv/mutants/eqy/M07.eqy``), fails
+     - proved equivalent (``dv/mutants/eqy/M07.eqy``)
    * - M08
      - sgm
      - control
@@ -162,7 +173,7 @@ Results
    * - M17
      - wr
      - data
-     - proof fails (``dv/mutants/eqy/M17.eqy``), see above
+     - proved equivalent (``dv/mutants/eqy/M17.eqy``)
    * - M18
      - regs
      - control

@@ -16,3 +16,11 @@ rename -hide w:* t:*ff* %co:+[Q] w:* %i %d x:* %d
 [strategy sat]
 use sat
 depth 5
+noapply asg_cost_window.ham_reg
+
+# The popcount trees of ham_reg are alike on both sides. ABC hashes them into
+# one structure, where the SAT strategy did not finish in 10 minutes.
+[strategy pdr]
+use sby
+engine abc pdr
+apply asg_cost_window.ham_reg

@@ -31,10 +31,33 @@ gate-nomatch g_plane\[1\].g_conf.u_pack.first_reg
 gold-nomatch run_reg
 gate-nomatch run_reg
 
+# The pixel handshake reads s_out_ready, an output port. Amending keeps its
+# logic, and with it the run flag, inside every partition that reads it.
+[partition asg_wr]
+amend s_out_ready
+
 [strategy sat]
 use sat
 depth 5
 
+# The burst queues are the only partitions that read first_reg. They are
+# pinned to PDR, which proves them from reset in two-valued logic.
 [strategy pdr]
 use sby
 engine abc pdr
+pin asg_wr.g_plane.0.u_bursts.mem_reg.0
+pin asg_wr.g_plane.0.u_bursts.mem_reg.1
+pin asg_wr.g_plane.0.u_bursts.mem_reg.2
+pin asg_wr.g_plane.0.u_bursts.mem_reg.3
+pin asg_wr.g_plane.0.u_bursts.mem_reg.4
+pin asg_wr.g_plane.0.u_bursts.mem_reg.5
+pin asg_wr.g_plane.0.u_bursts.mem_reg.6
+pin asg_wr.g_plane.0.u_bursts.mem_reg.7
+pin asg_wr.g_plane.1.u_bursts.mem_reg.0
+pin asg_wr.g_plane.1.u_bursts.mem_reg.1
+pin asg_wr.g_plane.1.u_bursts.mem_reg.2
+pin asg_wr.g_plane.1.u_bursts.mem_reg.3
+pin asg_wr.g_plane.1.u_bursts.mem_reg.4
+pin asg_wr.g_plane.1.u_bursts.mem_reg.5
+pin asg_wr.g_plane.1.u_bursts.mem_reg.6
+pin asg_wr.g_plane.1.u_bursts.mem_reg.7
