@@ -43,7 +43,7 @@ check, as is a row without a check. The last line of the run is
 tests on every row and writes the first that kills it into the table.
 
 With six rows at a time on eight cores, the 24 test rows take about two
-minutes. The M04 proof takes about five minutes and the M07 proof about four,
+minutes. The M04 proof takes about five minutes and the M07 proof four to five,
 so the proofs set the length of the run.
 
 Equivalence proofs
@@ -69,7 +69,7 @@ their inputs equal.
   strategy did not finish the ``ham_reg`` partition, which holds all 80
   popcounts, in 10 minutes, because it compares the two adder trees without
   merging them. That partition is therefore given to ABC's PDR engine, which
-  hashes both sides into one structure, and the proof ends in about four
+  hashes both sides into one structure, and the proof ends in four to five
   minutes.
 * M17 changes the reset value of the burst start beat in ``asg_wr_pack``,
   which ``job_start`` reloads before any pixel is taken. The pixel handshake
@@ -238,7 +238,8 @@ The table ``dv/mutants/directed.tsv`` holds deliberate test bugs written by
 hand for one checker, in the columns of the drawn table. They show that the
 checker fires, and they are not part of the drawn set or its figures.
 ``run.py`` applies and runs them after the drawn rows, in the same way, and
-each must fail its test with the named assertion in the log.
+each must fail its test with the named assertion in the log. They are
+counted in the last line of the run with the drawn rows.
 
 .. list-table::
    :header-rows: 1
