@@ -484,6 +484,8 @@ simulator of ``make test-top`` these runs gave:
      - 1
 
 All 30 RAM wrappers of the default build are checked in every idle cycle.
+Over the whole of ``make test-top`` the checker saw 59 idle gaps after reset
+and 13 between jobs, and it fired in none of the runs.
 The deliberate test bugs D01 to D03 of ``dv/mutants/directed.tsv`` show that
 the checker fires on a RAM select and on a unit enable left on while idle.
 
