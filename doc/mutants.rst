@@ -44,7 +44,10 @@ tests on every row and writes the first that kills it into the table.
 
 With six rows at a time on eight cores, the 24 test rows take about two
 minutes. The M04 proof takes about five minutes and the M07 proof four to five,
-so the proofs set the length of the run.
+so the proofs set the length of the run. A test row is stopped after 15
+minutes and a proof after 30. The longer proof limit is for loaded machines.
+With a load average of about 40 on the eight cores, M07 took six minutes and
+M04 took 17, past the earlier limit of 10.
 
 Equivalence proofs
 ------------------
