@@ -1,24 +1,25 @@
 [tasks]
 prove
-bmc
+order
 cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 30
+order: mode prove
+order: depth 4
 cover: mode cover
 cover: depth 25
 multiclock off
+timeout 300
 
 [engines]
 prove: abc pdr
-bmc: abc bmc3
+order: smtbmc yices
 cover: smtbmc yices
 
 [script]
 prove: read_slang -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_regs -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_regs_queue.v asg_regs_check.v asg_regs_job.v asg_regs.v regs_jobs.sv
-bmc: read_slang -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_ORDER -I rtl --top asg_regs -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_regs_queue.v asg_regs_check.v asg_regs_job.v asg_regs.v regs_jobs.sv
+order: read_slang -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_ORDER -I rtl --top asg_regs -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_regs_queue.v asg_regs_check.v asg_regs_job.v asg_regs.v regs_jobs.sv
 cover: read_slang -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_regs -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_regs_queue.v asg_regs_check.v asg_regs_job.v asg_regs.v regs_jobs.sv
 prep -top asg_regs
 

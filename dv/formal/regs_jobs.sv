@@ -38,7 +38,10 @@ module asg_regs_formal #(
     input wire [   `ASG_TAG_W-1:0] record_tag,
     input wire                     running,
     input wire                     aborting,
-    input wire                     abort_done
+    input wire                     abort_done,
+    input wire [   `ASG_TAG_W-1:0] tag_reg,
+    input wire [   `ASG_TAG_W-1:0] active_tag,
+    input wire [             31:0] view_reg
 );
 
   reg first_cycle = 1'b1;
@@ -90,7 +93,6 @@ module asg_regs_formal #(
       // one record per accepted job, in acceptance order
       assert (accepted - recorded == {5'd0, queue_count} + {8'd0, running});
 `ifdef ASG_FORMAL_ORDER
-      // Left to the bounded run, as it needs the tags held in both FIFOs.
       if (record_push) assert (record_tag == recorded[7:0]);
       if (completion_read) assert (s_apb_prdata[7:0] == read_back[7:0]);
 `endif
@@ -106,6 +108,36 @@ module asg_regs_formal #(
     end
   end
 
+`ifdef ASG_FORMAL_ORDER
+  // TAGS HELD IN THE QUEUE, THE ACTIVE SET AND THE RECORDS
+  // The next tag is the count of accepted jobs, and the queued tags and the
+  // records follow on from the running job and the last record read.
+  wire [7:0] queue_base = recorded[7:0] + {7'd0, running};
+  integer i;
+
+  always @* begin
+    if (rst_n && !first_cycle) begin
+      assert (u_job.state_reg <= 3'd4);
+      assert (tag_reg == accepted[7:0]);
+      if (running) assert (active_tag == recorded[7:0]);
+      assert (u_queue.count_reg == {1'b0, u_queue.write_ptr_reg - u_queue.read_ptr_reg} ||
+              (u_queue.count_reg == 3'd4 && u_queue.write_ptr_reg == u_queue.read_ptr_reg));
+      assert (u_compl.count_reg == {1'b0, u_compl.write_ptr_reg - u_compl.read_ptr_reg} ||
+              (u_compl.count_reg == 4'd8 && u_compl.write_ptr_reg == u_compl.read_ptr_reg));
+      for (i = 0; i < 4; i = i + 1) begin
+        if (i < queue_count)
+          assert (u_queue.entry[(u_queue.read_ptr_reg + i) % 4][7:0] == queue_base + i[7:0]);
+      end
+      for (i = 0; i < 8; i = i + 1) begin
+        if (i < compl_count)
+          assert (u_compl.entry[(u_compl.read_ptr_reg + i) % 8][7:0] == read_back[7:0] + i[7:0]);
+      end
+      if (setup_reg && (s_apb_paddr == `ASG_REG_COMPLETION) && view_reg[31])
+        assert ((compl_count != 0) && (view_reg[7:0] == read_back[7:0]));
+    end
+  end
+
+`else
   // ABORT PROGRESS
   reg [4:0] idle_wait;
 
@@ -142,6 +174,8 @@ module asg_regs_formal #(
       if (job_clear) assert (job_stop && !clear_past);
     end
   end
+
+`endif
 
   // REACHABILITY
   always @* begin

@@ -1,16 +1,17 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 22
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 30
 multiclock off
+timeout 300
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -110,6 +110,8 @@ module asg_select_formal_env #(
 endmodule
 
 // RIGHT DISPARITY OF ONE CHOSEN RIGHT PIXEL
+// Bound into asg_select, so that the input register feeding asg_select_right
+// and the running minima inside it are both in view.
 module asg_select_right_formal #(
     parameter LANES = 4,
     parameter GI_W  = 1,
@@ -121,16 +123,21 @@ module asg_select_right_formal #(
     input wire                        clear,
     input wire                        advance,
     input wire [               D_W:0] num_disp,
-    input wire                        in_valid,
-    input wire [`ASG_SUM_W*LANES-1:0] in_data,
-    input wire [            GI_W-1:0] in_group,
-    input wire [             X_W-1:0] in_x,
-    input wire                        emit,
-    input wire [               X_W:0] emit_xr,
-    input wire [       D_W*LANES-1:0] upd_d
+    input wire [             X_W-1:0] width,
+    input wire [            GI_W-1:0] group_reg,
+    input wire [             X_W-1:0] x_reg,
+    input wire                        in_valid_reg,
+    input wire [`ASG_SUM_W*LANES-1:0] in_data_reg,
+    input wire [            GI_W-1:0] in_group_reg,
+    input wire                        in_first_reg,
+    input wire                        in_last_reg,
+    input wire [             X_W-1:0] in_x_reg,
+    input wire                        in_row_end_reg
 );
 
   localparam SUM_W = `ASG_SUM_W;
+  localparam MAX_DISP = 1 << D_W;
+  localparam [GI_W-1:0] LAST_GROUP = MAX_DISP / LANES - 1;
 
   reg first_cycle = 1'b1;
   wire [X_W-1:0] pick_free;  // undriven: the proof chooses the right pixel
@@ -144,7 +151,7 @@ module asg_select_right_formal #(
   reg [D_W:0] lane_disp;
   integer l;
 
-  wire step = rst_n && !clear && advance && in_valid;
+  wire step = rst_n && !clear && advance && in_valid_reg;
 
   // Lanes are visited in ascending d and a strict compare keeps the lowest d.
   always @* begin
@@ -152,10 +159,10 @@ module asg_select_right_formal #(
     best_d     = best_d_reg;
     best_valid = best_valid_reg;
     for (l = 0; l < LANES; l = l + 1) begin
-      lane_disp = in_group * LANES + l;
-      if (step && (lane_disp < num_disp) && ({1'b0, in_x} == {1'b0, pick_xr} + lane_disp)) begin
-        if ((lane_disp == 0) || (in_data[l*SUM_W+:SUM_W] < best_val)) begin
-          best_val = in_data[l*SUM_W+:SUM_W];
+      lane_disp = in_group_reg * LANES + l;
+      if (step && (lane_disp < num_disp) && ({1'b0, in_x_reg} == {1'b0, pick_xr} + lane_disp)) begin
+        if ((lane_disp == 0) || (in_data_reg[l*SUM_W+:SUM_W] < best_val)) begin
+          best_val = in_data_reg[l*SUM_W+:SUM_W];
           best_d   = lane_disp[D_W-1:0];
         end
         best_valid = (lane_disp == 0) ? 1'b1 : best_valid;
@@ -175,11 +182,67 @@ module asg_select_right_formal #(
     best_d_reg   <= best_d;
   end
 
+  wire emit = u_right.emit;
+  wire [X_W:0] emit_xr = u_right.emit_xr;
+
   always @* begin
     if (rst_n && !clear) cover (emit && (emit_xr == {1'b0, pick_xr}) && (pick_xr == 2));
     if (rst_n && !clear && emit && (emit_xr == {1'b0, pick_xr})) begin
       assert (best_valid);
-      assert (upd_d[(LANES-1)*D_W+:D_W] == best_d);
+      assert (u_right.upd_d[(LANES-1)*D_W+:D_W] == best_d);
+    end
+  end
+
+  // GROUP LAST TAKEN BY THE RUNNING MINIMA
+  reg seen_reg;
+  reg [X_W-1:0] last_x_reg;
+  reg [GI_W-1:0] last_group_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      seen_reg <= 1'b0;
+    end else if (step) begin
+      seen_reg       <= 1'b1;
+      last_x_reg     <= in_x_reg;
+      last_group_reg <= in_group_reg;
+    end
+  end
+
+  function [X_W+GI_W-1:0] follow;
+    input [X_W-1:0] x;
+    input [GI_W-1:0] group;
+    begin
+      if (group != LAST_GROUP) follow = {x, group + 1'b1};
+      else if (x == width - 1'b1) follow = {{X_W{1'b0}}, {GI_W{1'b0}}};
+      else follow = {x + 1'b1, {GI_W{1'b0}}};
+    end
+  endfunction
+
+  wire [X_W+GI_W-1:0] next_pos = seen_reg ? follow(last_x_reg, last_group_reg) : {(X_W + GI_W) {1'b0}};
+  wire [X_W-1:0] pick_k = last_x_reg - pick_xr;
+
+  // INDUCTIVE STRENGTHENING
+  // The groups reach the running minima in stream order, and the entry of the
+  // chosen right pixel holds the minimum of the disparities taken so far.
+  always @* begin
+    if (rst_n && !first_cycle) begin
+      assert (x_reg < width);
+      assert ((u_formal_env.group_reg == group_reg) && (u_formal_env.x_reg == x_reg));
+      if (seen_reg) assert (last_x_reg < width);
+      if (in_valid_reg) begin
+        assert ({in_x_reg, in_group_reg} == next_pos);
+        assert (in_first_reg == (in_group_reg == 0));
+        assert (in_last_reg == (in_group_reg == LAST_GROUP));
+        assert (in_row_end_reg == (in_last_reg && (in_x_reg == width - 1'b1)));
+        assert ({x_reg, group_reg} == follow(in_x_reg, in_group_reg));
+      end else begin
+        assert ({x_reg, group_reg} == next_pos);
+      end
+      if (seen_reg && (last_x_reg >= pick_xr)) assert (best_valid_reg);
+      if (seen_reg && (last_x_reg >= pick_xr) && (pick_k < MAX_DISP)) begin
+        assert (u_right.rm_val_reg[pick_k[D_W-1:0]*SUM_W+:SUM_W] == best_val_reg);
+        assert (u_right.rm_d_reg[pick_k[D_W-1:0]*D_W+:D_W] == best_d_reg);
+      end
     end
   end
 
@@ -191,7 +254,7 @@ bind asg_select asg_select_formal_env #(
     .LANES    (LANES)
 ) u_formal_env (.*);
 
-bind asg_select_right asg_select_right_formal #(
+bind asg_select asg_select_right_formal #(
     .LANES(LANES),
     .GI_W (GI_W),
     .D_W  (D_W),
