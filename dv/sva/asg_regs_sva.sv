@@ -1,4 +1,6 @@
 // APB handshake, queue and record bookkeeping of asg_regs.
+`include "asg_defs.vh"
+
 module asg_regs_sva (
     input wire        clk,
     input wire        rst_n,
@@ -93,14 +95,20 @@ module asg_regs_sva (
   // running ones, and tags are handed out and recorded in sequence.
   int unsigned accepted_jobs;
   int unsigned recorded_jobs;
+  int unsigned read_records;
+
+  wire completion_read = s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite &&
+      (s_apb_paddr == `ASG_REG_COMPLETION) && s_apb_prdata[31];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       accepted_jobs <= 0;
       recorded_jobs <= 0;
+      read_records  <= 0;
     end else begin
       accepted_jobs <= accepted_jobs + accept;
       recorded_jobs <= recorded_jobs + record_push;
+      read_records  <= read_records + completion_read;
     end
   end
 
@@ -108,6 +116,10 @@ module asg_regs_sva (
   assert property (disable iff (!rst_n) accepted_jobs - recorded_jobs == queue_count + running);
   a_record_order :
   assert property (disable iff (!rst_n) record_push |-> record_tag == recorded_jobs[7:0]);
+  a_unread_records :
+  assert property (disable iff (!rst_n) recorded_jobs - read_records == compl_count);
+  a_completion_order :
+  assert property (disable iff (!rst_n) completion_read |-> s_apb_prdata[7:0] == read_records[7:0]);
 
 endmodule
 

@@ -102,6 +102,7 @@ module asg_select_right_sva #(
     input logic                            clear,
     input logic                            advance,
     input logic                            rm_step,
+    input logic [                   D_W:0] num_disp,
     input logic [            10*LANES-1:0] in_data,
     input logic [                GI_W-1:0] in_group,
     input logic                            in_row_end,
@@ -168,6 +169,32 @@ module asg_select_right_sva #(
       ));
     end
   endgenerate
+
+  // RIGHT DISPARITY IS THE LOWEST d THAT MINIMIZES S(xr + d, d)
+  // Every right pixel keeps the minimum over the sums received so far, and
+  // the entry that closes must match it with this cycle's last lane folded in.
+  logic [    9:0] right_val[0:MAX_WIDTH-1];
+  logic [D_W-1:0] right_d  [0:MAX_WIDTH-1];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      automatic int d = int'(in_group) * LANES + k;
+      automatic int xr = int'(in_x) - d;
+      if (rm_step && (d < int'(num_disp)) && (xr >= 0)) begin
+        if ((d == 0) || (in_data[k*10+:10] < right_val[xr])) begin
+          right_val[xr] <= in_data[k*10+:10];
+          right_d[xr]   <= D_W'(d);
+        end
+      end
+    end
+  end
+
+  wire [9:0] closing_sum = in_data[(LANES-1)*10+:10];
+
+  a_right_argmin :
+  assert property (emit |-> upd_d[(LANES-1)*D_W+:D_W] ==
+                   ((closing_sum < right_val[emit_xr[X_W-1:0]]) ? D_W'(num_disp - 1'b1) :
+                                                                 right_d[emit_xr[X_W-1:0]]));
 
   // LEFT QUEUE AND CREDITS
   a_lq_no_overflow :
