@@ -92,10 +92,18 @@ module asg_sgm_hpath_sva #(
     input wire [          CNT_W-1:0] s4_group,
     input wire [          CNT_W-1:0] last_group,
     input wire [`ASG_LR_W*LANES-1:0] lr_next,
-    input wire [      `ASG_LR_W-1:0] path_min
+    input wire [      `ASG_LR_W-1:0] path_min,
+    input wire [`ASG_LR_W*LANES-1:0] cur_prev_reg,
+    input wire [      `ASG_LR_W-1:0] below_prev_reg,
+    input wire [      `ASG_LR_W-1:0] above_lane,
+    input wire [`ASG_COST_W*LANES-1:0] s4_cost,
+    input wire                       s4_first_col,
+    input wire [     `ASG_PEN_W-1:0] par_p1,
+    input wire [     `ASG_PEN_W-1:0] s4_p2_adapt
 );
 
   localparam LR_W = `ASG_LR_W;
+  localparam [LR_W-1:0] LR_MAX = 8'd254;
 
   default clocking @(posedge clk);
   endclocking
@@ -128,6 +136,42 @@ module asg_sgm_hpath_sva #(
   a_true_min :
   assert property (check_pending |-> path_min == expect_min);
 
+  // Lr UPDATE WITHOUT WRAP
+  // The update is recomputed wide: no term may fall below M', and the
+  // result must fit and stay within C + P2.
+  function automatic bit lr_update_ok(
+      input [LR_W*LANES-1:0] prev, input [LR_W-1:0] below, input [LR_W-1:0] above,
+      input bit has_below, input bit has_above, input [`ASG_COST_W*LANES-1:0] cost,
+      input [LR_W-1:0] prev_min, input [`ASG_PEN_W-1:0] p1, input [`ASG_PEN_W-1:0] p2,
+      input bit restart, input [LR_W*LANES-1:0] lr);
+    int terms[4];
+    int smallest;
+    int value;
+    int lane_cost;
+    for (int l = 0; l < LANES; l++) begin
+      lane_cost = int'(cost[l*`ASG_COST_W+:`ASG_COST_W]);
+      terms[0] = int'(prev[l*LR_W+:LR_W]);
+      if (l == 0) terms[1] = has_below ? int'(below) + int'(p1) : 4096;
+      else terms[1] = int'(prev[(l-1)*LR_W+:LR_W]) + int'(p1);
+      if (l == LANES - 1) terms[2] = has_above ? int'(above) + int'(p1) : 4096;
+      else terms[2] = int'(prev[(l+1)*LR_W+:LR_W]) + int'(p1);
+      terms[3] = int'(prev_min) + int'(p2);
+      smallest = terms[0];
+      for (int t = 1; t < 4; t++) if (terms[t] < smallest) smallest = terms[t];
+      if (!restart && (smallest < int'(prev_min))) return 1'b0;
+      value = lane_cost + (restart ? 0 : smallest - int'(prev_min));
+      if ((value > int'(LR_MAX)) || (value > lane_cost + int'(p2))) return 1'b0;
+      if (value != int'(lr[l*LR_W+:LR_W])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_lr_update :
+  assert property (advance && s4_real |-> lr_update_ok(
+      cur_prev_reg, below_prev_reg, above_lane, s4_group != 0, s4_group != last_group, s4_cost,
+      path_min, par_p1, s4_p2_adapt, s4_first_col, lr_next
+  ));
+
 endmodule
 
 // Row paths: bank ports, read-ahead occupancy, and M' against the true minimum.
@@ -159,6 +203,12 @@ module asg_sgm_rpath_sva #(
     input wire [      `ASG_LR_W-1:0] head_min,
     input wire                       head_err,
     input wire [`ASG_LR_W*LANES-1:0] lr_next,
+    input wire [`ASG_LR_W*LANES-1:0] cur_prev_reg,
+    input wire [      `ASG_LR_W-1:0] below_prev_reg,
+    input wire [      `ASG_LR_W-1:0] above_prev_reg,
+    input wire [`ASG_COST_W*LANES-1:0] s4_cost,
+    input wire [     `ASG_PEN_W-1:0] par_p1,
+    input wire [     `ASG_PEN_W-1:0] s4_p2_adapt,
     input wire [                1:0] bank_read,
     input wire [                1:0] bank_write,
     input wire                       return_valid,
@@ -167,6 +217,7 @@ module asg_sgm_rpath_sva #(
 );
 
   localparam LR_W = `ASG_LR_W;
+  localparam [LR_W-1:0] LR_MAX = 8'd254;
   localparam MIN_DEPTH = 8;
 
   default clocking @(posedge clk);
@@ -236,6 +287,42 @@ module asg_sgm_rpath_sva #(
 
   a_true_min :
   assert property (s4_real && uses_row_reg && !head_err |-> head_min == row_min[!s4_odd_row][prev_x]);
+
+  // Lr UPDATE WITHOUT WRAP
+  // The update is recomputed wide: no term may fall below M', and the
+  // result must fit and stay within C + P2.
+  function automatic bit lr_update_ok(
+      input [LR_W*LANES-1:0] prev, input [LR_W-1:0] below, input [LR_W-1:0] above,
+      input bit has_below, input bit has_above, input [`ASG_COST_W*LANES-1:0] cost,
+      input [LR_W-1:0] prev_min, input [`ASG_PEN_W-1:0] p1, input [`ASG_PEN_W-1:0] p2,
+      input bit restart, input [LR_W*LANES-1:0] lr);
+    int terms[4];
+    int smallest;
+    int value;
+    int lane_cost;
+    for (int l = 0; l < LANES; l++) begin
+      lane_cost = int'(cost[l*`ASG_COST_W+:`ASG_COST_W]);
+      terms[0] = int'(prev[l*LR_W+:LR_W]);
+      if (l == 0) terms[1] = has_below ? int'(below) + int'(p1) : 4096;
+      else terms[1] = int'(prev[(l-1)*LR_W+:LR_W]) + int'(p1);
+      if (l == LANES - 1) terms[2] = has_above ? int'(above) + int'(p1) : 4096;
+      else terms[2] = int'(prev[(l+1)*LR_W+:LR_W]) + int'(p1);
+      terms[3] = int'(prev_min) + int'(p2);
+      smallest = terms[0];
+      for (int t = 1; t < 4; t++) if (terms[t] < smallest) smallest = terms[t];
+      if (!restart && (smallest < int'(prev_min))) return 1'b0;
+      value = lane_cost + (restart ? 0 : smallest - int'(prev_min));
+      if ((value > int'(LR_MAX)) || (value > lane_cost + int'(p2))) return 1'b0;
+      if (value != int'(lr[l*LR_W+:LR_W])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_lr_update :
+  assert property (advance && s4_real |-> lr_update_ok(
+      cur_prev_reg, below_prev_reg, above_prev_reg, s4_group != 0, s4_group != last_group,
+      s4_cost, head_min, par_p1, s4_p2_adapt, !uses_row_reg || head_err, lr_next
+  ));
 
 endmodule
 
