@@ -78,20 +78,24 @@ test-mutants:
 coverage:
 	$(PYTHON) dv/coverage.py -j $(JOBS) --out $(BUILD_DIR)/coverage
 
-# FORMAL PROOFS (proof build; not in CI until every unit runs at the top level)
-FORMAL_RUNS = sgm_bound:bmc sgm_bound:cover wr_once:bmc wr_once:cover \
-              select_lr:bmc select_lr:cover regs_jobs:prove regs_jobs:bmc regs_jobs:cover
+# FORMAL PROOFS (proof build; four runs at a time, each with its own time-out)
+FORMAL_RUNS = regs_jobs:prove regs_jobs:order regs_jobs:cover select_lr:prove select_lr:cover \
+              sgm_bound:left0 sgm_bound:left1 sgm_bound:left2 sgm_bound:left3 sgm_bound:left4 \
+              sgm_bound:left5 sgm_bound:left6 sgm_bound:rows \
+              sgm_bound:cover wr_once:bmc wr_once:cover
+FORMAL_JOBS ?= 4
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
+	@printf '%s\n' $(FORMAL_RUNS) | xargs -P $(FORMAL_JOBS) -I RUN bash -c \
+	  'h=RUN; t=$${h##*:}; h=$${h%%:*}; d=$(BUILD_DIR)/formal/$${h}_$$t; rm -f $$d.rc; \
+	   sby -f dv/formal/$$h.sby -d $$d $$t > $$d.log 2>&1; echo $$? > $$d.rc'
 	@fail=0; for r in $(FORMAL_RUNS); do \
-	  h=$${r%%:*}; t=$${r##*:}; \
-	  ( sby -f dv/formal/$$h.sby -d $(BUILD_DIR)/formal/$${h}_$$t $$t > $(BUILD_DIR)/formal/$${h}_$$t.log 2>&1; \
-	    echo "$$? $$h $$t" > $(BUILD_DIR)/formal/$${h}_$$t.rc ) & \
-	done; wait; \
-	for r in $(FORMAL_RUNS); do \
-	  h=$${r%%:*}; t=$${r##*:}; read rc hh tt < $(BUILD_DIR)/formal/$${h}_$$t.rc; \
-	  if [ "$$rc" = 0 ]; then echo "PASS $$h $$t"; else echo "FAIL $$h $$t"; fail=1; fi; \
+	  h=$${r%%:*}; t=$${r##*:}; d=$(BUILD_DIR)/formal/$${h}_$$t; \
+	  rc=$$(cat $$d.rc 2>/dev/null || echo missing); \
+	  secs=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$d.log | tail -n 1); \
+	  if [ "$$rc" = 0 ]; then echo "PASS $$h $$t ($${secs:-?} s)"; \
+	  else echo "FAIL $$h $$t ($$(tail -n 1 $$d.log 2>/dev/null))"; fail=1; fi; \
 	done; exit $$fail
 
 # ELABORATION CHECK
