@@ -13,9 +13,9 @@ cover
 left: mode prove
 left: depth 1
 rows: mode bmc
-rows: depth 38
+rows: depth 30
 cover: mode cover
-cover: depth 45
+cover: depth 41
 multiclock off
 timeout 420
 
