@@ -95,38 +95,38 @@ module asg_sgm_formal_env #(
     input wire [    `ASG_HEIGHT_W-1:0] y_reg,
     input wire                         done_reg,
     input wire                         out_valid_reg,
-    input wire                         s1_slot,
-    input wire                         s1_real,
-    input wire [              X_W-1:0] s1_x,
-    input wire [    `ASG_HEIGHT_W-1:0] s1_y,
-    input wire [            CNT_W-1:0] s1_group,
-    input wire [     `ASG_GRADS_W-1:0] s1_grads,
-    input wire                         s2_slot,
-    input wire                         s2_real,
-    input wire [              X_W-1:0] s2_x,
-    input wire [    `ASG_HEIGHT_W-1:0] s2_y,
-    input wire [            CNT_W-1:0] s2_group,
-    input wire [`ASG_COST_W*LANES-1:0] s2_cost,
-    input wire [      `ASG_COST_W-1:0] s2_cost_min,
-    input wire                         s3_slot,
-    input wire                         s3_real,
-    input wire [              X_W-1:0] s3_x,
-    input wire [    `ASG_HEIGHT_W-1:0] s3_y,
-    input wire [            CNT_W-1:0] s3_group,
-    input wire [`ASG_COST_W*LANES-1:0] s3_cost,
-    input wire [      `ASG_COST_W-1:0] s3_cost_min,
-    input wire                         s4_slot,
-    input wire                         s4_real,
-    input wire [              X_W-1:0] s4_x,
-    input wire [    `ASG_HEIGHT_W-1:0] s4_y,
-    input wire [            CNT_W-1:0] s4_group,
-    input wire [`ASG_COST_W*LANES-1:0] s4_cost,
-    input wire [      `ASG_COST_W-1:0] s4_cost_min,
-    input wire                         s5_slot,
-    input wire                         s5_real,
-    input wire [              X_W-1:0] s5_x,
-    input wire [    `ASG_HEIGHT_W-1:0] s5_y,
-    input wire [            CNT_W-1:0] s5_group,
+    input wire                         s1_slot_reg,
+    input wire                         s1_real_reg,
+    input wire [              X_W-1:0] s1_x_reg,
+    input wire [    `ASG_HEIGHT_W-1:0] s1_y_reg,
+    input wire [            CNT_W-1:0] s1_group_reg,
+    input wire [     `ASG_GRADS_W-1:0] s1_grads_reg,
+    input wire                         s2_slot_reg,
+    input wire                         s2_real_reg,
+    input wire [              X_W-1:0] s2_x_reg,
+    input wire [    `ASG_HEIGHT_W-1:0] s2_y_reg,
+    input wire [            CNT_W-1:0] s2_group_reg,
+    input wire [`ASG_COST_W*LANES-1:0] s2_cost_reg,
+    input wire [      `ASG_COST_W-1:0] s2_cost_min_reg,
+    input wire                         s3_slot_reg,
+    input wire                         s3_real_reg,
+    input wire [              X_W-1:0] s3_x_reg,
+    input wire [    `ASG_HEIGHT_W-1:0] s3_y_reg,
+    input wire [            CNT_W-1:0] s3_group_reg,
+    input wire [`ASG_COST_W*LANES-1:0] s3_cost_reg,
+    input wire [      `ASG_COST_W-1:0] s3_cost_min_reg,
+    input wire                         s4_slot_reg,
+    input wire                         s4_real_reg,
+    input wire [              X_W-1:0] s4_x_reg,
+    input wire [    `ASG_HEIGHT_W-1:0] s4_y_reg,
+    input wire [            CNT_W-1:0] s4_group_reg,
+    input wire [`ASG_COST_W*LANES-1:0] s4_cost_reg,
+    input wire [      `ASG_COST_W-1:0] s4_cost_min_reg,
+    input wire                         s5_slot_reg,
+    input wire                         s5_real_reg,
+    input wire [              X_W-1:0] s5_x_reg,
+    input wire [    `ASG_HEIGHT_W-1:0] s5_y_reg,
+    input wire [            CNT_W-1:0] s5_group_reg,
     input wire [       `ASG_PEN_W-1:0] p2_left
 );
 
@@ -234,15 +234,15 @@ module asg_sgm_formal_env #(
   endfunction
 
   wire [POS_W-1:0] pos0 = {y_reg, x_reg, slot_reg};
-  wire [POS_W-1:0] pos1 = {s1_y, s1_x, s1_group};
-  wire [POS_W-1:0] pos2 = {s2_y, s2_x, s2_group};
-  wire [POS_W-1:0] pos3 = {s3_y, s3_x, s3_group};
-  wire [POS_W-1:0] pos4 = {s4_y, s4_x, s4_group};
-  wire [POS_W-1:0] pos5 = {s5_y, s5_x, s5_group};
+  wire [POS_W-1:0] pos1 = {s1_y_reg, s1_x_reg, s1_group_reg};
+  wire [POS_W-1:0] pos2 = {s2_y_reg, s2_x_reg, s2_group_reg};
+  wire [POS_W-1:0] pos3 = {s3_y_reg, s3_x_reg, s3_group_reg};
+  wire [POS_W-1:0] pos4 = {s4_y_reg, s4_x_reg, s4_group_reg};
+  wire [POS_W-1:0] pos5 = {s5_y_reg, s5_x_reg, s5_group_reg};
   wire [POS_W-1:0] pos_last = {height_reg - 1'b1, row_slots_reg - 1'b1, slot_last_reg};
-  wire [4:0] real_stages = {s5_real, s4_real, s3_real, s2_real, s1_real};
+  wire [4:0] real_stages = {s5_real_reg, s4_real_reg, s3_real_reg, s2_real_reg, s1_real_reg};
   wire [5*POS_W-1:0] stage_pos = {pos5, pos4, pos3, pos2, pos1};
-  wire [`ASG_GRAD_W-1:0] s1_grad_left = s1_grads[`ASG_GRAD_LEFT*`ASG_GRAD_W+:`ASG_GRAD_W];
+  wire [`ASG_GRAD_W-1:0] s1_grad_left = s1_grads_reg[`ASG_GRAD_LEFT*`ASG_GRAD_W+:`ASG_GRAD_W];
   integer k;
 
   // Checks are collected into one vector, with a fixed index each, so that a
@@ -256,7 +256,7 @@ module asg_sgm_formal_env #(
     env_ok = {ENV_CHECKS{1'b1}};
     check_index = 0;
     `ASG_HOLDS(env_ok, !live || (job_on_reg == active_reg))
-    `ASG_HOLDS(env_ok, !live || ({s5_slot, s4_slot, s3_slot, s2_slot, s1_slot} == real_stages))
+    `ASG_HOLDS(env_ok, !live || ({s5_slot_reg, s4_slot_reg, s3_slot_reg, s2_slot_reg, s1_slot_reg} == real_stages))
     `ASG_HOLDS(env_ok, !live || active_reg || (real_stages == 5'd0))
     `ASG_HOLDS(env_ok, !live || active_reg || (!out_valid_reg && !done_reg && (pos0 == {POS_W{1'b0}})))
     `ASG_HOLDS(env_ok, !running || (group_count_reg == par_ndisp[CNT_W+1:2]))
@@ -266,9 +266,9 @@ module asg_sgm_formal_env #(
     `ASG_HOLDS(env_ok, !running || ((p1_reg == par_p1) && (p2_reg == par_p2) && (shift_reg == par_shift)))
     `ASG_HOLDS(env_ok, !running || ((x_reg < row_slots_reg) && (y_reg < height_reg) && (slot_reg <= slot_last_reg)))
     `ASG_HOLDS(env_ok, !running || !done_reg || ((y_reg == height_reg - 1'b1) && (x_reg == 0) && (slot_reg == 0)))
-    `ASG_HOLDS(env_ok, !running || done_reg || s1_real || (pos0 == {POS_W{1'b0}}))
-    `ASG_HOLDS(env_ok, !running || done_reg || !s1_real || (pos0 == follow(pos1)))
-    `ASG_HOLDS(env_ok, !running || !done_reg || !s1_real || (pos1 == pos_last))
+    `ASG_HOLDS(env_ok, !running || done_reg || s1_real_reg || (pos0 == {POS_W{1'b0}}))
+    `ASG_HOLDS(env_ok, !running || done_reg || !s1_real_reg || (pos0 == follow(pos1)))
+    `ASG_HOLDS(env_ok, !running || !done_reg || !s1_real_reg || (pos1 == pos_last))
     for (k = 0; k < 5; k = k + 1) begin
       `ASG_HOLDS(env_ok, !live || !real_stages[k] || (stage_pos[k*POS_W+:CNT_W] <= slot_last_reg))
       `ASG_HOLDS(env_ok, !live || !real_stages[k] || (stage_pos[k*POS_W+CNT_W+:X_W] < row_slots_reg))
@@ -284,19 +284,19 @@ module asg_sgm_formal_env #(
                  (done_reg && (stage_pos[(k+1)*POS_W+:POS_W] == pos_last) &&
                   ((real_stages & ((5'd1 << (k + 1)) - 5'd1)) == 5'd0)))
     end
-    `ASG_HOLDS(env_ok, !live || !s2_real || (s2_cost_min == cost_min(s2_cost)))
-    `ASG_HOLDS(env_ok, !live || !s3_real || (s3_cost_min == cost_min(s3_cost)))
-    `ASG_HOLDS(env_ok, !live || !s4_real || (s4_cost_min == cost_min(s4_cost)))
-    `ASG_HOLDS(env_ok, !live || !s1_real || (grads_last_reg == s1_grads))
+    `ASG_HOLDS(env_ok, !live || !s2_real_reg || (s2_cost_min_reg == cost_min(s2_cost_reg)))
+    `ASG_HOLDS(env_ok, !live || !s3_real_reg || (s3_cost_min_reg == cost_min(s3_cost_reg)))
+    `ASG_HOLDS(env_ok, !live || !s4_real_reg || (s4_cost_min_reg == cost_min(s4_cost_reg)))
+    `ASG_HOLDS(env_ok, !live || !s1_real_reg || (grads_last_reg == s1_grads_reg))
 
     // adaptive P2 of the left path, equal for the groups of one pixel
-    `ASG_HOLDS(env_ok, !live || !(s1_real && s2_real && (s1_group != 0)) ||
+    `ASG_HOLDS(env_ok, !live || !(s1_real_reg && s2_real_reg && (s1_group_reg != 0)) ||
                (u_p2_left.recip_table[u_p2_left.step] == u_p2_left.recip_reg))
-    `ASG_HOLDS(env_ok, !live || !(s2_real && s3_real && (s2_group != 0)) ||
+    `ASG_HOLDS(env_ok, !live || !(s2_real_reg && s3_real_reg && (s2_group_reg != 0)) ||
                (u_p2_left.product[14+:7] == u_p2_left.quotient_reg))
-    `ASG_HOLDS(env_ok, !live || !(s3_real && s4_real && (s3_group != 0)) ||
+    `ASG_HOLDS(env_ok, !live || !(s3_real_reg && s4_real_reg && (s3_group_reg != 0)) ||
                (((u_p2_left.quotient_reg < p1_reg) ? p1_reg : u_p2_left.quotient_reg) == p2_left))
-    `ASG_HOLDS(env_ok, !live || !s4_real || (p2_left <= `ASG_PEN_MAX))
+    `ASG_HOLDS(env_ok, !live || !s4_real_reg || (p2_left <= `ASG_PEN_MAX))
   end
 
 `ifdef ASG_FORMAL_LEFT
@@ -366,8 +366,9 @@ endmodule
 // pixel to what they stand for, with the harness keeping the true minimum of
 // every pixel it has seen updated.
 module asg_sgm_hpath_formal #(
-    parameter LANES = 4,
-    parameter CNT_W = 2
+    parameter LANES  = 4,
+    parameter CNT_W  = 2,
+    parameter Q1_OUT = 2
 ) (
     input wire                         clk,
     input wire                         rst_n,
@@ -385,10 +386,10 @@ module asg_sgm_hpath_formal #(
     input wire [  `ASG_LR_W*LANES-1:0] cur_prev_reg,
     input wire [        `ASG_LR_W-1:0] below_prev_reg,
     input wire [        `ASG_LR_W-1:0] above_lane,
-    input wire [          `ASG_LR_W+1:0] q_group,
+    input wire [ Q1_OUT*(`ASG_LR_W+2)-1:0] q1_reg,
     input wire [          `ASG_LR_W+1:0] q_run_reg,
     input wire [      `ASG_COST_W-1:0] cost_min_run_reg,
-    input wire [        `ASG_LR_W-1:0] path_min,
+    input wire [        `ASG_LR_W-1:0] path_min_reg,
     input wire [  `ASG_LR_W*LANES-1:0] lr_next
 );
 
@@ -410,7 +411,7 @@ module asg_sgm_hpath_formal #(
       .has_below  (s4_group != 0),
       .has_above  (s4_group != last_group),
       .cost       (s4_cost),
-      .prev_min   (path_min),
+      .prev_min   (path_min_reg),
       .p1         (par_p1),
       .p2_adapt   (s4_p2_adapt),
       .restart    (s4_first_col),
@@ -487,6 +488,16 @@ module asg_sgm_hpath_formal #(
   reg [`ASG_PEN_W-1:0] group_p2;  // adaptive P2 of the group below
 
   wire [LR_W-1:0] group_min = word_min(lr_next);
+
+  // Q minimum of the group from the first compare levels
+  reg [TERM_W-1:0] q_group;
+  integer n;
+
+  always @* begin
+    q_group = q1_reg[TERM_W-1:0];
+    for (n = 1; n < Q1_OUT; n = n + 1)
+    if (q1_reg[n*TERM_W+:TERM_W] < q_group) q_group = q1_reg[n*TERM_W+:TERM_W];
+  end
   wire [LR_W-1:0] pixel_min = ((s4_group == 0) || (group_min < run_min)) ? group_min : run_min;
 
   always @(posedge clk) begin
@@ -500,7 +511,7 @@ module asg_sgm_hpath_formal #(
 
   wire [LR_W-1:0] prev_word_min = (word_min(prev_word_1) < word_min(prev_word_0)) ?
       word_min(prev_word_1) : word_min(prev_word_0);
-  wire [TERM_W-1:0] run_rise = smaller(q_run_reg, defer_q) - {2'b00, path_min};
+  wire [TERM_W-1:0] run_rise = smaller(q_run_reg, defer_q) - {2'b00, path_min_reg};
   wire [TERM_W-1:0] run_jump = {3'b000, cost_min_run_reg} + {2'b00, group_p2};
   wire [TERM_W-1:0] run_best = (run_jump < run_rise) ? run_jump : run_rise;
   wire [TERM_W-1:0] group_defer_q = (defer_q < group_q) ? defer_q : group_q;
@@ -526,20 +537,20 @@ module asg_sgm_hpath_formal #(
     check_index = 0;
 
     // the tracked minimum is the true minimum of the previous pixel
-    `ASG_HOLDS(left_ok, !interior || (path_min == prev_min))
+    `ASG_HOLDS(left_ok, !interior || (path_min_reg == prev_min))
 
     // stored words, Q terms and running minima
     `ASG_HOLDS(left_ok, !valid || (cur_prev_reg == (s4_group[0] ? prev_word_1 : prev_word_0)))
     `ASG_HOLDS(left_ok, !valid || (q_group == ((s4_group == 0) ? group_q : group_defer_q)))
-    `ASG_HOLDS(left_ok, !interior || (s4_group != 0) || (path_min == prev_word_min))
+    `ASG_HOLDS(left_ok, !interior || (s4_group != 0) || (path_min_reg == prev_word_min))
     `ASG_HOLDS(left_ok, !later_group || (s4_p2_adapt == group_p2))
     `ASG_HOLDS(left_ok, !later_group || (run_min == word_min(prev_word_0)))
     `ASG_HOLDS(left_ok, !later_group || !s4_first_col || ({1'b0, run_min} == {2'b00, cost_min_run_reg}))
     `ASG_HOLDS(left_ok, !later_group || s4_first_col ||
-               ((q_run_reg >= {2'b00, path_min}) && (defer_q >= {2'b00, path_min})))
+               ((q_run_reg >= {2'b00, path_min_reg}) && (defer_q >= {2'b00, path_min_reg})))
     `ASG_HOLDS(left_ok, !later_group || s4_first_col || ({2'b00, run_min} == run_best))
-    `ASG_HOLDS(left_ok, !later_group || s4_first_col || (word_min(cur_prev_reg) >= path_min))
-    `ASG_HOLDS(left_ok, !later_group || s4_first_col || (below_prev_reg >= path_min))
+    `ASG_HOLDS(left_ok, !later_group || s4_first_col || (word_min(cur_prev_reg) >= path_min_reg))
+    `ASG_HOLDS(left_ok, !later_group || s4_first_col || (below_prev_reg >= path_min_reg))
   end
 
   reg [LANE_CHECKS-1:0] lane_ok;
@@ -554,7 +565,7 @@ module asg_sgm_hpath_formal #(
     for (m = 0; m < LANES; m = m + 1) begin
       if ((m == LANES - 1) && (s4_group != last_group)) lane_rule = top_q;
       else lane_rule = lane_qs[m*TERM_W+:TERM_W];
-      lane_rise = lane_rule - {2'b00, path_min};
+      lane_rise = lane_rule - {2'b00, path_min_reg};
       lane_jump = {3'b000, s4_cost[m*COST_W+:COST_W]} + {2'b00, s4_p2_adapt};
       if (lane_jump < lane_rise) lane_rise = lane_jump;
       `ASG_HOLDS(lane_ok, !update || (s4_first_col ?
@@ -566,7 +577,7 @@ module asg_sgm_hpath_formal #(
   // Minimum of the group, min(Q - M', C + P2) taken over the lanes
   reg [GROUP_CHECKS-1:0] group_ok;
   wire [TERM_W-1:0] group_rule = (s4_group == last_group) ? group_q : smaller(group_q, top_q);
-  wire [TERM_W-1:0] group_rise = group_rule - {2'b00, path_min};
+  wire [TERM_W-1:0] group_rise = group_rule - {2'b00, path_min_reg};
   wire [TERM_W-1:0] group_jump = {3'b000, cost_min(s4_cost)} + {2'b00, s4_p2_adapt};
   wire [TERM_W-1:0] group_best = (group_jump < group_rise) ? group_jump : group_rise;
 
@@ -654,8 +665,8 @@ module asg_sgm_rpath_formal #(
     input wire [        `ASG_LR_W-1:0] below_prev_reg,
     input wire [        `ASG_LR_W-1:0] above_prev_reg,
     input wire                         uses_row_reg,
-    input wire [        `ASG_LR_W-1:0] head_min,
-    input wire                         head_err,
+    input wire [        `ASG_LR_W-1:0] head_min_reg,
+    input wire                         head_err_reg,
     input wire [  `ASG_LR_W*LANES-1:0] lr_next
 );
 
@@ -674,10 +685,10 @@ module asg_sgm_rpath_formal #(
       .has_below  (s4_group != 0),
       .has_above  (s4_group != last_group),
       .cost       (s4_cost),
-      .prev_min   (head_min),
+      .prev_min   (head_min_reg),
       .p1         (par_p1),
       .p2_adapt   (s4_p2_adapt),
-      .restart    (!uses_row_reg || head_err),
+      .restart    (!uses_row_reg || head_err_reg),
       .under_min  (under_min),
       .over_max   (over_max),
       .lr_wide_low(lr_wide_low)
@@ -735,8 +746,8 @@ module asg_sgm_rpath_formal #(
 
   always @* begin
     if (update && uses_row_reg) begin
-      assert (!head_err);
-      assert (head_min == row_min[{!s4_odd_row, prev_x}]);
+      assert (!head_err_reg);
+      assert (head_min_reg == row_min[{!s4_odd_row, prev_x}]);
     end
   end
 
@@ -751,8 +762,9 @@ bind asg_sgm asg_sgm_formal_env #(
 ) u_formal_env (.*);
 
 bind asg_sgm_hpath asg_sgm_hpath_formal #(
-    .LANES(LANES),
-    .CNT_W(CNT_W)
+    .LANES (LANES),
+    .CNT_W (CNT_W),
+    .Q1_OUT(Q1_OUT)
 ) u_formal (
     .*,
     .prev_word_0(prev_word_reg[0]),

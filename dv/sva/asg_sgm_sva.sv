@@ -30,7 +30,7 @@ module asg_sgm_sva #(
     input wire [           CNT_W-1:0] group_count_reg,
     input wire [             X_W-1:0] width_reg,
     input wire [             Y_W-1:0] height_reg,
-    input wire                        s5_real,
+    input wire                        s5_real_reg,
     input wire [ `ASG_LR_W*LANES-1:0] lr_left,
     input wire [ `ASG_LR_W*LANES-1:0] lr_up,
     input wire [ `ASG_LR_W*LANES-1:0] lr_upleft,
@@ -67,7 +67,7 @@ module asg_sgm_sva #(
   endfunction
 
   a_lr_range :
-  assert property (s5_real |-> below_max(
+  assert property (s5_real_reg |-> below_max(
       lr_left
   ) && below_max(
       lr_up
@@ -92,7 +92,7 @@ module asg_sgm_hpath_sva #(
     input wire [          CNT_W-1:0] s4_group,
     input wire [          CNT_W-1:0] last_group,
     input wire [`ASG_LR_W*LANES-1:0] lr_next,
-    input wire [      `ASG_LR_W-1:0] path_min,
+    input wire [      `ASG_LR_W-1:0] path_min_reg,
     input wire [`ASG_LR_W*LANES-1:0] cur_prev_reg,
     input wire [      `ASG_LR_W-1:0] below_prev_reg,
     input wire [      `ASG_LR_W-1:0] above_lane,
@@ -134,7 +134,7 @@ module asg_sgm_hpath_sva #(
   end
 
   a_true_min :
-  assert property (check_pending |-> path_min == expect_min);
+  assert property (check_pending |-> path_min_reg == expect_min);
 
   // Lr UPDATE WITHOUT WRAP
   // The update is recomputed wide: no term may fall below M', and the
@@ -169,7 +169,7 @@ module asg_sgm_hpath_sva #(
   a_lr_update :
   assert property (advance && s4_real |-> lr_update_ok(
       cur_prev_reg, below_prev_reg, above_lane, s4_group != 0, s4_group != last_group, s4_cost,
-      path_min, par_p1, s4_p2_adapt, s4_first_col, lr_next
+      path_min_reg, par_p1, s4_p2_adapt, s4_first_col, lr_next
   ));
 
 endmodule
@@ -200,8 +200,8 @@ module asg_sgm_rpath_sva #(
     input wire                       s4_real,
     input wire [          CNT_W-1:0] s4_group,
     input wire                       uses_row_reg,
-    input wire [      `ASG_LR_W-1:0] head_min,
-    input wire                       head_err,
+    input wire [      `ASG_LR_W-1:0] head_min_reg,
+    input wire                       head_err_reg,
     input wire [`ASG_LR_W*LANES-1:0] lr_next,
     input wire [`ASG_LR_W*LANES-1:0] cur_prev_reg,
     input wire [      `ASG_LR_W-1:0] below_prev_reg,
@@ -286,7 +286,7 @@ module asg_sgm_rpath_sva #(
   end
 
   a_true_min :
-  assert property (s4_real && uses_row_reg && !head_err |-> head_min == row_min[!s4_odd_row][prev_x]);
+  assert property (s4_real && uses_row_reg && !head_err_reg |-> head_min_reg == row_min[!s4_odd_row][prev_x]);
 
   // Lr UPDATE WITHOUT WRAP
   // The update is recomputed wide: no term may fall below M', and the
@@ -321,7 +321,7 @@ module asg_sgm_rpath_sva #(
   a_lr_update :
   assert property (advance && s4_real |-> lr_update_ok(
       cur_prev_reg, below_prev_reg, above_prev_reg, s4_group != 0, s4_group != last_group,
-      s4_cost, head_min, par_p1, s4_p2_adapt, !uses_row_reg || head_err, lr_next
+      s4_cost, head_min_reg, par_p1, s4_p2_adapt, !uses_row_reg || head_err_reg, lr_next
   ));
 
 endmodule
