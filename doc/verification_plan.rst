@@ -513,6 +513,26 @@ tests can fail, we moved each double flip to the next word and each single
 flip past the last write of the job. Every double-flip test then failed on
 its output or record, and every single-flip test failed on its ECC_CORR count.
 
+Formal proofs
+-------------
+
+The units whose invariants decide the output are also proved with
+SymbiYosys at the proof build (w16_d8_l4), where a job has width 16 and
+8 disparities. ``make formal`` runs every proof, four at a time, and prints
+one PASS or FAIL line per run. A failed, undecided or timed-out run fails
+the target, and CI runs it after the tests. The harnesses, the input rules
+and the results are in ``dv/formal/README.rst``, and every property is also
+a concurrent assertion in the unit's bound checker in ``dv/sva``.
+
+- Unbounded: the Lr range, the absence of wrap and the true minimum M' of the
+  horizontal path (asg_sgm), the right disparity of the left-right check
+  (asg_select), and the job queue and completion records of asg_regs (one
+  record per accepted job, in acceptance order, read back in that order).
+- Still bounded, and listed in ``dv/known_issues.txt``: the same Lr and M'
+  properties on the three row paths of asg_sgm (30 cycles, where 41 reach
+  the first update from row 1), and the write order and pixel bytes of
+  asg_wr (14 cycles, where about 40 reach the first beat of row 1).
+
 Running
 -------
 

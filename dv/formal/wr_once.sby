@@ -8,6 +8,7 @@ bmc: depth 14
 cover: mode cover
 cover: depth 15
 multiclock off
+timeout 420
 
 [engines]
 bmc: abc bmc3
@@ -20,6 +21,10 @@ flatten
 techmap
 opt -fast
 setundef -anyseq
+opt_clean
+select -set cone t:$check %ci*
+delete @cone %n c:* %i
+opt_clean
 
 [files]
 rtl/asg_defs.vh rtl/asg_defs.vh
