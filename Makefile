@@ -79,10 +79,10 @@ coverage:
 	$(PYTHON) dv/coverage.py -j $(JOBS) --out $(BUILD_DIR)/coverage
 
 # FORMAL PROOFS (proof build; four runs at a time, each with its own time-out)
-FORMAL_RUNS = regs_jobs:prove regs_jobs:order regs_jobs:cover select_lr:prove select_lr:cover \
-              sgm_bound:left0 sgm_bound:left1 sgm_bound:left2 sgm_bound:left3 sgm_bound:left4 \
-              sgm_bound:left5 sgm_bound:left6 sgm_bound:rows \
-              sgm_bound:cover wr_once:bmc wr_once:cover
+FORMAL_RUNS = sgm_bound:cover wr_once:bmc sgm_bound:rows regs_jobs:cover sgm_bound:left6 \
+              select_lr:cover sgm_bound:left2 sgm_bound:left0 sgm_bound:left1 sgm_bound:left3 \
+              sgm_bound:left4 sgm_bound:left5 wr_once:cover regs_jobs:prove select_lr:prove \
+              regs_jobs:order
 FORMAL_JOBS ?= 4
 
 formal:

@@ -8,7 +8,7 @@ prove: mode prove
 order: mode prove
 order: depth 4
 cover: mode cover
-cover: depth 25
+cover: depth 28
 multiclock off
 timeout 300
 

@@ -181,6 +181,7 @@ module asg_regs_formal #(
   always @* begin
     if (rst_n && !first_cycle) begin
       cover (record_push && (record_status == `ASG_JOB_DONE));
+      cover (completion_read && (s_apb_prdata[11:8] == `ASG_JOB_DONE));
     end
   end
 

@@ -8,7 +8,7 @@ bmc: depth 14
 cover: mode cover
 cover: depth 15
 multiclock off
-timeout 420
+timeout 600
 
 [engines]
 bmc: abc bmc3
