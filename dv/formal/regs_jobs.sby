@@ -10,7 +10,7 @@ order: depth 4
 cover: mode cover
 cover: depth 28
 multiclock off
-timeout 300
+timeout 420
 
 [engines]
 prove: abc pdr

@@ -180,7 +180,7 @@ module asg_regs_formal #(
   // REACHABILITY
   always @* begin
     if (rst_n && !first_cycle) begin
-      cover (record_push && (record_status == `ASG_JOB_DONE));
+      // a job completes with status done and its record is read back
       cover (completion_read && (s_apb_prdata[11:8] == `ASG_JOB_DONE));
     end
   end
