@@ -242,7 +242,6 @@ module asg_sgm_formal_env #(
   wire [POS_W-1:0] pos_last = {height_reg - 1'b1, row_slots_reg - 1'b1, slot_last_reg};
   wire [4:0] real_stages = {s5_real_reg, s4_real_reg, s3_real_reg, s2_real_reg, s1_real_reg};
   wire [5*POS_W-1:0] stage_pos = {pos5, pos4, pos3, pos2, pos1};
-  wire [`ASG_GRAD_W-1:0] s1_grad_left = s1_grads_reg[`ASG_GRAD_LEFT*`ASG_GRAD_W+:`ASG_GRAD_W];
   integer k;
 
   // Checks are collected into one vector, with a fixed index each, so that a

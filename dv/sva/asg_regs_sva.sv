@@ -30,7 +30,15 @@ module asg_regs_sva (
     input wire        record_push,
     input wire [ 7:0] record_tag,
     input wire        running,
-    input wire        aborting
+    input wire        aborting,
+    input wire        abort_done,
+    input wire        rd_idle,
+    input wire        wr_idle,
+    input wire [31:0] par_disp_addr,
+    input wire [15:0] par_width,
+    input wire [15:0] par_height,
+    input wire [ 7:0] par_ndisp,
+    input wire [ 7:0] par_p2
 );
 
   default clocking cb @(posedge clk);
@@ -89,6 +97,22 @@ module asg_regs_sva (
   assert property (disable iff (!rst_n) load |-> !aborting && !halted);
   a_halted_sticky :
   assert property (disable iff (!rst_n) halted |=> halted);
+  a_params_stable :
+  assert property (disable iff (!rst_n) job_active |=> job_start || $stable(
+      {par_disp_addr, par_width, par_height, par_ndisp, par_p2}
+  ));
+
+  // ABORT PROGRESS
+  // Once both units report idle, the abort is acknowledged within 8 cycles.
+  int idle_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n || !aborting || abort_done || !rd_idle || !wr_idle) idle_wait <= 0;
+    else idle_wait <= idle_wait + 1;
+  end
+
+  a_abort_ack :
+  assert property (disable iff (!rst_n) idle_wait < 8);
 
   // ONE RECORD PER ACCEPTED JOB, IN ACCEPTANCE ORDER
   // Jobs accepted and not yet recorded are exactly the queued and the

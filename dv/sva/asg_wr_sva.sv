@@ -141,6 +141,10 @@ module asg_wr_sva (
 
   aw_t        aw_q     [$];
   int         w_index;
+  bit         beat_ok;  // every check of the last W beat held
+  bit  [ 7:0] due_byte [bit [31:0]];  // accepted bytes not yet written, by address
+  int         pixel_x;
+  int         pixel_y;
   bit  [31:0] next_byte[2];
   bit  [31:0] row_start[2];
   bit  [31:0] row_stop [2];
@@ -163,8 +167,12 @@ module asg_wr_sva (
     if (!rst_n || job_clear) begin
       aw_q.delete();
       w_index = 0;
+      beat_ok = 1'b1;
     end else begin
       if (job_start) begin
+        due_byte.delete();
+        pixel_x = 0;
+        pixel_y = 0;
         next_byte[0] = par_disp_addr;
         row_start[0] = par_disp_addr;
         row_stop[0]  = par_disp_addr + 2 * par_width;
@@ -209,6 +217,18 @@ module asg_wr_sva (
           assert (w_index != a.len || a.len == 15 || beat + lo + n == row_stop[p] ||
                   beat[11:3] == 9'h1FF)
           else $error("plane %0d: burst of %0d beats ends at %h", p, a.len + 1, beat);
+          beat_ok = (n != 0) && (m_axi_wstrb == (((9'd1 << n) - 1) << lo)) &&
+              (beat + lo == next_byte[p]) && ((lo + n == 8) || (beat + lo + n == row_stop[p]));
+          // every strobed byte carries the pixel accepted for it, once
+          for (int b = 0; b < 8; b++) begin
+            if (m_axi_wstrb[b]) begin
+              if (!due_byte.exists(beat + b) || (due_byte[beat+b] != m_axi_wdata[b*8+:8])) begin
+                beat_ok = 1'b0;
+              end else begin
+                due_byte.delete(beat + b);
+              end
+            end
+          end
           next_byte[p] = beat + lo + n;
           if (next_byte[p] == row_stop[p]) begin
             rows_done[p]++;
@@ -222,6 +242,22 @@ module asg_wr_sva (
           end else begin
             w_index++;
           end
+        end
+      end
+
+      if (s_out_valid && s_out_ready) begin
+        bit [31:0] disp_byte;
+        bit [31:0] conf_byte;
+        disp_byte = par_disp_addr + pixel_y * par_disp_stride + 2 * pixel_x;
+        conf_byte = par_conf_addr + pixel_y * par_conf_stride + pixel_x;
+        due_byte[disp_byte]     = s_out_disp[7:0];
+        due_byte[disp_byte+1]   = s_out_disp[15:8];
+        due_byte[conf_byte]     = s_out_conf;
+        if (pixel_x == int'(par_width) - 1) begin
+          pixel_x = 0;
+          pixel_y++;
+        end else begin
+          pixel_x++;
         end
       end
 
@@ -245,6 +281,11 @@ module asg_wr_sva (
       end
     end
   end
+
+  // The block above checks a beat at the edge that takes it, so its result
+  // is sampled one cycle later.
+  a_beat_order :
+  assert property (rst_n && !job_clear && m_axi_wvalid && m_axi_wready |=> beat_ok);
 
 endmodule
 
