@@ -1,4 +1,6 @@
 // APB handshake, queue and record bookkeeping of asg_regs.
+`include "asg_defs.vh"
+
 module asg_regs_sva (
     input wire        clk,
     input wire        rst_n,
@@ -28,7 +30,15 @@ module asg_regs_sva (
     input wire        record_push,
     input wire [ 7:0] record_tag,
     input wire        running,
-    input wire        aborting
+    input wire        aborting,
+    input wire        abort_done,
+    input wire        rd_idle,
+    input wire        wr_idle,
+    input wire [31:0] par_disp_addr,
+    input wire [15:0] par_width,
+    input wire [15:0] par_height,
+    input wire [ 7:0] par_ndisp,
+    input wire [ 7:0] par_p2
 );
 
   default clocking cb @(posedge clk);
@@ -87,20 +97,42 @@ module asg_regs_sva (
   assert property (disable iff (!rst_n) load |-> !aborting && !halted);
   a_halted_sticky :
   assert property (disable iff (!rst_n) halted |=> halted);
+  a_params_stable :
+  assert property (disable iff (!rst_n) job_active |=> job_start || $stable(
+      {par_disp_addr, par_width, par_height, par_ndisp, par_p2}
+  ));
+
+  // ABORT PROGRESS
+  // Once both units report idle, the abort is acknowledged within 8 cycles.
+  int idle_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n || !aborting || abort_done || !rd_idle || !wr_idle) idle_wait <= 0;
+    else idle_wait <= idle_wait + 1;
+  end
+
+  a_abort_ack :
+  assert property (disable iff (!rst_n) idle_wait < 8);
 
   // ONE RECORD PER ACCEPTED JOB, IN ACCEPTANCE ORDER
   // Jobs accepted and not yet recorded are exactly the queued and the
   // running ones, and tags are handed out and recorded in sequence.
   int unsigned accepted_jobs;
   int unsigned recorded_jobs;
+  int unsigned read_records;
+
+  wire completion_read = s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite &&
+      (s_apb_paddr == `ASG_REG_COMPLETION) && s_apb_prdata[31];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       accepted_jobs <= 0;
       recorded_jobs <= 0;
+      read_records  <= 0;
     end else begin
       accepted_jobs <= accepted_jobs + accept;
       recorded_jobs <= recorded_jobs + record_push;
+      read_records  <= read_records + completion_read;
     end
   end
 
@@ -108,6 +140,10 @@ module asg_regs_sva (
   assert property (disable iff (!rst_n) accepted_jobs - recorded_jobs == queue_count + running);
   a_record_order :
   assert property (disable iff (!rst_n) record_push |-> record_tag == recorded_jobs[7:0]);
+  a_unread_records :
+  assert property (disable iff (!rst_n) recorded_jobs - read_records == compl_count);
+  a_completion_order :
+  assert property (disable iff (!rst_n) completion_read |-> s_apb_prdata[7:0] == read_records[7:0]);
 
 endmodule
 
