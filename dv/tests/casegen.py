@@ -314,9 +314,10 @@ def program(case, params):
         case.write(offset, regs[offset])
 
 
-def job_timeout(params, build):
+def job_timeout(params, build, fills=0):
+    """Cycle limit of one job; a rectified job that thrashes gets time for every strip fill."""
     groups = max(1, params.ndisp // build.lanes)
-    return 4 * params.width * params.height * groups + 60_000
+    return 4 * params.width * params.height * groups + 60_000 + 500 * fills
 
 
 def compute(case, job):
@@ -369,12 +370,14 @@ def single_job_case(test_id, build, job, memory=None, perf_limit=None, read_back
     assert ok, bits
     case.cmd("submit")
     case.read(SUBMIT_TAG, 0x100 | tag)
-    case.cmd("wait_irq", job_timeout(p, build))
+    timeout = job_timeout(p, build, job.result.stats["misses"])
+    case.cmd("wait_irq", timeout)
     engine.ecc(job.result.stats["ecc_corr"], job.result.stats["ecc_uncorr"])
     engine.cache_fills(job.result.stats["misses"])
     engine.job_end(DONE)
     rec = engine.read_completion()
-    case.cmd("record", rec, ALL, 0x1000)
+    # an ECC interrupt can come long before the record
+    case.cmd("record", rec, ALL, timeout)
     case.read(COMPLETION, 0)
     case.read(STATUS, engine.status)
     case.read(IRQ_STATUS, engine.irq_status)

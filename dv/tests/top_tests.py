@@ -467,7 +467,7 @@ def next_job(case, engine, build, job, checks=()):
     ok, tag, _ = engine.submit(job.params)
     assert ok
     case.cmd("submit")
-    case.cmd("wait_irq", C.job_timeout(job.params, build))
+    case.cmd("wait_irq", C.job_timeout(job.params, build, job.result.stats["misses"]))
     for line in checks:
         case.cmd(*line)
     engine.ecc(job.result.stats["ecc_corr"], job.result.stats["ecc_uncorr"])
