@@ -489,9 +489,7 @@ testbench include ``dv/tb/tb_flip_sites.svh`` (compiled with
 address, the write count and a mask of the named stored bits to the
 ``arm_flip`` task of one behavioural RAM array. Site names give the class, the
 camera or path and the line or bank: ``cache_l2``, ``pix_r3``, ``desc_l0``,
-``path_upleft1``, ``grid``, ``median``. An unknown site fails the test. The
-grid site is compiled only with ``+define+ASG_TB_GRID_SITE``, because a top
-without the warp unit has no ring to reach.
+``path_upleft1``, ``grid``, ``median``. An unknown site fails the test.
 
 Each test arms its flip before SUBMIT with a write count that makes it land
 on the write of the word in row H/2, so the damage appears mid-frame and at a

@@ -43,8 +43,7 @@ def sim_command(config, test, case_dir):
     sva = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "sva").glob("*.sv"))
     cmd = [sys.executable, str(ROOT / "tools" / "simulate.py"), "--top", "tb_top",
            "--seed", str(test.seed), "--define", "ASG_BEHAVIOURAL_RAM",
-           "--define", "ASG_TB_FLIP_SITES", "--define", "ASG_TB_GRID_SITE",
-           "--incdir", "rtl", "--incdir", "dv/tb",
+           "--define", "ASG_TB_FLIP_SITES", "--incdir", "rtl", "--incdir", "dv/tb",
            "--filelist", "rtl/asg.f", "--param=MAX_WIDTH=%d" % cfg.max_width,
            "--param=MAX_DISP=%d" % cfg.max_disp, "--param=LANES=%d" % cfg.lanes]
     if test.test_id not in X_START:
@@ -68,8 +67,7 @@ def build(config, out_dir, jobs, log, sim="verilator", coverage=None):
     sva = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "sva").glob("*.sv"))
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", str(jobs),
            "--timescale", "1ns/1ps",
-           "+define+ASG_BEHAVIOURAL_RAM", "+define+ASG_TB_FLIP_SITES", "+define+ASG_TB_GRID_SITE",
-           "-Irtl", "-Idv/tb",
+           "+define+ASG_BEHAVIOURAL_RAM", "+define+ASG_TB_FLIP_SITES", "-Irtl", "-Idv/tb",
             "-f", "rtl/asg.f"]
     cmd += TB_FILES + sva
     cmd += ["--top-module", "tb_top", "-GMAX_WIDTH=%d" % cfg.max_width,

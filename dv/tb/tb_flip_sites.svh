@@ -64,15 +64,12 @@ task automatic flip_cache(input int bank, input logic [8:0] addr);
 endtask
 
 // GRID ROWS
-// Compiled only with ASG_TB_GRID_SITE, because a top without the warp unit has no ring.
-`ifdef ASG_TB_GRID_SITE
 always @(flip_request) begin
   if (flip_site == "grid") begin
     u_dut.u_warp.u_ram.arm_flip(flip_addr, flip_writes, flip_mask);
     flip_taken++;
   end
 end
-`endif
 
 // CENSUS PIXEL LINES
 for (genvar k = 0; k < 6; k++) begin : g_flip_pix

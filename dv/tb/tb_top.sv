@@ -270,6 +270,7 @@ module tb_top #(
                         (abort_reads >= 0 && bursts() >= abort_bursts &&
                          u_mem.rd_q.size() >= abort_reads))) begin
       abort_armed = 0;
+      if (abort_reads >= 0) $display("  abort with %0d reads outstanding", u_mem.rd_q.size());
       do_abort();
     end
     if (reset_armed && ((reset_cycle >= 0 && cycle >= reset_cycle) ||
@@ -424,6 +425,8 @@ module tb_top #(
                            u_mem.last_late_r_cycle, u_mem.last_b_cycle));
           if (irq_reads != 0)
             fail($sformatf("interrupt with %0d read bursts outstanding", irq_reads));
+          $display("  last B at cycle %0d, held read back at cycle %0d", u_mem.last_b_cycle,
+                   u_mem.last_late_r_cycle);
         end
         "clear_writes": u_sb.clear_writes();
         "latency": begin
