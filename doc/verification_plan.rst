@@ -480,6 +480,35 @@ both cameras that the model's cache replay allocates with it. After an abort
 it is only bounded, because the fills allocated before the stop depend on
 timing.
 
+Rectification cache model
+-------------------------
+
+The cache policy of the interface specification is replayed per camera by
+``dv/model/asgmodel/rcache.py`` over the coordinate stream of a job. It
+gives the strip fills in allocation order with their lines, the row requests,
+the miss count, every RAM write of the fills and, per coordinate, the RAM
+words read. The generators take CNT_MISSES, the expected read bursts and the
+cache-mode flip sites from it. Its own tests in ``dv/model/test_model.py``
+check it against properties that do not reuse its code:
+
+- every used tap's strip is held in the line whose words are read, at the
+  lookup that reads it, and a strip only ever sits in set (c + 2b) mod 4;
+- each victim is the least recently used way of its set, counting demand
+  lookups and allocations but not prefetch hits;
+- fills request only rows and bytes of the image, and each strip row goes
+  out as one or two bursts under the read port's split rule;
+- the identity grid at 640x480, 8 bits, fills each of the 304 strips of the
+  image exactly once and requests each image byte once;
+- pixels read through the four banks equal SciPy's ``map_coordinates``
+  (order 1, mode nearest) within the rounding of 0.5;
+- hand-worked streams for the age order, both prefetches and a short last
+  column.
+
+Replayed on the 640x480 scenes, the identity grids fill exactly the image's
+strips at 8 and 12 bits (304 and 608 per camera) and the radial terrain grid
+fills 299. The 1024x480 12-bit radial grid of TOP-PRF-08 fills 10,860 strips
+per camera, 11 times its 974 strips.
+
 SECDED injection
 ----------------
 
