@@ -1197,3 +1197,13 @@ def test_misses_in_job_statistics():
     assert res.stats['misses'] == runs[0].misses + runs[1].misses > 0
     p.rectify = 0
     assert run_job(p, mem.copy(), write=False).stats['misses'] == 0
+
+
+def test_engine_counts_misses_and_clears_them():
+    engine = Engine(Build())
+    engine.cache_fills(304)
+    engine.cache_fills(0xFFFFFFFF)
+    assert engine.read(0x114) == (303, False)
+    engine.write(0x010, 0x4)
+    assert engine.read(0x114) == (0, False)
+    assert engine.write(0x114, 5)
