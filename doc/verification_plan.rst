@@ -572,9 +572,10 @@ vacuously.
        margin of (x, r) zero
 
 Every test runs one job of width 64 to 100, height 12 to 16 and D = 32 with
-window 1, random memory latency and a random start state, and checks the
-output planes byte for byte, all twelve ECC counters, the record with its
-MEMERR bit and IRQ_STATUS.ECC.
+window 1 (TOP-ECC-18 and 19 run 256x40 to make lines refill), random memory
+latency and a random start state, and checks the output planes byte for
+byte, all twelve ECC counters, CNT_MISSES, the record with its MEMERR bit and
+IRQ_STATUS.ECC.
 
 .. list-table::
    :header-rows: 1
