@@ -61,23 +61,25 @@ verification plan, and a unit testbench is named by its top module.
        4 KiB.
      - medium
      - A request is split at 16 beats and at 4 KiB, and clients count words.
-     - tb_asg_rd (unaligned requests across 4 KiB). The strip fills wait for
-       the cache mode.
+     - tb_asg_rd (unaligned requests across 4 KiB). TOP-RCT-02 to 07,
+       TOP-ABT-04 and TOP-ECC-17 to 19 check every strip-fill burst against
+       the model, with unaligned strip rows and rows across 4 KiB.
    * - DR-07
      - At 640x480, 12-bit, D = 32, all strips of a band are first touched in
        one output row and the job needs about 2.4 cycles per pixel.
      - high
      - Staggered strip bands and prefetch of the strip below, reproduced by
        the model.
-     - TOP-PRF-03 and TOP-PRF-04, listed as known issues until the cache mode
-       is built
+     - TOP-PRF-03 to 07: 2.018 to 2.025 cycles per pixel at D = 32 and
+       8.024 to 8.025 at D = 128
    * - DR-08
      - At 1024 pixels and 12 bits one band fills the whole cache and a radial
        warp thrashes.
      - medium
      - No change, the cache size is fixed by the requirements. The figure is
        to be measured and listed as a known limit.
-     - Not run yet, needs the cache mode
+     - TOP-PRF-08 (1024x480, D = 32): 7.819 cycles per pixel, each strip
+       filled about 11 times
    * - DR-09
      - Macro clock-to-output plus SECDED decode does not fit one cycle at the
        slow corner.

@@ -787,16 +787,18 @@ disparity plane: the scoreboard caught a wrong output byte and a write
 outside the planes, and the checkers caught a burst across 4 KiB and a
 missing WLAST.
 
-Against the integrated RTL, the default run passes every test of the first
-set, the windows, the queue, abort, bus errors, every illegal response and
-the drain timeout. The tests still listed in ``dv/known_issues.txt`` are:
+Against the integrated RTL with the cache mode of asg_rcache, the default
+run (``python3 dv/run_tests.py --sim verilator -j 2``) passes all 74 tests,
+rectification, the grid-row and cache-mode flips and the abort during strip
+fills included, and the long run (``--long``) passes every throughput and
+accuracy test. TOP-RCT-01, 05 to 07, TOP-ABT-04 and TOP-ECC-09, 10 and 16
+to 19 were also run in the team simulator and pass there. No test of this
+plan is listed in ``dv/known_issues.txt``.
 
-- rectification (TOP-RCT, TOP-PRF-03, 04, TOP-ACC-03), because the cache
-  mode of asg_rcache is not built;
-- SECDED injection into the grid rows (TOP-ECC-09, 10), which are read only
-  with rectification.
-
-The other SECDED injection tests (TOP-ECC-01 to 08, 11 and 12) pass.
+To show that the new checks can fail, we edited single expectations of
+passing cases: CNT_MISSES one too high, one expected read burst moved by a
+beat, and TOP-RCT-07 without its held read. Each run then failed on that
+check.
 
 .. list-table::
    :header-rows: 1
@@ -810,17 +812,40 @@ The other SECDED injection tests (TOP-ECC-01 to 08, 11 and 12) pass.
    * - TOP-PRF-02, 640x480, D = 32, bypass
      - 2.01 cycles per pixel
      - 2.3
+   * - TOP-PRF-03, 640x480, D = 32, 12-bit identity grid
+     - 2.023 cycles per pixel
+     - 2.3
+   * - TOP-PRF-04, 640x480, D = 128, 8-bit radial grid
+     - 8.025 cycles per pixel
+     - 8.5
+   * - TOP-PRF-05, 640x480, D = 32, 8-bit identity grid
+     - 2.018 cycles per pixel
+     - 2.3
+   * - TOP-PRF-06, 640x480, D = 32, 8-bit radial grid
+     - 2.025 cycles per pixel
+     - 2.3
+   * - TOP-PRF-07, 640x480, D = 128, 12-bit identity grid
+     - 8.024 cycles per pixel
+     - 8.5
+   * - TOP-PRF-08, 1024x480, D = 32, 12-bit radial grid
+     - 7.819 cycles per pixel (21,720 strip fills)
+     - none
    * - TOP-ACC-01, terrain, 8 bits, 5x5
      - 99.6% within 1 pixel, density 99.3%
      - 95%, 90%
    * - TOP-ACC-02, terrain, 12 bits, 5x5
      - 99.7% within 1 pixel, density 97.9%
      - 95%, 90%
+   * - TOP-ACC-03, terrain, 8 bits, radial grid, 5x5
+     - 99.55% within 1 pixel, density 99.3%
+     - 95%, 90%
    * - TOP-ACC-04, slanted plane, 8 bits, 5x5
      - subpixel RMS 0.11 pixel
      - 0.3
 
 The accuracy figures are those of the reference model's output, which the
-engine matched bit for bit in the same tests. The throughput figures were
-measured without rectification. The rectified throughput runs and the
-radial accuracy scene have not been run to completion.
+engine matched bit for bit in the same tests. The throughput runs use the
+memory at a fixed 100-cycle latency with 25% back-pressure. TOP-PRF-08 shows
+the limit of the 16 KiB cache at width 1024 and 12 bits: the radial grid
+fills each strip of the image about 11 times and the job takes almost four
+times the ideal 2 cycles per pixel. The requirements set no figure there.
