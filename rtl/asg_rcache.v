@@ -85,9 +85,9 @@ module asg_rcache #(
   wire [                  4*3-1:0] tap_lane;
   wire [                      3:0] tap_used;
   wire [                      3:0] tap_demand;
-  wire [                      1:0] pre_enable;
-  wire [              2*KEY_W-1:0] pre_key;
-  wire [                  2*2-1:0] pre_set;
+  wire [                      1:0] prefetch_enable;
+  wire [              2*KEY_W-1:0] prefetch_key;
+  wire [                  2*2-1:0] prefetch_set;
   wire [                      3:0] tap_fx;
   wire [                      3:0] tap_fy;
   wire                             tap_poison;
@@ -164,7 +164,7 @@ module asg_rcache #(
       .m_req_addr   (stream_req_addr),
       .m_req_bytes  (stream_req_bytes),
       .fill_addr    (stream_fill_addr),
-      .fill_write   (fill_write),
+      .fill_write   (fill_write & ~par_rectify),
       .m_rd_valid   (rd_valid),
       .m_rd_ready   (rd_ready),
       .m_rd_addr    (rd_addr),
@@ -186,38 +186,38 @@ module asg_rcache #(
       .COL_W    (COL_W),
       .BAND_W   (BAND_W)
   ) u_tap (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .job_start     (job_start),
-      .job_clear     (job_clear),
-      .enable        (par_rectify),
-      .par_width     (par_width),
-      .par_height    (par_height),
-      .par_pix12     (par_pix12),
-      .s_coord_valid (s_coord_valid),
-      .s_coord_ready (s_coord_ready),
-      .s_coord_sx    (s_coord_sx),
-      .s_coord_sy    (s_coord_sy),
-      .s_coord_poison(s_coord_poison),
-      .s_coord_eol   (s_coord_eol),
-      .s_coord_eof   (s_coord_eof),
-      .m_tap_valid   (tap_valid),
-      .m_tap_ready   (tap_ready),
-      .m_tap_key     (tap_key),
-      .m_tap_set     (tap_set),
-      .m_tap_row     (tap_row),
-      .m_tap_word    (tap_word),
-      .m_tap_lane    (tap_lane),
-      .m_tap_used    (tap_used),
-      .m_tap_demand  (tap_demand),
-      .m_pre_enable  (pre_enable),
-      .m_pre_key     (pre_key),
-      .m_pre_set     (pre_set),
-      .m_tap_fx      (tap_fx),
-      .m_tap_fy      (tap_fy),
-      .m_tap_poison  (tap_poison),
-      .m_tap_eol     (tap_eol),
-      .m_tap_eof     (tap_eof)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_start        (job_start),
+      .job_clear        (job_clear),
+      .enable           (par_rectify),
+      .par_width        (par_width),
+      .par_height       (par_height),
+      .par_pix12        (par_pix12),
+      .s_coord_valid    (s_coord_valid),
+      .s_coord_ready    (s_coord_ready),
+      .s_coord_sx       (s_coord_sx),
+      .s_coord_sy       (s_coord_sy),
+      .s_coord_poison   (s_coord_poison),
+      .s_coord_eol      (s_coord_eol),
+      .s_coord_eof      (s_coord_eof),
+      .m_tap_valid      (tap_valid),
+      .m_tap_ready      (tap_ready),
+      .m_tap_key        (tap_key),
+      .m_tap_set        (tap_set),
+      .m_tap_row        (tap_row),
+      .m_tap_word       (tap_word),
+      .m_tap_lane       (tap_lane),
+      .m_tap_used       (tap_used),
+      .m_tap_demand     (tap_demand),
+      .m_prefetch_enable(prefetch_enable),
+      .m_prefetch_key   (prefetch_key),
+      .m_prefetch_set   (prefetch_set),
+      .m_tap_fx         (tap_fx),
+      .m_tap_fy         (tap_fy),
+      .m_tap_poison     (tap_poison),
+      .m_tap_eol        (tap_eol),
+      .m_tap_eof        (tap_eof)
   );
 
   // LOOKUP STAGE
@@ -227,45 +227,46 @@ module asg_rcache #(
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .ENTRY_W    (ENTRY_W)
   ) u_tag (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .job_start     (job_start),
-      .job_clear     (job_clear),
-      .s_tap_valid   (tap_valid),
-      .s_tap_ready   (tap_ready),
-      .s_tap_key     (tap_key),
-      .s_tap_set     (tap_set),
-      .s_tap_row     (tap_row),
-      .s_tap_word    (tap_word),
-      .s_tap_lane    (tap_lane),
-      .s_tap_used    (tap_used),
-      .s_tap_demand  (tap_demand),
-      .s_pre_enable  (pre_enable),
-      .s_pre_key     (pre_key),
-      .s_pre_set     (pre_set),
-      .s_tap_fx      (tap_fx),
-      .s_tap_fy      (tap_fy),
-      .s_tap_poison  (tap_poison),
-      .s_tap_eol     (tap_eol),
-      .s_tap_eof     (tap_eof),
-      .m_alloc_valid (alloc_valid),
-      .m_alloc_line  (alloc_line),
-      .m_alloc_key   (alloc_key),
-      .fill_full     (fill_full),
-      .fill_done     (fill_done),
-      .fill_done_line(fill_done_line),
-      .m_look_valid  (look_valid),
-      .m_look_ready  (look_ready),
-      .m_look_data   (look_data),
-      .release_valid (release_valid),
-      .release_lines (release_lines),
-      .line_pending  (line_pending),
-      .cache_miss    (cache_miss)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_start        (job_start),
+      .job_clear        (job_clear),
+      .s_tap_valid      (tap_valid),
+      .s_tap_ready      (tap_ready),
+      .s_tap_key        (tap_key),
+      .s_tap_set        (tap_set),
+      .s_tap_row        (tap_row),
+      .s_tap_word       (tap_word),
+      .s_tap_lane       (tap_lane),
+      .s_tap_used       (tap_used),
+      .s_tap_demand     (tap_demand),
+      .s_prefetch_enable(prefetch_enable),
+      .s_prefetch_key   (prefetch_key),
+      .s_prefetch_set   (prefetch_set),
+      .s_tap_fx         (tap_fx),
+      .s_tap_fy         (tap_fy),
+      .s_tap_poison     (tap_poison),
+      .s_tap_eol        (tap_eol),
+      .s_tap_eof        (tap_eof),
+      .m_alloc_valid    (alloc_valid),
+      .m_alloc_line     (alloc_line),
+      .m_alloc_key      (alloc_key),
+      .fill_full        (fill_full),
+      .fill_done        (fill_done),
+      .fill_done_line   (fill_done_line),
+      .m_look_valid     (look_valid),
+      .m_look_ready     (look_ready),
+      .m_look_data      (look_data),
+      .release_valid    (release_valid),
+      .release_lines    (release_lines),
+      .line_pending     (line_pending),
+      .cache_miss       (cache_miss)
   );
 
   // FILL STAGE
   asg_rcache_fill #(
-      .COL_W (COL_W),
+      .BANK_ADDR_W(BANK_ADDR_W),
+      .COL_W(COL_W),
       .BAND_W(BAND_W)
   ) u_fill (
       .clk           (clk),
@@ -287,13 +288,14 @@ module asg_rcache #(
       .m_req_bytes   (cache_req_bytes),
       .fill_bank     (cache_fill_bank),
       .fill_addr     (cache_fill_addr),
-      .fill_write    (fill_write),
+      .fill_write    (fill_write & par_rectify),
       .fill_done     (fill_done),
       .fill_done_line(fill_done_line)
   );
 
   // DATA STAGE
   asg_rcache_quad #(
+      .BANK_ADDR_W(BANK_ADDR_W),
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .ENTRY_W    (ENTRY_W)
   ) u_quad (

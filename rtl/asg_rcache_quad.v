@@ -2,6 +2,7 @@
 `include "asg_defs.vh"
 
 module asg_rcache_quad #(
+    parameter BANK_ADDR_W = 9,
     parameter QUEUE_DEPTH = 32,
     parameter ENTRY_W     = 67
 ) (
@@ -21,7 +22,7 @@ module asg_rcache_quad #(
     output wire                         m_quad_valid,
     input  wire                         m_quad_ready,
     output wire [                  3:0] m_quad_enable,
-    output wire [                4*9-1:0] m_quad_addr,
+    output wire [    4*BANK_ADDR_W-1:0] m_quad_addr,
     input  wire [4*`ASG_AXI_DATA_W-1:0] s_bank_data,
     input  wire [                  3:0] s_bank_uncorr,
     // pixels
@@ -48,66 +49,69 @@ module asg_rcache_quad #(
   localparam [WEIGHT_W-1:0] WEIGHT_ONE = 16;
 
   // LOOKUP QUEUE
-  wire [    ENTRY_W-1:0] head;
-  wire                   queue_empty;
-  wire                   queue_full;
+  wire [ENTRY_W-1:0] head;
+  wire queue_empty;
+  wire queue_full;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [QUEUE_CNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [            3:0] head_fx;
-  wire [            3:0] head_fy;
-  wire                   head_poison;
-  wire                   head_eol;
-  wire                   head_eof;
-  wire [      4*TAP_W-1:0] head_taps;
-  reg  [            3:0] head_used;
-  reg  [            7:0] head_bank;  // bank of each tap
-  reg  [           11:0] head_lane;
-  reg  [            3:0] quad_enable;
-  reg  [          4*9-1:0] quad_addr;
-  reg  [           15:0] head_lines;
-  reg  [            3:0] tap_line;
-  reg  [            2:0] tap_row;
-  reg  [            3:0] tap_word;
-  reg  [            1:0] tap_bank;
-  wire                   issue;
+  wire [3:0] head_fx;
+  wire [3:0] head_fy;
+  wire head_poison;
+  wire head_eol;
+  wire head_eof;
+  wire [4*TAP_W-1:0] head_taps;
+  reg [3:0] head_used;
+  reg [7:0] head_bank;  // bank of each tap
+  reg [11:0] head_lane;
+  reg [3:0] quad_enable;
+  reg [4*BANK_ADDR_W-1:0] quad_addr;
+  reg [15:0] head_lines;
+  reg [3:0] tap_line;
+  reg [2:0] tap_row;
+  reg [3:0] tap_word;
+  reg [1:0] tap_bank;
+  wire issue;
 
   // READ PIPELINE
-  reg  [     STAGES-1:0] stage_valid_reg;
-  reg  [            7:0] bank_reg     [0:1];
-  reg  [           11:0] lane_reg     [0:1];
-  reg  [            3:0] used_reg     [0:1];
-  reg  [            3:0] fx_reg       [0:3];
-  reg  [            3:0] fy_reg       [0:3];
-  reg  [            2:0] flags_reg    [0:3];  // poison, eol, eof
-  reg  [            3:0] bad;
-  reg  [    4*PIX_W-1:0] tap_value;
-  reg  [DATA_W+HALF_W-1:0] tap_data;  // word padded for the last byte lane
+  reg [STAGES-1:0] stage_valid_reg;
+  reg [7:0] bank_reg;
+  reg [11:0] lane_reg;
+  reg [3:0] used_reg;
+  reg [4*4-1:0] bank_hot_reg;  // bank of each used tap, one-hot
+  reg [4*8-1:0] lane_hot_reg;  // byte lane of each tap, one-hot
+  reg [3:0] fx_reg[0:3];
+  reg [3:0] fy_reg[0:3];
+  reg [2:0] flags_reg[0:3];  // poison, eol, eof
+  reg [3:0] bad;
+  reg [4*PIX_W-1:0] tap_value;
+  reg [DATA_W+HALF_W-1:0] tap_data;  // word padded for the last byte lane
   // A 12-bit pixel takes 12 bits of its halfword.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [     HALF_W-1:0] tap_half;
+  reg [HALF_W-1:0] tap_half;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [    4*PIX_W-1:0] value_reg;
-  reg  [          SUM_W-1:0] row_sum_reg  [0:1];
-  wire [          SUM_W-1:0] row_sum      [0:1];
-  wire [          WEIGHT_W-1:0] low_weight;
-  wire [          WEIGHT_W-1:0] high_weight;
+  reg [4*PIX_W-1:0] value_reg;
+  reg [SUM_W-1:0] row_sum_reg[0:1];
+  wire [SUM_W-1:0] row_sum[0:1];
+  wire [WEIGHT_W-1:0] low_weight;
+  wire [WEIGHT_W-1:0] high_weight;
   // The sum is rounded and shifted, so its low byte and top bits are spare.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    WEIGHT_W+SUM_W-1:0] pix_sum;
+  wire [WEIGHT_W+SUM_W-1:0] pix_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [          PIX_W-1:0] pix_value;
-  wire [    OUT_CNT_W-1:0] in_flight;
-  integer                t;
+  wire [PIX_W-1:0] pix_value;
+  wire [OUT_CNT_W-1:0] in_flight;
+  integer t;
+  integer b;
 
   // OUTPUT QUEUE
-  wire [      OUT_W-1:0] out_head;
-  wire                   out_empty;
+  wire [OUT_W-1:0] out_head;
+  wire out_empty;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   out_full;
+  wire out_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [  OUT_CNT_W-1:0] out_count;
-  wire                   out_room;
+  wire [OUT_CNT_W-1:0] out_count;
+  wire out_room;
 
   // LOOKUP QUEUE
   asg_fifo #(
@@ -136,16 +140,16 @@ module asg_rcache_quad #(
     head_bank   = 8'd0;
     head_lane   = 12'd0;
     quad_enable = 4'd0;
-    quad_addr   = {(4 * 9) {1'b0}};
+    quad_addr   = {(4 * BANK_ADDR_W) {1'b0}};
     head_lines  = 16'd0;
     for (t = 0; t < 4; t = t + 1) begin
       {tap_line, tap_row, tap_word, head_lane[t*3+:3]} = head_taps[t*TAP_W+:TAP_W];
       tap_bank = {tap_row[0], tap_word[0]};
       head_bank[t*2+:2] = tap_bank;
       if (head_used[t]) begin
-        quad_enable[tap_bank]      = 1'b1;
-        quad_addr[tap_bank*9+:9]   = {tap_line, tap_row[2:1], tap_word[3:1]};
-        head_lines[tap_line]       = 1'b1;
+        quad_enable[tap_bank]                        = 1'b1;
+        quad_addr[tap_bank*BANK_ADDR_W+:BANK_ADDR_W] = {tap_line, tap_row[2:1], tap_word[3:1]};
+        head_lines[tap_line]                         = 1'b1;
       end
     end
   end
@@ -176,15 +180,16 @@ module asg_rcache_quad #(
   end
 
   always @(posedge clk) begin
-    bank_reg[0]  <= head_bank;
-    lane_reg[0]  <= head_lane;
-    used_reg[0]  <= head_used;
+    bank_reg     <= head_bank;
+    lane_reg     <= head_lane;
+    used_reg     <= head_used;
     fx_reg[0]    <= head_fx;
     fy_reg[0]    <= head_fy;
     flags_reg[0] <= {head_poison, head_eol, head_eof};
-    bank_reg[1]  <= bank_reg[0];
-    lane_reg[1]  <= lane_reg[0];
-    used_reg[1]  <= used_reg[0];
+    for (t = 0; t < 4; t = t + 1) begin
+      bank_hot_reg[t*4+:4] <= {3'b000, used_reg[t]} << bank_reg[t*2+:2];
+      lane_hot_reg[t*8+:8] <= 8'b0000_0001 << lane_reg[t*3+:3];
+    end
     for (t = 1; t < STAGES; t = t + 1) begin
       fx_reg[t]    <= fx_reg[t-1];
       fy_reg[t]    <= fy_reg[t-1];
@@ -195,17 +200,25 @@ module asg_rcache_quad #(
 
   // TAP VALUES
   // A tap of zero weight was not read and a tap from an uncorrectable word
-  // counts as 0, so both are forced to 0 before the sum.
+  // counts as 0, so both are forced to 0 before the sum. The selects are
+  // one-hot, so the bank and lane muxes are AND-OR trees behind the decoder.
   always @(*) begin
     tap_value = {(4 * PIX_W) {1'b0}};
     bad       = 4'd0;
     tap_data  = {(DATA_W + HALF_W) {1'b0}};
     tap_half  = {HALF_W{1'b0}};
     for (t = 0; t < 4; t = t + 1) begin
-      tap_data = {{HALF_W{1'b0}}, s_bank_data[bank_reg[1][t*2+:2]*DATA_W+:DATA_W]};
-      tap_half = tap_data[lane_reg[1][t*3+:3]*8+:HALF_W];
-      bad[t]   = used_reg[1][t] & s_bank_uncorr[bank_reg[1][t*2+:2]];
-      if (used_reg[1][t] && !bad[t]) begin
+      tap_data = {(DATA_W + HALF_W) {1'b0}};
+      for (b = 0; b < 4; b = b + 1) begin
+        tap_data = tap_data | ({{HALF_W{1'b0}}, s_bank_data[b*DATA_W+:DATA_W]}
+                               & {(DATA_W + HALF_W) {bank_hot_reg[t*4+b]}});
+      end
+      tap_half = {HALF_W{1'b0}};
+      for (b = 0; b < 8; b = b + 1) begin
+        tap_half = tap_half | (tap_data[b*8+:HALF_W] & {HALF_W{lane_hot_reg[t*8+b]}});
+      end
+      bad[t] = |(bank_hot_reg[t*4+:4] & s_bank_uncorr);
+      if (!bad[t]) begin
         tap_value[t*PIX_W+:PIX_W] = par_pix12 ? tap_half[PIX_W-1:0] : {4'd0, tap_half[7:0]};
       end
     end
@@ -226,7 +239,7 @@ module asg_rcache_quad #(
     input [PIX_W-1:0] high;
     reg [WEIGHT_W-1:0] frac_low;
     begin
-      frac_low = WEIGHT_ONE - {1'b0, frac};
+      frac_low   = WEIGHT_ONE - {1'b0, frac};
       weight_sum = frac_low * low + {1'b0, frac} * high;
     end
   endfunction

@@ -19,9 +19,9 @@ module asg_rcache_tag #(
     input  wire [             4*3-1:0] s_tap_lane,
     input  wire [                 3:0] s_tap_used,
     input  wire [                 3:0] s_tap_demand,
-    input  wire [                 1:0] s_pre_enable,
-    input  wire [2*(COL_W+BAND_W)-1:0] s_pre_key,
-    input  wire [             2*2-1:0] s_pre_set,
+    input  wire [                 1:0] s_prefetch_enable,
+    input  wire [2*(COL_W+BAND_W)-1:0] s_prefetch_key,
+    input  wire [             2*2-1:0] s_prefetch_set,
     input  wire [                 3:0] s_tap_fx,
     input  wire [                 3:0] s_tap_fy,
     input  wire                        s_tap_poison,
@@ -30,7 +30,7 @@ module asg_rcache_tag #(
     // allocations to the fill stage
     output wire                        m_alloc_valid,
     output wire [                 3:0] m_alloc_line,
-    output wire [   COL_W+BAND_W-1:0] m_alloc_key,
+    output wire [    COL_W+BAND_W-1:0] m_alloc_key,
     input  wire                        fill_full,
     input  wire                        fill_done,
     input  wire [                 3:0] fill_done_line,
@@ -54,57 +54,64 @@ module asg_rcache_tag #(
   localparam [1:0] AGE_NEWEST = 2'd3;
 
   // TAG STATE
-  reg  [     LINES-1:0] valid_reg;
-  reg  [     KEY_W-1:0] key_reg     [0:LINES-1];
-  reg  [         1:0] age_reg     [0:LINES-1];  // 0 oldest, 3 newest of the set
-  reg  [     LINES-1:0] pending_reg;  // fill outstanding
-  reg  [     REF_W-1:0] ref_reg     [0:LINES-1];  // queued coordinates using the line
-  reg  [     LINES-1:0] busy;
+  reg [LINES-1:0] valid_reg;
+  reg [KEY_W-1:0] key_reg[0:LINES-1];
+  reg [1:0] age_reg[0:LINES-1];  // 0 oldest, 3 newest of the set
+  reg [LINES-1:0] pending_reg;  // fill outstanding
+  reg [REF_W-1:0] ref_reg[0:LINES-1];  // queued coordinates using the line
+  reg [LINES-1:0] ref_add_reg;  // references of the last push, not yet counted
+  reg [LINES-1:0] referenced;
+  reg [LINES-1:0] busy;
 
   // OPERATIONS
-  reg  [   OPS*KEY_W-1:0] op_key;
-  reg  [       OPS*2-1:0] op_set;
-  reg  [         OPS-1:0] op_enable;
-  reg  [         OPS-1:0] op_hit;
-  reg  [       OPS*2-1:0] op_way;
-  wire [         OPS-1:0] op_miss;
-  reg  [             2:0] cand;
-  reg  [             1:0] cand_set;
-  reg  [       KEY_W-1:0] cand_key;
-  reg  [      SETS*2-1:0] victim_way;
-  reg  [      SETS-1:0] victim_busy;
-  wire [             3:0] victim_line;
-  wire                    single_miss;
-  wire                    alloc_go;
-  wire                    push;
+  reg [OPS*KEY_W-1:0] op_key;
+  reg [OPS*2-1:0] op_set;
+  reg [OPS-1:0] op_enable;
+  reg [OPS-1:0] op_hit;
+  reg [OPS*2-1:0] op_way;
+  reg [OPS*WAYS-1:0] op_way_hit;  // one bit per way of the operation's set
+  wire [OPS-1:0] op_miss;
+  reg [2:0] candidate;
+  reg [1:0] candidate_set;
+  reg [KEY_W-1:0] candidate_key;
+  reg [SETS*2-1:0] victim_way;
+  reg [SETS-1:0] victim_busy;
+  wire [3:0] victim_line;
+  wire single_miss;
+  wire alloc_go;
+  wire push;
 
   // AGE UPDATE
-  reg  [      SETS-1:0] touch;
-  reg  [      SETS*2-1:0] touch_way;
+  reg [SETS*WAYS-1:0] touch;  // way made newest, one bit per line
+  reg [SETS*WAYS-1:0] victim_hit;
+  reg [LINES*WAYS-1:0] newer;  // age of a line above the one of each way of its set
 
   // QUEUE ENTRY
-  reg  [   4*TAP_W-1:0] entry_taps;
-  reg  [       LINES-1:0] use_lines;
-  reg  [             3:0] tap_line;
-  integer                 k;
-  integer                 w;
-  integer                 l;
+  reg [4*TAP_W-1:0] entry_taps;
+  reg [LINES-1:0] use_lines;
+  reg [3:0] tap_line;
+  integer k;
+  integer w;
+  integer t;
+  integer l;
 
   // OPERATIONS
   // Operations 0 to 3 are the demand lookups of the taps, 4 and 5 the right
   // and the lower prefetch, in the order in which they may allocate.
   always @(*) begin
-    op_key    = {s_pre_key, s_tap_key};
-    op_set    = {s_pre_set, s_tap_set};
-    op_enable = {s_pre_enable, s_tap_demand};
+    op_key    = {s_prefetch_key, s_tap_key};
+    op_set    = {s_prefetch_set, s_tap_set};
+    op_enable = {s_prefetch_enable, s_tap_demand};
     op_hit    = {OPS{1'b0}};
     op_way    = {(OPS * 2) {1'b0}};
+    op_way_hit = {(OPS * WAYS) {1'b0}};
     for (k = 0; k < OPS; k = k + 1) begin
       for (w = 0; w < WAYS; w = w + 1) begin
         l = op_set[k*2+:2] * WAYS + w;
         if (valid_reg[l] && key_reg[l] == op_key[k*KEY_W+:KEY_W]) begin
-          op_hit[k]       = 1'b1;
-          op_way[k*2+:2] = w[1:0];
+          op_hit[k]            = 1'b1;
+          op_way[k*2+:2]       = w[1:0];
+          op_way_hit[k*WAYS+w] = 1'b1;
         end
       end
     end
@@ -116,7 +123,8 @@ module asg_rcache_tag #(
   // The oldest way of every set, and whether it may be given away now.
   always @(*) begin
     for (l = 0; l < LINES; l = l + 1) begin
-      busy[l] = pending_reg[l] | (ref_reg[l] != {REF_W{1'b0}});
+      referenced[l] = (ref_reg[l] != {REF_W{1'b0}}) | ref_add_reg[l];
+      busy[l] = pending_reg[l] | referenced[l];
     end
     victim_way  = {(SETS * 2) {1'b0}};
     victim_busy = {SETS{1'b0}};
@@ -133,25 +141,25 @@ module asg_rcache_tag #(
   // ALLOCATION
   // One line per cycle, for the first operation that misses.
   always @(*) begin
-    cand = 3'd0;
+    candidate = 3'd0;
     for (k = OPS - 1; k >= 0; k = k - 1) begin
       if (op_miss[k]) begin
-        cand = k[2:0];
+        candidate = k[2:0];
       end
     end
-    cand_set = op_set[cand*2+:2];
-    cand_key = op_key[cand*KEY_W+:KEY_W];
+    candidate_set = op_set[candidate*2+:2];
+    candidate_key = op_key[candidate*KEY_W+:KEY_W];
   end
 
-  assign victim_line = {cand_set, victim_way[cand_set*2+:2]};
+  assign victim_line = {candidate_set, victim_way[candidate_set*2+:2]};
   assign single_miss = ((op_miss & (op_miss - 1'b1)) == {OPS{1'b0}});
-  assign alloc_go = s_tap_valid & (|op_miss) & ~victim_busy[cand_set] & ~fill_full;
+  assign alloc_go = s_tap_valid & (|op_miss) & ~victim_busy[candidate_set] & ~fill_full;
   assign push = s_tap_valid & m_look_ready & (~(|op_miss) | (alloc_go & single_miss));
   assign s_tap_ready = push;
 
   assign m_alloc_valid = alloc_go;
   assign m_alloc_line = victim_line;
-  assign m_alloc_key = cand_key;
+  assign m_alloc_key = candidate_key;
   assign cache_miss = alloc_go;
 
   // QUEUE ENTRY
@@ -173,22 +181,31 @@ module asg_rcache_tag #(
   end
 
   assign m_look_valid = push;
-  assign m_look_data = {s_tap_fx, s_tap_fy, s_tap_poison, s_tap_eol, s_tap_eof, entry_taps};
+  assign m_look_data  = {s_tap_fx, s_tap_fy, s_tap_poison, s_tap_eol, s_tap_eof, entry_taps};
 
   // AGE ORDER
+  // A demand hit is made newest in every cycle of its coordinate, not only in
+  // the pushing one. Repeating it changes nothing, and the coordinate allocates
+  // only in other sets, so the order ends as if it were done once. The age
+  // comparisons come from the state alone, so the hit only selects them.
   always @(*) begin
-    touch     = {SETS{1'b0}};
-    touch_way = {(SETS * 2) {1'b0}};
-    for (k = 0; k < SETS; k = k + 1) begin
-      if (alloc_go && cand_set == k[1:0]) begin
-        touch[k]           = 1'b1;
-        touch_way[k*2+:2] = victim_way[k*2+:2];
+    newer      = {(LINES * WAYS) {1'b0}};
+    victim_hit = {(SETS * WAYS) {1'b0}};
+    for (l = 0; l < LINES; l = l + 1) begin
+      for (w = 0; w < WAYS; w = w + 1) begin
+        newer[l*WAYS+w] = (age_reg[l] > age_reg[(l/WAYS)*WAYS+w]);
       end
+      victim_hit[l] = (age_reg[l] == 2'd0);
     end
-    for (k = 0; k < 4; k = k + 1) begin
-      if (push && op_enable[k] && op_hit[k]) begin
-        touch[op_set[k*2+:2]]           = 1'b1;
-        touch_way[op_set[k*2+:2]*2+:2] = op_way[k*2+:2];
+    touch = {(SETS * WAYS) {1'b0}};
+    for (k = 0; k < SETS; k = k + 1) begin
+      if (alloc_go && candidate_set == k[1:0]) begin
+        touch[k*WAYS+:WAYS] = victim_hit[k*WAYS+:WAYS];
+      end
+      for (t = 0; t < 4; t = t + 1) begin
+        if (s_tap_valid && op_enable[t] && op_set[t*2+:2] == k[1:0]) begin
+          touch[k*WAYS+:WAYS] = touch[k*WAYS+:WAYS] | op_way_hit[t*WAYS+:WAYS];
+        end
       end
     end
   end
@@ -199,15 +216,11 @@ module asg_rcache_tag #(
         age_reg[l] <= l[1:0];
       end
     end else begin
-      for (k = 0; k < SETS; k = k + 1) begin
-        if (touch[k]) begin
-          for (w = 0; w < WAYS; w = w + 1) begin
-            if (w[1:0] == touch_way[k*2+:2]) begin
-              age_reg[k*WAYS+w] <= AGE_NEWEST;
-            end else if (age_reg[k*WAYS+w] > age_reg[{k[1:0], touch_way[k*2+:2]}]) begin
-              age_reg[k*WAYS+w] <= age_reg[k*WAYS+w] - 1'b1;
-            end
-          end
+      for (l = 0; l < LINES; l = l + 1) begin
+        if (touch[l]) begin
+          age_reg[l] <= AGE_NEWEST;
+        end else if ((touch[(l/WAYS)*WAYS+:WAYS] & newer[l*WAYS+:WAYS]) != {WAYS{1'b0}}) begin
+          age_reg[l] <= age_reg[l] - 1'b1;
         end
       end
     end
@@ -231,23 +244,27 @@ module asg_rcache_tag #(
 
   always @(posedge clk) begin
     if (alloc_go) begin
-      key_reg[victim_line] <= cand_key;
+      key_reg[victim_line] <= candidate_key;
     end
   end
 
   assign line_pending = pending_reg;
 
   // REFERENCES
+  // The lines of a push are counted one cycle late to keep the adders off the
+  // lookup path, and count as referenced meanwhile.
   always @(posedge clk) begin
     if (!rst_n || job_clear || job_start) begin
+      ref_add_reg <= {LINES{1'b0}};
       for (l = 0; l < LINES; l = l + 1) begin
         ref_reg[l] <= {REF_W{1'b0}};
       end
     end else begin
+      ref_add_reg <= push ? use_lines : {LINES{1'b0}};
       for (l = 0; l < LINES; l = l + 1) begin
-        if (push && use_lines[l] && !(release_valid && release_lines[l])) begin
+        if (ref_add_reg[l] && !(release_valid && release_lines[l])) begin
           ref_reg[l] <= ref_reg[l] + 1'b1;
-        end else if (!(push && use_lines[l]) && release_valid && release_lines[l]) begin
+        end else if (!ref_add_reg[l] && release_valid && release_lines[l]) begin
           ref_reg[l] <= ref_reg[l] - 1'b1;
         end
       end
