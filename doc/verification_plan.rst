@@ -93,6 +93,9 @@ Numbers in the script are hexadecimal.
    * - ``err_range``, ``fault``
      - SLVERR or DECERR range on reads, writes or both, one illegal response
        at a chosen burst
+   * - ``mark``
+     - count the memory's accepted responses so far, for ``check_counter``
+       with ``since``
    * - ``write``, ``write_err``, ``read``, ``read_err``, ``read_le``,
        ``read_ge``
      - APB transfer with the expected PSLVERR, and an expected value under a
@@ -112,7 +115,8 @@ Numbers in the script are hexadecimal.
      - wait for cycles, the interrupt, a STATUS value or a completion record,
        each with a cycle limit
    * - ``check_output``, ``check_counter``, ``check_idle``, ``stop_check``
-     - compare the planes, compare an error counter with the memory side,
+     - compare the planes, compare an error counter with the memory side
+       (``since`` adds every response after the mark to the protocol errors),
        require no burst outstanding, arm the no-new-burst check after an
        error
    * - ``perf``
@@ -308,6 +312,11 @@ Tests
        one of them held until 1,500 cycles after the last B; the job waits
        for it, and a second rectified job is exact
      - REQ-FUN-05, REQ-JOB-02, REQ-MEM-04
+   * - TOP-RCT-08
+     - the same unused prefetches held 6,000 cycles past the last B: the wait
+       is a drain and times out, the record is aborted, the engine halts,
+       the planes are still exact, every late beat counts in CNT_PROT_ERR
+     - REQ-FUN-05, REQ-ERR-03
    * - TOP-QUE-01
      - five jobs submitted back to back, sixth refused QUEUE_FULL, descriptor
        rewritten while jobs wait, five records in order, five planes exact
@@ -376,7 +385,7 @@ Requirement coverage
    * - REQ-FUN-04
      - TOP-WIN-01 to 03
    * - REQ-FUN-05
-     - TOP-RCT-01 to 07, TOP-ABT-04, TOP-ECC-09, 10, 16 to 19, TOP-PRF-03 to
+     - TOP-RCT-01 to 08, TOP-ABT-04, TOP-ECC-09, 10, 16 to 19, TOP-PRF-03 to
        08, TOP-ACC-03
    * - REQ-FUN-06
      - TOP-BYP-05 to 09, TOP-BLD-04
@@ -403,7 +412,7 @@ Requirement coverage
    * - REQ-ERR-02
      - TOP-ERR-03 to 08, 12
    * - REQ-ERR-03
-     - TOP-ERR-09, 10
+     - TOP-ERR-09, 10, TOP-RCT-08
    * - REQ-RST-01
      - reset checkers in every test, TOP-REG-01, TOP-RST-01
    * - REQ-RST-02
@@ -465,6 +474,9 @@ Negative tests
    * - unused prefetch answered 1,500 cycles after the last B
      - record only after the read is back, next job exact
      - TOP-RCT-07
+   * - unused prefetch answered 6,000 cycles after the last B
+     - drain timeout, aborted record, HALTED, late beats as protocol errors
+     - TOP-RCT-08
 
 Checked counters
 ----------------
@@ -788,10 +800,10 @@ outside the planes, and the checkers caught a burst across 4 KiB and a
 missing WLAST.
 
 Against the integrated RTL with the cache mode of asg_rcache, the default
-run (``python3 dv/run_tests.py --sim verilator -j 2``) passes all 74 tests,
+run (``python3 dv/run_tests.py --sim verilator -j 2``) passes all 75 tests,
 rectification, the grid-row and cache-mode flips and the abort during strip
 fills included, and the long run (``--long``) passes every throughput and
-accuracy test. TOP-RCT-01, 05 to 07, TOP-ABT-04 and TOP-ECC-09, 10 and 16
+accuracy test. TOP-RCT-01, 05 to 08, TOP-ABT-04 and TOP-ECC-09, 10 and 16
 to 19 were also run in the team simulator and pass there. No test of this
 plan is listed in ``dv/known_issues.txt``.
 

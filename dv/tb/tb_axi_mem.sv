@@ -94,6 +94,7 @@ module tb_axi_mem (
   longint     last_b_cycle = 0;       // cycle of the last accepted B
   longint     last_late_r_cycle = -1; // cycle of the last accepted beat of a held burst
   int         late_bursts = 0;        // AR bursts held
+  int         responses = 0;          // accepted R beats and B responses
   int         errors = 0;
 
   burst_t     rd_q[$];
@@ -271,6 +272,7 @@ module tb_axi_mem (
 
       // R beat completion
       if (rvalid && rready) begin
+        responses++;
         if (rresp == 2'b10 || rresp == 2'b11) bus_err_sent++;
         if (r_stray) begin
           prot_err_sent++;
@@ -289,6 +291,7 @@ module tb_axi_mem (
 
       // B completion
       if (bvalid && bready) begin
+        responses++;
         if (bresp == 2'b10 || bresp == 2'b11) bus_err_sent++;
         last_b_cycle = cycle;
         if (b_stray) begin

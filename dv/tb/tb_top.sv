@@ -203,6 +203,7 @@ module tb_top #(
   int     abort_bursts = -1;
   int     abort_reads = -1;          // read bursts outstanding that fire the armed abort
   int     irq_reads = 0;             // read bursts outstanding when the interrupt was seen
+  int     response_mark = 0;         // memory responses counted at the mark command
   bit     reset_armed = 0;
   longint reset_cycle = -1;
   int     reset_bursts = -1;
@@ -428,6 +429,7 @@ module tb_top #(
           $display("  last B at cycle %0d, held read back at cycle %0d", u_mem.last_b_cycle,
                    u_mem.last_late_r_cycle);
         end
+        "mark": response_mark = u_mem.responses;
         "clear_writes": u_sb.clear_writes();
         "latency": begin
           void'($sscanf(line_text, "latency %h %h", a0, a1));
@@ -480,11 +482,13 @@ module tb_top #(
             fail($sformatf("read 0x%03x = 0x%08x, limit 0x%08x", a0[11:0], value, a1));
         end
         "check_counter": begin
-          // check_counter ADDR bus|prot|outstanding
+          // check_counter ADDR bus|prot|since, since: protocol errors plus every
+          // response after the mark
           logic [31:0] value;
           int expected;
           void'($sscanf(line_text, "check_counter %h %s", a0, s0));
           expected = s0 == "bus" ? u_mem.bus_err_sent : u_mem.prot_err_sent;
+          if (s0 == "since") expected += u_mem.responses - response_mark;
           reg_read(a0[11:0], value, 1'b0);
           if (value != 32'(expected))
             fail($sformatf("counter 0x%03x = %0d, memory side saw %0d", a0[11:0], value,

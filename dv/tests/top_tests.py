@@ -483,6 +483,67 @@ def next_job(case, engine, build, job, checks=()):
     engine.irq_status = 0
 
 
+def trailing_fills(run):
+    """Fills after the last one that a lookup uses, which no lookup waits for."""
+    used = M.rcache.fills_used(run)
+    first = len(used)
+    while first > 0 and not used[first - 1]:
+        first -= 1
+    if first == len(used):
+        raise AssertionError("the grid leaves no unused prefetch at the end of the job")
+    return list(range(first, len(used)))
+
+
+def gen_late_halt(test, build, rng, hold=6000):
+    """The trailing unused prefetches are answered after DRAIN_TIMEOUT.
+
+    The output is complete, so the wait is a drain: it times out, the record is
+    aborted and the engine halts. The late beats then count as protocol errors.
+    """
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    job = C.make_job(rng, build, 333, 24, 32, rectify=1, grid="lifted", base=0x1000_0000)
+    C.add_job(case, job)
+    C.compute(case, job)
+    run = M.rcache.camera_runs(job.params, job.result.coords)[0]
+    fills = trailing_fills(run)
+    case.comment("fills %s of the left camera held %d cycles past the last B" % (fills, hold))
+    case.memory_file()
+    case.expect_file("expect.txt", [job])
+    case.reads_file("reads.txt", [job])
+    case.ar_order_file("ar_order.txt", job)
+    for line in [("latency", 40, 80), ("reorder", 1)]:
+        case.cmd(*line)
+    for (addr, nbytes), fill in zip(run.requests, run.request_fill):
+        if fill in fills:
+            case.cmd("hold_rd", addr + 8, addr + nbytes - 9, hold)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, job.params)
+    engine.submit(job.params)
+    case.cmd("submit")
+    case.cmd("wait_status", 0x5, 0x4, C.job_timeout(job.params, build) + hold)
+    case.cmd("mark")
+    engine.cache_fills(job.result.stats["misses"])
+    engine.halt()
+    case.cmd("record", engine.read_completion(), C.ALL, 0x1000)
+    case.read(C.STATUS, engine.status)
+    case.read(C.IRQ_STATUS, engine.irq_status)
+    case.read(C.CNT_DONE, engine.cnt_done)
+    case.read(C.CNT_ABORTED, engine.cnt_aborted)
+    case.read(C.CNT_MISSES, engine.cnt_misses)
+    case.cmd("submit")
+    case.read(C.REFUSE, 1 << 4, 1 << 4)
+    case.comment("the held reads come back while halted")
+    case.cmd("wait", hold)
+    case.cmd("check_counter", C.CNT_PROT_ERR, "since")
+    case.cmd("read_ge", C.CNT_PROT_ERR, 1)
+    case.cmd("check_output")
+    case.cmd("check_idle")
+    case.cmd("reset", 4)
+    case.read(C.STATUS, 0)
+    return case
+
+
 def gen_late_prefetch(test, build, rng, hold=1500):
     """A prefetch that no lookup uses is answered 1,500 cycles after the last B.
 
@@ -496,12 +557,7 @@ def gen_late_prefetch(test, build, rng, hold=1500):
         C.add_job(case, each)
         C.compute(case, each)
     run = M.rcache.camera_runs(job.params, job.result.coords)[0]
-    used = M.rcache.fills_used(run)
-    trailing = len(used)
-    while trailing > 0 and not used[trailing - 1]:
-        trailing -= 1
-    if trailing == len(used):
-        raise AssertionError("the grid leaves no unused prefetch at the end of the job")
+    trailing = trailing_fills(run)[0]
     late = [request for request, fill in zip(run.requests, run.request_fill) if fill == trailing]
     case.comment("fill %d of the left camera, strip %s, allocated at coordinate %d of %d" %
                  ((trailing,) + (run.fills[trailing][:2], run.fill_coord[trailing],
@@ -918,6 +974,8 @@ TESTS = [
          args=dict(w=256, h=40, d=32, pix12=1, grid="zigzag", window=5)),
     Test("TOP-RCT-07", ["REQ-FUN-05", "REQ-JOB-02", "REQ-MEM-04"], gen_late_prefetch,
          tags=["rectify"], seed=67),
+    Test("TOP-RCT-08", ["REQ-FUN-05", "REQ-ERR-03"], gen_late_halt,
+         tags=["rectify", "error", "negative"], seed=68),
     Test("TOP-QUE-01", ["REQ-JOB-01", "REQ-JOB-02"], gen_queue, tags=["queue"], seed=71),
     Test("TOP-QUE-02", ["REQ-JOB-01", "REQ-JOB-02", "REQ-JOB-03", "REQ-REG-02"],
          gen_full_abort, tags=["queue", "abort", "negative"], seed=72),
