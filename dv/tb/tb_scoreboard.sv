@@ -26,15 +26,19 @@ module tb_scoreboard (
     int          row;       // row region of the first strobed byte, -1 before it
   } wburst_t;
 
+  typedef struct {
+    logic [31:0] addr;
+    int          beats;
+  } ar_t;
+
   // EXPECTATIONS
   logic [7:0]  expected[logic [31:0]];
   int          row_of[logic [31:0]];     // plane * 65536 + row of each output byte
   bit          partial[logic [31:0]];    // may be written, not compared (jobs that do not finish)
   bit          read_ok[logic [28:0]];    // allowed 8-byte read beats
   bit          check_reads = 0;
-  logic [31:0] ar_order_addr[$];         // expected bursts of IDs 0 and 1, in order per ID
-  int          ar_order_beats[$];
-  logic [ 3:0] ar_order_id[$];
+  ar_t         ar_order0[$];             // expected bursts of IDs 0 and 1, in order
+  ar_t         ar_order1[$];
   bit          ar_order_on = 0;
 
   // OBSERVED
@@ -85,39 +89,36 @@ module tb_scoreboard (
     read_ok.delete();
     check_reads = 0;
     bytes_written = 0;
-    ar_order_addr.delete();
-    ar_order_beats.delete();
-    ar_order_id.delete();
+    ar_order0.delete();
+    ar_order1.delete();
     ar_order_on = 0;
   endfunction
 
   function automatic void expect_ar(logic [3:0] id, logic [31:0] addr, int beats);
-    ar_order_id.push_back(id);
-    ar_order_addr.push_back(addr);
-    ar_order_beats.push_back(beats);
+    ar_t burst;
+    burst.addr = addr;
+    burst.beats = beats;
+    if (id == 4'd0) ar_order0.push_back(burst);
+    else ar_order1.push_back(burst);
     ar_order_on = 1;
   endfunction
 
   function automatic int ar_order_left();
-    return ar_order_id.size();
+    return ar_order0.size() + ar_order1.size();
   endfunction
 
   // The oldest expected burst of the ID must match.
-  function automatic void check_ar_order(logic [3:0] id, logic [31:0] addr, int beats);
-    int index;
-    index = -1;
-    foreach (ar_order_id[i])
-      if (index < 0 && ar_order_id[i] == id) index = i;
-    if (index < 0) begin
+  function automatic void check_ar_order(ref ar_t queue[$], input logic [3:0] id,
+                                         input logic [31:0] addr, input int beats);
+    ar_t burst;
+    if (queue.size() == 0) begin
       fail($sformatf("AR 0x%08x on ID %0d beyond the expected fills", addr, id));
       return;
     end
-    if (ar_order_addr[index] != addr || ar_order_beats[index] != beats)
+    burst = queue.pop_front();
+    if (burst.addr != addr || burst.beats != beats)
       fail($sformatf("AR 0x%08x, %0d beats on ID %0d, expected 0x%08x, %0d beats", addr, beats,
-                     id, ar_order_addr[index], ar_order_beats[index]));
-    ar_order_id.delete(index);
-    ar_order_addr.delete(index);
-    ar_order_beats.delete(index);
+                     id, burst.addr, burst.beats));
   endfunction
 
   function automatic void clear_writes();
@@ -218,7 +219,8 @@ module tb_scoreboard (
               fail($sformatf("read beat 0x%08x outside the input planes (AR 0x%08x)", addr,
                              araddr));
           end
-        if (ar_order_on && arid < 4'd2) check_ar_order(arid, araddr, int'(arlen) + 1);
+        if (ar_order_on && arid == 4'd0) check_ar_order(ar_order0, arid, araddr, int'(arlen) + 1);
+        if (ar_order_on && arid == 4'd1) check_ar_order(ar_order1, arid, araddr, int'(arlen) + 1);
       end
 
       if (awvalid && awready) begin
