@@ -308,9 +308,9 @@ Tests
        ratio), 5x5 window, beat interleaving and back-pressure
      - REQ-FUN-05, 03, REQ-MEM-04
    * - TOP-RCT-07
-     - grid lifted by two rows, so the last prefetches below are never used,
-       one of them held until 1,500 cycles after the last B; the job waits
-       for it, and a second rectified job is exact
+     - grid lifted by two rows, so the last prefetches below are never used.
+       One of them is held until 1,500 cycles after the last B, the job must
+       wait for it, and a second rectified job is exact
      - REQ-FUN-05, REQ-JOB-02, REQ-MEM-04
    * - TOP-RCT-08
      - the same unused prefetches held 6,000 cycles past the last B: the wait
