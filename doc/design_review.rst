@@ -71,14 +71,14 @@ verification plan, and a unit testbench is named by its top module.
      - Staggered strip bands and prefetch of the strip below, reproduced by
        the model.
      - TOP-PRF-03 to 07: 2.018 to 2.025 cycles per pixel at D = 32 and
-       8.024 to 8.025 at D = 128
+       8.023 to 8.025 at D = 128
    * - DR-08
      - At 1024 pixels and 12 bits one band fills the whole cache and a radial
        warp thrashes.
      - medium
      - No change, the cache size is fixed by the requirements. The figure is
        to be measured and listed as a known limit.
-     - TOP-PRF-08 (1024x480, D = 32): 7.819 cycles per pixel, each strip
+     - TOP-PRF-08 (1024x480, D = 32): 7.818 cycles per pixel, each strip
        filled about 11 times
    * - DR-09
      - Macro clock-to-output plus SECDED decode does not fit one cycle at the

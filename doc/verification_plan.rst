@@ -802,8 +802,8 @@ missing WLAST.
 Against the integrated RTL with the cache mode of asg_rcache, the default
 run (``python3 dv/run_tests.py --sim verilator -j 2``) passes all 75 tests,
 rectification, the grid-row and cache-mode flips and the abort during strip
-fills included, and the long run (``--long``) passes every throughput and
-accuracy test. TOP-RCT-01, 05 to 08, TOP-ABT-04 and TOP-ECC-09, 10 and 16
+fills included. The long run passes every throughput and accuracy test in
+the team simulator (``python3 dv/run_tests.py --long``). TOP-RCT-01, 05 to 08, TOP-ABT-04 and TOP-ECC-09, 10 and 16
 to 19 were also run in the team simulator and pass there. No test of this
 plan is listed in ``dv/known_issues.txt``.
 
@@ -837,10 +837,10 @@ check.
      - 2.025 cycles per pixel
      - 2.3
    * - TOP-PRF-07, 640x480, D = 128, 12-bit identity grid
-     - 8.024 cycles per pixel
+     - 8.023 cycles per pixel
      - 8.5
    * - TOP-PRF-08, 1024x480, D = 32, 12-bit radial grid
-     - 7.819 cycles per pixel (21,720 strip fills)
+     - 7.818 cycles per pixel (21,720 strip fills)
      - none
    * - TOP-ACC-01, terrain, 8 bits, 5x5
      - 99.6% within 1 pixel, density 99.3%
