@@ -800,12 +800,12 @@ outside the planes, and the checkers caught a burst across 4 KiB and a
 missing WLAST.
 
 Against the integrated RTL with the cache mode of asg_rcache, the default
-run (``python3 dv/run_tests.py --sim verilator -j 2``) passes all 75 tests,
-rectification, the grid-row and cache-mode flips and the abort during strip
-fills included. The long run passes every throughput and accuracy test in
-the team simulator (``python3 dv/run_tests.py --long``). TOP-RCT-01, 05 to 08, TOP-ABT-04 and TOP-ECC-09, 10 and 16
-to 19 were also run in the team simulator and pass there. No test of this
-plan is listed in ``dv/known_issues.txt``.
+run passes all 75 tests in the team simulator (``python3 dv/run_tests.py``)
+and in Verilator (``--sim verilator``), rectification, the grid-row and
+cache-mode flips and the abort during strip fills included. The long run
+passes every throughput and accuracy test in the team simulator
+(``python3 dv/run_tests.py --long``). No test of this plan is listed in
+``dv/known_issues.txt``.
 
 To show that the new checks can fail, we edited single expectations of
 passing cases: CNT_MISSES one too high, one expected read burst moved by a
