@@ -100,6 +100,9 @@ Numbers in the script are hexadecimal.
    * - ``err_range``, ``fault``
      - SLVERR or DECERR range on reads, writes or both, one illegal response
        at a chosen burst
+   * - ``mark``
+     - count the memory's accepted responses so far, for ``check_counter``
+       with ``since``
    * - ``write``, ``write_err``, ``read``, ``read_err``, ``read_le``,
        ``read_ge``
      - APB transfer with the expected PSLVERR, and an expected value under a
@@ -121,7 +124,8 @@ Numbers in the script are hexadecimal.
    * - ``start_at``, ``show``
      - wait until a given cycle (fails if it has passed), print a register
    * - ``check_output``, ``check_counter``, ``check_idle``, ``stop_check``
-     - compare the planes, compare an error counter with the memory side,
+     - compare the planes, compare an error counter with the memory side
+       (``since`` adds every response after the mark to the protocol errors),
        require no burst outstanding, arm the no-new-burst check after an
        error
    * - ``perf``
@@ -342,10 +346,15 @@ Tests
        ratio), 5x5 window, beat interleaving and back-pressure
      - REQ-FUN-05, 03, REQ-MEM-04
    * - TOP-RCT-07
-     - grid lifted by two rows, so the last prefetches below are never used,
-       one of them held until 1,500 cycles after the last B; the job waits
-       for it, and a second rectified job is exact
+     - grid lifted by two rows, so the last prefetches below are never used.
+       One of them is held until 1,500 cycles after the last B, the job must
+       wait for it, and a second rectified job is exact
      - REQ-FUN-05, REQ-JOB-02, REQ-MEM-04
+   * - TOP-RCT-08
+     - the same unused prefetches held 6,000 cycles past the last B: the wait
+       is a drain and times out, the record is aborted, the engine halts,
+       the planes are still exact, every late beat counts in CNT_PROT_ERR
+     - REQ-FUN-05, REQ-ERR-03
    * - TOP-QUE-01
      - 200 idle cycles after reset, five jobs submitted back to back, sixth
        refused QUEUE_FULL, descriptor rewritten while jobs wait, five records
@@ -441,7 +450,7 @@ Requirement coverage
    * - REQ-FUN-04
      - TOP-WIN-01 to 03
    * - REQ-FUN-05
-     - TOP-RCT-01 to 07, TOP-ABT-04, TOP-ECC-09, 10, 16 to 19, TOP-PRF-03 to
+     - TOP-RCT-01 to 08, TOP-ABT-04, TOP-ECC-09, 10, 16 to 19, TOP-PRF-03 to
        08, TOP-ACC-03
    * - REQ-FUN-06
      - TOP-BYP-05 to 09, TOP-BLD-04, 06
@@ -468,7 +477,7 @@ Requirement coverage
    * - REQ-ERR-02
      - TOP-ERR-03 to 08, 12
    * - REQ-ERR-03
-     - TOP-ERR-09, 10
+     - TOP-ERR-09, 10, TOP-RCT-08
    * - REQ-RST-01
      - reset checkers in every test, TOP-REG-01, TOP-RST-01
    * - REQ-RST-02
@@ -539,6 +548,9 @@ Negative tests
    * - unused prefetch answered 1,500 cycles after the last B
      - record only after the read is back, next job exact
      - TOP-RCT-07
+   * - unused prefetch answered 6,000 cycles after the last B
+     - drain timeout, aborted record, HALTED, late beats as protocol errors
+     - TOP-RCT-08
 
 Checked counters
 ----------------
@@ -617,6 +629,35 @@ and 13 between jobs, and it fired in none of the runs.
 The deliberate test bugs D01 to D03 of ``dv/mutants/directed.tsv`` show that
 the checker fires on a RAM select and on a unit enable left on while idle.
 
+Rectification cache model
+-------------------------
+
+The cache policy of the interface specification is replayed per camera by
+``dv/model/asgmodel/rcache.py`` over the coordinate stream of a job. It
+gives the strip fills in allocation order with their lines, the row requests,
+the miss count, every RAM write of the fills and, per coordinate, the RAM
+words read. The generators take CNT_MISSES, the expected read bursts and the
+cache-mode flip sites from it. Its own tests in ``dv/model/test_model.py``
+check it against properties that do not reuse its code:
+
+- every used tap's strip is held in the line whose words are read, at the
+  lookup that reads it, and a strip only ever sits in set (c + 2b) mod 4;
+- each victim is the least recently used way of its set, counting demand
+  lookups and allocations but not prefetch hits;
+- fills request only rows and bytes of the image, and each strip row goes
+  out as one or two bursts under the read port's split rule;
+- the identity grid at 640x480, 8 bits, fills each of the 304 strips of the
+  image exactly once and requests each image byte once;
+- pixels read through the four banks equal SciPy's ``map_coordinates``
+  (order 1, mode nearest) within the rounding of 0.5;
+- hand-worked streams for the age order, both prefetches and a short last
+  column.
+
+Replayed on the 640x480 scenes, the identity grids fill exactly the image's
+strips at 8 and 12 bits (304 and 608 per camera) and the radial terrain grid
+fills 299. The 1024x480 12-bit radial grid of TOP-PRF-08 fills 10,860 strips
+per camera, 11 times its 974 strips.
+
 SECDED injection
 ----------------
 
@@ -626,9 +667,7 @@ testbench include ``dv/tb/tb_flip_sites.svh`` (compiled with
 address, the write count and a mask of the named stored bits to the
 ``arm_flip`` task of one behavioural RAM array. Site names give the class, the
 camera or path and the line or bank: ``cache_l2``, ``pix_r3``, ``desc_l0``,
-``path_upleft1``, ``grid``, ``median``. An unknown site fails the test. The
-grid site is compiled only with ``+define+ASG_TB_GRID_SITE``, because a top
-without the warp unit has no ring to reach.
+``path_upleft1``, ``grid``, ``median``. An unknown site fails the test.
 
 Each test arms its flip before SUBMIT with a write count that makes it land
 on the write of the word in row H/2, so the damage appears mid-frame and at a
@@ -682,9 +721,10 @@ vacuously.
        margin of (x, r) zero
 
 Every test runs one job of width 64 to 100, height 12 to 16 and D = 32 with
-window 1, random memory latency and a random start state, and checks the
-output planes byte for byte, all twelve ECC counters, the record with its
-MEMERR bit and IRQ_STATUS.ECC.
+window 1 (TOP-ECC-18 and 19 run 256x40 to make lines refill), random memory
+latency and a random start state, and checks the output planes byte for
+byte, all twelve ECC counters, CNT_MISSES, the record with its MEMERR bit and
+IRQ_STATUS.ECC.
 
 .. list-table::
    :header-rows: 1
@@ -944,16 +984,18 @@ disparity plane: the scoreboard caught a wrong output byte and a write
 outside the planes, and the checkers caught a burst across 4 KiB and a
 missing WLAST.
 
-Against the integrated RTL, the default run passes every test of the first
-set, the windows, the queue, abort, bus errors, every illegal response and
-the drain timeout. The tests still listed in ``dv/known_issues.txt`` are:
+Against the integrated RTL with the cache mode of asg_rcache, the default
+run passes all 75 tests in the team simulator (``python3 dv/run_tests.py``)
+and in Verilator (``--sim verilator``), rectification, the grid-row and
+cache-mode flips and the abort during strip fills included. The long run
+passes every throughput and accuracy test in the team simulator
+(``python3 dv/run_tests.py --long``). No test of this plan is listed in
+``dv/known_issues.txt``.
 
-- the rectified thrash jobs (TOP-RCT-06, TOP-ECC-18, 19), whose interrupt
-  wait is shorter than their strip fills take at the read credit;
-- SECDED injection into the grid rows (TOP-ECC-09, 10), which are read only
-  with rectification.
-
-The other SECDED injection tests (TOP-ECC-01 to 08, 11 and 12) pass.
+To show that the new checks can fail, we edited single expectations of
+passing cases: CNT_MISSES one too high, one expected read burst moved by a
+beat, and TOP-RCT-07 without its held read. Each run then failed on that
+check.
 
 .. list-table::
    :header-rows: 1
@@ -967,17 +1009,40 @@ The other SECDED injection tests (TOP-ECC-01 to 08, 11 and 12) pass.
    * - TOP-PRF-02, 640x480, D = 32, bypass
      - 2.01 cycles per pixel
      - 2.3
+   * - TOP-PRF-03, 640x480, D = 32, 12-bit identity grid
+     - 2.023 cycles per pixel
+     - 2.3
+   * - TOP-PRF-04, 640x480, D = 128, 8-bit radial grid
+     - 8.025 cycles per pixel
+     - 8.5
+   * - TOP-PRF-05, 640x480, D = 32, 8-bit identity grid
+     - 2.018 cycles per pixel
+     - 2.3
+   * - TOP-PRF-06, 640x480, D = 32, 8-bit radial grid
+     - 2.025 cycles per pixel
+     - 2.3
+   * - TOP-PRF-07, 640x480, D = 128, 12-bit identity grid
+     - 8.023 cycles per pixel
+     - 8.5
+   * - TOP-PRF-08, 1024x480, D = 32, 12-bit radial grid
+     - 7.818 cycles per pixel (21,720 strip fills)
+     - none
    * - TOP-ACC-01, terrain, 8 bits, 5x5
      - 99.6% within 1 pixel, density 99.3%
      - 95%, 90%
    * - TOP-ACC-02, terrain, 12 bits, 5x5
      - 99.7% within 1 pixel, density 97.9%
      - 95%, 90%
+   * - TOP-ACC-03, terrain, 8 bits, radial grid, 5x5
+     - 99.55% within 1 pixel, density 99.3%
+     - 95%, 90%
    * - TOP-ACC-04, slanted plane, 8 bits, 5x5
      - subpixel RMS 0.11 pixel
      - 0.3
 
 The accuracy figures are those of the reference model's output, which the
-engine matched bit for bit in the same tests. The throughput figures were
-measured without rectification. The rectified throughput runs and the
-radial accuracy scene have not been run to completion.
+engine matched bit for bit in the same tests. The throughput runs use the
+memory at a fixed 100-cycle latency with 25% back-pressure. TOP-PRF-08 shows
+the limit of the 16 KiB cache at width 1024 and 12 bits: the radial grid
+fills each strip of the image about 11 times and the job takes almost four
+times the ideal 2 cycles per pixel. The requirements set no figure there.
