@@ -4,7 +4,8 @@
 Lines are drawn with shuf from a fixed random source, half from control logic
 (conditions, state and handshake lines) and half from datapath lines. Each drawn
 line gets the first operator of the fixed list that applies to it. Existing rows
-are kept; a later draw only adds rows.
+are kept; a later draw only adds rows. A file given as file:first-last (spans
+separated by commas) is drawn from those lines only.
 """
 import argparse
 import hashlib
@@ -37,10 +38,24 @@ def unit_of(path):
     return stem
 
 
+def target(arg):
+    """A file argument: the path and the set of lines to draw from, None for all."""
+    name, _, spans = arg.partition(":")
+    lines = None
+    if spans:
+        lines = set()
+        for span in spans.split(","):
+            first, _, last = span.partition("-")
+            lines.update(range(int(first), int(last or first) + 1))
+    return ROOT / name, lines
+
+
 def candidates(files):
     out = []
-    for f in files:
+    for f, only in files:
         for n, text in enumerate(f.read_text().splitlines(), 1):
+            if only is not None and n not in only:
+                continue
             code = text.split("//")[0]
             if not code.strip() or code.strip().startswith(("`", "input", "output", "wire",
                                                             "reg", "localparam", "parameter")):
@@ -90,7 +105,7 @@ def main():
 
     rows = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(r.split("\t")[2], int(r.split("\t")[3])) for r in rows}
-    files = [ROOT / f for f in args.files]
+    files = [target(f) for f in args.files]
     pool = [c for c in candidates(files) if (c[0], c[1]) not in taken]
     keyed = {f"{c[0]}:{c[1]}": c for c in pool}
     order = shuf(sorted(keyed), args.seed)
