@@ -58,7 +58,7 @@ def make_copy(row, work):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for part in ("rtl", "dv"):
+    for part in ("rtl", "dv", "tools"):
         shutil.copytree(ROOT / part, copy / part,
                         ignore=shutil.ignore_patterns("__pycache__"))
     path = copy / row["file"]
