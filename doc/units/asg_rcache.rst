@@ -529,6 +529,37 @@ At width 1024 a 12-bit band fills the whole cache, and TOP-PRF-08 (1024 x 480,
 12-bit, radial, D = 32, no limit in the requirements) measured 7.818 cycles
 per pixel.
 
+A thrash job takes about 260 cycles per strip fill at the top level. The fill
+rate is bound by the eight read bursts that may be outstanding, which both
+cameras share, and not by the read credit. At 64 words each camera keeps four
+bursts of 16 beats in flight, and the two cameras together already hold all
+eight. We tried a credit of 128 words per camera with the tests of
+``make test-long``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Credit 64
+     - Credit 128
+   * - TOP-PRF-08, cycles per pixel
+     - 7.818
+     - 7.790
+   * - TOP-PRF-03 to 07, cycles per pixel
+     - 2.018 to 8.025
+     - unchanged to 0.01%
+   * - TOP-RCT-06, CNT_MISSES when its wait ran out (794 at the end)
+     - 550
+     - 553
+   * - TOP-ECC-19, CNT_MISSES when its wait ran out (794 at the end)
+     - 642
+     - 642
+   * - TOP-ECC-18, CNT_MISSES when its record poll ran out (794 at the end)
+     - 294
+     - 294
+
+The gain is below 0.4%, so the credit stays at 64 words.
+
 The bound checkers (``dv/sva/asg_rcache_sva.sv``) check the request, response,
 coordinate and pixel handshakes, the credit balance, the response last marker
 against the length of each request, the pixel markers against their own
