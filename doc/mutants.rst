@@ -4,17 +4,28 @@ Mutation check
 The mutation check measures whether the tests would notice a plausible
 one-line mistake in the RTL. Each mutant is a deliberate test bug: it is
 applied to a copy of the tree, never to the product, and the copy is thrown
-away after its run. The table ``dv/mutants/mutants.tsv`` holds 30 mutants,
-drawn once across the units by ``dv/mutants/draw.py``, about half of them in
-control logic. Each row names the file and line, the old text, the new text
-and the check that catches it. The table is not redrawn. A row leaves it only
-if it does not build or its line is gone, and later draws only add rows.
+away after its run. The table ``dv/mutants/mutants.tsv`` holds 34 mutants.
+The first 30 were drawn once across the units by ``dv/mutants/draw.py``,
+about half of them in control logic. M32 to M35 were drawn later on the lines
+of the cache mode of asg_rcache, two in control logic and two in the
+datapath, and the table was committed before they were run. Each row names
+the file and line, the old text, the new text and the check that catches it.
+The table is not redrawn. A row leaves it only if it does not build or its
+line is gone, and later draws only add rows.
+
+A file given to ``draw.py`` as ``file:first-last`` (spans separated by
+commas) is drawn from those lines only. The cache-mode draw used the seed
+``asg-mutants-2`` on ``asg_rcache_tap.v``, ``asg_rcache_tag.v``,
+``asg_rcache_fill.v`` and ``asg_rcache_quad.v`` whole, lines 135-145 and
+183-325 of ``asg_rcache.v`` and lines 101-104 and 129-133 of
+``asg_rcache_data.v``.
 
 Running
 -------
 
-``make test-mutants`` runs ``dv/mutants/run.py``, which copies ``rtl/`` and
-``dv/`` to ``build/mutants/<id>/``, applies the row and runs its check. A row
+``make test-mutants`` runs ``dv/mutants/run.py``, which copies ``rtl/``,
+``dv/`` and ``tools/`` to ``build/mutants/<id>/``, applies the row and runs
+its check. A row
 whose line has moved since the draw is found by its text. The check column
 takes four forms:
 
@@ -40,14 +51,21 @@ check, as is a row without a check. The last line of the run is
 ``run.py --find`` tries the unit testbench and then a fixed list of top-level
 tests on every row and writes the first that kills it into the table.
 
-With six rows at a time on eight cores, the 24 test rows take about two
-minutes. The M04 proof takes about five minutes, and the M07 proof is stopped
-by the 10-minute limit, so the whole run now takes 10 minutes.
+The copy must hold ``tools/``, because the unit runner reaches the simulator
+through the hook there. Until the copy included it, every ``unit:`` row
+failed at the hook and was counted as killed. All 26 unit rows were run again
+with the full copy, two at a time, in about two minutes, and each failed on
+a mismatch, an assertion or the watchdog of its testbench.
+
+With six rows at a time on eight cores, the 26 test rows take about two
+minutes. The M35 proof takes about 15 seconds and the M04 proof about five
+minutes, and the M07 and M34 proofs are stopped by the 10-minute limit, so the
+whole run now takes 10 minutes.
 
 Equivalence proofs
 ------------------
 
-Six mutants survived every test. On reading the RTL we found all six
+Eight mutants survived every test. On reading the RTL we found all eight
 equivalent, so no test can kill them. A proof runs eqy on the unit at its
 default parameters, with the original RTL in ``gold/`` and the mutated copy in
 ``gate/`` of the row's build folder. Submodules that the mutant does not touch
@@ -61,8 +79,12 @@ their inputs equal.
   and the run flag that guards its use are left unmatched, and the sby strategy
   with the PDR engine proves that the value is never read before ``job_start``
   loads it, over all later inputs, including further resets and clears.
+* M35 changes ``>`` to ``>=`` where the fill stage limits the last row of a
+  band to the image. The two forms differ only when the band ends on the last
+  image row, and both then give that row, so the SAT strategy proves every
+  register of ``asg_rcache_fill`` equal, in about 15 seconds.
 
-Two proofs are not finished, so their rows fail the run:
+Three proofs are not finished, so their rows fail the run:
 
 * M07 adds an iteration to the group read loop that writes past the end of
   ``ham_next``, which is dropped. Its proof on ``asg_cost_window`` did not end
@@ -72,10 +94,23 @@ Two proofs are not finished, so their rows fail the run:
   ``job_start`` before any pixel is taken. Its proof on ``asg_wr`` fails
   because eqy cuts the design at the output port ``s_out_ready``, so the
   pixel handshake inside the partition no longer depends on the run flag.
+* M34 runs the tag compare of the lookup stage over a fifth way, which is the
+  first way of the next set, or line 16 past the last set. A line only ever
+  holds a strip of its own set, so that way never hits, and line 16 does not
+  exist, so its read is undefined and a four-state simulator treats the
+  condition as false. The proof runs on ``asg_rcache_tag`` in a harness
+  (``dv/mutants/eqy/M34_tag.v``) that forms each set from its key, as the tap
+  stage does, and registers every output, to keep eqy from cutting the stage
+  at its output nets. Undefined bits are taken as 0, both sides start from
+  reset, and the valid bits and the three key bits that give the set are left
+  unmatched. Seventeen partitions were proved in about a minute, but PDR on
+  the partition that holds the allocation and the queue entry had not ended
+  after 15 minutes, so the row is listed in ``dv/known_issues.txt``.
 
 As a check that the set-up can fail, the M26 proof was also run with
 ``start_groups < 4``, which is not equivalent, and eqy failed on
-``slot_last_reg``.
+``slot_last_reg``. The M35 proof was run against a fill stage that compares
+``band_top + 6`` instead, and eqy failed on ``last_row_reg``.
 
 Two rows are waived, the most the requirements allow. Both are equivalent, but
 their proofs need an invariant over pipeline state that we did not complete:
@@ -217,3 +252,19 @@ Results
      - cost
      - data
      - killed by the ``asg_cost`` testbench
+   * - M32
+     - rcache
+     - data
+     - killed by the ``asg_rcache`` testbench
+   * - M33
+     - rcache
+     - control
+     - killed by the ``asg_rcache`` testbench
+   * - M34
+     - rcache
+     - data
+     - proof not finished (``dv/mutants/eqy/M34.eqy``), fails
+   * - M35
+     - rcache
+     - control
+     - proved equivalent (``dv/mutants/eqy/M35.eqy``)
