@@ -4,17 +4,28 @@ Mutation check
 The mutation check measures whether the tests would notice a plausible
 one-line mistake in the RTL. Each mutant is a deliberate test bug: it is
 applied to a copy of the tree, never to the product, and the copy is thrown
-away after its run. The table ``dv/mutants/mutants.tsv`` holds 30 mutants,
-drawn once across the units by ``dv/mutants/draw.py``, about half of them in
-control logic. Each row names the file and line, the old text, the new text
-and the check that catches it. The table is not redrawn. A row leaves it only
-if it does not build or its line is gone, and later draws only add rows.
+away after its run. The table ``dv/mutants/mutants.tsv`` holds 34 mutants.
+The first 30 were drawn once across the units by ``dv/mutants/draw.py``,
+about half of them in control logic. M32 to M35 were drawn later on the lines
+of the cache mode of asg_rcache, two in control logic and two in the
+datapath, and the table was committed before they were run. Each row names
+the file and line, the old text, the new text and the check that catches it.
+The table is not redrawn. A row leaves it only if it does not build or its
+line is gone, and later draws only add rows.
+
+A file given to ``draw.py`` as ``file:first-last`` (spans separated by
+commas) is drawn from those lines only. The cache-mode draw used the seed
+``asg-mutants-2`` on ``asg_rcache_tap.v``, ``asg_rcache_tag.v``,
+``asg_rcache_fill.v`` and ``asg_rcache_quad.v`` whole, lines 135-145 and
+183-325 of ``asg_rcache.v`` and lines 101-104 and 129-133 of
+``asg_rcache_data.v``.
 
 Running
 -------
 
-``make test-mutants`` runs ``dv/mutants/run.py``, which copies ``rtl/`` and
-``dv/`` to ``build/mutants/<id>/``, applies the row and runs its check. A row
+``make test-mutants`` runs ``dv/mutants/run.py``, which copies ``rtl/``,
+``dv/`` and ``tools/`` to ``build/mutants/<id>/``, applies the row and runs
+its check. A row
 whose line has moved since the draw is found by its text. The check column
 takes four forms:
 
@@ -42,19 +53,23 @@ check, as is a row without a check. The last line of the run is
 ``run.py --find`` tries the unit testbench and then a fixed list of top-level
 tests on every row and writes the first that kills it into the table.
 
-With six rows at a time on eight cores, the 24 test rows take about two
-minutes. The M04 proof takes about five minutes and the M07 proof four to five,
-so the proofs set the length of the run. A test row is stopped after 15
-minutes and a proof after 30. The longer proof limit is for loaded machines.
-With a load average of about 40 on the eight cores, M07 took six minutes and
-M04 took 17, past the earlier limit of 10.
+The copy must hold ``tools/``, because the unit runner reaches the simulator
+through the hook there. All 26 unit rows were run with the full copy, and
+each failed on a mismatch, an assertion or the watchdog of its testbench.
+
+With six rows at a time on eight cores, the 26 test rows take about two
+minutes. The M35 proof takes about 15 seconds, M17 about two minutes and M04
+and M07 about five minutes each, so the proofs set the length of the run. A
+test row is stopped after 15 minutes and a proof after 30. The longer proof
+limit is for loaded machines. With a load average of about 40 on the eight
+cores, M07 took six minutes and M04 took 17.
 
 Equivalence proofs
 ------------------
 
-Six mutants survived every test. On reading the RTL we found all six
-equivalent, so no test can kill them. Four are proved and two are waived.
-A proof runs eqy on the unit at its
+Eight mutants survived every test. On reading the RTL we found all eight
+equivalent, so no test can kill them. Five are proved, two are waived and the
+proof of one does not finish. A proof runs eqy on the unit at its
 default parameters, with the original RTL in ``gold/`` and the mutated copy in
 ``gate/`` of the row's build folder. Submodules that the mutant does not touch
 are the same on both sides, so they are kept as black boxes and eqy proves
@@ -82,6 +97,25 @@ their inputs equal.
   partition that reads it. The 16 burst queue entries, the only partitions
   that read the start beat, are pinned to PDR, so they are proved from reset
   in two-valued logic. The proof takes about two minutes.
+* M35 changes ``>`` to ``>=`` where the fill stage limits the last row of a
+  band to the image. The two forms differ only when the band ends on the last
+  image row, and both then give that row, so the SAT strategy proves every
+  register of ``asg_rcache_fill`` equal, in about 15 seconds.
+
+The proof of one row does not finish, so the row fails the run:
+
+* M34 runs the tag compare of the lookup stage over a fifth way, which is the
+  first way of the next set, or line 16 past the last set. A line only ever
+  holds a strip of its own set, so that way never hits, and line 16 does not
+  exist, so its read is undefined and a four-state simulator treats the
+  condition as false. The proof runs on ``asg_rcache_tag`` in a harness
+  (``dv/mutants/eqy/M34_tag.v``) that forms each set from its key, as the tap
+  stage does, and registers every output, to keep eqy from cutting the stage
+  at its output nets. Undefined bits are taken as 0, both sides start from
+  reset, and the valid bits and the three key bits that give the set are left
+  unmatched. Seventeen partitions were proved in about a minute, but PDR on
+  the partition that holds the allocation and the queue entry had not ended
+  after 15 minutes, so the row is listed in ``dv/known_issues.txt``.
 
 As a check that each set-up can fail, we ran it once on a pair that is not
 equivalent:
@@ -92,6 +126,8 @@ equivalent:
 * M17 with the ``job_start`` load of the start beat removed from both sides,
   so that the first burst of a job reads the reset value, where PDR found the
   burst queue entries not equivalent
+* M35 against a fill stage that compares ``band_top + 6`` instead, where eqy
+  failed on ``last_row_reg``
 
 Two rows are waived, the most the requirements allow. Both are equivalent, but
 their proofs need an invariant over pipeline state that we did not complete:
@@ -233,6 +269,22 @@ Results
      - cost
      - data
      - killed by the ``asg_cost`` testbench
+   * - M32
+     - rcache
+     - data
+     - killed by the ``asg_rcache`` testbench
+   * - M33
+     - rcache
+     - control
+     - killed by the ``asg_rcache`` testbench
+   * - M34
+     - rcache
+     - data
+     - proof not finished (``dv/mutants/eqy/M34.eqy``), fails
+   * - M35
+     - rcache
+     - control
+     - proved equivalent (``dv/mutants/eqy/M35.eqy``)
 
 Directed checker tests
 ----------------------
