@@ -3,7 +3,7 @@ set opt [dict create -G {} -lib {} -dont_use {}]
 foreach {key value} $argv {
   switch -- $key {
     -G - -lib - -dont_use {dict lappend opt $key $value}
-    -top - -out - -sdc - -f - -I - -threads - -lef {dict set opt $key $value}
+    -top - -out - -sdc - -f - -I - -threads - -lef - -stages {dict set opt $key $value}
     default {error "synth.tcl: unknown word $key"}
   }
 }
@@ -28,7 +28,11 @@ read_rtl {*}$rtl_words {*}$sources
 
 # BUILD
 read_sdc [dict get $opt -sdc]
-synthesize
+if {[dict exists $opt -stages]} {
+  synthesize -stages [dict get $opt -stages]
+} else {
+  synthesize
+}
 
 # REPORTS
 report_results > $out/results.txt
