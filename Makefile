@@ -1,6 +1,7 @@
 # Ansbach-SGM build, check and test entry points.
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 BUILD_DIR ?= build
 PYTHON    ?= python3

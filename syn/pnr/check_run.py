@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+"""Check the reports of layout runs and fail on anything unmet or missing."""
+
+import argparse
+import pathlib
+import re
+import sys
+
+CORNERS = ("slow", "fast")
+CHECKS = ("setup", "hold")
+PLATFORM = "ihp-sg13g2"
+
+SLACK_LINE = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)", re.M)
+END_LINE = re.compile(
+    r"^\S+(?:\s+\(\S+\))?\s+-?\d+\.\d+\s+-?\d+\.\d+\s+(-?\d+\.\d+)\s+\(VIOLATED\)", re.M
+)
+PATH_START = re.compile(r"^Startpoint: (\S+)", re.M)
+PATH_END = re.compile(r"^Endpoint: (\S+)", re.M)
+DRC_ITEM = re.compile(r"^\s*violation type:", re.M | re.I)
+
+# The gated clock outputs of asg_pwr carry clocks and have no output delay.
+CLOCK_PORTS = re.compile(r"^gclk_")
+
+
+def read(path):
+    try:
+        return path.read_text(errors="replace")
+    except OSError:
+        return None
+
+
+def read_number(path):
+    text = read(path)
+    if text is None or not text.strip().lstrip("-").isdigit():
+        return None
+    return int(text.strip())
+
+
+def check_timing(reports, corner, check, result, faults):
+    text = read(reports / f"6_signoff_{corner}_{check}.rpt")
+    key = f"{check}_{corner}"
+    if text is None:
+        faults.append(f"{check} report of corner {corner} missing")
+        return
+    worst = SLACK_LINE.search(text)
+    if worst is None:
+        faults.append(f"{check} report of corner {corner} holds no path")
+        return
+    slack = float(worst.group(1))
+    total = sum(float(s) for s in END_LINE.findall(text))
+    result[f"wns_{key}"] = f"{slack:.3f}"
+    result[f"tns_{key}"] = f"{total:.3f}"
+    if slack < 0 and total > slack + 0.0005:
+        faults.append(f"{check} endpoints of corner {corner} unreadable")
+    if slack < 0:
+        start = PATH_START.search(text)
+        end = PATH_END.search(text)
+        faults.append(
+            f"{check} at {corner}: {slack:.3f} ns from "
+            f"{start.group(1) if start else '?'} to {end.group(1) if end else '?'}"
+        )
+
+
+def check_run(run):
+    name = run.name
+    result = {"run": name}
+    faults = []
+
+    summary = read(run / "synth" / "summary.txt")
+    if summary is None:
+        faults.append("synthesis summary missing")
+    else:
+        cells = re.search(r"^cells (\d+)", summary, re.M)
+        result["cells"] = cells.group(1) if cells else "?"
+
+    flow_rc = read_number(run / "flow.rc")
+    if flow_rc != 0:
+        faults.append(f"layout flow ended with {flow_rc if flow_rc is not None else 'no status'}")
+
+    reports = run / "flow" / "reports" / PLATFORM / name / "base"
+
+    routing = read(reports / "6_signoff_routing.rpt")
+    if routing is None:
+        faults.append("routing report missing")
+    else:
+        fields = dict(re.findall(r"^(\w+) (\d+)$", routing, re.M))
+        if "open_nets" not in fields or int(fields.get("routed_nets", 0)) == 0:
+            faults.append("routing report unreadable")
+        else:
+            result["open_nets"] = fields["open_nets"]
+            if int(fields["open_nets"]) > 0:
+                faults.append(f"{fields['open_nets']} nets not routed")
+
+    drc = read(reports / "5_route_drc.rpt")
+    if drc is None:
+        faults.append("router DRC report missing")
+    else:
+        count = len(DRC_ITEM.findall(drc))
+        result["drc"] = str(count)
+        if count > 0:
+            faults.append(f"{count} router DRC violations")
+
+    ports = read(reports / "6_signoff_ports.rpt")
+    if ports is None:
+        faults.append("port delay report missing")
+    else:
+        bare = [
+            word
+            for line in ports.splitlines()
+            for word in line.split()
+            if line.startswith(" ") and not CLOCK_PORTS.match(word)
+        ]
+        if bare:
+            faults.append(f"ports without delay: {' '.join(bare[:8])}")
+
+    for corner in CORNERS:
+        for check in CHECKS:
+            check_timing(reports, corner, check, result, faults)
+
+    equivalence = read_number(run / "eq" / "equivalence.rc")
+    result["equivalence"] = {None: "not run", 0: "equal"}.get(equivalence, f"exit {equivalence}")
+    if equivalence != 0:
+        faults.append(f"equivalence {result['equivalence']}")
+
+    run_time = read_number(run / "run_time_s")
+    result["run_time_s"] = str(run_time) if run_time is not None else "?"
+    result["status"] = "pass" if not faults else "FAIL"
+
+    lines = [f"{key} {value}" for key, value in result.items()]
+    lines += [f"fault {fault}" for fault in faults]
+    (run / "result.txt").write_text("\n".join(lines) + "\n")
+    return result, faults
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("runs", nargs="+", type=pathlib.Path, help="run folders")
+    parser.add_argument("--table", action="store_true", help="print one row for each run")
+    args = parser.parse_args()
+
+    columns = ["run", "cells", "open_nets", "drc"]
+    columns += [f"{w}_{c}_{k}" for c in CHECKS for k in CORNERS for w in ("wns", "tns")]
+    columns += ["equivalence", "run_time_s", "status"]
+
+    failed = False
+    rows = []
+    for run in args.runs:
+        result, faults = check_run(run)
+        failed |= bool(faults)
+        rows.append([result.get(column, "-") for column in columns])
+        if not args.table:
+            for column in columns:
+                print(f"{column:20s} {result.get(column, '-')}")
+        for fault in faults:
+            print(f"{run.name}: {fault}")
+
+    if args.table:
+        print("\t".join(columns))
+        for row in rows:
+            print("\t".join(row))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
