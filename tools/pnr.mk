@@ -18,26 +18,32 @@ pnr_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(PNR_RUNS))))
 pnr_value = $(call pnr_field,$(1),$(if $(filter MAX_WIDTH,$(2)),3,$(if $(filter MAX_DISP,$(2)),4,5)))
 pnr_parameters = $(foreach p,$(SYNTH_PARAMETERS),$(if $(shell grep -lE '\<parameter +$(p)\>' rtl/$(call pnr_field,$(1),2).v 2>/dev/null),-G $(p)=$(call pnr_value,$(1),$(p))))
 
-# $(1) run name, $(2) run folder. The SRAM macros are compared at their pins.
-define pnr_job
-	@{ echo "input_paths:"; \
-	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	   echo "verilog_design1_top: '$(call pnr_field,$(1),2)'"; \
-	   echo "verilog_design2_top: '$(call pnr_field,$(1),2)'"; \
-	   libraries="'$(SYNTH_CELL_LIB)'"; \
-	   for macro in $$(grep -ohE '\<RM_IHPSG13_[0-9A-Za-z_]+' $(2)/synth/netlist.v | sort -u); do \
-	     libraries="$$libraries, '$(SG13G2_SRAM_DIR)/lib/$${macro}_$(SYNTH_PVT_$(SYNTH_CORNER)).lib'"; \
-	   done; \
-	   echo "liberty_files: [$$libraries]"; \
-	   echo "mode: replace"; \
-	   echo "golden_x: free"; \
-	   echo "coarse_cells: true"; \
-	   echo "clock: ['clk']"; \
-	   echo "hints: ['in/stages']"; \
-	   echo "budget_wall_s: $(EQCHECK_WALL)"; \
-	   echo "report_json: 'report.json'"; \
-	 } > $(2)/eq/job.yaml
+# EQUIVALENCE
+# Two proofs in mode replace, chained: the RTL against the netlist of synthesis,
+# guided by its stages, then that netlist against the routed one. The direct
+# proof of the RTL against the routed netlist took 24 minutes on
+# asg_cost_window, whose clock gates the tree synthesis copies, and the two
+# steps four. The SRAM macros are compared at their pins.
+# $(1) run name, $(2) run folder
+define pnr_prove
+	@rm -f $(2)/eq/*.rc $(2)/eq/in/net.v $(2)/eq/in/routed.v
+	@date +%s > $(2)/eq/start_time
+	@cp $(2)/synth/netlist.v $(2)/eq/in/net.v
+	@libraries="'$(SYNTH_CELL_LIB)'"; \
+	for macro in $$(grep -ohE '\<RM_IHPSG13_[0-9A-Za-z_]+' $(2)/synth/netlist.v | sort -u); do \
+	  libraries="$$libraries, '$(SG13G2_SRAM_DIR)/lib/$${macro}_$(SYNTH_PVT_$(SYNTH_CORNER)).lib'"; \
+	done; \
+	common="verilog_design1_top: '$(call pnr_field,$(1),2)'\nverilog_design2_top: '$(call pnr_field,$(1),2)'"; \
+	common="$$common\nliberty_files: [$$libraries]\nmode: replace\nclock: ['clk']\nbudget_wall_s: $(EQCHECK_WALL)"; \
+	printf "input_paths:\n  - ['in/ref.v', 'in/ref.v.boxes']\n  - ['in/net.v', 'in/ref.v.boxes']\n$$common\n" > $(2)/eq/netlist.yaml; \
+	printf "golden_x: free\ncoarse_cells: true\nhints: ['in/stages']\nreport_json: 'netlist.json'\n" >> $(2)/eq/netlist.yaml; \
+	printf "input_paths:\n  - ['in/net.v']\n  - ['in/routed.v']\n$$common\nreport_json: 'layout.json'\n" > $(2)/eq/layout.yaml
+	@cd $(2)/eq && $(EQCHECK) --config netlist.yaml > netlist.log 2>&1; echo $$? > netlist.rc
+	@if [ -f $(2)/flow/results/ihp-sg13g2/$(1)/base/6_final.v ]; then \
+	   cp $(2)/flow/results/ihp-sg13g2/$(1)/base/6_final.v $(2)/eq/in/routed.v; \
+	   cd $(2)/eq && $(EQCHECK) --config layout.yaml > layout.log 2>&1; echo $$? > layout.rc; \
+	 fi
+	@echo $$(( $$(date +%s) - $$(cat $(2)/eq/start_time) )) > $(2)/eq/run_time_s
 endef
 
 .PHONY: pnr pnr-unit pnr-unit-usage pnr-check-tools
@@ -76,11 +82,12 @@ pnr-run-%: pnr-check-tools
 	   WORK_HOME=$(abspath $(PNR_OUT)/$*/flow) PNR_TOP=$(call pnr_field,$*,2) PNR_NAME=$* \
 	   PNR_NETLIST=$(abspath $(PNR_OUT)/$*/synth/netlist.v) NUM_CORES=$(PNR_CORES) finish \
 	   > $(PNR_OUT)/$*/flow.log 2>&1; echo $$? > $(PNR_OUT)/$*/flow.rc
-	$(call pnr_job,$*,$(PNR_OUT)/$*)
-	@if [ -f $(PNR_OUT)/$*/flow/results/ihp-sg13g2/$*/base/6_final.v ]; then \
-	   cp $(PNR_OUT)/$*/flow/results/ihp-sg13g2/$*/base/6_final.v $(PNR_OUT)/$*/eq/in/net.v; \
-	   cd $(PNR_OUT)/$*/eq && $(EQCHECK) --config job.yaml > equivalence.log 2>&1; \
-	   echo $$? > equivalence.rc; \
-	 fi
 	@echo $$(( $$(date +%s) - $$(cat $(PNR_OUT)/$*/start_time) )) > $(PNR_OUT)/$*/run_time_s
+	$(call pnr_prove,$*,$(PNR_OUT)/$*)
+	@$(PYTHON) syn/pnr/check_run.py $(PNR_OUT)/$*
+
+# The proofs and the check alone, on a run that has been laid out
+pnr-prove-%: pnr-check-tools
+	@test -f $(PNR_OUT)/$*/eq/in/ref.v || { echo "layout: run $* has not been laid out"; exit 1; }
+	$(call pnr_prove,$*,$(PNR_OUT)/$*)
 	@$(PYTHON) syn/pnr/check_run.py $(PNR_OUT)/$*
