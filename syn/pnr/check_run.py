@@ -117,13 +117,19 @@ def check_run(run):
         for check in CHECKS:
             check_timing(reports, corner, check, result, faults)
 
-    equivalence = read_number(run / "eq" / "equivalence.rc")
-    result["equivalence"] = {None: "not run", 0: "equal"}.get(equivalence, f"exit {equivalence}")
-    if equivalence != 0:
-        faults.append(f"equivalence {result['equivalence']}")
+    # The RTL against the synthesized netlist, and that against the routed one
+    verdicts = []
+    for step in ("netlist", "layout"):
+        status = read_number(run / "eq" / f"{step}.rc")
+        verdict = {None: "not run", 0: "equal"}.get(status, f"exit {status}")
+        verdicts.append(verdict)
+        if status != 0:
+            faults.append(f"equivalence of the {step}: {verdict}")
+    result["equivalence"] = "equal" if verdicts == ["equal", "equal"] else "/".join(verdicts)
 
-    run_time = read_number(run / "run_time_s")
-    result["run_time_s"] = str(run_time) if run_time is not None else "?"
+    for column, path in (("run_time_s", run / "run_time_s"), ("proof_time_s", run / "eq" / "run_time_s")):
+        seconds = read_number(path)
+        result[column] = str(seconds) if seconds is not None else "?"
     result["status"] = "pass" if not faults else "FAIL"
 
     lines = [f"{key} {value}" for key, value in result.items()]
@@ -140,7 +146,7 @@ def main():
 
     columns = ["run", "cells", "open_nets", "drc"]
     columns += [f"{w}_{c}_{k}" for c in CHECKS for k in CORNERS for w in ("wns", "tns")]
-    columns += ["equivalence", "run_time_s", "status"]
+    columns += ["equivalence", "run_time_s", "proof_time_s", "status"]
 
     failed = False
     rows = []
