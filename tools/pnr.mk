@@ -10,6 +10,7 @@ PNR_CORES    ?= 3
 PNR_JOBS     ?= 2
 PNR_EXE       = $(shell command -v $(PNR))
 EQCHECK_WALL ?= 1800
+PNR_RESET_CYCLES = 8
 
 PNR_RUN_NAMES = $(foreach r,$(PNR_RUNS),$(firstword $(subst :, ,$(r))))
 
@@ -23,7 +24,9 @@ pnr_parameters = $(foreach p,$(SYNTH_PARAMETERS),$(if $(shell grep -lE '\<parame
 # guided by its stages, then that netlist against the routed one. The direct
 # proof of the RTL against the routed netlist took 24 minutes on
 # asg_cost_window, whose clock gates the tree synthesis copies, and the two
-# steps four. The SRAM macros are compared at their pins.
+# steps four. The SRAM macros are compared at their pins. Synthesis chooses
+# power-up values for registers that 8 clocks of reset do not set, so the first
+# step holds rst_n low for as long; without it asg_cost had no answer.
 # $(1) run name, $(2) run folder
 define pnr_prove
 	@rm -f $(2)/eq/*.rc $(2)/eq/in/net.v $(2)/eq/in/routed.v
@@ -37,6 +40,9 @@ define pnr_prove
 	common="$$common\nliberty_files: [$$libraries]\nmode: replace\nclock: ['clk']\nbudget_wall_s: $(EQCHECK_WALL)"; \
 	printf "input_paths:\n  - ['in/ref.v', 'in/ref.v.boxes']\n  - ['in/net.v', 'in/ref.v.boxes']\n$$common\n" > $(2)/eq/netlist.yaml; \
 	printf "golden_x: free\ncoarse_cells: true\nhints: ['in/stages']\nreport_json: 'netlist.json'\n" >> $(2)/eq/netlist.yaml; \
+	if grep -qE '^ *input rst_n;' $(2)/synth/netlist.v; then \
+	  printf "reset: {rst_n: 0}\nreset_cycles: $(PNR_RESET_CYCLES)\n" >> $(2)/eq/netlist.yaml; \
+	fi; \
 	printf "input_paths:\n  - ['in/net.v']\n  - ['in/routed.v']\n$$common\nreport_json: 'layout.json'\n" > $(2)/eq/layout.yaml
 	@cd $(2)/eq && $(EQCHECK) --config netlist.yaml > netlist.log 2>&1; echo $$? > netlist.rc
 	@if [ -f $(2)/flow/results/ihp-sg13g2/$(1)/base/6_final.v ]; then \
