@@ -2,6 +2,7 @@
 include tools/tools.mk
 include tools/synth.mk
 include syn/power/power.mk
+include tools/pnr.mk
 
 BUILD_DIR ?= build
 PYTHON    ?= python3
