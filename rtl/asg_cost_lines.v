@@ -68,8 +68,15 @@ module asg_cost_lines #(
   reg               tail_reg;
   reg               tail_last_reg;
   reg  [   G_W-1:0] krow_reg;
+  reg  [   Y_W-1:0] yin_next;
+  reg               tail_next;
+  reg               in_row_reg;
+  reg  [  ROWS-1:0] clamp_reg;  // row above the last input row
+  reg  [  ROWS-1:0] read_window_reg;
 
   wire              in_row;
+  wire              row_end;
+  wire [  ROWS-1:0] clamp_next;
   wire              compute;
   wire              emit;
   wire              need_slot;
@@ -89,7 +96,9 @@ module asg_cost_lines #(
   localparam [X_W-1:0] X_TWO = 2;
   localparam [Y_W-1:0] Y_TWO = 2;
 
-  assign in_row = (yin_reg <= height_m1) && !tail_reg;
+  // The row flags come from registers loaded with the next row, so the ready
+  // outputs do not depend on height_m1 through a compare.
+  assign in_row = in_row_reg;
   assign compute = (yin_reg >= Y_TWO) && !tail_reg;
   assign emit      = tail_reg || ((yin_reg >= Y_TWO) && (col_reg >= X_TWO)) ||
       ((yin_reg > Y_TWO) && (col_reg < X_TWO));
@@ -108,18 +117,22 @@ module asg_cost_lines #(
       localparam [Y_W-1:0] BACK = ROWS - 1 - v;
       localparam integer DISTANCE = (v >= 2) ? v - 2 : 2 - v;
       localparam [1:0] DIST = DISTANCE[1:0];
-      wire [Y_W-1:0] above;
+      wire [    1:0] above_line;
+      wire [Y_W-1:0] above_next;
       if (v == ROWS - 1) begin : g_newest
-        assign above = yin_reg;
+        assign above_line = yin_reg[1:0];
+        assign above_next = yin_next;
       end else begin : g_older
-        assign above = (yin_reg < BACK) ? {Y_W{1'b0}} : (yin_reg - BACK);
+        assign above_line = (yin_reg < BACK) ? 2'd0 : (yin_reg[1:0] - BACK[1:0]);
+        assign above_next = (yin_next < BACK) ? {Y_W{1'b0}} : (yin_next - BACK);
       end
       if (v == 2) begin : g_centre
         assign in_window[v] = 1'b1;
       end else begin : g_outer
         assign in_window[v] = (DIST <= radius);
       end
-      assign line_of_row[2*v+:2] = (above > height_m1) ? height_m1[1:0] : above[1:0];
+      assign clamp_next[v]       = (above_next > height_m1);
+      assign line_of_row[2*v+:2] = clamp_reg[v] ? height_m1[1:0] : above_line;
       assign live_row[v]         = in_row && (v == ROWS - 1);
     end
   endgenerate
@@ -128,7 +141,7 @@ module asg_cost_lines #(
   always @(*) begin
     read_line = {LINES{1'b0}};
     for (w = 0; w < ROWS; w = w + 1) begin
-      if (compute && in_window[w] && !live_row[w]) begin
+      if (compute && read_window_reg[w] && !live_row[w]) begin
         read_line[line_of_row[2*w+:2]] = 1'b1;
       end
     end
@@ -174,20 +187,53 @@ module asg_cost_lines #(
   assign s_dl_ready = slot_ok && in_row && s_dr_valid;
   assign s_dr_ready = slot_ok && in_row && s_dl_valid;
 
+  // ROW COUNT
+  assign row_end    = fire && !tail_reg && (col_reg == width_m1);
+
+  always @(*) begin
+    yin_next  = yin_reg;
+    tail_next = tail_reg;
+    if (job_start) begin
+      yin_next  = {Y_W{1'b0}};
+      tail_next = 1'b0;
+    end else if (row_end) begin
+      if (yin_reg == height_m1 + Y_TWO) begin
+        tail_next = 1'b1;
+      end else begin
+        yin_next = yin_reg + 1'b1;
+      end
+    end
+  end
+
+  // The read decode takes the window rows from a register that lags radius by
+  // a cycle. Compute is low for the first two rows of a job, so the lag never
+  // reaches a read.
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      yin_reg         <= {Y_W{1'b0}};
+      tail_reg        <= 1'b0;
+      in_row_reg      <= 1'b1;
+      clamp_reg       <= {ROWS{1'b0}};
+      read_window_reg <= {ROWS{1'b0}};
+    end else begin
+      yin_reg         <= yin_next;
+      tail_reg        <= tail_next;
+      in_row_reg      <= (yin_next <= height_m1) && !tail_next;
+      clamp_reg       <= clamp_next;
+      read_window_reg <= in_window;
+    end
+  end
+
   // SEQUENCER STATE
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
       run_reg       <= 1'b0;
-      yin_reg       <= {Y_W{1'b0}};
       col_reg       <= {X_W{1'b0}};
-      tail_reg      <= 1'b0;
       tail_last_reg <= 1'b0;
       krow_reg      <= {G_W{1'b0}};
     end else if (job_start) begin
       run_reg       <= 1'b1;
-      yin_reg       <= {Y_W{1'b0}};
       col_reg       <= {X_W{1'b0}};
-      tail_reg      <= 1'b0;
       tail_last_reg <= 1'b0;
       krow_reg      <= {G_W{1'b0}};
     end else if (fire) begin
@@ -199,11 +245,6 @@ module asg_cost_lines #(
       end else if (col_reg == width_m1) begin
         col_reg  <= {X_W{1'b0}};
         krow_reg <= {G_W{1'b0}};
-        if (yin_reg == height_m1 + Y_TWO) begin
-          tail_reg <= 1'b1;
-        end else begin
-          yin_reg <= yin_reg + 1'b1;
-        end
       end else begin
         col_reg <= col_reg + 1'b1;
         if (col_reg[LANES_LOG2-1:0] == {LANES_LOG2{1'b1}}) begin
