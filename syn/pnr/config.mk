@@ -39,8 +39,11 @@ export POST_GLOBAL_PLACE_TCL = $(PNR_HOME)/reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff.tcl
 
 # REPAIR
+# The flow repairs hold for the last time on global-route parasitics, and the
+# routed wires took up to 0.28 ns of hold slack from a line macro data pin, so
+# the margin is set above that.
 export TNS_END_PERCENT   = 100
-export HOLD_SLACK_MARGIN = 0.2
+export HOLD_SLACK_MARGIN = 0.4
 
 # FINISH
 # Fill cells alone, because the decap cells break rule M1.b.
