@@ -70,13 +70,18 @@ module asg_cost_lines #(
   reg  [   G_W-1:0] krow_reg;
   reg  [   Y_W-1:0] yin_next;
   reg               tail_next;
+  reg               in_row_next;
+  reg  [  ROWS-1:0] clamp_next;
   reg               in_row_reg;
   reg  [  ROWS-1:0] clamp_reg;  // row above the last input row
   reg  [  ROWS-1:0] read_window_reg;
 
   wire              in_row;
   wire              row_end;
-  wire [  ROWS-1:0] clamp_next;
+  wire              last_row;
+  wire [   Y_W-1:0] yin_step;
+  wire              step_in_row;
+  wire [  ROWS-1:0] step_clamp;
   wire              compute;
   wire              emit;
   wire              need_slot;
@@ -118,20 +123,20 @@ module asg_cost_lines #(
       localparam integer DISTANCE = (v >= 2) ? v - 2 : 2 - v;
       localparam [1:0] DIST = DISTANCE[1:0];
       wire [    1:0] above_line;
-      wire [Y_W-1:0] above_next;
+      wire [Y_W-1:0] above_step;
       if (v == ROWS - 1) begin : g_newest
         assign above_line = yin_reg[1:0];
-        assign above_next = yin_next;
+        assign above_step = yin_step;
       end else begin : g_older
         assign above_line = (yin_reg < BACK) ? 2'd0 : (yin_reg[1:0] - BACK[1:0]);
-        assign above_next = (yin_next < BACK) ? {Y_W{1'b0}} : (yin_next - BACK);
+        assign above_step = (yin_step < BACK) ? {Y_W{1'b0}} : (yin_step - BACK);
       end
       if (v == 2) begin : g_centre
         assign in_window[v] = 1'b1;
       end else begin : g_outer
         assign in_window[v] = (DIST <= radius);
       end
-      assign clamp_next[v]       = (above_next > height_m1);
+      assign step_clamp[v]       = (above_step > height_m1);
       assign line_of_row[2*v+:2] = clamp_reg[v] ? height_m1[1:0] : above_line;
       assign live_row[v]         = in_row && (v == ROWS - 1);
     end
@@ -182,25 +187,38 @@ module asg_cost_lines #(
     end
   endgenerate
 
-  assign slot_ok    = run_reg && (!need_slot || credit_ok) && !conflict;
-  assign fire       = slot_ok && (!in_row || (s_dl_valid && s_dr_valid));
-  assign s_dl_ready = slot_ok && in_row && s_dr_valid;
-  assign s_dr_ready = slot_ok && in_row && s_dl_valid;
+  assign slot_ok     = run_reg && (!need_slot || credit_ok) && !conflict;
+  assign fire        = slot_ok && (!in_row || (s_dl_valid && s_dr_valid));
+  assign s_dl_ready  = slot_ok && in_row && s_dr_valid;
+  assign s_dr_ready  = slot_ok && in_row && s_dl_valid;
 
   // ROW COUNT
-  assign row_end    = fire && !tail_reg && (col_reg == width_m1);
+  assign row_end     = fire && !tail_reg && (col_reg == width_m1);
 
+  assign last_row    = (yin_reg == height_m1 + Y_TWO);
+  assign yin_step    = yin_reg + 1'b1;
+  assign step_in_row = (yin_step <= height_m1);
+
+  // The compares for the next row are made beside the row-end decision, not
+  // after it, because both start at height_m1 and the chain missed setup.
   always @(*) begin
-    yin_next  = yin_reg;
-    tail_next = tail_reg;
+    yin_next    = yin_reg;
+    tail_next   = tail_reg;
+    in_row_next = in_row_reg;
+    clamp_next  = clamp_reg;
     if (job_start) begin
-      yin_next  = {Y_W{1'b0}};
-      tail_next = 1'b0;
+      yin_next    = {Y_W{1'b0}};
+      tail_next   = 1'b0;
+      in_row_next = 1'b1;
+      clamp_next  = {ROWS{1'b0}};
     end else if (row_end) begin
-      if (yin_reg == height_m1 + Y_TWO) begin
-        tail_next = 1'b1;
+      if (last_row) begin
+        tail_next   = 1'b1;
+        in_row_next = 1'b0;
       end else begin
-        yin_next = yin_reg + 1'b1;
+        yin_next    = yin_step;
+        in_row_next = step_in_row;
+        clamp_next  = step_clamp;
       end
     end
   end
@@ -218,7 +236,7 @@ module asg_cost_lines #(
     end else begin
       yin_reg         <= yin_next;
       tail_reg        <= tail_next;
-      in_row_reg      <= (yin_next <= height_m1) && !tail_next;
+      in_row_reg      <= in_row_next;
       clamp_reg       <= clamp_next;
       read_window_reg <= in_window;
     end
