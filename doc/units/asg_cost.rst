@@ -92,6 +92,12 @@ line reads are still in flight. Slots with no output skip the FIFO and run at
 one per cycle. Every other slot becomes a FIFO entry two cycles after its line
 reads, and the group pipeline takes G cycles per entry.
 
+The row flags of the sequencer (whether the slot consumes input, and which
+window rows lie past the last row) are registers loaded from the next row
+count, so the ready outputs depend on ``height_m1`` only through a register.
+The read decode takes its window rows from ``radius`` a cycle late. No slot of
+the first two rows of a job reads a line, so the delay never reaches a read.
+
 Descriptor lines
 ----------------
 
