@@ -11,6 +11,7 @@ rtl/asg_ram_2p.v
 rtl/asg_clock_gate.v
 rtl/asg_pwr.v
 rtl/asg_regs_queue.v
+rtl/asg_regs_count.v
 rtl/asg_regs_check.v
 rtl/asg_regs_job.v
 rtl/asg_regs.v

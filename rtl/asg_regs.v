@@ -640,12 +640,94 @@ module asg_regs #(
 
   // EVENT COUNTERS
   // CLEAR_COUNTERS wins, an increment in the same cycle is lost
-  wire    [1:0] bus_errors = {1'b0, rd_bus_err} + {1'b0, wr_bus_err};
-  wire    [1:0] prot_errors = {1'b0, rd_prot_err} + {1'b0, wr_prot_err};
-  wire    [1:0] misses = {1'b0, cache_miss_l} + {1'b0, cache_miss_r};
-  wire          record_done = record_push && (record_status == `ASG_JOB_DONE);
-  wire          record_aborted = record_push && (record_status == `ASG_JOB_ABORTED);
-  integer       class_number;
+  wire    [           1:0] bus_errors = {1'b0, rd_bus_err} + {1'b0, wr_bus_err};
+  wire    [           1:0] prot_errors = {1'b0, rd_prot_err} + {1'b0, wr_prot_err};
+  wire    [           1:0] misses = {1'b0, cache_miss_l} + {1'b0, cache_miss_r};
+  wire                     record_done = record_push && (record_status == `ASG_JOB_DONE);
+  wire                     record_aborted = record_push && (record_status == `ASG_JOB_ABORTED);
+  wire    [          31:0] cnt_done_next;
+  wire    [          31:0] cnt_aborted_next;
+  wire    [          31:0] cnt_bus_err_next;
+  wire    [          31:0] cnt_prot_err_next;
+  wire    [          31:0] cnt_misses_next;
+  wire    [CLASSES*32-1:0] ecc_corr_next;
+  wire    [CLASSES*32-1:0] ecc_uncorr_next;
+  integer                  class_number;
+
+  asg_regs_count #(
+      .INC_W(1)
+  ) u_count_done (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .count     (cnt_done_reg),
+      .increment (record_done),
+      .count_next(cnt_done_next)
+  );
+
+  asg_regs_count #(
+      .INC_W(1)
+  ) u_count_aborted (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .count     (cnt_aborted_reg),
+      .increment (record_aborted),
+      .count_next(cnt_aborted_next)
+  );
+
+  asg_regs_count #(
+      .INC_W(2)
+  ) u_count_bus_err (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .count     (cnt_bus_err_reg),
+      .increment (bus_errors),
+      .count_next(cnt_bus_err_next)
+  );
+
+  asg_regs_count #(
+      .INC_W(2)
+  ) u_count_prot_err (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .count     (cnt_prot_err_reg),
+      .increment (prot_errors),
+      .count_next(cnt_prot_err_next)
+  );
+
+  asg_regs_count #(
+      .INC_W(2)
+  ) u_count_misses (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .count     (cnt_misses_reg),
+      .increment (misses),
+      .count_next(cnt_misses_next)
+  );
+
+  genvar class_count;
+  generate
+    for (class_count = 0; class_count < CLASSES; class_count = class_count + 1) begin : g_ecc
+      asg_regs_count #(
+          .INC_W(INC_W)
+      ) u_count_corr (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .count     (ecc_corr_reg[class_count]),
+          .increment (ecc_corr_inc[class_count*INC_W+:INC_W]),
+          .count_next(ecc_corr_next[class_count*32+:32])
+      );
+
+      asg_regs_count #(
+          .INC_W(INC_W)
+      ) u_count_uncorr (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .count     (ecc_uncorr_reg[class_count]),
+          .increment (ecc_uncorr_inc[class_count*INC_W+:INC_W]),
+          .count_next(ecc_uncorr_next[class_count*32+:32])
+      );
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n || cmd_clear_counters) begin
@@ -660,19 +742,17 @@ module asg_regs #(
         ecc_uncorr_reg[class_number] <= 32'd0;
       end
     end else begin
-      cnt_done_reg     <= cnt_done_reg + {31'd0, record_done};
-      cnt_aborted_reg  <= cnt_aborted_reg + {31'd0, record_aborted};
-      cnt_bus_err_reg  <= cnt_bus_err_reg + {30'd0, bus_errors};
-      cnt_prot_err_reg <= cnt_prot_err_reg + {30'd0, prot_errors};
-      cnt_misses_reg   <= cnt_misses_reg + {30'd0, misses};
+      cnt_done_reg     <= cnt_done_next;
+      cnt_aborted_reg  <= cnt_aborted_next;
+      cnt_bus_err_reg  <= cnt_bus_err_next;
+      cnt_prot_err_reg <= cnt_prot_err_next;
+      cnt_misses_reg   <= cnt_misses_next;
       if (cycles_update) begin
         cnt_cycles_reg <= cycles_value;
       end
       for (class_number = 0; class_number < CLASSES; class_number = class_number + 1) begin
-        ecc_corr_reg[class_number] <= ecc_corr_reg[class_number] +
-            {{(32 - INC_W) {1'b0}}, ecc_corr_inc[class_number*INC_W+:INC_W]};
-        ecc_uncorr_reg[class_number] <= ecc_uncorr_reg[class_number] +
-            {{(32 - INC_W) {1'b0}}, ecc_uncorr_inc[class_number*INC_W+:INC_W]};
+        ecc_corr_reg[class_number]   <= ecc_corr_next[class_number*32+:32];
+        ecc_uncorr_reg[class_number] <= ecc_uncorr_next[class_number*32+:32];
       end
     end
   end

@@ -10,8 +10,8 @@ and the event counters. It runs on the free clock.
 The unit is split into ``asg_regs`` (APB decode, registers, submit,
 interrupt, counters), ``asg_regs_check`` (descriptor rules),
 ``asg_regs_queue`` (register FIFO used for the job queue and for the
-completion records) and ``asg_regs_job`` (job sequencer, abort, drain timeout
-and halt).
+completion records), ``asg_regs_count`` (next value of an event counter) and
+``asg_regs_job`` (job sequencer, abort, drain timeout and halt).
 
 APB access
 ----------
@@ -155,6 +155,16 @@ Counters
 CNT_CYCLES therefore counts from the ``job_start`` cycle to the cycle before
 ``job_clear``, and a job aborted in LOAD records 0. CLEAR_COUNTERS zeroes
 every counter, and an increment or load in the same cycle is lost.
+
+A counter shows every increment from the next cycle, as a plain adder would.
+To keep the 32-bit carry chain off the clock, only the low byte adds the
+increment. Each upper byte keeps its own value plus one and its all-ones flag
+in registers, taken from the count one cycle earlier, and a carry out of the
+low byte only selects them. A stale copy is never selected, because an
+increment narrower than a byte cannot make the low byte carry in two cycles
+in a row. The formal harness ``dv/formal/regs_count.sv`` proves the counter
+equal to a plain 32-bit adder for each increment width used (1, 2 and 5
+bits), across resets and clears.
 
 Assertions
 ----------

@@ -59,81 +59,66 @@ the streams between them and their RAMs. Software uses `sw/asg_regs.h`.
 make lint          # Verilator -Wall and slang on every build
 make elab          # synthesis read of the whole design: no latch, loop or bad net
 make test          # model checks, unit testbenches, top-level tests and mutants
-make test-long     # 640x480 throughput and accuracy runs
-make coverage      # line and branch coverage in Verilator
+make test-long     # 640x480 throughput and accuracy runs, with and without rectification
+make coverage      # line, branch and cover point coverage in Verilator
 make formal        # SymbiYosys proofs at the proof build
 make synth         # synthesis and timing at the slow corner (synth-unit UNIT=...)
+make pnr           # layout of every unit at the layout build (pnr-unit UNIT=...)
+make power         # gate-level power at the typical corner, power build
+make netlist-test  # a bit-exact job on the synthesized netlist, started from X
 ```
 
 The tools behind these targets, their versions and options are listed in
 `tools/README.rst`. `.ci/run` installs what the checks need and runs lint,
-elab and test.
+elab, test (with the mutants), coverage and formal. Layout, power and the
+netlist run are release gates outside CI.
 
 ## Measured results
 
-Each figure names the make target that measured it. Throughput and accuracy
-runs use the memory model at 100-cycle read latency with 25% random
-back-pressure (throughput) or at 40 to 200 cycles (accuracy).
+Each figure names the make target that measured it. Throughput runs use the
+memory model at a fixed 100-cycle read latency with 25% random back-pressure,
+and accuracy runs use 40 to 200 cycles. Throughput with rectification is the
+requirement. The bypass figures are given for comparison only.
 
 | Figure | Requirement | Result | Make target |
 |---|---|---|---|
-| outputs bit-exact against the model, widths 64, 65, 333, 1024, D = 32 and 128, 8 and 12 bits, windows 1, 3, 5 | exact | exact (TOP-BYP, TOP-PIX, TOP-WIN, TOP-BLD) | `make test` |
-| cycles per pixel, 640x480, D = 128, 16 lanes, no rectify | at most 8.5 | 8.014 (TOP-PRF-01) | `make test-long` |
-| cycles per pixel, 640x480, D = 32, 16 lanes, no rectify | at most 2.3 | 2.014 (TOP-PRF-02) | `make test-long` |
+| outputs bit-exact against the model: widths 64, 65, 333, 512, 1024, D = 32 and 128, 8 and 12 bits, windows 1, 3, 5, identity, radial, out-of-image and thrashing grids | exact | exact (TOP-BYP, PIX, WIN, BLD, RCT) | `make test` |
+| cycles per pixel, 640x480, 16 lanes, rectified, D = 128: radial 8-bit, identity 12-bit | at most 8.5 | 8.025, 8.023 (TOP-PRF-04, 07) | `make test-long` |
+| cycles per pixel, 640x480, 16 lanes, rectified, D = 32: identity 8-bit, identity 12-bit, radial 8-bit | at most 2.3 | 2.018, 2.023, 2.025 (TOP-PRF-05, 03, 06) | `make test-long` |
+| cycles per pixel, 640x480, 16 lanes, bypass, D = 128 and 32 (comparison) | none | 8.014, 2.014 (TOP-PRF-01, 02) | `make test-long` |
+| cycles per pixel, 1024x480, 12-bit, radial, D = 32 (cache thrash, design review DR-08) | none | 7.818 (TOP-PRF-08) | `make test-long` |
 | terrain 320x240, 8 bits, 5x5: within 1 px, density | 95%, 90% | 99.57%, 99.31% (TOP-ACC-01) | `make test-long` |
 | terrain 320x240, 12 bits, 5x5: within 1 px, density | 95%, 90% | 99.71%, 97.90% (TOP-ACC-02) | `make test-long` |
+| radially distorted terrain 320x240, 8 bits, 5x5, rectified: within 1 px, density | 95%, 90% | 99.55%, 99.3% (TOP-ACC-03) | `make test-long` |
 | slanted plane 320x240, 5x5: subpixel RMS | at most 0.3 px | 0.111 px (TOP-ACC-04) | `make test-long` |
-| line and branch coverage of the RTL (Verilator points, 79 passing runs) | 90% | 100% lines, 100% branches | `make coverage` |
-| synthesis of asg_sgm alone, default build, slow corner, 96 MHz | no negative slack | +0.08 ns by the synthesis estimate (94,139 cells, 48 SRAM macros) | `make synth-unit UNIT=asg_sgm` |
-| synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack | +0.32 ns by the synthesis estimate (403,458 cells, 97,137 registers, 86 SRAM macros, 27.5 mm2) | `make synth` |
-
-The synthesis estimate counts placed wires from the technology LEF and a
-clock tree. Plain timing of the same netlist with ideal clocks and wire loads
-taken from the whole design's area gives -3.3 ns, which only layout can
-settle; layout has not been run. `make synth-units` gives the same figures per
-unit, and `syn/README.rst` lists them.
+| energy per frame, 128x64, D = 32 against D = 128, typical corner | at most 35% | 27.3% | `make power` |
+| power with the queue empty against active power, typical corner | at most 5% | 2.0% | `make power` |
+| SECDED single and double flips in every RAM class, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-ECC-01 to 19) | `make test` |
+| line and branch coverage of the RTL (Verilator points, 102 runs) | 90% | 100% lines (625/625), 99.9% branches (1035/1036) | `make coverage` |
+| cover points of the verification plan | all hit | 159 of 159 | `make coverage` |
+| mutants (deliberate test bugs on copies), 34 drawn rows | killed or proved, at most 2 waived | MUTANTS_RESULT | `make test-mutants` |
+| idle checker: deliberate RAM select and clock enable left on | fires | 3 of 3 caught | `make test-mutants` |
+| formal proofs at 16/8/4 | unbounded | FORMAL_RESULT | `make formal` |
+| synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack | SYNTH_RESULT | `make synth` |
+| layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | PNR_RESULT | `make pnr` |
+| synthesized netlist: one bit-exact job from X, control outputs known after reset | pass | pass (TOP-GLS-01) | `make netlist-test` |
 
 The accuracy figures are those of the model's output, which the engine
-matched bit for bit in the same runs. With a 1x1 window the slanted plane
-gives 0.326 px, above the 0.3 px figure, so the accuracy runs use the 5x5
-window. The radial-distortion pair (TOP-ACC-03) and every rectified
-throughput figure wait for the cache mode.
-
-Not measured yet: throughput with rectification, the power figures (energy
-per frame at 32 against 128 disparities, and power with the queue empty),
-place and route (`make pnr` does not exist yet) and the netlist runs from X.
-Verilator's line and branch points are coarse (a block of statements, an arm
-of a branch), and the rectification paths of asg_warp are reached only by its
-unit testbench.
+matched bit for bit in the same runs. The accuracy runs use the 5x5 window.
+With a 1x1 window the slanted plane gives 0.326 px. The power figures come
+from zero-delay gate-level activity on the synthesized netlist without a clock
+tree or wires, so they must be taken again on a routed netlist. Power is
+almost the same per cycle at both disparity ranges, so the energy ratio is met
+because a D = 32 frame is shorter. The flop-based census line stores take
+about 36% of active power, because they are clocked on every cycle of a job
+(`syn/README.rst`, Power).
 
 ## Status and known issues
 
-Built and tested at the top level: every unit of the plan except the cache
-mode of asg_rcache, so jobs run with rectification bypassed. asg_warp is
-built, wired and tested on its own testbench, but no rectified job completes
-yet. `dv/known_issues.txt` lists every test that fails today with its reason.
-Other known limits:
+This is not a release. Every unit of the plan is built and runs at the top
+level, rectified jobs included, but the release gates of layout and
+full-size timing are not all met. `dv/known_issues.txt` lists every test or
+check that fails today, with its reason, and CI passes with them. The open
+points are:
 
-- The reference model leaves out the cache tag state and CNT_MISSES, because
-  the cache policy is not specified yet.
-- Formal proofs (`make formal`, `dv/formal/README.rst`): the job control of
-  asg_regs is proved unbounded. The SGM bound, the write order of asg_wr and
-  the left-right sums of asg_select pass only as bounded checks of 10, 14 and
-  22 cycles, short of one row at the proof build. The job-completion cover
-  takes about six minutes, over the five-minute budget. Formal runs are not
-  yet part of CI.
-- Timing: only the synthesis estimate has been run, and layout has not. Plain
-  netlist timing with ideal clocks shows about -3.4 ns on the burst splitter
-  of asg_rd and on the horizontal-path minimum of asg_sgm.
-- The synthesis read warns that blocks on gated unit clocks read registers of
-  the free clock on the same edge. The clock gate is a latch and an AND, so
-  simulation orders these as the hardware does, which a directed check in
-  Verilator confirmed; layout must still balance the gated clocks.
-- Not measured: power and the netlist run from X. Coverage runs outside CI
-  for now.
-- With a 1x1 window the slanted-plane subpixel RMS is 0.326 px, above 0.3 px.
-- Mutants (`make test-mutants`, `doc/mutants.rst`): of the 30 deliberate test
-  bugs, 24 are killed by unit testbenches and 2 are proved equivalent. M21 and
-  M23 are waived as equivalent with their reasons. M07 and M17 are equivalent
-  by reading, but their proofs do not finish, so they stand in the known
-  issues.
+KNOWN_LIST
