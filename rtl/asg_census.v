@@ -116,11 +116,12 @@ module asg_census #(
   wire [X_W-1:0] prefetch_back = (width_x[1:0] == 2'd2) ? EDGE_COLS : EDGE_COLS - 1'b1;
   wire [X_W-1:0] prefetch_x = width_x - prefetch_back;
   wire [X_W-3:0] last_word = last_x[X_W-1:2];
-  wire [H_W-1:0] pass_plus2 = pass_reg + {{(H_W - 2) {1'b0}}, 2'd2};
+  reg [SRC_BUS_W-1:0] src_ahead_reg;  // sources of the pass after next
   wire [2:0] mod6_plus1 = (pass_mod6_reg == 3'd5) ? 3'd0 : pass_mod6_reg + 1'b1;
-  wire [2:0] mod6_plus2 = (pass_mod6_reg >= 3'd4) ? pass_mod6_reg - 3'd4 : pass_mod6_reg + 3'd2;
+  reg tail_pass_reg;  // pass H+3
+  reg [H_W-1:0] pass_plus1_reg;
   wire input_pass = (pass_reg < par_height);
-  wire tail_pass = ({1'b0, pass_reg} == {1'b0, par_height} + 3);
+  wire tail_pass = tail_pass_reg;
   wire col_last = tail_pass ? (col_reg == EDGE_COLS - 1'b1) : (col_reg == last_x);
   wire col_early = (col_reg < EDGE_COLS);
   wire [H_W-1:0] row_of_item = col_early ? pass_reg - 1'b1 : pass_reg;
@@ -155,16 +156,36 @@ module asg_census #(
     end else if (step) begin
       if (col_last) begin
         col_reg       <= {X_W{1'b0}};
-        pass_reg      <= pass_reg + 1'b1;
+        pass_reg      <= pass_plus1_reg;
         pass_mod6_reg <= mod6_plus1;
         src_reg       <= src_next_reg;
-        src_next_reg  <= pass_sources(pass_plus2, mod6_plus2, par_height);
+        src_next_reg  <= src_ahead_reg;
         if (tail_pass) begin
           run_reg <= 1'b0;
         end
       end else begin
         col_reg <= col_reg + 1'b1;
       end
+    end
+  end
+
+  // NEXT PASS, FORMED AHEAD
+  // The next pass count, the sources of the pass after next and the tail flag
+  // are registered from the pass count, which holds for a whole row. They lag
+  // a new pass by one cycle, while the column count is 0 and col_last is low
+  // either way.
+  wire [H_W-1:0] pass_plus2 = pass_reg + {{(H_W - 2) {1'b0}}, 2'd2};
+  wire [2:0] mod6_plus2 = (pass_mod6_reg >= 3'd4) ? pass_mod6_reg - 3'd4 : pass_mod6_reg + 3'd2;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_pass_reg  <= 1'b0;
+      pass_plus1_reg <= {{(H_W - 1) {1'b0}}, 1'b1};
+      src_ahead_reg  <= {SRC_BUS_W{1'b1}};
+    end else begin
+      pass_plus1_reg <= pass_reg + 1'b1;
+      tail_pass_reg  <= ({1'b0, pass_reg} == {1'b0, par_height} + 3);
+      src_ahead_reg  <= pass_sources(pass_plus2, mod6_plus2, par_height);
     end
   end
 

@@ -1,7 +1,9 @@
 // Checkers of asg_census: handshakes, stream markers, output space and the line RAM schedule.
 `include "asg_defs.vh"
 
-module asg_census_sva (
+module asg_census_sva #(
+    parameter MAX_WIDTH = 1024
+) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     job_start,
@@ -23,7 +25,10 @@ module asg_census_sva (
     input logic                     m_desc_eof,
     input logic [              2:0] out_committed,
     input logic                     run_reg,
-    input logic                     step
+    input logic                     step,
+    input logic [`ASG_HEIGHT_W-1:0] pass_reg,
+    input logic [              2:0] pass_mod6_reg,
+    input logic [$clog2(MAX_WIDTH):0] col_reg
 );
 
   localparam int OUT_DEPTH = 4;
@@ -98,6 +103,13 @@ module asg_census_sva (
   assert property (m_desc_valid |-> out_y < int'(par_height));
 
   // The output never waits on the input once the last input row is in.
+  // The next pass count, the tail flag and the sources of the pass after next
+  // are registered from these, so they must have held since the last cycle
+  // whenever a column but the first is formed.
+  a_pass_settled :
+  assert property (run_reg && (col_reg != 0) |-> $stable(pass_reg) && $stable(pass_mod6_reg) &&
+                   $stable(par_height));
+
   a_flush_without_input :
   assert property (run_reg && in_y == int'(par_height) && int'(out_committed) < OUT_DEPTH |-> step);
 
@@ -136,5 +148,5 @@ module asg_census_lines_sva (
 
 endmodule
 
-bind asg_census asg_census_sva u_sva (.*);
+bind asg_census asg_census_sva #(.MAX_WIDTH(MAX_WIDTH)) u_sva (.*);
 bind asg_census_lines asg_census_lines_sva u_sva (.*);
