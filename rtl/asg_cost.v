@@ -244,9 +244,24 @@ module asg_cost #(
   end
 
   // window addressing of the current group
-  wire [G_W-1:0] krow_a = (g0_krow_reg >= g0_group_reg) ? (g0_krow_reg - g0_group_reg) :
-      (g0_krow_reg - g0_group_reg + groups_m1_reg + 1'b1);
-  wire [G_W-1:0] krow_b = (krow_a == {G_W{1'b0}}) ? groups_m1_reg : (krow_a - 1'b1);
+  // The bank rows krow - g and krow - g - 1 (mod G) step down with the group
+  // number, so they are kept in registers beside it rather than subtracted.
+  reg  [G_W-1:0] krow_a_reg;
+  reg  [G_W-1:0] krow_b_reg;
+  wire [G_W-1:0] krow_load = slot_pop ? slot_krow : g0_krow_reg;
+
+  always @(posedge clk) begin
+    if (adv) begin
+      if (g0_done) begin
+        krow_a_reg <= krow_load;
+        krow_b_reg <= (krow_load == {G_W{1'b0}}) ? groups_m1_reg : (krow_load - 1'b1);
+      end else begin
+        krow_a_reg <= krow_b_reg;
+        krow_b_reg <= (krow_b_reg == {G_W{1'b0}}) ? groups_m1_reg : (krow_b_reg - 1'b1);
+      end
+    end
+  end
+
   wire [LANES_LOG2-1:0] split = g0_col_reg[LANES_LOG2-1:0];
 
   // lanes with d <= column and d <= x
@@ -297,8 +312,8 @@ module asg_cost #(
       .wr_row_en(row_en),
       .wr_data  (slot_right),
       .rd_valid (g0_valid_reg),
-      .rd_krow_a(krow_a),
-      .rd_krow_b(krow_b),
+      .rd_krow_a(krow_a_reg),
+      .rd_krow_b(krow_b_reg),
       .rd_split (split),
       .rd_row_en(row_en),
       .rd_left  (g0_left_reg),

@@ -4,7 +4,8 @@
 module asg_cost_sva #(
     parameter MAX_WIDTH = 1024,
     parameter MAX_DISP  = 128,
-    parameter LANES     = 16
+    parameter LANES     = 16,
+    parameter G_W       = (MAX_DISP / LANES > 1) ? $clog2(MAX_DISP / LANES) : 1
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -37,7 +38,13 @@ module asg_cost_sva #(
     input logic                         m_cost_eol,
     input logic                         m_cost_eof,
     input logic [   `ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
-    input logic [   `ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
+    input logic [   `ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt,
+    input logic                         g0_valid_reg,
+    input logic [              G_W-1:0] g0_group_reg,
+    input logic [              G_W-1:0] g0_krow_reg,
+    input logic [              G_W-1:0] groups_m1_reg,
+    input logic [              G_W-1:0] krow_a_reg,
+    input logic [              G_W-1:0] krow_b_reg
 );
 
   localparam LANES_LOG2 = $clog2(LANES);
@@ -156,6 +163,15 @@ module asg_cost_sva #(
   a_cost_pixel_side :
   assert property (cost_take && !m_cost_first |->
       m_cost_grads == pixel_grads && m_cost_flag == pixel_flag);
+
+  // WINDOW ROWS
+  // The stepped bank rows equal krow - g and krow - g - 1, modulo G.
+  wire [G_W:0] rows = {1'b0, groups_m1_reg} + 1'b1;
+  wire [G_W:0] row_a = ({1'b0, g0_krow_reg} + rows - {1'b0, g0_group_reg}) % rows;
+  wire [G_W:0] row_b = ({1'b0, g0_krow_reg} + rows + rows - {1'b0, g0_group_reg} - 1'b1) % rows;
+
+  a_window_rows :
+  assert property (g0_valid_reg |-> {1'b0, krow_a_reg} == row_a && {1'b0, krow_b_reg} == row_b);
 
   c_cost_stall :
   cover property (m_cost_valid && !m_cost_ready);
