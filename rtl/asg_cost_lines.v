@@ -56,6 +56,7 @@ module asg_cost_lines #(
   localparam FIFO_DEPTH = 4;
   localparam FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam META_W = 4 + 3 * X_W + G_W + 17;
+  localparam HEAD_W = 4 + 2 * X_W + G_W;  // metadata formed at the slot step
 
   // SLOT SEQUENCER
   // A slot is one column of the input raster, of the two flush rows or of the
@@ -141,7 +142,7 @@ module asg_cost_lines #(
   reg  [    ADDR_W-1:0] p1_col_reg;
   reg  [    LEFT_W-1:0] p1_left_reg;
   reg  [   RIGHT_W-1:0] p1_right_reg;
-  reg  [    META_W-1:0] p1_meta_reg;
+  reg  [    HEAD_W-1:0] p1_head_reg;
   reg  [    2*ROWS-1:0] p1_line_of_row_reg;
   reg  [      ROWS-1:0] p1_live_reg;
   reg                   p1_compute_reg;
@@ -216,32 +217,40 @@ module asg_cost_lines #(
   // TAP INDICES AND FLAG RANGE
   // Tap u of output pixel x reads the vertical sums of column
   // clamp(x + u, 0, W - 1), which the slot pipeline holds (x + 2) - column
-  // slots back. The right flag range is [lo, hi] in right columns.
+  // slots back. The right flag range is [lo, hi] in right columns. They are
+  // formed from the emitted pixel of the first line stage, so the slot step
+  // only forms the pixel number.
+  wire [HEAD_W-1:0] head = {emit, eol_emit, eof_emit, compute, x_emit, col_reg, krow_reg};
+  wire [       3:0] p1_flags;
+  wire [   X_W-1:0] p1_x;
+  wire [   X_W-1:0] p1_col;
+  wire [   G_W-1:0] p1_krow;
+
+  assign {p1_flags, p1_x, p1_col, p1_krow} = p1_head_reg;
+
   localparam [X_W:0] X_ONE_WIDE = 1;
   localparam [X_W:0] X_TWO_WIDE = 2;
   wire [X_W-1:0] radius_wide = {{(X_W - 2) {1'b0}}, radius};
-  wire [X_W:0] x_plus2 = {1'b0, x_emit} + X_TWO_WIDE;
-  wire [X_W:0] x_plus1 = {1'b0, x_emit} + X_ONE_WIDE;
-  wire [2:0] x_past = x_emit[2:0] - width_m1[2:0] + 3'd2;
-  wire [2:0] tap_m2 = (x_emit < X_TWO) ? x_plus2[2:0] : 3'd4;
-  wire [2:0] tap_m1 = (x_emit == {X_W{1'b0}}) ? x_plus2[2:0] : 3'd3;
+  wire [X_W:0] x_plus2 = {1'b0, p1_x} + X_TWO_WIDE;
+  wire [X_W:0] x_plus1 = {1'b0, p1_x} + X_ONE_WIDE;
+  wire [2:0] x_past = p1_x[2:0] - width_m1[2:0] + 3'd2;
+  wire [2:0] tap_m2 = (p1_x < X_TWO) ? x_plus2[2:0] : 3'd4;
+  wire [2:0] tap_m1 = (p1_x == {X_W{1'b0}}) ? x_plus2[2:0] : 3'd3;
   wire [2:0] tap_0 = 3'd2;
   wire [2:0] tap_p1 = (x_plus1 > {1'b0, width_m1}) ? x_past : 3'd1;
   wire [2:0] tap_p2 = (x_plus2 > {1'b0, width_m1}) ? x_past : 3'd0;
   wire [14:0] taps = {tap_p2, tap_p1, tap_0, tap_m1, tap_m2};
 
-  wire [X_W:0] x_plus_r = {1'b0, x_emit} + {1'b0, radius_wide};
+  wire [X_W:0] x_plus_r = {1'b0, p1_x} + {1'b0, radius_wide};
   wire [    1:0] hi_idx = (x_plus_r > {1'b0, width_m1}) ? (x_plus2[1:0] - width_m1[1:0]) :
       (2'd2 - radius);
-  wire [X_W-1:0] window_lo = (x_emit < radius_wide) ? {X_W{1'b0}} : (x_emit - radius_wide);
+  wire [X_W-1:0] window_lo = (p1_x < radius_wide) ? {X_W{1'b0}} : (p1_x - radius_wide);
   wire [X_W-1:0] disp_max = {{(X_W - G_W - LANES_LOG2) {1'b0}}, groups_m1, {LANES_LOG2{1'b1}}};
-  wire [X_W-1:0] reach = (x_emit < disp_max) ? x_emit : disp_max;
+  wire [X_W-1:0] reach = (p1_x < disp_max) ? p1_x : disp_max;
   wire [X_W-1:0] flag_lo = (window_lo < reach) ? {X_W{1'b0}} : (window_lo - reach);
 
   // slot metadata: emit, eol, eof, compute, x, col, lo, krow, taps, hi index
-  wire [META_W-1:0] meta = {
-    emit, eol_emit, eof_emit, compute, x_emit, col_reg, flag_lo, krow_reg, taps, hi_idx
-  };
+  wire [META_W-1:0] meta = {p1_flags, p1_x, p1_col, flag_lo, p1_krow, taps, hi_idx};
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
@@ -261,7 +270,7 @@ module asg_cost_lines #(
       p1_col_reg         <= col_reg[ADDR_W-1:0];
       p1_left_reg        <= {s_dl_grads, s_dl_poison, s_dl_data};
       p1_right_reg       <= {s_dr_poison, s_dr_data};
-      p1_meta_reg        <= meta;
+      p1_head_reg        <= head;
       p1_line_of_row_reg <= line_of_row;
       p1_live_reg        <= live_row & in_window;
       p1_compute_reg     <= compute;
@@ -269,7 +278,7 @@ module asg_cost_lines #(
     if (p1_valid_reg) begin
       p2_left_reg        <= p1_left_reg;
       p2_right_reg       <= p1_right_reg;
-      p2_meta_reg        <= p1_meta_reg;
+      p2_meta_reg        <= meta;
       p2_line_of_row_reg <= p1_line_of_row_reg;
       p2_live_reg        <= p1_live_reg;
       p2_compute_reg     <= p1_compute_reg;
