@@ -90,7 +90,10 @@ The slot sequencer issues a slot when the input pair is there (for slots that
 consume input) and when the slot FIFO has room for it, counting the slots whose
 line reads are still in flight. Slots with no output skip the FIFO and run at
 one per cycle. Every other slot becomes a FIFO entry two cycles after its line
-reads, and the group pipeline takes G cycles per entry.
+reads, and the group pipeline takes G cycles per entry. The sequencer itself
+only forms the emitted pixel number of a slot. Its tap indices and right flag
+range are formed from that number in the next cycle, while the line reads are
+in flight, and join the entry with it.
 
 Descriptor lines
 ----------------
