@@ -79,9 +79,11 @@ their inputs equal.
   where both forms give 1, and the SAT strategy proves every register's next
   state equal.
 * M04 changes a reset value. Both sides start from reset, the changed register
-  and the run flag that guards its use are left unmatched, and the sby strategy
-  with the PDR engine proves that the value is never read before ``job_start``
-  loads it, over all later inputs, including further resets and clears.
+  and the run and first line stage valid flags that guard its use are left
+  unmatched, and the sby strategy with the PDR engine proves that the value is
+  never read before ``job_start`` loads it, over all later inputs, including
+  further resets and clears. The valid flag joined when the line stage began to
+  read the width one cycle after the slot step.
 * M07 adds an iteration to the group read loop of ``asg_cost_window`` that
   writes past the end of ``ham_next``, and the write is dropped. The SAT
   strategy did not finish the ``ham_reg`` partition, which holds all 80

@@ -1,6 +1,7 @@
 [gold]
-# Both sides start from reset. width_m1_reg and the run flag are left unmatched,
-# so PDR proves that the reset value is never read before job_start loads it.
+# Both sides start from reset. width_m1_reg, the run flag and the valid flag of
+# the first line stage are left unmatched, so PDR proves that the reset value is
+# never read before job_start loads it.
 read_slang -D ASG_BEHAVIOURAL_RAM -I gold/rtl --dir-prefix gold/ -f gold/rtl/asg.f --top asg_cost --keep-hierarchy --unroll-limit=1000000
 hierarchy -top asg_cost
 blackbox *$* asg_cost_lines* %d
@@ -25,6 +26,8 @@ gold-nomatch width_m1_reg
 gate-nomatch width_m1_reg
 gold-nomatch u_lines.run_reg
 gate-nomatch u_lines.run_reg
+gold-nomatch u_lines.p1_valid_reg
+gate-nomatch u_lines.p1_valid_reg
 
 [strategy sat]
 use sat
