@@ -82,6 +82,13 @@ Rows above the image are taken from row 0, and rows below it from row H - 1.
 Pass 0 takes every row from the input. The three flush passes run as soon as
 the last input row is in, without waiting for more input.
 
+The next pass number, the flag of the last pass (H + 3) and the row sources
+of the pass after next are registered from the pass number during the pass,
+so the step that ends a pass only selects them. They lag a new pass by one
+cycle, in which the column count is 0 and cannot end the pass. The bound
+checker holds that the pass number, its line and H have not changed since
+the previous cycle whenever a column other than the first is formed.
+
 Columns left and right of the image are replicated in the window stage. The
 output pixel carries its distances to the left and right edges, saturated at
 4, and every window column past an edge is replaced by the edge column, which

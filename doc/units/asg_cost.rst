@@ -150,7 +150,12 @@ last reader of column c - D. Lane l always reads bank (c - l) mod LANES.
 Banks up to c mod LANES take bank row (c / LANES - g) mod G and the others the
 bank row before it, so each bank selects between two bank rows, and the
 rotation from banks to lanes is applied to the 9-bit vertical sums instead of
-to the descriptors.
+to the descriptors. The two bank rows are held in registers beside the group
+counter. They are loaded with c / LANES mod G and the row before it when a
+slot enters the group stage, and each later group takes the lower of the two
+and steps the other down by one, modulo G, so the read does not wait for a
+subtraction. The bound checker compares them with the subtraction in every
+cycle with a group in the stage.
 
 Every entry row (62 bits of one column in one window row) has its own
 ``asg_clock_gate``, enabled only for the write of that column in a row of the
