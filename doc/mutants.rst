@@ -4,14 +4,15 @@ Mutation check
 The mutation check measures whether the tests would notice a plausible
 one-line mistake in the RTL. Each mutant is a deliberate test bug: it is
 applied to a copy of the tree, never to the product, and the copy is thrown
-away after its run. The table ``dv/mutants/mutants.tsv`` holds 34 mutants.
+away after its run. The table ``dv/mutants/mutants.tsv`` holds 33 mutants.
 The first 30 were drawn once across the units by ``dv/mutants/draw.py``,
 about half of them in control logic. M32 to M35 were drawn later on the lines
 of the cache mode of asg_rcache, two in control logic and two in the
 datapath, and the table was committed before they were run. Each row names
 the file and line, the old text, the new text and the check that catches it.
 The table is not redrawn. A row leaves it only if it does not build or its
-line is gone, and later draws only add rows.
+line is gone, and later draws only add rows. M09 left the table when the
+event counters of asg_regs were rebuilt for timing and its line was gone.
 
 A file given to ``draw.py`` as ``file:first-last`` (spans separated by
 commas) is drawn from those lines only. The cache-mode draw used the seed
@@ -183,10 +184,6 @@ Results
      - sgm
      - control
      - killed by the ``asg_sgm`` testbench
-   * - M09
-     - regs
-     - control
-     - killed by the ``asg_regs`` testbench
    * - M10
      - select
      - data
