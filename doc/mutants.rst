@@ -61,8 +61,8 @@ each failed on a mismatch, an assertion or the watchdog of its testbench.
 With six rows at a time on eight cores, the 26 test rows take about two
 minutes. The M35 proof takes about 15 seconds, M17 about two minutes and M04
 and M07 about five minutes each, so the proofs set the length of the run. A
-test row is stopped after 15 minutes and a proof after 30. The longer proof
-limit is for loaded machines. With a load average of about 40 on the eight
+test row and a proof are each stopped after 15 minutes. On a loaded machine
+the proofs can run past that: with a load average of about 40 on the eight
 cores, M07 took six minutes and M04 took 17.
 
 Equivalence proofs

@@ -29,7 +29,7 @@ from run_units import load_known  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 DIRECTED = ROOT / "dv" / "mutants" / "directed.tsv"
 WALL_TIMEOUT = 900
-EQY_TIMEOUT = 1800
+EQY_TIMEOUT = 900
 TOP_CANDIDATES = ["TOP-BYP-02", "TOP-ABT-01", "TOP-ERR-03", "TOP-ERR-01", "TOP-ERR-09",
                   "TOP-REF-01", "TOP-REG-01", "TOP-QUE-01", "TOP-MEM-01", "TOP-WIN-02",
                   "TOP-PIX-01", "TOP-RST-01"]
