@@ -4,14 +4,15 @@ Mutation check
 The mutation check measures whether the tests would notice a plausible
 one-line mistake in the RTL. Each mutant is a deliberate test bug: it is
 applied to a copy of the tree, never to the product, and the copy is thrown
-away after its run. The table ``dv/mutants/mutants.tsv`` holds 34 mutants.
+away after its run. The table ``dv/mutants/mutants.tsv`` holds 33 mutants.
 The first 30 were drawn once across the units by ``dv/mutants/draw.py``,
 about half of them in control logic. M32 to M35 were drawn later on the lines
 of the cache mode of asg_rcache, two in control logic and two in the
 datapath, and the table was committed before they were run. Each row names
 the file and line, the old text, the new text and the check that catches it.
 The table is not redrawn. A row leaves it only if it does not build or its
-line is gone, and later draws only add rows.
+line is gone, and later draws only add rows. M09 left the table when the
+event counters of asg_regs were rebuilt for timing and its line was gone.
 
 A file given to ``draw.py`` as ``file:first-last`` (spans separated by
 commas) is drawn from those lines only. The cache-mode draw used the seed
@@ -60,8 +61,8 @@ each failed on a mismatch, an assertion or the watchdog of its testbench.
 With six rows at a time on eight cores, the 26 test rows take about two
 minutes. The M35 proof takes about 15 seconds, M17 about two minutes and M04
 and M07 about five minutes each, so the proofs set the length of the run. A
-test row is stopped after 15 minutes and a proof after 30. The longer proof
-limit is for loaded machines. With a load average of about 40 on the eight
+test row and a proof are each stopped after 15 minutes. On a loaded machine
+the proofs can run past that: with a load average of about 40 on the eight
 cores, M07 took six minutes and M04 took 17.
 
 Equivalence proofs
@@ -79,9 +80,11 @@ their inputs equal.
   where both forms give 1, and the SAT strategy proves every register's next
   state equal.
 * M04 changes a reset value. Both sides start from reset, the changed register
-  and the run flag that guards its use are left unmatched, and the sby strategy
-  with the PDR engine proves that the value is never read before ``job_start``
-  loads it, over all later inputs, including further resets and clears.
+  and the run and first line stage valid flags that guard its use are left
+  unmatched, and the sby strategy with the PDR engine proves that the value is
+  never read before ``job_start`` loads it, over all later inputs, including
+  further resets and clears. The valid flag joined when the line stage began to
+  read the width one cycle after the slot step.
 * M07 adds an iteration to the group read loop of ``asg_cost_window`` that
   writes past the end of ``ham_next``, and the write is dropped. The SAT
   strategy did not finish the ``ham_reg`` partition, which holds all 80
@@ -181,10 +184,6 @@ Results
      - sgm
      - control
      - killed by the ``asg_sgm`` testbench
-   * - M09
-     - regs
-     - control
-     - killed by the ``asg_regs`` testbench
    * - M10
      - select
      - data

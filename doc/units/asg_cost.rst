@@ -90,7 +90,10 @@ The slot sequencer issues a slot when the input pair is there (for slots that
 consume input) and when the slot FIFO has room for it, counting the slots whose
 line reads are still in flight. Slots with no output skip the FIFO and run at
 one per cycle. Every other slot becomes a FIFO entry two cycles after its line
-reads, and the group pipeline takes G cycles per entry.
+reads, and the group pipeline takes G cycles per entry. The sequencer itself
+only forms the emitted pixel number of a slot. Its tap indices and right flag
+range are formed from that number in the next cycle, while the line reads are
+in flight, and join the entry with it.
 
 The row flags of the sequencer (whether the slot consumes input, and which
 window rows lie past the last row) are registers loaded from the next row
@@ -153,7 +156,12 @@ last reader of column c - D. Lane l always reads bank (c - l) mod LANES.
 Banks up to c mod LANES take bank row (c / LANES - g) mod G and the others the
 bank row before it, so each bank selects between two bank rows, and the
 rotation from banks to lanes is applied to the 9-bit vertical sums instead of
-to the descriptors.
+to the descriptors. The two bank rows are held in registers beside the group
+counter. They are loaded with c / LANES mod G and the row before it when a
+slot enters the group stage, and each later group takes the lower of the two
+and steps the other down by one, modulo G, so the read does not wait for a
+subtraction. The bound checker compares them with the subtraction in every
+cycle with a group in the stage.
 
 Every entry row (62 bits of one column in one window row) has its own
 ``asg_clock_gate``, enabled only for the write of that column in a row of the
