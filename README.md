@@ -96,11 +96,11 @@ requirement. The bypass figures are given for comparison only.
 | SECDED single and double flips in every RAM class, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-ECC-01 to 19) | `make test` |
 | line and branch coverage of the RTL (Verilator points, 102 runs) | 90% | 100% lines (625/625), 99.9% branches (1035/1036) | `make coverage` |
 | cover points of the verification plan | all hit | 159 of 159 | `make coverage` |
-| mutants (deliberate test bugs on copies), 34 drawn rows | killed or proved, at most 2 waived | MUTANTS_RESULT | `make test-mutants` |
+| mutants (deliberate test bugs on copies), 33 rows: 29 of the first draw of 30 (M09's line is gone) and 4 on the cache mode | killed or proved, at most 2 waived | 25 killed, 5 proved equivalent, 2 waived (M21, M23), 1 proof unfinished (M34) | `make test-mutants` |
 | idle checker: deliberate RAM select and clock enable left on | fires | 3 of 3 caught | `make test-mutants` |
-| formal proofs at 16/8/4 | unbounded | FORMAL_RESULT | `make formal` |
-| synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack | SYNTH_RESULT | `make synth` |
-| layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | PNR_RESULT | `make pnr` |
+| formal proofs at 16/8/4 | unbounded | unbounded: SGM horizontal path bound and minimum, left-right sums, job records and counters; bounded: SGM row paths at 30 cycles, write order at 14, short of one row | `make formal` |
+| synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack | +0.009 ns by the synthesis estimate, -3.56 ns by plain netlist timing (456,225 cells, 96 SRAM macros, 28.6 mm2) | `make synth` |
+| layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | all routed with no DRC; 13 of 14 meet timing (asg_cost_lines misses setup by 0.171 ns); 11 proved equal, 3 without an answer (details below) | `make pnr` |
 | synthesized netlist: one bit-exact job from X, control outputs known after reset | pass | pass (TOP-GLS-01) | `make netlist-test` |
 
 The accuracy figures are those of the model's output, which the engine
@@ -121,4 +121,38 @@ full-size timing are not all met. `dv/known_issues.txt` lists every test or
 check that fails today, with its reason, and CI passes with them. The open
 points are:
 
-KNOWN_LIST
+- Layout (`make pnr`, `syn/pnr/README.rst`). Every unit is laid out at the
+  layout build, asg_census, asg_cost and asg_sgm at reduced sizes or in parts,
+  because the engine (543,000 cells) and those units exceed the 40,000-cell
+  size of one run. All 14 runs route with no DRC violation. asg_cost_lines
+  laid out alone misses setup at the slow corner by 0.171 ns on its
+  combinational SECDED count outputs. The RTL-to-netlist proofs of asg_cost
+  (at 8 disparities and 2 lanes), asg_select and asg_warp gave no answer in
+  30 minutes, while their synthesized-to-routed proofs passed. The asg_pwr
+  proof runs without the glitch check on gated clocks. Nine runs were made
+  with the earlier hold margin of 0.2 ns and not again at 0.4 ns. The KLayout
+  DRC and LVS decks were not run.
+- Full-size timing (`make synth`). The synthesis estimate meets 96 MHz by
+  0.009 ns, but plain timing with ideal clocks and whole-design wire loads
+  gives -3.56 ns, on the Q terms and lane updates of asg_sgm, the coordinate
+  queue of asg_warp and the address adders of asg_rcache. Two passes cut the
+  asg_rd splitter, the event counters, the census pass count and the cost
+  line and window stages. Only a layout of the whole engine can settle the
+  rest, and none has been run.
+- Formal (`make formal`, `dv/formal/README.rst`). The row paths of asg_sgm are
+  checked to 30 cycles and the write order of asg_wr to 14, short of the 41
+  and about 40 cycles that reach row 1 at the proof build.
+- Mutant M34 is equivalent by reading, but its proof does not finish.
+- Power (`make power`) was measured with rectification bypassed, on the
+  synthesized netlist without wires or clock tree. The rectified power cases
+  pass on the RTL, but their gate-level power was not run.
+- The 1024-pixel 12-bit radial case of the design review (DR-08) needs 7.818
+  cycles per pixel at D = 32, because the 16 KiB cache then refills each
+  strip about 11 times. The requirements set no figure at this width.
+- With a 1x1 window the slanted-plane subpixel RMS is 0.326 px, above the
+  0.3 px of the 5x5 runs.
+- The synthesis read warns that blocks on gated unit clocks read registers of
+  the free clock on the same edge. The clock gate is a latch and an AND, so
+  simulation orders these as the hardware does, and the layout's clock tree
+  is built through the gates, but no layout of the whole engine has checked
+  the skew between the gated clocks.
