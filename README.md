@@ -14,8 +14,8 @@ SG13G2 at 96 MHz.
  APB4 --> asg_regs --(active job, start, stop, clear)--> every unit
              ^ counters, job ends
  AXI AR/R <--> asg_rd <-- grid rows ----- asg_warp --(coordinates L, R)--+
-                 |    <-- image rows ---- asg_rcache L --(pixels L)--+    |
-                 |    <-- image rows ---- asg_rcache R --(pixels R)--+ <--+
+                 |    <-- strips, rows -- asg_rcache L --(pixels L)--+    |
+                 |    <-- strips, rows -- asg_rcache R --(pixels R)--+ <--+
                                                                      v
     asg_census L, R --(descriptors, gradients)--> asg_cost --(LANES costs)-->
     asg_sgm --(LANES path sums)--> asg_select --(disparity, margin)-->
@@ -32,6 +32,10 @@ SG13G2 at 96 MHz.
 - Four queued jobs besides the running one, with shadowed parameters, an
   eight-entry completion FIFO, abort with bursts in flight, bus and protocol
   error endings and a bounded drain.
+- Rectification through a warp grid with a node every 16 pixels and, per
+  camera, a 16 KiB 4-way cache of 8-row strips with bilinear interpolation,
+  border replication, prefetch and hits under four outstanding fills. A
+  bypass mode streams raster rows instead.
 - AXI4 reads and writes in bursts of up to 16 beats, eight in flight each
   way, never across 4 KiB, with unaligned rows and strides.
 - SECDED on every RAM with per-class counters and fixed double-error rules.
