@@ -830,8 +830,7 @@ sources carry one extra line at the top, so their line numbers are one
 higher. The only exclusions are the four SRAM macro mapping files
 (``asg_ram_macro_1p``, ``asg_ram_macro_2p`` and their cell tilings), which
 simulation replaces with the behavioural array. No line of ``asg_rcache`` is
-excluded: its cache mode is not written yet, so no code of it exists to
-cover.
+excluded, its cache mode included.
 
 To keep the CI time down, the unit testbenches and the sweep builds of
 ``tb_top`` are compiled without C++ optimisation, which takes about a third
