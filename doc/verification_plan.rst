@@ -984,8 +984,8 @@ outside the planes, and the checkers caught a burst across 4 KiB and a
 missing WLAST.
 
 Against the integrated RTL with the cache mode of asg_rcache, the default
-run passes all 75 tests in the team simulator (``python3 dv/run_tests.py``)
-and in Verilator (``--sim verilator``), rectification, the grid-row and
+run passes all 80 tests in the team simulator (``python3 dv/run_tests.py``)
+and in Verilator (``make coverage``), rectification, the grid-row and
 cache-mode flips and the abort during strip fills included. The long run
 passes every throughput and accuracy test in the team simulator
 (``python3 dv/run_tests.py --long``). No test of this plan is listed in
