@@ -107,13 +107,13 @@ formal:
 	@printf '%s\n' $(FORMAL_RUNS) | xargs -P $(FORMAL_JOBS) -I RUN bash -c \
 	  'h=RUN; t=$${h##*:}; h=$${h%%:*}; d=$(BUILD_DIR)/formal/$${h}_$$t; rm -f $$d.rc; \
 	   sby -f dv/formal/$$h.sby -d $$d $$t > $$d.log 2>&1; echo $$? > $$d.rc'
-	@fail=0; for r in $(FORMAL_RUNS); do \
+	@pass=0; fail=0; for r in $(FORMAL_RUNS); do \
 	  h=$${r%%:*}; t=$${r##*:}; d=$(BUILD_DIR)/formal/$${h}_$$t; \
 	  rc=$$(cat $$d.rc 2>/dev/null || echo missing); \
 	  secs=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$d.log | tail -n 1); \
-	  if [ "$$rc" = 0 ]; then echo "PASS $$h $$t ($${secs:-?} s)"; \
-	  else echo "FAIL $$h $$t ($$(tail -n 1 $$d.log 2>/dev/null))"; fail=1; fi; \
-	done; exit $$fail
+	  if [ "$$rc" = 0 ]; then echo "PASS $$h $$t ($${secs:-?} s)"; pass=$$((pass + 1)); \
+	  else echo "FAIL $$h $$t ($$(tail -n 1 $$d.log 2>/dev/null))"; fail=$$((fail + 1)); fi; \
+	done; echo "formal: $$pass passed, $$fail failed"; [ $$fail = 0 ]
 
 # ELABORATION CHECK
 elab:
