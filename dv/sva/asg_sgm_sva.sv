@@ -1,6 +1,50 @@
 // Bound checkers of asg_sgm: stream rules, Lr range, path minima, bank accesses.
 `include "asg_defs.vh"
 
+// LANE MINIMUM AND Lr UPDATE WITHOUT WRAP
+// Shared by the horizontal and row path checkers. The update is recomputed
+// wide: no term may fall below M', and the result must fit and stay within
+// C + P2. Vectors are sized for the widest build and narrower ones extend.
+package asg_sgm_check_pkg;
+  localparam int MAX_LANES = 32;
+  localparam int LR_W = `ASG_LR_W;
+  localparam int LR_MAX = 254;
+
+  function automatic [LR_W-1:0] lane_min(input int lanes, input [LR_W*MAX_LANES-1:0] word);
+    lane_min = word[LR_W-1:0];
+    for (int l = 1; l < lanes; l++)
+    if (word[l*LR_W+:LR_W] < lane_min) lane_min = word[l*LR_W+:LR_W];
+  endfunction
+
+  function automatic bit lr_update_ok(
+      input int lanes, input [LR_W*MAX_LANES-1:0] prev, input [LR_W-1:0] below,
+      input [LR_W-1:0] above, input bit has_below, input bit has_above,
+      input [`ASG_COST_W*MAX_LANES-1:0] cost, input [LR_W-1:0] prev_min,
+      input [`ASG_PEN_W-1:0] p1, input [`ASG_PEN_W-1:0] p2, input bit restart,
+      input [LR_W*MAX_LANES-1:0] lr);
+    int terms[4];
+    int smallest;
+    int value;
+    int lane_cost;
+    for (int l = 0; l < lanes; l++) begin
+      lane_cost = int'(cost[l*`ASG_COST_W+:`ASG_COST_W]);
+      terms[0] = int'(prev[l*LR_W+:LR_W]);
+      if (l == 0) terms[1] = has_below ? int'(below) + int'(p1) : 4096;
+      else terms[1] = int'(prev[(l-1)*LR_W+:LR_W]) + int'(p1);
+      if (l == lanes - 1) terms[2] = has_above ? int'(above) + int'(p1) : 4096;
+      else terms[2] = int'(prev[(l+1)*LR_W+:LR_W]) + int'(p1);
+      terms[3] = int'(prev_min) + int'(p2);
+      smallest = terms[0];
+      for (int t = 1; t < 4; t++) if (terms[t] < smallest) smallest = terms[t];
+      if (!restart && (smallest < int'(prev_min))) return 1'b0;
+      value = lane_cost + (restart ? 0 : smallest - int'(prev_min));
+      if ((value > LR_MAX) || (value > lane_cost + int'(p2))) return 1'b0;
+      if (value != int'(lr[l*LR_W+:LR_W])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+endpackage
+
 module asg_sgm_sva #(
     parameter LANES = 16,
     parameter CNT_W = 4,
@@ -103,22 +147,15 @@ module asg_sgm_hpath_sva #(
 );
 
   localparam LR_W = `ASG_LR_W;
-  localparam [LR_W-1:0] LR_MAX = 8'd254;
 
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n || clear);
 
-  function automatic [LR_W-1:0] lane_min(input [LR_W*LANES-1:0] word);
-    lane_min = word[LR_W-1:0];
-    for (int l = 1; l < LANES; l++)
-    if (word[l*LR_W+:LR_W] < lane_min) lane_min = word[l*LR_W+:LR_W];
-  endfunction
-
   reg  [LR_W-1:0] run_min;
   reg  [LR_W-1:0] expect_min;
   reg             check_pending;
-  wire [LR_W-1:0] group_min = lane_min(lr_next);
+  wire [LR_W-1:0] group_min = asg_sgm_check_pkg::lane_min(LANES, lr_next);
   wire [LR_W-1:0] pixel_min = ((s4_group == 0) || (group_min < run_min)) ? group_min : run_min;
 
   always @(posedge clk) begin
@@ -136,39 +173,9 @@ module asg_sgm_hpath_sva #(
   a_true_min :
   assert property (check_pending |-> path_min_reg == expect_min);
 
-  // Lr UPDATE WITHOUT WRAP
-  // The update is recomputed wide: no term may fall below M', and the
-  // result must fit and stay within C + P2.
-  function automatic bit lr_update_ok(
-      input [LR_W*LANES-1:0] prev, input [LR_W-1:0] below, input [LR_W-1:0] above,
-      input bit has_below, input bit has_above, input [`ASG_COST_W*LANES-1:0] cost,
-      input [LR_W-1:0] prev_min, input [`ASG_PEN_W-1:0] p1, input [`ASG_PEN_W-1:0] p2,
-      input bit restart, input [LR_W*LANES-1:0] lr);
-    int terms[4];
-    int smallest;
-    int value;
-    int lane_cost;
-    for (int l = 0; l < LANES; l++) begin
-      lane_cost = int'(cost[l*`ASG_COST_W+:`ASG_COST_W]);
-      terms[0] = int'(prev[l*LR_W+:LR_W]);
-      if (l == 0) terms[1] = has_below ? int'(below) + int'(p1) : 4096;
-      else terms[1] = int'(prev[(l-1)*LR_W+:LR_W]) + int'(p1);
-      if (l == LANES - 1) terms[2] = has_above ? int'(above) + int'(p1) : 4096;
-      else terms[2] = int'(prev[(l+1)*LR_W+:LR_W]) + int'(p1);
-      terms[3] = int'(prev_min) + int'(p2);
-      smallest = terms[0];
-      for (int t = 1; t < 4; t++) if (terms[t] < smallest) smallest = terms[t];
-      if (!restart && (smallest < int'(prev_min))) return 1'b0;
-      value = lane_cost + (restart ? 0 : smallest - int'(prev_min));
-      if ((value > int'(LR_MAX)) || (value > lane_cost + int'(p2))) return 1'b0;
-      if (value != int'(lr[l*LR_W+:LR_W])) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
   a_lr_update :
-  assert property (advance && s4_real |-> lr_update_ok(
-      cur_prev_reg, below_prev_reg, above_lane, s4_group != 0, s4_group != last_group, s4_cost,
+  assert property (advance && s4_real |-> asg_sgm_check_pkg::lr_update_ok(
+      LANES, cur_prev_reg, below_prev_reg, above_lane, s4_group != 0, s4_group != last_group, s4_cost,
       path_min_reg, par_p1, s4_p2_adapt, s4_first_col, lr_next
   ));
 
@@ -217,7 +224,6 @@ module asg_sgm_rpath_sva #(
 );
 
   localparam LR_W = `ASG_LR_W;
-  localparam [LR_W-1:0] LR_MAX = 8'd254;
   localparam MIN_DEPTH = 8;
 
   default clocking @(posedge clk);
@@ -260,17 +266,11 @@ module asg_sgm_rpath_sva #(
   assert property (s4_real && uses_row_reg |-> minima > 0);
 
   // TRUE MINIMUM OF THE PREVIOUS ROW
-  function automatic [LR_W-1:0] lane_min(input [LR_W*LANES-1:0] word);
-    lane_min = word[LR_W-1:0];
-    for (int l = 1; l < LANES; l++)
-    if (word[l*LR_W+:LR_W] < lane_min) lane_min = word[l*LR_W+:LR_W];
-  endfunction
-
   reg [X_W-1:0] s4_x;
   reg s4_odd_row;
   reg [LR_W-1:0] run_min;
   reg [LR_W-1:0] row_min[0:1][0:(1<<X_W)-1];
-  wire [LR_W-1:0] group_min = lane_min(lr_next);
+  wire [LR_W-1:0] group_min = asg_sgm_check_pkg::lane_min(LANES, lr_next);
   wire [LR_W-1:0] pixel_min = ((s4_group == 0) || (group_min < run_min)) ? group_min : run_min;
   wire [X_W-1:0] prev_x = X_W'(int'(s4_x) + OFFSET);
 
@@ -288,39 +288,9 @@ module asg_sgm_rpath_sva #(
   a_true_min :
   assert property (s4_real && uses_row_reg && !head_err_reg |-> head_min_reg == row_min[!s4_odd_row][prev_x]);
 
-  // Lr UPDATE WITHOUT WRAP
-  // The update is recomputed wide: no term may fall below M', and the
-  // result must fit and stay within C + P2.
-  function automatic bit lr_update_ok(
-      input [LR_W*LANES-1:0] prev, input [LR_W-1:0] below, input [LR_W-1:0] above,
-      input bit has_below, input bit has_above, input [`ASG_COST_W*LANES-1:0] cost,
-      input [LR_W-1:0] prev_min, input [`ASG_PEN_W-1:0] p1, input [`ASG_PEN_W-1:0] p2,
-      input bit restart, input [LR_W*LANES-1:0] lr);
-    int terms[4];
-    int smallest;
-    int value;
-    int lane_cost;
-    for (int l = 0; l < LANES; l++) begin
-      lane_cost = int'(cost[l*`ASG_COST_W+:`ASG_COST_W]);
-      terms[0] = int'(prev[l*LR_W+:LR_W]);
-      if (l == 0) terms[1] = has_below ? int'(below) + int'(p1) : 4096;
-      else terms[1] = int'(prev[(l-1)*LR_W+:LR_W]) + int'(p1);
-      if (l == LANES - 1) terms[2] = has_above ? int'(above) + int'(p1) : 4096;
-      else terms[2] = int'(prev[(l+1)*LR_W+:LR_W]) + int'(p1);
-      terms[3] = int'(prev_min) + int'(p2);
-      smallest = terms[0];
-      for (int t = 1; t < 4; t++) if (terms[t] < smallest) smallest = terms[t];
-      if (!restart && (smallest < int'(prev_min))) return 1'b0;
-      value = lane_cost + (restart ? 0 : smallest - int'(prev_min));
-      if ((value > int'(LR_MAX)) || (value > lane_cost + int'(p2))) return 1'b0;
-      if (value != int'(lr[l*LR_W+:LR_W])) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
   a_lr_update :
-  assert property (advance && s4_real |-> lr_update_ok(
-      cur_prev_reg, below_prev_reg, above_prev_reg, s4_group != 0, s4_group != last_group,
+  assert property (advance && s4_real |-> asg_sgm_check_pkg::lr_update_ok(
+      LANES, cur_prev_reg, below_prev_reg, above_prev_reg, s4_group != 0, s4_group != last_group,
       s4_cost, head_min_reg, par_p1, s4_p2_adapt, !uses_row_reg || head_err_reg, lr_next
   ));
 
