@@ -222,10 +222,11 @@ item still completes its transfer. An SRAM read is never repeated because of a
 stall: a unit that reads ahead buffers the read data.
 
 The path-row reads of asg_sgm run ahead of their use by three pixels for the
-vertical path and by two for the diagonals, or by four for the diagonals when
-G is 3 or less. At that distance the previous minimum of a word is back before
-group 0 of its pixel, and a path's read and write in one cycle always fall in
-opposite parity banks. Flags are carried per pixel on every group of it.
+vertical path, or by five when G is 2 or less, and by two for the diagonals,
+or by four when G is 3 or less. At that distance a word is back before stage 2
+of its group selects it, the previous minimum is back before group 0 of its
+pixel, and a path's read and write in one cycle always fall in opposite parity
+banks. Flags are carried per pixel on every group of it.
 
 RAMs
 ----

@@ -58,10 +58,10 @@ module asg_sgm #(
   localparam GRAD_W = `ASG_GRAD_W;
   localparam CMIN1_OUT = LANES / 4;
   localparam CMIN2_LEVELS = LANE_SHIFT - 2;
-  localparam VERT_AHEAD = 3'd3;
-  localparam VERT_DEPTH = 4 * MAX_SLOTS;
+  localparam VERT_DEPTH = (4 * MAX_SLOTS > 12) ? 4 * MAX_SLOTS : 12;
   localparam DIAG_DEPTH = (3 * MAX_SLOTS > 16) ? 3 * MAX_SLOTS : 16;
   localparam [CNT_W:0] NEAR_GROUPS = 4;  // fewest groups for diagonals two pixels ahead
+  localparam [CNT_W:0] VERT_NEAR_GROUPS = 3;  // fewest groups for the vertical path three pixels ahead
 
   // JOB CONSTANTS
   reg                     active_reg;
@@ -70,6 +70,7 @@ module asg_sgm #(
   reg  [         X_W-1:0] width_reg;
   reg  [         X_W-1:0] row_slots_reg;
   reg  [         Y_W-1:0] height_reg;
+  reg  [             2:0] vert_ahead_reg;
   reg  [             2:0] diag_ahead_reg;
   reg  [  `ASG_PEN_W-1:0] p1_reg;
   reg  [  `ASG_PEN_W-1:0] p2_reg;
@@ -90,6 +91,7 @@ module asg_sgm #(
       width_reg       <= {X_W{1'b0}};
       row_slots_reg   <= {X_W{1'b0}};
       height_reg      <= {Y_W{1'b0}};
+      vert_ahead_reg  <= 3'd5;
       diag_ahead_reg  <= 3'd4;
       p1_reg          <= {`ASG_PEN_W{1'b0}};
       p2_reg          <= {`ASG_PEN_W{1'b0}};
@@ -104,8 +106,10 @@ module asg_sgm #(
       width_reg       <= start_width;
       row_slots_reg   <= start_width + {{(X_W - 1) {1'b0}}, start_width[0]};
       height_reg      <= par_height;
-      // Diagonals read two pixels ahead only where the last word of a pixel
-      // still returns before its update, from four groups up.
+      // A path reads k pixels ahead only where the words of a pixel return
+      // before stage 2 selects them and its last word before the update of
+      // group 0. The step keeps the read in the bank not being written.
+      vert_ahead_reg  <= ({1'b0, start_groups} >= VERT_NEAR_GROUPS) ? 3'd3 : 3'd5;
       diag_ahead_reg  <= ({1'b0, start_groups} >= NEAR_GROUPS) ? 3'd2 : 3'd4;
     end
   end
@@ -422,11 +426,13 @@ module asg_sgm #(
       .width      (width_reg),
       .height     (height_reg),
       .row_slots  (row_slots_reg),
-      .ahead      (VERT_AHEAD),
+      .ahead      (vert_ahead_reg),
       .par_p1     (p1_reg),
+      .s2_real    (s2_real_reg),
+      .s2_x       (s2_x_reg),
+      .s2_y       (s2_y_reg),
+      .s2_group   (s2_group_reg),
       .s3_real    (s3_real_reg),
-      .s3_x       (s3_x_reg),
-      .s3_y       (s3_y_reg),
       .s3_group   (s3_group_reg),
       .s4_real    (s4_real_reg),
       .s4_group   (s4_group_reg),
@@ -463,9 +469,11 @@ module asg_sgm #(
       .row_slots  (row_slots_reg),
       .ahead      (diag_ahead_reg),
       .par_p1     (p1_reg),
+      .s2_real    (s2_real_reg),
+      .s2_x       (s2_x_reg),
+      .s2_y       (s2_y_reg),
+      .s2_group   (s2_group_reg),
       .s3_real    (s3_real_reg),
-      .s3_x       (s3_x_reg),
-      .s3_y       (s3_y_reg),
       .s3_group   (s3_group_reg),
       .s4_real    (s4_real_reg),
       .s4_group   (s4_group_reg),
@@ -502,9 +510,11 @@ module asg_sgm #(
       .row_slots  (row_slots_reg),
       .ahead      (diag_ahead_reg),
       .par_p1     (p1_reg),
+      .s2_real    (s2_real_reg),
+      .s2_x       (s2_x_reg),
+      .s2_y       (s2_y_reg),
+      .s2_group   (s2_group_reg),
       .s3_real    (s3_real_reg),
-      .s3_x       (s3_x_reg),
-      .s3_y       (s3_y_reg),
       .s3_group   (s3_group_reg),
       .s4_real    (s4_real_reg),
       .s4_group   (s4_group_reg),

@@ -208,23 +208,49 @@ module asg_sgm_hpath #(
   end
 
   // STAGE 4: UPDATE
-  reg  [WORD_W-1:0] lr_reg;
-  wire [WORD_W-1:0] lr_next;
+  reg  [      WORD_W-1:0] lr_reg;
+  wire [TERM_W*LANES-1:0] near;
+  wire [      WORD_W-1:0] lr_next;
+
+  genvar n;
+  generate
+    for (n = 0; n < LANES; n = n + 1) begin : g_near
+      wire [TERM_W-1:0] same_lane = {2'b00, cur_prev_reg[n*LR_W+:LR_W]};
+      wire [TERM_W-1:0] below_lane;
+      wire [TERM_W-1:0] above_lane_term;
+
+      if (n == 0) begin : g_bottom
+        assign below_lane = (s4_group != 0) ? {2'b00, below_prev_reg} + {2'b00, par_p1} : TERM_NONE;
+      end else begin : g_below
+        assign below_lane = {2'b00, cur_prev_reg[(n-1)*LR_W+:LR_W]} + {2'b00, par_p1};
+      end
+      if (n == LANES - 1) begin : g_top
+        assign above_lane_term = (s4_group != last_group) ? {2'b00, above_lane} + {2'b00, par_p1} : TERM_NONE;
+      end else begin : g_above
+        assign above_lane_term = {2'b00, cur_prev_reg[(n+1)*LR_W+:LR_W]} + {2'b00, par_p1};
+      end
+
+      asg_sgm_min #(
+          .N     (3),
+          .W     (TERM_W),
+          .LEVELS(2),
+          .N_OUT (1)
+      ) u_min (
+          .in_values ({above_lane_term, below_lane, same_lane}),
+          .out_values(near[n*TERM_W+:TERM_W])
+      );
+    end
+  endgenerate
 
   asg_sgm_lr #(
       .LANES(LANES)
   ) u_lr (
-      .prev_lr   (cur_prev_reg),
-      .prev_below(below_prev_reg),
-      .prev_above(above_lane),
-      .has_below (s4_group != 0),
-      .has_above (s4_group != last_group),
-      .cost      (s4_cost),
-      .prev_min  (path_min_reg),
-      .p1        (par_p1),
-      .p2_adapt  (s4_p2_adapt),
-      .restart   (s4_first_col),
-      .lr        (lr_next)
+      .near    (near),
+      .cost    (s4_cost),
+      .prev_min(path_min_reg),
+      .p2_adapt(s4_p2_adapt),
+      .restart (s4_first_col),
+      .lr      (lr_next)
   );
 
   always @(posedge clk) begin

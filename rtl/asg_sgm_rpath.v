@@ -9,7 +9,7 @@ module asg_sgm_rpath #(
     parameter X_W       = 11,
     parameter Y_W       = 16,
     parameter OFFSET    = 0,     // x of the previous pixel minus x, -1, 0 or 1
-    parameter DEPTH     = 32     // read-ahead words
+    parameter DEPTH     = 32     // read-ahead words held at most
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -21,10 +21,13 @@ module asg_sgm_rpath #(
     input  wire [              X_W-1:0] row_slots,    // width rounded up to even
     input  wire [                  2:0] ahead,        // pixels between write and read
     input  wire [       `ASG_PEN_W-1:0] par_p1,
+    // stage 2
+    input  wire                         s2_real,
+    input  wire [              X_W-1:0] s2_x,
+    input  wire [              Y_W-1:0] s2_y,
+    input  wire [            CNT_W-1:0] s2_group,
     // stage 3
     input  wire                         s3_real,
-    input  wire [              X_W-1:0] s3_x,
-    input  wire [              Y_W-1:0] s3_y,
     input  wire [            CNT_W-1:0] s3_group,
     // stage 4
     input  wire                         s4_real,
@@ -45,10 +48,13 @@ module asg_sgm_rpath #(
 );
 
   localparam LR_W = `ASG_LR_W;
+  localparam TERM_W = LR_W + 2;
+  localparam [TERM_W-1:0] TERM_NONE = {TERM_W{1'b1}};
   localparam WORD_W = LR_W * LANES;
   localparam RAM_DEPTH = (MAX_WIDTH / 2) * MAX_G;
   localparam ADDR_W = $clog2(RAM_DEPTH);
   localparam PTR_W = $clog2(DEPTH);
+  localparam WORDS = 1 << PTR_W;  // a power of two, so every pointer is in range
   localparam MIN_DEPTH = 8;  // pixels between read and use, with margin
   localparam MIN_PTR_W = 3;
   localparam LANE_LEVELS = $clog2(LANES);
@@ -71,63 +77,94 @@ module asg_sgm_rpath #(
     end
   endfunction
 
-  localparam SUM_W = PTR_W + CNT_W + 1;
-  localparam [SUM_W-1:0] DEPTH_WIDE = DEPTH[SUM_W-1:0];
-
-  function [PTR_W-1:0] wrap_add;
-    input [PTR_W-1:0] base;
-    input [CNT_W:0] step;
-    reg [SUM_W-1:0] sum;
-    // A wrapped pointer is below DEPTH.
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [SUM_W-1:0] wrapped;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      sum      = {{(CNT_W + 1) {1'b0}}, base} + {{PTR_W{1'b0}}, step};
-      wrapped  = (sum >= DEPTH_WIDE) ? sum - DEPTH_WIDE : sum;
-      wrap_add = wrapped[PTR_W-1:0];
-    end
-  endfunction
-
   // READ-AHEAD WORDS
-  reg  [   WORD_W-1:0] word_reg                                                 [    0:DEPTH-1];
+  reg  [   WORD_W-1:0] word_reg                                                           [    0:WORDS-1];
   reg  [    PTR_W-1:0] word_wr_ptr_reg;
   reg  [    PTR_W-1:0] word_rd_ptr_reg;
 
   // PIXEL MINIMA AND ERRORS
-  reg  [     LR_W-1:0] min_reg                                                  [0:MIN_DEPTH-1];
-  reg                  err_reg                                                  [0:MIN_DEPTH-1];
+  reg  [     LR_W-1:0] min_reg                                                            [0:MIN_DEPTH-1];
+  reg                  err_reg                                                            [0:MIN_DEPTH-1];
   reg  [MIN_PTR_W-1:0] min_wr_ptr_reg;
   reg  [MIN_PTR_W-1:0] min_rd_ptr_reg;
 
-  // STAGE 3: WINDOW OF THE PREVIOUS ROW
-  wire                 s3_uses_row = uses_row(s3_x, s3_y, width);
-  wire [    PTR_W-1:0] cur_index = wrap_add(word_rd_ptr_reg, {1'b0, s3_group});
-  wire [    PTR_W-1:0] above_index = wrap_add(cur_index, {{CNT_W{1'b0}}, 1'b1});
+  // STAGE 2: WINDOW OF THE PREVIOUS ROW
+  wire                 s2_uses_row = uses_row(s2_x, s2_y, width);
+  wire [    PTR_W-1:0] cur_index = word_rd_ptr_reg + {{(PTR_W - CNT_W) {1'b0}}, s2_group};
+  wire [    PTR_W-1:0] above_index = cur_index + 1'b1;
 
-  reg  [   WORD_W-1:0] cur_prev_reg;
+  reg  [   WORD_W-1:0] cur_prev_reg;  // Lr' of the stage 3 group
   reg  [     LR_W-1:0] above_prev_reg;
   reg  [     LR_W-1:0] below_prev_reg;
-  reg                  uses_row_reg;
+  reg                  s3_uses_row_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       word_rd_ptr_reg <= {PTR_W{1'b0}};
-      uses_row_reg    <= 1'b0;
+      s3_uses_row_reg <= 1'b0;
       below_prev_reg  <= {LR_W{1'b0}};
-    end else if (advance && s3_real) begin
-      uses_row_reg   <= s3_uses_row;
-      below_prev_reg <= cur_prev_reg[(LANES-1)*LR_W+:LR_W];
-      if (s3_uses_row && (s3_group == last_group)) begin
-        word_rd_ptr_reg <= wrap_add(word_rd_ptr_reg, {1'b0, group_count});
+    end else if (advance && s2_real) begin
+      s3_uses_row_reg <= s2_uses_row;
+      below_prev_reg  <= cur_prev_reg[(LANES-1)*LR_W+:LR_W];
+      if (s2_uses_row && (s2_group == last_group)) begin
+        word_rd_ptr_reg <= word_rd_ptr_reg + {{(PTR_W - CNT_W) {1'b0}}, group_count};
       end
     end
   end
 
   always @(posedge clk) begin
-    if (advance && s3_real && s3_uses_row) begin
+    if (advance && s2_real && s2_uses_row) begin
       cur_prev_reg   <= word_reg[cur_index];
       above_prev_reg <= word_reg[above_index][LR_W-1:0];
+    end
+  end
+
+  // STAGE 3: SMALLEST NEIGHBOUR TERM OF EACH LANE
+  reg  [TERM_W*LANES-1:0] near_reg;
+  reg                     uses_row_reg;
+  wire [TERM_W*LANES-1:0] near_next;
+
+  genvar l;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_near
+      wire [TERM_W-1:0] same_term = {2'b00, cur_prev_reg[l*LR_W+:LR_W]};
+      wire [TERM_W-1:0] below_term;
+      wire [TERM_W-1:0] above_term;
+
+      if (l == 0) begin : g_bottom
+        assign below_term = (s3_group != 0) ? {2'b00, below_prev_reg} + {2'b00, par_p1} : TERM_NONE;
+      end else begin : g_below
+        assign below_term = {2'b00, cur_prev_reg[(l-1)*LR_W+:LR_W]} + {2'b00, par_p1};
+      end
+      if (l == LANES - 1) begin : g_top
+        assign above_term = (s3_group != last_group) ? {2'b00, above_prev_reg} + {2'b00, par_p1} : TERM_NONE;
+      end else begin : g_above
+        assign above_term = {2'b00, cur_prev_reg[(l+1)*LR_W+:LR_W]} + {2'b00, par_p1};
+      end
+
+      asg_sgm_min #(
+          .N     (3),
+          .W     (TERM_W),
+          .LEVELS(2),
+          .N_OUT (1)
+      ) u_min (
+          .in_values ({above_term, below_term, same_term}),
+          .out_values(near_next[l*TERM_W+:TERM_W])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      uses_row_reg <= 1'b0;
+    end else if (advance && s3_real) begin
+      uses_row_reg <= s3_uses_row_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && s3_real) begin
+      near_reg <= near_next;
     end
   end
 
@@ -142,17 +179,12 @@ module asg_sgm_rpath #(
   asg_sgm_lr #(
       .LANES(LANES)
   ) u_lr (
-      .prev_lr   (cur_prev_reg),
-      .prev_below(below_prev_reg),
-      .prev_above(above_prev_reg),
-      .has_below (s4_group != 0),
-      .has_above (s4_group != last_group),
-      .cost      (s4_cost),
-      .prev_min  (head_min_reg),
-      .p1        (par_p1),
-      .p2_adapt  (s4_p2_adapt),
-      .restart   (!uses_row_reg || head_err_reg),
-      .lr        (lr_next)
+      .near    (near_reg),
+      .cost    (s4_cost),
+      .prev_min(head_min_reg),
+      .p2_adapt(s4_p2_adapt),
+      .restart (!uses_row_reg || head_err_reg),
+      .lr      (lr_next)
   );
 
   wire                 min_pop = advance && s4_real && uses_row_reg && (s4_group == last_group);
@@ -269,7 +301,7 @@ module asg_sgm_rpath #(
     end else begin
       last_valid_reg <= return_valid;
       if (return_valid) begin
-        word_wr_ptr_reg <= wrap_add(word_wr_ptr_reg, {{CNT_W{1'b0}}, 1'b1});
+        word_wr_ptr_reg <= word_wr_ptr_reg + 1'b1;
         last_first_reg  <= tag2_reg[1];
         last_final_reg  <= tag2_reg[0];
         last_err_reg    <= return_uncorr;

@@ -87,11 +87,11 @@ slots until job_clear, which drains the pipeline.
      - gradient shift and reciprocal lookup (four paths), cost minimum
        levels 1 and 2
    * - 2
-     - P2 times reciprocal, rest of the cost minimum
+     - P2 times reciprocal, rest of the cost minimum, previous-row word and
+       upper neighbour lane from the read-ahead buffer of each RAM path
    * - 3
      - P2' = max(P1, quotient), Q terms and two tree levels of the horizontal
-       path, previous-row word and upper neighbour lane from the read-ahead
-       buffer of each RAM path
+       path, smallest neighbour term A of every lane of each RAM path
    * - 4
      - Lr of the four paths, rest of the Q tree, running Q and Cmin, M(x) at
        the last group
@@ -190,8 +190,8 @@ k plus the column offset is odd.
      - k, G of 4 or more
      - k, G of 3 or less
    * - up
-     - 3
-     - 3
+     - 3 (G of 3 or more)
+     - 5 (G of 2 or less)
    * - upper left, upper right
      - 2
      - 4
@@ -199,15 +199,19 @@ k plus the column offset is odd.
 The last word of pixel x is requested at stage 5 of slot (x - k, G - 1). It
 returns two cycles later, its lane minimum is taken in the next cycle and the
 pixel minimum M' is in the head register one cycle after that, while stage 4
-of group 0 of pixel x needs it. That gives the condition k P >= G + 4, and the
-word window loaded in stage 3 needs k P >= 6. Two pixels ahead fail it for
-G = 2 and 3, so the diagonals read four pixels ahead there. The read of a
+of group 0 of pixel x needs it. That gives the condition k P >= G + 4. The
+word window is selected in stage 2 and registered, stage 3 forms A of every
+lane from it and registers A, and stage 4 finishes the update from A, M' and
+P2'. A word and its upper neighbour must then be back by stage 2, which needs
+k P >= 7. Two pixels ahead fail this for G = 2 and 3, and three for G = 1 and
+2, so the diagonals read four and the vertical path five pixels ahead there. The read of a
 word always comes before the write of the same address in the row, because
 the written pixel lies behind the read one.
 
-Every word returns into the path's read-ahead buffer (4 MAX_G words for up,
-max(3 MAX_G, 16) for the diagonals), whatever the stalls, so no read is
-repeated. A stall cannot overrun the buffer because reads are issued only on
+Every word returns into the path's read-ahead buffer whatever the stalls, so
+no read is repeated. The buffer holds at most (k + 1) P - 3 words, and its
+size is max(4 MAX_G, 12) for up and max(3 MAX_G, 16) for the diagonals,
+rounded up to a power of two so that the window index is always in range. A stall cannot overrun the buffer because reads are issued only on
 advancing cycles. A small queue of eight entries holds M' and the error bit
 of each pixel. A read still in flight at job_clear is dropped by its tag.
 

@@ -652,9 +652,10 @@ module asg_sgm_rpath_formal #(
     input wire                         clear,
     input wire                         advance,
     input wire [            CNT_W-1:0] last_group,
+    input wire                         s2_real,
+    input wire [              X_W-1:0] s2_x,
+    input wire [              Y_W-1:0] s2_y,
     input wire                         s3_real,
-    input wire [              X_W-1:0] s3_x,
-    input wire [              Y_W-1:0] s3_y,
     input wire                         s4_real,
     input wire [            CNT_W-1:0] s4_group,
     input wire [`ASG_COST_W*LANES-1:0] s4_cost,
@@ -671,6 +672,20 @@ module asg_sgm_rpath_formal #(
 
   localparam LR_W = `ASG_LR_W;
 
+  // Only the neighbour terms of the stage 3 words go on to stage 4, so the
+  // harness keeps its own copy of the words.
+  reg [LR_W*LANES-1:0] s4_prev;
+  reg [LR_W-1:0] s4_below;
+  reg [LR_W-1:0] s4_above;
+
+  always @(posedge clk) begin
+    if (advance && s3_real) begin
+      s4_prev  <= cur_prev_reg;
+      s4_below <= below_prev_reg;
+      s4_above <= above_prev_reg;
+    end
+  end
+
   wire [LANES-1:0] under_min;
   wire [LANES-1:0] over_max;
   wire [LR_W*LANES-1:0] lr_wide_low;
@@ -678,9 +693,9 @@ module asg_sgm_rpath_formal #(
   asg_sgm_formal_lr #(
       .LANES(LANES)
   ) u_spec (
-      .prev_lr    (cur_prev_reg),
-      .prev_below (below_prev_reg),
-      .prev_above (above_prev_reg),
+      .prev_lr    (s4_prev),
+      .prev_below (s4_below),
+      .prev_above (s4_above),
       .has_below  (s4_group != 0),
       .has_above  (s4_group != last_group),
       .cost       (s4_cost),
@@ -716,6 +731,8 @@ module asg_sgm_rpath_formal #(
   end
 
   // TRUE MINIMUM OF THE PREVIOUS ROW
+  reg     [ X_W-1:0] s3_x;
+  reg                s3_odd_row;
   reg     [ X_W-1:0] s4_x;
   reg                s4_odd_row;
   reg     [LR_W-1:0] run_min;
@@ -733,9 +750,13 @@ module asg_sgm_rpath_formal #(
   wire [ X_W-1:0] prev_x = s4_x + OFFSET;
 
   always @(posedge clk) begin
+    if (advance && s2_real) begin
+      s3_x       <= s2_x;
+      s3_odd_row <= s2_y[0];
+    end
     if (advance && s3_real) begin
       s4_x       <= s3_x;
-      s4_odd_row <= s3_y[0];
+      s4_odd_row <= s3_odd_row;
     end
     if (update) begin
       run_min <= pixel_min;

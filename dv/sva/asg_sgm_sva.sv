@@ -196,13 +196,15 @@ module asg_sgm_rpath_sva #(
     input wire                       advance,
     input wire [          CNT_W-1:0] group_count,
     input wire [          CNT_W-1:0] last_group,
-    input wire                       s3_real,
-    input wire                       s3_uses_row,
-    input wire [            X_W-1:0] s3_x,
+    input wire                       s2_real,
+    input wire                       s2_uses_row,
+    input wire [            X_W-1:0] s2_x,
     // only the row parity is kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [            Y_W-1:0] s3_y,
+    input wire [            Y_W-1:0] s2_y,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [          CNT_W-1:0] s2_group,
+    input wire                       s3_real,
     input wire [          CNT_W-1:0] s3_group,
     input wire                       s4_real,
     input wire [          CNT_W-1:0] s4_group,
@@ -216,6 +218,9 @@ module asg_sgm_rpath_sva #(
     input wire [`ASG_COST_W*LANES-1:0] s4_cost,
     input wire [     `ASG_PEN_W-1:0] par_p1,
     input wire [     `ASG_PEN_W-1:0] s4_p2_adapt,
+    input wire [$clog2(DEPTH)-1:0] word_rd_ptr_reg,
+    input wire [$clog2(DEPTH)-1:0] cur_index,
+    input wire [$clog2(DEPTH)-1:0] above_index,
     input wire [                1:0] bank_read,
     input wire [                1:0] bank_write,
     input wire                       return_valid,
@@ -225,6 +230,7 @@ module asg_sgm_rpath_sva #(
 
   localparam LR_W = `ASG_LR_W;
   localparam MIN_DEPTH = 8;
+  localparam PTR_W = $clog2(DEPTH);
 
   default clocking @(posedge clk);
   endclocking
@@ -241,7 +247,7 @@ module asg_sgm_rpath_sva #(
   // READ-AHEAD OCCUPANCY
   int  words;
   int  minima;
-  wire word_pop = advance && s3_real && s3_uses_row && (s3_group == last_group);
+  wire word_pop = advance && s2_real && s2_uses_row && (s2_group == last_group);
   wire min_pop = advance && s4_real && uses_row_reg && (s4_group == last_group);
 
   always @(posedge clk) begin
@@ -260,12 +266,39 @@ module asg_sgm_rpath_sva #(
   assert property (minima <= MIN_DEPTH);
   // the words of the group and of its upper neighbour have returned
   a_words_in_time :
-  assert property (s3_real && s3_uses_row |-> words >= int'(s3_group)
-      + ((s3_group == last_group) ? 1 : 2));
+  assert property (s2_real && s2_uses_row |-> words >= int'(s2_group)
+      + ((s2_group == last_group) ? 1 : 2));
   a_min_in_time :
   assert property (s4_real && uses_row_reg |-> minima > 0);
 
+  // WINDOW INDEX
+  // Both words are read at their offset from the oldest word held, below the
+  // count of words held, so the window never wraps onto a stale word.
+  wire [PTR_W-1:0] cur_offset = cur_index - word_rd_ptr_reg;
+  wire [PTR_W-1:0] above_offset = above_index - word_rd_ptr_reg;
+
+  a_index_held :
+  assert property (s2_real && s2_uses_row |-> (int'(cur_offset) < words)
+      && ((s2_group == last_group) || (int'(above_offset) < words)));
+
+  // WORDS OF THE STAGE 4 GROUP
+  // The window words move on to stage 3, where only their neighbour terms go
+  // further, so the update check keeps its own copy of them.
+  reg [LR_W*LANES-1:0] s4_prev;
+  reg [LR_W-1:0] s4_below;
+  reg [LR_W-1:0] s4_above;
+
+  always @(posedge clk) begin
+    if (advance && s3_real) begin
+      s4_prev  <= cur_prev_reg;
+      s4_below <= below_prev_reg;
+      s4_above <= above_prev_reg;
+    end
+  end
+
   // TRUE MINIMUM OF THE PREVIOUS ROW
+  reg [X_W-1:0] s3_x;
+  reg s3_odd_row;
   reg [X_W-1:0] s4_x;
   reg s4_odd_row;
   reg [LR_W-1:0] run_min;
@@ -275,9 +308,13 @@ module asg_sgm_rpath_sva #(
   wire [X_W-1:0] prev_x = X_W'(int'(s4_x) + OFFSET);
 
   always @(posedge clk) begin
+    if (advance && s2_real) begin
+      s3_x <= s2_x;
+      s3_odd_row <= s2_y[0];
+    end
     if (advance && s3_real) begin
       s4_x <= s3_x;
-      s4_odd_row <= s3_y[0];
+      s4_odd_row <= s3_odd_row;
     end
     if (advance && s4_real) begin
       run_min <= pixel_min;
@@ -290,7 +327,7 @@ module asg_sgm_rpath_sva #(
 
   a_lr_update :
   assert property (advance && s4_real |-> asg_sgm_check_pkg::lr_update_ok(
-      LANES, cur_prev_reg, below_prev_reg, above_prev_reg, s4_group != 0, s4_group != last_group,
+      LANES, s4_prev, s4_below, s4_above, s4_group != 0, s4_group != last_group,
       s4_cost, head_min_reg, par_p1, s4_p2_adapt, !uses_row_reg || head_err_reg, lr_next
   ));
 
