@@ -396,6 +396,8 @@ module asg_sgm #(
       .advance     (advance),
       .group_count (group_count_reg),
       .par_p1      (p1_reg),
+      .s2_real     (s2_real_reg),
+      .s2_group    (s2_group_reg),
       .s3_real     (s3_real_reg),
       .s3_group    (s3_group_reg),
       .s3_cost     (s3_cost_reg),

@@ -12,6 +12,12 @@ module asg_sgm_hpath #(
     input  wire                         advance,
     input  wire [            CNT_W-1:0] group_count,
     input  wire [       `ASG_PEN_W-1:0] par_p1,
+    // stage 2
+    input  wire                         s2_real,
+    // The group number is below MAX_G, so only its index bits are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [            CNT_W-1:0] s2_group,
+    /* verilator lint_on UNUSEDSIGNAL */
     // stage 3
     input  wire                         s3_real,
     input  wire [            CNT_W-1:0] s3_group,
@@ -39,43 +45,58 @@ module asg_sgm_hpath #(
   localparam INDEX_W = (MAX_G > 1) ? $clog2(MAX_G) : 1;
 
   // PREVIOUS PIXEL
-  reg     [        WORD_W-1:0] prev_word_reg                                         [0:MAX_G-1];
-  reg     [        WORD_W-1:0] cur_prev_reg;  // Lr(x-1) of the stage 4 group
-  reg     [          LR_W-1:0] below_prev_reg;  // top lane of Lr(x-1) one group down
+  reg  [ WORD_W-1:0] prev_word_reg                                                [0:MAX_G-1];
+  reg  [ WORD_W-1:0] s3_prev_reg;  // Lr(x-1) of the stage 3 group
+  reg  [   LR_W-1:0] s4_top_reg;  // top two lanes of Lr(x-1) of the stage 4 group
+  reg  [   LR_W-1:0] s4_top_below_reg;
+  wire [ WORD_W-1:0] lr_next;
 
-  wire    [       INDEX_W-1:0] s3_index = s3_group[INDEX_W-1:0];
-  wire    [       INDEX_W-1:0] s4_index = s4_group[INDEX_W-1:0];
-  wire    [       INDEX_W-1:0] above_index = s4_index + 1'b1;
-  wire    [        WORD_W-1:0] s3_prev = prev_word_reg[s3_index];
-  wire    [          LR_W-1:0] above_lane = prev_word_reg[above_index][LR_W-1:0];
-  wire    [         CNT_W-1:0] last_group = group_count - 1'b1;
+  wire [INDEX_W-1:0] s2_index = s2_group[INDEX_W-1:0];
+  wire [INDEX_W-1:0] s4_index = s4_group[INDEX_W-1:0];
+  wire [  CNT_W-1:0] last_group = group_count - 1'b1;
+  wire               write_prev = advance && s4_real;
 
-  // Q TERMS, ONE CYCLE AHEAD OF THE UPDATE
+  // STAGE 2: READ AHEAD
+  // At two slots a pixel, the word that stage 2 needs is the one stage 4
+  // writes in the same cycle, so it is taken from the update.
+  wire               prev_bypass = write_prev && (s4_index == s2_index);
+  wire [ WORD_W-1:0] s2_prev = prev_bypass ? lr_next : prev_word_reg[s2_index];
+
+  always @(posedge clk) begin
+    if (advance && s2_real) begin
+      s3_prev_reg <= s2_prev;
+    end
+  end
+
+  // STAGE 3: Q TERMS AND NEIGHBOUR TERMS, ONE CYCLE AHEAD OF THE UPDATE
   reg     [        TERM_W-1:0] same_term;
   reg     [        TERM_W-1:0] below_term;
   reg     [        TERM_W-1:0] above_term;
   reg     [        TERM_W-1:0] best_term;
+  reg     [  LANES*TERM_W-1:0] near_next;
   reg     [Q_TERMS*TERM_W-1:0] q_terms;
   integer                      l;
 
   // Lane LANES-1 needs lane 0 of the next group, which the update of the
   // previous pixel writes only one cycle earlier at two groups, so that lane
-  // joins the reduction of the next group.
+  // joins the reduction of the next group, and its neighbour term leaves out
+  // the upper neighbour until stage 4.
   always @* begin
     for (l = 0; l < LANES; l = l + 1) begin
-      same_term = {2'b00, s3_prev[l*LR_W+:LR_W]};
+      same_term = {2'b00, s3_prev_reg[l*LR_W+:LR_W]};
       if (l == 0) begin
-        below_term = (s3_group != 0) ? {2'b00, cur_prev_reg[(LANES-1)*LR_W+:LR_W]} + {2'b00, par_p1} : TERM_NONE;
+        below_term = (s3_group != 0) ? {2'b00, s4_top_reg} + {2'b00, par_p1} : TERM_NONE;
       end else begin
-        below_term = {2'b00, s3_prev[(l-1)*LR_W+:LR_W]} + {2'b00, par_p1};
+        below_term = {2'b00, s3_prev_reg[(l-1)*LR_W+:LR_W]} + {2'b00, par_p1};
       end
       if (l == LANES - 1) begin
         above_term = TERM_NONE;
       end else begin
-        above_term = {2'b00, s3_prev[(l+1)*LR_W+:LR_W]} + {2'b00, par_p1};
+        above_term = {2'b00, s3_prev_reg[(l+1)*LR_W+:LR_W]} + {2'b00, par_p1};
       end
       best_term = (below_term < same_term) ? below_term : same_term;
       best_term = (above_term < best_term) ? above_term : best_term;
+      near_next[l*TERM_W+:TERM_W] = best_term;
       q_terms[l*TERM_W+:TERM_W] = {3'b000, s3_cost[l*COST_W+:COST_W]} + best_term;
       if ((l == LANES - 1) && (s3_group != last_group)) begin
         q_terms[l*TERM_W+:TERM_W] = TERM_NONE;
@@ -83,9 +104,9 @@ module asg_sgm_hpath #(
     end
 
     // deferred top lane of the group below
-    same_term = {2'b00, cur_prev_reg[(LANES-1)*LR_W+:LR_W]};
-    below_term = {2'b00, cur_prev_reg[(LANES-2)*LR_W+:LR_W]} + {2'b00, par_p1};
-    above_term = {2'b00, s3_prev[LR_W-1:0]} + {2'b00, par_p1};
+    same_term = {2'b00, s4_top_reg};
+    below_term = {2'b00, s4_top_below_reg} + {2'b00, par_p1};
+    above_term = {2'b00, s3_prev_reg[LR_W-1:0]} + {2'b00, par_p1};
     best_term = (below_term < same_term) ? below_term : same_term;
     best_term = (above_term < best_term) ? above_term : best_term;
     q_terms[LANES*TERM_W+:TERM_W] = {3'b000, s4_cost[(LANES-1)*COST_W+:COST_W]} + best_term;
@@ -108,18 +129,21 @@ module asg_sgm_hpath #(
   );
 
   // STAGE 3 TO 4
+  reg [LANES*TERM_W-1:0] near_reg;
+
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      below_prev_reg <= {LR_W{1'b0}};
+      s4_top_reg <= {LR_W{1'b0}};
     end else if (advance && s3_real) begin
-      below_prev_reg <= cur_prev_reg[(LANES-1)*LR_W+:LR_W];
+      s4_top_reg <= s3_prev_reg[(LANES-1)*LR_W+:LR_W];
     end
   end
 
   always @(posedge clk) begin
     if (advance && s3_real) begin
-      cur_prev_reg <= s3_prev;
-      q1_reg       <= q1_values;
+      s4_top_below_reg <= s3_prev_reg[(LANES-2)*LR_W+:LR_W];
+      near_reg         <= near_next;
+      q1_reg           <= q1_values;
     end
   end
 
@@ -208,39 +232,13 @@ module asg_sgm_hpath #(
   end
 
   // STAGE 4: UPDATE
+  // The upper neighbour of the top lane is lane 0 of the next group, which
+  // stage 3 holds.
   reg  [      WORD_W-1:0] lr_reg;
-  wire [TERM_W*LANES-1:0] near;
-  wire [      WORD_W-1:0] lr_next;
-
-  genvar n;
-  generate
-    for (n = 0; n < LANES; n = n + 1) begin : g_near
-      wire [TERM_W-1:0] same_lane = {2'b00, cur_prev_reg[n*LR_W+:LR_W]};
-      wire [TERM_W-1:0] below_lane;
-      wire [TERM_W-1:0] above_lane_term;
-
-      if (n == 0) begin : g_bottom
-        assign below_lane = (s4_group != 0) ? {2'b00, below_prev_reg} + {2'b00, par_p1} : TERM_NONE;
-      end else begin : g_below
-        assign below_lane = {2'b00, cur_prev_reg[(n-1)*LR_W+:LR_W]} + {2'b00, par_p1};
-      end
-      if (n == LANES - 1) begin : g_top
-        assign above_lane_term = (s4_group != last_group) ? {2'b00, above_lane} + {2'b00, par_p1} : TERM_NONE;
-      end else begin : g_above
-        assign above_lane_term = {2'b00, cur_prev_reg[(n+1)*LR_W+:LR_W]} + {2'b00, par_p1};
-      end
-
-      asg_sgm_min #(
-          .N     (3),
-          .W     (TERM_W),
-          .LEVELS(2),
-          .N_OUT (1)
-      ) u_min (
-          .in_values ({above_lane_term, below_lane, same_lane}),
-          .out_values(near[n*TERM_W+:TERM_W])
-      );
-    end
-  endgenerate
+  wire [      TERM_W-1:0] top_above = {2'b00, s3_prev_reg[LR_W-1:0]} + {2'b00, par_p1};
+  wire [      TERM_W-1:0] top_near = near_reg[(LANES-1)*TERM_W+:TERM_W];
+  wire                    top_take_above = (s4_group != last_group) && (top_above < top_near);
+  wire [TERM_W*LANES-1:0] near = {top_take_above ? top_above : top_near, near_reg[(LANES-1)*TERM_W-1:0]};
 
   asg_sgm_lr #(
       .LANES(LANES)

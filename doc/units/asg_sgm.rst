@@ -87,14 +87,15 @@ slots until job_clear, which drains the pipeline.
      - gradient shift and reciprocal lookup (four paths), cost minimum
        levels 1 and 2
    * - 2
-     - P2 times reciprocal, rest of the cost minimum, previous-row word and
-       upper neighbour lane from the read-ahead buffer of each RAM path
+     - P2 times reciprocal, rest of the cost minimum, previous-pixel word of
+       the horizontal path, previous-row word and upper neighbour lane from
+       the read-ahead buffer of each RAM path
    * - 3
-     - P2' = max(P1, quotient), Q terms and two tree levels of the horizontal
-       path, smallest neighbour term A of every lane of each RAM path
+     - P2' = max(P1, quotient), Q terms, two tree levels and the neighbour
+       terms A of the horizontal path, A of every lane of each RAM path
    * - 4
-     - Lr of the four paths, rest of the Q tree, running Q and Cmin, M(x) at
-       the last group
+     - Lr of the four paths from A, rest of the Q tree, running Q and Cmin,
+       M(x) at the last group
    * - 5
      - four-path sum into the output register, path-row write, path-row read
        ahead
@@ -127,14 +128,19 @@ carried without a pass over the groups:
 
 M(0) is the minimum cost of pixel 0, where the path restarts.
 
-Stage 3 forms the Q terms of group g in the cycle in which stage 4 updates
-group g - 1, and stage 4 finishes the tree in the cycle of the update of
-group g. The top lane of group g needs lane 0 of group g + 1 of the previous
+Stage 2 reads the word of group g of the previous pixel into a register. At
+P = 2 that word is the one stage 4 writes in the same cycle, so it is taken
+from the update instead. Stage 3 forms the Q terms of group g from registers
+in the cycle in which stage 4 updates group g - 1, together with A of every
+lane, and stage 4 finishes the tree in the cycle of the update of group g. The top lane of group g needs lane 0 of group g + 1 of the previous
 pixel. At G = 2 that lane of group 1 is written by stage 4 only at the end of
 the cycle in which stage 3 handles group 0, so lane LANES - 1 of every group
 below the last is deferred and enters the Q terms of the next group, together
 with that group's own lanes 0 to LANES - 2 (LANES + 1 terms). The last group
-also takes its own top lane, which has no upper neighbour. At the last group
+also takes its own top lane, which has no upper neighbour. For the same
+reason A of the top lane is registered without its upper neighbour, and
+stage 4 takes the smaller of it and lane 0 of the next group plus P1, which
+is in the stage 3 word register by then. At the last group
 stage 4 forms M(x) from the running Q, the running cost minimum and P2'(x),
 in time for group 0 of pixel x + 1. With the deferral, the horizontal loop
 closes at one group per cycle for every G of 2 or more, and with the bubble

@@ -375,6 +375,8 @@ module asg_sgm_hpath_formal #(
     input wire                         advance,
     input wire [            CNT_W-1:0] last_group,
     input wire [       `ASG_PEN_W-1:0] par_p1,
+    input wire                         s3_real,
+    input wire [            CNT_W-1:0] s3_group,
     input wire                         s4_real,
     input wire [            CNT_W-1:0] s4_group,
     input wire                         s4_first_col,
@@ -382,9 +384,10 @@ module asg_sgm_hpath_formal #(
     input wire [       `ASG_PEN_W-1:0] s4_p2_adapt,
     input wire [  `ASG_LR_W*LANES-1:0] prev_word_0,
     input wire [  `ASG_LR_W*LANES-1:0] prev_word_1,
-    input wire [  `ASG_LR_W*LANES-1:0] cur_prev_reg,
-    input wire [        `ASG_LR_W-1:0] below_prev_reg,
-    input wire [        `ASG_LR_W-1:0] above_lane,
+    input wire [  `ASG_LR_W*LANES-1:0] s3_prev_reg,
+    input wire [        `ASG_LR_W-1:0] s4_top_reg,
+    input wire [        `ASG_LR_W-1:0] s4_top_below_reg,
+    input wire [LANES*(`ASG_LR_W+2)-1:0] near_reg,
     input wire [ Q1_OUT*(`ASG_LR_W+2)-1:0] q1_reg,
     input wire [          `ASG_LR_W+1:0] q_run_reg,
     input wire [      `ASG_COST_W-1:0] cost_min_run_reg,
@@ -396,6 +399,21 @@ module asg_sgm_hpath_formal #(
   localparam COST_W = `ASG_COST_W;
   localparam TERM_W = LR_W + 2;
   localparam [TERM_W-1:0] NONE = {TERM_W{1'b1}};
+
+  // WORDS OF THE STAGE 4 GROUP
+  // Only the neighbour terms of the stage 3 word go on to stage 4, so the
+  // harness keeps its own copy of the word and of the top lane one group
+  // down. The upper neighbour is lane 0 of the word that stage 3 holds.
+  reg [LR_W*LANES-1:0] cur_prev_reg;
+  reg [LR_W-1:0] below_prev_reg;
+  wire [LR_W-1:0] above_lane = s3_prev_reg[LR_W-1:0];
+
+  always @(posedge clk) begin
+    if (advance && s3_real) begin
+      cur_prev_reg   <= s3_prev_reg;
+      below_prev_reg <= cur_prev_reg[(LANES-1)*LR_W+:LR_W];
+    end
+  end
 
   wire [LANES-1:0] under_min;
   wire [LANES-1:0] over_max;
@@ -420,6 +438,7 @@ module asg_sgm_hpath_formal #(
   );
 
   wire valid = rst_n && !clear && s4_real;
+  wire valid3 = rst_n && !clear && s3_real;
   wire update = valid && advance;
 
   // MINIMA OF THE WORDS
@@ -456,6 +475,7 @@ module asg_sgm_hpath_formal #(
   // The top lane of a group that is not the last waits for the next group.
   reg [TERM_W-1:0] lane_q;
   reg [TERM_W*LANES-1:0] lane_qs;
+  reg [TERM_W*LANES-1:0] lane_near;  // neighbour terms without the upper one of the top lane
   reg [TERM_W-1:0] group_q;
   reg [TERM_W-1:0] below;
   reg [TERM_W-1:0] above;
@@ -468,8 +488,8 @@ module asg_sgm_hpath_formal #(
       else below = {2'b00, cur_prev_reg[(l-1)*LR_W+:LR_W]} + {2'b00, par_p1};
       if (l == LANES - 1) above = NONE;
       else above = {2'b00, cur_prev_reg[(l+1)*LR_W+:LR_W]} + {2'b00, par_p1};
-      lane_q = {3'b000, s4_cost[l*COST_W+:COST_W]} +
-          smaller(smaller({2'b00, cur_prev_reg[l*LR_W+:LR_W]}, below), above);
+      lane_near[l*TERM_W+:TERM_W] = smaller(smaller({2'b00, cur_prev_reg[l*LR_W+:LR_W]}, below), above);
+      lane_q = {3'b000, s4_cost[l*COST_W+:COST_W]} + lane_near[l*TERM_W+:TERM_W];
       if ((l < LANES - 1) || (s4_group == last_group)) group_q = smaller(group_q, lane_q);
       lane_qs[l*TERM_W+:TERM_W] = lane_q;
     end
@@ -538,8 +558,12 @@ module asg_sgm_hpath_formal #(
     // the tracked minimum is the true minimum of the previous pixel
     `ASG_HOLDS(left_ok, !interior || (path_min_reg == prev_min))
 
-    // stored words, Q terms and running minima
+    // stored words, neighbour terms, Q terms and running minima
+    `ASG_HOLDS(left_ok, !valid3 || (s3_prev_reg == (s3_group[0] ? prev_word_1 : prev_word_0)))
     `ASG_HOLDS(left_ok, !valid || (cur_prev_reg == (s4_group[0] ? prev_word_1 : prev_word_0)))
+    `ASG_HOLDS(left_ok, !valid || ((s4_top_reg == cur_prev_reg[(LANES-1)*LR_W+:LR_W]) &&
+                                   (s4_top_below_reg == cur_prev_reg[(LANES-2)*LR_W+:LR_W])))
+    `ASG_HOLDS(left_ok, !valid || (near_reg == lane_near))
     `ASG_HOLDS(left_ok, !valid || (q_group == ((s4_group == 0) ? group_q : group_defer_q)))
     `ASG_HOLDS(left_ok, !interior || (s4_group != 0) || (path_min_reg == prev_word_min))
     `ASG_HOLDS(left_ok, !later_group || (s4_p2_adapt == group_p2))

@@ -132,14 +132,13 @@ module asg_sgm_hpath_sva #(
     input wire                       rst_n,
     input wire                       clear,
     input wire                       advance,
+    input wire                       s3_real,
     input wire                       s4_real,
     input wire [          CNT_W-1:0] s4_group,
     input wire [          CNT_W-1:0] last_group,
     input wire [`ASG_LR_W*LANES-1:0] lr_next,
     input wire [      `ASG_LR_W-1:0] path_min_reg,
-    input wire [`ASG_LR_W*LANES-1:0] cur_prev_reg,
-    input wire [      `ASG_LR_W-1:0] below_prev_reg,
-    input wire [      `ASG_LR_W-1:0] above_lane,
+    input wire [`ASG_LR_W*LANES-1:0] s3_prev_reg,
     input wire [`ASG_COST_W*LANES-1:0] s4_cost,
     input wire                       s4_first_col,
     input wire [     `ASG_PEN_W-1:0] par_p1,
@@ -173,9 +172,23 @@ module asg_sgm_hpath_sva #(
   a_true_min :
   assert property (check_pending |-> path_min_reg == expect_min);
 
+  // WORDS OF THE STAGE 4 GROUP
+  // Only the neighbour terms of the stage 3 word go on to stage 4, so the
+  // update check keeps its own copy of the word and of the top lane below.
+  // The upper neighbour is lane 0 of the word that stage 3 holds.
+  reg [LR_W*LANES-1:0] s4_prev;
+  reg [LR_W-1:0] s4_below;
+
+  always @(posedge clk) begin
+    if (advance && s3_real) begin
+      s4_prev  <= s3_prev_reg;
+      s4_below <= s4_prev[(LANES-1)*LR_W+:LR_W];
+    end
+  end
+
   a_lr_update :
   assert property (advance && s4_real |-> asg_sgm_check_pkg::lr_update_ok(
-      LANES, cur_prev_reg, below_prev_reg, above_lane, s4_group != 0, s4_group != last_group, s4_cost,
+      LANES, s4_prev, s4_below, s3_prev_reg[LR_W-1:0], s4_group != 0, s4_group != last_group, s4_cost,
       path_min_reg, par_p1, s4_p2_adapt, s4_first_col, lr_next
   ));
 
