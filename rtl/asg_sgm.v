@@ -536,8 +536,23 @@ module asg_sgm #(
   wire [1:0] corr_count = {1'b0, corr_path[0]} + {1'b0, corr_path[1]} + {1'b0, corr_path[2]};
   wire [1:0] uncorr_count = {1'b0, uncorr_path[0]} + {1'b0, uncorr_path[1]} + {1'b0, uncorr_path[2]};
 
-  assign ecc_corr_cnt   = {{(`ASG_ECC_CNT_W - 2) {1'b0}}, corr_count};
-  assign ecc_uncorr_cnt = {{(`ASG_ECC_CNT_W - 2) {1'b0}}, uncorr_count};
+  // The outcome leaves the decoders late in the cycle, so the counts are
+  // registered and reach the event counters one cycle after the read.
+  reg  [1:0] corr_count_reg;
+  reg  [1:0] uncorr_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      corr_count_reg   <= 2'd0;
+      uncorr_count_reg <= 2'd0;
+    end else begin
+      corr_count_reg   <= corr_count;
+      uncorr_count_reg <= uncorr_count;
+    end
+  end
+
+  assign ecc_corr_cnt   = {{(`ASG_ECC_CNT_W - 2) {1'b0}}, corr_count_reg};
+  assign ecc_uncorr_cnt = {{(`ASG_ECC_CNT_W - 2) {1'b0}}, uncorr_count_reg};
 
   // STAGE 5
   wire s4_error = error_up || error_upleft || error_upright;

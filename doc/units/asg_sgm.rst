@@ -51,8 +51,8 @@ Ports
    * - ecc_corr_cnt, ecc_uncorr_cnt
      - out
      - 4, 4
-     - path-row reads completing this cycle with that SECDED outcome (0 to 3),
-       combinational
+     - path-row reads completed in the previous cycle with that SECDED outcome
+       (0 to 3), registered
 
 The input markers are not used by the logic, which counts groups, columns and
 rows from the job parameters. The bound checker compares them with its count.
