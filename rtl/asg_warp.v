@@ -57,6 +57,7 @@ module asg_warp #(
   localparam ROW_W = BAND_W + 1;  // grid rows, up to ceil((H - 1) / 16) + 1
   localparam BYTES_W = `ASG_REQ_BYTES_W;
   localparam COL_DEPTH = 4;
+  localparam [FRAC_W-1:0] ROUND_HALF = 4'd8;  // the 128 of the horizontal step, over 16
   localparam COMMIT_W = $clog2(COL_DEPTH + 1);
   localparam TAG_W = FRAC_W + 3;
   localparam LAST_BASE = (RING_ROWS - 1) * MAX_NX;
@@ -67,10 +68,14 @@ module asg_warp #(
   reg                      run_reg;
   reg  [         NX_W-1:0] nx_reg;
   reg  [        ROW_W-1:0] ny_reg;
+  reg  [`ASG_STRIDE_W-1:0] stride_reg;
+  reg  [          H_W-1:0] height_last_reg;
   wire [         NX_W-1:0] nx_calc;
   wire [        ROW_W-1:0] ny_calc;
 
   // GRID GEOMETRY
+  // The parameters hold from job_start, so the stride and the last row are
+  // copied there and the address and row checks start from a register.
   // Node counts are ceil((n - 1) / 16) + 1. The width never exceeds
   // MAX_WIDTH, so only the low bits of the rounded width are kept.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -84,13 +89,17 @@ module asg_warp #(
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      run_reg <= 1'b0;
-      nx_reg  <= {NX_W{1'b0}};
-      ny_reg  <= {ROW_W{1'b0}};
+      run_reg         <= 1'b0;
+      nx_reg          <= {NX_W{1'b0}};
+      ny_reg          <= {ROW_W{1'b0}};
+      stride_reg      <= {`ASG_STRIDE_W{1'b0}};
+      height_last_reg <= {H_W{1'b0}};
     end else if (job_start) begin
-      run_reg <= 1'b1;
-      nx_reg  <= nx_calc;
-      ny_reg  <= ny_calc;
+      run_reg         <= 1'b1;
+      nx_reg          <= nx_calc;
+      ny_reg          <= ny_calc;
+      stride_reg      <= par_grid_stride;
+      height_last_reg <= par_height - 1'b1;
     end
   end
 
@@ -140,7 +149,7 @@ module asg_warp #(
       req_rows_reg  <= req_rows_reg + 1'b1;
     end else if (m_req_valid && m_req_ready) begin
       req_valid_reg <= 1'b0;
-      req_addr_reg  <= req_addr_reg + {{(`ASG_ADDR_W - `ASG_STRIDE_W) {1'b0}}, par_grid_stride};
+      req_addr_reg  <= req_addr_reg + {{(`ASG_ADDR_W - `ASG_STRIDE_W) {1'b0}}, stride_reg};
     end
   end
 
@@ -218,7 +227,7 @@ module asg_warp #(
   assign rd_reserve = rd_go & ~rd_bottom_reg;
   assign rd_col_end = rd_bottom_reg | (rd_fy == {FRAC_W{1'b0}});
   assign rd_last_col = (rd_col_reg == nx_reg - 1'b1);
-  assign rd_last_row = (rd_y_reg == par_height - 1'b1);
+  assign rd_last_row = (rd_y_reg == height_last_reg);
   assign rd_addr = (rd_bottom_reg ? rd_bottom_base_reg : rd_top_base_reg) +
                    {{(RAM_AW - NX_W) {1'b0}}, rd_col_reg};
 
@@ -299,8 +308,24 @@ module asg_warp #(
       .uncorr(ram_uncorr)
   );
 
-  assign ecc_corr_cnt   = {{(`ASG_ECC_CNT_W - 1) {1'b0}}, ram_corr};
-  assign ecc_uncorr_cnt = {{(`ASG_ECC_CNT_W - 1) {1'b0}}, ram_uncorr};
+  // SECDED EVENTS
+  // Registered, so the decoder does not reach the unit's outputs. They are
+  // not cleared by job_clear, because a read in flight at the clear counts.
+  reg ecc_corr_reg;
+  reg ecc_uncorr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_corr_reg   <= 1'b0;
+      ecc_uncorr_reg <= 1'b0;
+    end else begin
+      ecc_corr_reg   <= ram_corr;
+      ecc_uncorr_reg <= ram_uncorr;
+    end
+  end
+
+  assign ecc_corr_cnt   = {{(`ASG_ECC_CNT_W - 1) {1'b0}}, ecc_corr_reg};
+  assign ecc_uncorr_cnt = {{(`ASG_ECC_CNT_W - 1) {1'b0}}, ecc_uncorr_reg};
 
   // READ TAGS
   // {column end, bottom node, last column, fy}, two cycles to the read data.
@@ -379,10 +404,36 @@ module asg_warp #(
     end
   end
 
-  // Arithmetic modulo 2^20 is exact because the weighted sum of two signed
-  // 16-bit nodes with weights adding to 16 always fits 20 signed bits.
-  wire [COLS_W-1:0] col_sum;
+  // The product by fy is registered, so the queue is written through one
+  // adder. Arithmetic modulo 2^20 is exact because the weighted sum of two
+  // signed 16-bit nodes with weights adding to 16 always fits 20 signed bits.
+  reg                       col_valid_reg;
+  reg                       col_poison_reg;
+  reg                       col_last_reg;
+  reg  [FIELDS*FIELD_W-1:0] col_top_reg;
+  reg  [        COLS_W-1:0] col_step_reg;
+  wire [        COLS_W-1:0] step;
+  wire [        COLS_W-1:0] col_sum;
 
+  always @(posedge clk) begin
+    if (!rst_n || job_clear || job_start) begin
+      col_valid_reg <= 1'b0;
+    end else begin
+      col_valid_reg <= vs_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vs_valid_reg) begin
+      col_top_reg    <= vs_top_reg;
+      col_step_reg   <= step;
+      col_poison_reg <= vs_poison_reg;
+      col_last_reg   <= vs_last_reg;
+    end
+  end
+
+  // The queue holds V + 8, which puts the rounding constant of the
+  // horizontal step into its sum at no cost, because 16 (V + 8) = 16 V + 128.
   genvar f;
   generate
     for (f = 0; f < FIELDS; f = f + 1) begin : g_vertical
@@ -390,8 +441,9 @@ module asg_warp #(
       wire [FIELD_W-1:0] bottom = vs_bottom_reg[f*FIELD_W+:FIELD_W];
       wire [  FIELD_W:0] diff = {bottom[FIELD_W-1], bottom} - {top[FIELD_W-1], top};
       wire [  COL_W-1:0] diff_wide = {{(COL_W - FIELD_W - 1) {diff[FIELD_W]}}, diff};
-      wire [  COL_W-1:0] step = diff_wide * {{(COL_W - FRAC_W) {1'b0}}, vs_fy_reg};
-      assign col_sum[f*COL_W+:COL_W] = {top, {FRAC_W{1'b0}}} + step;
+      wire [FIELD_W-1:0] col_top = col_top_reg[f*FIELD_W+:FIELD_W];
+      assign step[f*COL_W+:COL_W] = diff_wide * {{(COL_W - FRAC_W) {1'b0}}, vs_fy_reg};
+      assign col_sum[f*COL_W+:COL_W] = {col_top, ROUND_HALF} + col_step_reg[f*COL_W+:COL_W];
     end
   endgenerate
 
@@ -412,8 +464,8 @@ module asg_warp #(
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (job_clear | job_start),
-      .push     (vs_valid_reg),
-      .push_data({vs_last_reg, vs_poison_reg, col_sum}),
+      .push     (col_valid_reg),
+      .push_data({col_last_reg, col_poison_reg, col_sum}),
       .pop      (col_pop),
       .head_data(col_head),
       .empty    (col_empty),

@@ -45,13 +45,16 @@ module asg_warp_interp #(
   localparam OUT_DEPTH = 4;
   localparam OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam OUT_W = 2 * FIELD_W + 3;
-  localparam [SUM_W-1:0] ROUND = 128;
+  localparam DIFF_W = COL_W + 1;
+  localparam [FRAC_W-1:0] FX_ONE = 4'd1;
 
   // PIXEL POSITION
   reg               run_reg;
   reg               done_reg;
   reg  [   X_W-1:0] x_reg;
   reg  [   H_W-1:0] y_reg;
+  reg  [   X_W-1:0] width_last_reg;
+  reg  [   H_W-1:0] height_last_reg;
   wire [FRAC_W-1:0] fx;
   wire              last_x;
   wire              last_y;
@@ -65,8 +68,8 @@ module asg_warp_interp #(
   assign width_high_unused = ^par_width[`ASG_WIDTH_W-1:X_W];
 
   assign fx = x_reg[FRAC_W-1:0];
-  assign last_x = (x_reg == par_width[X_W-1:0] - 1'b1);
-  assign last_y = (y_reg == par_height - 1'b1);
+  assign last_x = (x_reg == width_last_reg);
+  assign last_y = (y_reg == height_last_reg);
 
   // COLUMN WINDOW
   // The left column is grid column i and the right one column i + 1, which
@@ -99,11 +102,17 @@ module asg_warp_interp #(
   assign load_right = run_reg & s_col_valid & left_kept & ~left_kept_last & ~right_kept;
   assign s_col_ready = load_left | load_right;
 
+  // The parameters hold from job_start, so the last pixel of a row and the
+  // last row are kept as registers.
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      run_reg <= 1'b0;
+      run_reg         <= 1'b0;
+      width_last_reg  <= {X_W{1'b0}};
+      height_last_reg <= {H_W{1'b0}};
     end else if (job_start) begin
-      run_reg <= 1'b1;
+      run_reg         <= 1'b1;
+      width_last_reg  <= par_width[X_W-1:0] - 1'b1;
+      height_last_reg <= par_height - 1'b1;
     end
   end
 
@@ -160,22 +169,48 @@ module asg_warp_interp #(
 
   // HORIZONTAL STEP
   // s = (16 a + (b - a) fx + 128) >> 8, modulo 2^24 as the sum fits 24
-  // signed bits. At fx = 0 the right column may be absent and is not used.
+  // signed bits. The columns arrive as V + 8, so 16 a already holds the 128.
+  // The step (b - a) fx is accumulated, one difference a pixel, and at fx = 1
+  // it is the difference itself, so a right column that lands late is still
+  // in time. At fx = 0 the right column may be absent and is not used.
+  reg  [ FIELDS*DIFF_W-1:0] diff_reg;  // right column minus left column
+  reg  [  FIELDS*SUM_W-1:0] step_reg;  // the difference times fx, from fx = 2
+  wire [ FIELDS*DIFF_W-1:0] diff_next;
+  wire [  FIELDS*SUM_W-1:0] step_next;
+  wire [        COLS_W-1:0] left_next;
   wire [FIELDS*FIELD_W-1:0] coord;
+
+  assign left_next = shift ? right_col_reg : left_col_reg;
+
+  always @(posedge clk) begin
+    if (load_right) begin
+      diff_reg <= diff_next;
+    end
+    if (px_go) begin
+      step_reg <= step_next;
+    end
+  end
 
   genvar f;
   generate
     for (f = 0; f < FIELDS; f = f + 1) begin : g_horizontal
-      wire [COL_W-1:0] left = left_col_reg[f*COL_W+:COL_W];
-      wire [COL_W-1:0] right = right_col_reg[f*COL_W+:COL_W];
-      wire [COL_W:0] diff = {right[COL_W-1], right} - {left[COL_W-1], left};
-      wire [SUM_W-1:0] diff_wide = {{(SUM_W - COL_W - 1) {diff[COL_W]}}, diff};
-      wire [SUM_W-1:0] step = (fx == {FRAC_W{1'b0}}) ? {SUM_W{1'b0}}
-                              : diff_wide * {{(SUM_W - FRAC_W) {1'b0}}, fx};
+      wire [ COL_W-1:0] left = left_col_reg[f*COL_W+:COL_W];
+      wire [ COL_W-1:0] incoming = s_col_data[f*COL_W+:COL_W];
+      wire [ COL_W-1:0] neighbour = left_next[f*COL_W+:COL_W];
+      wire [DIFF_W-1:0] diff = diff_reg[f*DIFF_W+:DIFF_W];
+      wire [ SUM_W-1:0] diff_wide = {{(SUM_W - DIFF_W) {diff[DIFF_W-1]}}, diff};
+      wire [ SUM_W-1:0] step = step_reg[f*SUM_W+:SUM_W];
+      wire [ SUM_W-1:0] step_used;
       // The low byte is the rounded-off fraction.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [SUM_W-1:0] sum = {left, {FRAC_W{1'b0}}} + step + ROUND;
+      wire [ SUM_W-1:0] sum;
       /* verilator lint_on UNUSEDSIGNAL */
+
+      assign diff_next[f*DIFF_W+:DIFF_W] = {incoming[COL_W-1], incoming}
+                                           - {neighbour[COL_W-1], neighbour};
+      assign step_used = (fx == {FRAC_W{1'b0}}) ? {SUM_W{1'b0}} : (fx == FX_ONE) ? diff_wide : step;
+      assign step_next[f*SUM_W+:SUM_W] = step_used + diff_wide;
+      assign sum = {left, {FRAC_W{1'b0}}} + step_used;
       assign coord[f*FIELD_W+:FIELD_W] = sum[SUM_W-1:SUM_W-FIELD_W];
     end
   endgenerate

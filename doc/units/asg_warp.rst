@@ -6,10 +6,8 @@ each camera. It fetches the grid rows from memory through its read client,
 keeps three of them as a ring in a SECDED RAM, and interpolates the four 12.4
 fields of every pixel in raster order, vertically once per grid column and
 output row and horizontally once per pixel. The left fields go to the left
-coordinate stream and the right fields to the right one. In this build the
-unit is not connected at the top, because the cache mode of asg_rcache that
-consumes the coordinates does not exist yet. It is exercised by its own unit
-testbench.
+coordinate stream and the right fields to the right one, which feed the cache
+mode of the two asg_rcache instances.
 
 The unit is split into ``asg_warp`` (row requests, response landing, grid
 ring, column reads and the vertical step) and ``asg_warp_interp`` (column
@@ -52,7 +50,11 @@ Ports
    * - ecc_corr_cnt, ecc_uncorr_cnt
      - out
      - 4, 4
-     - ring reads completing this cycle with that SECDED outcome (0 or 1), combinational from the RAM wrapper's output register
+     - ring reads with that SECDED outcome (0 or 1), registered one cycle after the decoder of the RAM wrapper
+
+The grid stride and the last row number are copied at ``job_start``, so the
+row address and read position adders start from registers. The parameters
+hold from ``job_start`` to the end of the job.
 
 MAX_WIDTH (default 1024) sets the ring size through MAX_NX = ceil((MAX_WIDTH -
 1) / 16) + 1, which is 65 in the default build and 2 in the proof build. The
@@ -127,9 +129,12 @@ vertical sums of the four fields
 
 which equals N(i, j) (16 - fy) + N(i, j+1) fy and fits 20 signed bits.
 With fy = 0, node (i, j + 1) is not read and its term is zero. The read data
-is registered, the sum is formed in the next cycle and written to a
+is registered, the product (N(i, j+1) - N(i, j)) fy is formed and registered
+in the next cycle, and the sum in the cycle after that is written to a
 four-entry column queue. A column takes its queue entry with its first read,
-so the queue never overflows.
+so the queue never overflows. The queue holds V(i) + 8 rather than V(i),
+because 16 (V(i) + 8) = 16 V(i) + 128 puts the rounding constant of the
+horizontal step into the column at no cost.
 
 The horizontal stage holds column i as the left column and column i + 1 as
 the right one and forms, per pixel and field,
@@ -138,8 +143,13 @@ the right one and forms, per pixel and field,
 
    s = (16 V(i) + (V(i+1) - V(i)) fx + 128) >> 8
 
-which is the formula of the specification. The right column is needed only
-from fx = 1. At fx = 15 the right column becomes the left one and the next
+which is the formula of the specification. The step (V(i+1) - V(i)) fx is
+not multiplied per pixel. The difference is registered when the right column
+is loaded, the step is taken as the difference itself at fx = 1 and
+accumulated by one difference a pixel from there, and the output queues are
+written from that register and the left column through one adder. The value
+is the same integer as the product, so the coordinates stay bit-exact. The
+right column is needed only from fx = 1. At fx = 15 the right column becomes the left one and the next
 column is loaded behind it. The last column of a row never loads a right
 neighbour, so a row takes exactly NX columns from the queue. At the end of a
 row the window is emptied and the next row's first two columns load in the
@@ -206,9 +216,10 @@ Built with MAX_WIDTH below 1024 (``-GMAX_WIDTH``, run at 16 and 256), the
 testbench runs the random, throughput, SECDED and clear jobs at its smallest
 width (16 or 64) and at MAX_WIDTH, with heights 8, 17 and 40.
 
-In the throughput runs the first coordinate left 125 cycles after job_start
-at width 64 and 564 cycles at width 1024 with 100-cycle latency, which is the
-time to land grid row 0. From then on the runs took W H cycles, plus 33
+In the throughput runs the first coordinate left 126 cycles after job_start
+at width 64 and 565 cycles at width 1024 with 100-cycle latency, which is the
+time to land grid row 0 and one cycle more than before the product of the
+vertical step was registered. From then on the runs took W H cycles, plus 33
 cycles at 1024 x 40 with 200-cycle latency and 1 cycle at 1024 x 40 with
 latency 1, both before output row 2 while grid row 1 was still landing. That gives 1.014 cycles per pixel at
 1024 x 40 and 1.049 at 64 x 40. With a two-row ring (rows requested one band
@@ -221,9 +232,12 @@ coordinate handshakes, the request length, the credit bound of 16 words, the
 three-row ring bound, the ``eol`` and ``eof`` markers of both streams and
 their drift.
 
-A unit synthesis of the default build at the slow corner (1.08 V, 125 C),
-with the project constraints and the two SRAM macros of the ring, gave 10,324
-cells including 1,320 flops and met the 96 MHz clock by the synthesis
-estimate with 0.22 ns to spare. The latest path is the row address adder fed
-from the stride input, which carries the constraint's 40 % input delay. No
-layout of the unit was run.
+A unit synthesis of the default build at the slow corner (1.08 V, 125 C,
+``make synth-unit UNIT=asg_warp``), with the project constraints and the two
+SRAM macros of the ring, gave 10,709 cells including 1,688 flops. It meets
+the 96 MHz clock by the synthesis estimate with 0.217 ns to spare and by the
+plain timing with 0.137 ns, where the worst paths are the difference and
+step registers of the horizontal step. Before the horizontal and vertical
+products were cut, the plain timing was -1.293 ns (read position from the
+height input) and the coordinate queues were at -1.242 ns. No layout of the
+unit was run.
