@@ -250,10 +250,25 @@ module asg_rcache_data #(
       .count    (word_count)
   );
 
-  assign m_word_valid   = ~word_empty;
+  assign m_word_valid = ~word_empty;
 
   // SECDED EVENTS
-  assign ecc_corr_cnt   = {{(`ASG_ECC_CNT_W - EVENT_W) {1'b0}}, corr_sum};
-  assign ecc_uncorr_cnt = {{(`ASG_ECC_CNT_W - EVENT_W) {1'b0}}, uncorr_sum};
+  // Registered, so the decoders do not reach the unit's outputs. They are
+  // not cleared by job_clear, because a read in flight at the clear counts.
+  reg [EVENT_W-1:0] corr_count_reg;
+  reg [EVENT_W-1:0] uncorr_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      corr_count_reg   <= {EVENT_W{1'b0}};
+      uncorr_count_reg <= {EVENT_W{1'b0}};
+    end else begin
+      corr_count_reg   <= corr_sum;
+      uncorr_count_reg <= uncorr_sum;
+    end
+  end
+
+  assign ecc_corr_cnt   = {{(`ASG_ECC_CNT_W - EVENT_W) {1'b0}}, corr_count_reg};
+  assign ecc_uncorr_cnt = {{(`ASG_ECC_CNT_W - EVENT_W) {1'b0}}, uncorr_count_reg};
 
 endmodule

@@ -37,9 +37,10 @@ module asg_rcache_fill #(
   localparam FILLS = 4;
   localparam PTR_W = 3;  // one bit over the index, so full and empty differ
   localparam WIDE_W = 18;
-  localparam Y_W = 12;
   localparam HALF_STRIDE_W = `ASG_STRIDE_W / 2;
-  localparam PRODUCT_W = Y_W + HALF_STRIDE_W;
+  localparam BAND_PRODUCT_W = BAND_W + HALF_STRIDE_W;
+  localparam STAGGER_PRODUCT_W = 3 + `ASG_STRIDE_W;
+  localparam BAND_ROWS_LOG = 3;
   localparam STRIP_BYTES = 128;
   localparam STRIP_BYTES_LOG = 7;
 
@@ -61,42 +62,48 @@ module asg_rcache_fill #(
   localparam [1:0] REQ_ADDRESS = 2'd2;
   localparam [1:0] REQ_ROWS = 2'd3;
 
-  reg  [                 1:0] req_state_reg;
-  reg  [                 1:0] req_state_next;
-  reg  [             Y_W-1:0] first_y_reg;
-  reg  [           COL_W-1:0] col_reg;
-  reg  [       PRODUCT_W-1:0] product_low_reg;  // y STRIDE in two halves of the stride
-  reg  [       PRODUCT_W-1:0] product_high_reg;
-  reg  [     `ASG_ADDR_W-1:0] row_addr_reg;
-  reg  [                 2:0] rows_left_reg;
-  reg  [`ASG_REQ_BYTES_W-1:0] bytes_reg;
-  wire                        req_accept;
-  wire                        fill_requested;
-  wire [           KEY_W-1:0] setup_key;
-  wire [           COL_W-1:0] setup_col;
-  wire [          BAND_W-1:0] setup_band;
-  wire [          WIDE_W-1:0] col_wide;
-  wire [          WIDE_W-1:0] band_top;  // 8 b, the first row of the band before the stagger
-  wire [          WIDE_W-1:0] stagger;
-  wire [          WIDE_W-1:0] first_y;
-  wire [          WIDE_W-1:0] last_y;
-  wire [          WIDE_W-1:0] height_last;
-  wire [          WIDE_W-1:0] row_bytes;
-  wire [          WIDE_W-1:0] strip_start;
-  wire [          WIDE_W-1:0] strip_bytes;
+  reg  [                  1:0] req_state_reg;
+  reg  [                  1:0] req_state_next;
+  reg  [      `ASG_ADDR_W-1:0] addr_reg;
+  reg  [    `ASG_STRIDE_W-1:0] stride_reg;
+  reg  [      `ASG_ADDR_W-1:0] strip_addr_reg;  // ADDR + 128 c
+  reg  [   BAND_PRODUCT_W-1:0] band_low_reg;  // b STRIDE[7:0]
+  reg  [   BAND_PRODUCT_W-1:0] band_high_reg;  // b STRIDE[15:8]
+  reg  [STAGGER_PRODUCT_W-1:0] stagger_product_reg;  // o STRIDE, or 0 above the image
+  reg  [      `ASG_ADDR_W-1:0] low_sum_reg;
+  reg  [      `ASG_ADDR_W-1:0] high_sum_reg;
+  reg  [      `ASG_ADDR_W-1:0] first_addr_reg;
+  reg                          first_pending_reg;  // the first row is not yet accepted
+  reg  [      `ASG_ADDR_W-1:0] row_addr_reg;
+  reg  [                  2:0] rows_left_reg;
+  reg  [ `ASG_REQ_BYTES_W-1:0] bytes_reg;
+  wire                         req_accept;
+  wire                         fill_requested;
+  wire [            KEY_W-1:0] setup_key;
+  wire [            COL_W-1:0] setup_col;
+  wire [           BAND_W-1:0] setup_band;
+  wire [           WIDE_W-1:0] col_wide;
+  wire [           WIDE_W-1:0] band_top;  // 8 b, the first row of the band before the stagger
+  wire [           WIDE_W-1:0] stagger;
+  wire [           WIDE_W-1:0] first_y;
+  wire [           WIDE_W-1:0] last_y;
+  wire [           WIDE_W-1:0] height_last;
+  wire [           WIDE_W-1:0] row_bytes;
+  wire [           WIDE_W-1:0] strip_start;
+  wire [           WIDE_W-1:0] strip_bytes;
   // Both counts fit their fields, so the upper bits are spare.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          WIDE_W-1:0] row_count_less;
-  wire [          WIDE_W-1:0] word_count_less;
+  wire [           WIDE_W-1:0] row_count_less;
+  wire [           WIDE_W-1:0] word_count_less;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // LANDING
-  reg  [                 2:0] land_row_reg;
-  reg  [                 3:0] land_word_reg;
-  wire [           PTR_W-2:0] land_index;
-  wire [                 2:0] land_strip_row;
-  wire                        land_row_end;
-  wire                        land_fill_end;
+  reg  [                  2:0] land_row_reg;
+  reg  [                  3:0] land_word_reg;
+  wire [            PTR_W-2:0] land_index;
+  wire [                  2:0] land_strip_row;
+  wire                         land_row_end;
+  wire                         land_fill_end;
 
   // FILL QUEUE
   assign outstanding = alloc_ptr_reg - land_ptr_reg;
@@ -139,9 +146,15 @@ module asg_rcache_fill #(
   assign word_count_less = (strip_bytes - 1'b1) >> 3;
 
   // REQUEST SEQUENCE
-  // The first row address needs y STRIDE. The stride is multiplied in two
-  // halves in a cycle of their own, and the halves are added with the base in
-  // the next, before the rows go out one per accepted request.
+  // The first row address ADDR + y STRIDE + 128 c is formed with y = 8 b - o,
+  // because b and o come straight from the key and can be multiplied at
+  // setup. Then ADDR + 128 c + 8 b STRIDE[7:0] and 2048 b STRIDE[15:8] - o
+  // STRIDE are added, and the two sums in the next cycle. A band that starts
+  // above the image has b = 0 and y = 0, so its o STRIDE is taken as 0. The
+  // first row is requested from its own register, and each accepted row adds
+  // the stride to the address that went out, so no register is loaded
+  // through two adders. The address and stride are kept from job_start,
+  // after which the parameters hold.
   assign req_accept = m_req_valid & m_req_ready;
   assign fill_requested = req_accept & (rows_left_reg == 3'd0);
 
@@ -180,31 +193,59 @@ module asg_rcache_fill #(
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      addr_reg   <= {`ASG_ADDR_W{1'b0}};
+      stride_reg <= {`ASG_STRIDE_W{1'b0}};
+    end else if (job_start) begin
+      addr_reg   <= par_addr;
+      stride_reg <= par_stride;
+    end
+  end
+
+  always @(posedge clk) begin
     if (req_state_reg == REQ_IDLE && req_waiting) begin
-      first_y_reg                           <= first_y[Y_W-1:0];
-      col_reg                               <= setup_col;
-      bytes_reg                             <= strip_bytes[`ASG_REQ_BYTES_W-1:0];
-      last_row_reg[req_ptr_reg[PTR_W-2:0]]  <= row_count_less[2:0];
+      strip_addr_reg <= addr_reg + {{(`ASG_ADDR_W - WIDE_W) {1'b0}}, strip_start};
+      band_low_reg <= setup_band * stride_reg[HALF_STRIDE_W-1:0];
+      band_high_reg <= setup_band * stride_reg[`ASG_STRIDE_W-1:HALF_STRIDE_W];
+      stagger_product_reg <= (band_top < stagger) ? {STAGGER_PRODUCT_W{1'b0}}
+                                                  : stagger[2:0] * stride_reg;
+      bytes_reg <= strip_bytes[`ASG_REQ_BYTES_W-1:0];
+      last_row_reg[req_ptr_reg[PTR_W-2:0]] <= row_count_less[2:0];
       first_row_reg[req_ptr_reg[PTR_W-2:0]] <= (band_top < stagger) ? stagger[2:0] : 3'd0;
       last_word_reg[req_ptr_reg[PTR_W-2:0]] <= word_count_less[3:0];
     end
     if (req_state_reg == REQ_MULTIPLY) begin
-      product_low_reg  <= first_y_reg * par_stride[HALF_STRIDE_W-1:0];
-      product_high_reg <= first_y_reg * par_stride[`ASG_STRIDE_W-1:HALF_STRIDE_W];
+      low_sum_reg <= strip_addr_reg
+                     + ({{(`ASG_ADDR_W - BAND_PRODUCT_W) {1'b0}}, band_low_reg} << BAND_ROWS_LOG);
+      high_sum_reg <= ({{(`ASG_ADDR_W - BAND_PRODUCT_W) {1'b0}}, band_high_reg}
+                       << (BAND_ROWS_LOG + HALF_STRIDE_W))
+                      - {{(`ASG_ADDR_W - STAGGER_PRODUCT_W) {1'b0}}, stagger_product_reg};
     end
     if (req_state_reg == REQ_ADDRESS) begin
-      row_addr_reg  <= par_addr + {{(`ASG_ADDR_W - PRODUCT_W) {1'b0}}, product_low_reg}
-                       + ({{(`ASG_ADDR_W - PRODUCT_W) {1'b0}}, product_high_reg} << HALF_STRIDE_W)
-                       + ({{(`ASG_ADDR_W - COL_W) {1'b0}}, col_reg} << STRIP_BYTES_LOG);
+      first_addr_reg <= low_sum_reg + high_sum_reg;
+    end
+    if (req_accept) begin
+      row_addr_reg <= m_req_addr + {{(`ASG_ADDR_W - `ASG_STRIDE_W) {1'b0}}, stride_reg};
+    end
+    if (req_state_reg == REQ_ADDRESS) begin
       rows_left_reg <= last_row_reg[req_ptr_reg[PTR_W-2:0]];
     end else if (req_accept) begin
-      row_addr_reg  <= row_addr_reg + {{(`ASG_ADDR_W - `ASG_STRIDE_W) {1'b0}}, par_stride};
       rows_left_reg <= rows_left_reg - 1'b1;
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n || job_clear || job_start) begin
+      first_pending_reg <= 1'b0;
+    end else if (req_state_reg == REQ_ADDRESS) begin
+      first_pending_reg <= 1'b1;
+    end else if (req_accept) begin
+      first_pending_reg <= 1'b0;
+    end
+  end
+
   assign m_req_valid = (req_state_reg == REQ_ROWS);
-  assign m_req_addr = row_addr_reg;
+  assign m_req_addr = first_pending_reg ? first_addr_reg : row_addr_reg;
   assign m_req_bytes = bytes_reg;
 
   // LANDING

@@ -53,6 +53,8 @@ module asg_rcache_stream #(
   // ROW REQUESTS
   reg                      req_valid_reg;
   reg  [  `ASG_ADDR_W-1:0] req_addr_reg;
+  reg  [  `ASG_ADDR_W-1:0] next_addr_reg;  // the row after req_addr_reg
+  reg  [`ASG_STRIDE_W-1:0] stride_reg;
   reg  [`ASG_HEIGHT_W-1:0] req_rows_reg;
   reg  [       FREE_W-1:0] free_reg;  // ring words neither reserved nor read
   reg  [       FREE_W-1:0] free_next;
@@ -118,12 +120,14 @@ module asg_rcache_stream #(
       req_addr_reg  <= {`ASG_ADDR_W{1'b0}};
       req_rows_reg  <= {`ASG_HEIGHT_W{1'b0}};
       free_reg      <= DATA_WORDS[FREE_W-1:0];
+      stride_reg    <= {`ASG_STRIDE_W{1'b0}};
     end else if (job_start) begin
       run_reg       <= enable;
       req_valid_reg <= 1'b0;
       req_addr_reg  <= par_addr;
       req_rows_reg  <= {`ASG_HEIGHT_W{1'b0}};
       free_reg      <= DATA_WORDS[FREE_W-1:0];
+      stride_reg    <= par_stride;
     end else begin
       free_reg <= free_next;
       if (req_issue) begin
@@ -131,9 +135,16 @@ module asg_rcache_stream #(
         req_rows_reg  <= req_rows_reg + 1'b1;
       end else if (m_req_valid && m_req_ready) begin
         req_valid_reg <= 1'b0;
-        req_addr_reg  <= req_addr_reg + {{(`ASG_ADDR_W - `ASG_STRIDE_W) {1'b0}}, par_stride};
+        req_addr_reg  <= next_addr_reg;
       end
     end
+  end
+
+  // The next row address is formed a cycle ahead. A request is accepted
+  // at the earliest two cycles after req_addr_reg last changed, so it is
+  // always up to date, and the ready input only selects it.
+  always @(posedge clk) begin
+    next_addr_reg <= req_addr_reg + {{(`ASG_ADDR_W - `ASG_STRIDE_W) {1'b0}}, stride_reg};
   end
 
   assign m_req_valid = req_valid_reg;

@@ -167,6 +167,37 @@ module asg_rcache_sva (
 
 endmodule
 
+// Checkers of the row streamer: row addresses.
+module asg_rcache_stream_sva (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     job_start,
+    input logic                     job_clear,
+    input logic [  `ASG_ADDR_W-1:0] par_addr,
+    input logic [`ASG_STRIDE_W-1:0] par_stride,
+    input logic                     m_req_valid,
+    input logic                     m_req_ready,
+    input logic [  `ASG_ADDR_W-1:0] m_req_addr
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || job_clear);
+
+  // ROW ADDRESSES
+  // The next address is formed a cycle ahead, so every row must still be
+  // exactly one stride past the one before.
+  a_first_row :
+  assert property (job_start |=> m_req_addr == par_addr);
+  a_next_row :
+  assert property (m_req_valid && m_req_ready && !job_start |=> m_req_addr == $past(
+      m_req_addr
+  ) + `ASG_ADDR_W'($past(
+      par_stride
+  )));
+
+endmodule
+
 // Checkers of the data RAM side: bounded landing buffer and read word queue.
 module asg_rcache_data_sva (
     input logic       clk,
@@ -235,8 +266,8 @@ module asg_rcache_tag_sva #(
     input logic [     15:0] use_lines,
     input logic             release_valid,
     input logic [     15:0] release_lines,
-    input logic [      1:0] age_reg    [0:15],
-    input logic [KEY_W-1:0] key_reg    [0:15]
+    input logic [      1:0] age_reg      [0:15],
+    input logic [KEY_W-1:0] key_reg      [0:15]
 );
 
   default clocking cb @(posedge clk);
@@ -280,23 +311,53 @@ module asg_rcache_tag_sva #(
 endmodule
 
 // Checkers of the fill stage: outstanding fills, requests and landing.
-module asg_rcache_fill_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       job_clear,
-    input logic [2:0] outstanding,
-    input logic [2:0] alloc_ptr_reg,
-    input logic [2:0] req_ptr_reg,
-    input logic [2:0] land_ptr_reg,
-    input logic       s_alloc_valid,
-    input logic       fill_full,
-    input logic       fill_write,
-    input logic       m_req_valid
+module asg_rcache_fill_sva #(
+    parameter int COL_W  = 4,
+    parameter int BAND_W = 9
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     job_clear,
+    input logic [              2:0] outstanding,
+    input logic [              2:0] alloc_ptr_reg,
+    input logic [              2:0] req_ptr_reg,
+    input logic [              2:0] land_ptr_reg,
+    input logic                     s_alloc_valid,
+    input logic                     fill_full,
+    input logic                     fill_write,
+    input logic                     m_req_valid,
+    input logic                     m_req_ready,
+    input logic [  `ASG_ADDR_W-1:0] m_req_addr,
+    input logic [  `ASG_ADDR_W-1:0] par_addr,
+    input logic [`ASG_STRIDE_W-1:0] par_stride,
+    input logic [              1:0] req_state_reg,
+    input logic [       BAND_W-1:0] setup_band,
+    input logic [        COL_W-1:0] setup_col,
+    input logic [              2:0] rows_left_reg
 );
+
+  localparam logic [1:0] REQ_ADDRESS = 2'd2;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || job_clear);
+
+  // ROW ADDRESSES
+  // The pipelined sums must give ADDR + y STRIDE + 128 c for the first row
+  // and one stride more for every row after it.
+  int first_y;
+  assign first_y = (8 * int'(setup_band) < int'(setup_col) % 8) ? 0
+                   : 8 * int'(setup_band) - int'(setup_col) % 8;
+  a_first_row :
+  assert property (req_state_reg == REQ_ADDRESS |=> m_req_addr == par_addr
+                   + `ASG_ADDR_W'(first_y) * `ASG_ADDR_W'(par_stride)
+                   + (`ASG_ADDR_W'(setup_col) << 7));
+  a_next_row :
+  assert property (m_req_valid && m_req_ready && rows_left_reg != 3'd0 |=> m_req_addr == $past(
+      m_req_addr
+  ) + `ASG_ADDR_W'($past(
+      par_stride
+  )));
 
   a_outstanding_bound :
   assert property (outstanding <= 3'd4);
@@ -329,9 +390,7 @@ module asg_rcache_quad_sva (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || job_clear);
-
-  a_queue_no_overflow :
+  default disable iff (!rst_n || job_clear); a_queue_no_overflow :
   assert property (s_look_valid |-> !queue_full);
   a_issue_filled :
   assert property (issue |-> (head_lines & line_pending) == 16'd0);
@@ -345,5 +404,9 @@ endmodule
 bind asg_rcache asg_rcache_sva u_sva (.*);
 bind asg_rcache_data asg_rcache_data_sva u_sva (.*);
 bind asg_rcache_tag asg_rcache_tag_sva #(.KEY_W(COL_W + BAND_W)) u_sva (.*);
-bind asg_rcache_fill asg_rcache_fill_sva u_sva (.*);
+bind asg_rcache_stream asg_rcache_stream_sva u_sva (.*);
+bind asg_rcache_fill asg_rcache_fill_sva #(
+    .COL_W (COL_W),
+    .BAND_W(BAND_W)
+) u_sva (.*);
 bind asg_rcache_quad asg_rcache_quad_sva u_sva (.*);
