@@ -70,15 +70,18 @@ Ports
    * - ecc_corr_cnt, ecc_uncorr_cnt
      - out
      - 4, 4
-     - data RAM reads completing this cycle with that SECDED outcome, combinational
+     - data RAM reads with that SECDED outcome, registered one cycle after the decoders of the banks
 
 Row requests
 ------------
 
 A job starts on ``job_start`` with ``par_rectify`` low. Row y is requested at
 ``par_addr + y par_stride`` with B bytes, where B is W for 8-bit pixels and 2W
-for 12-bit pixels, and it takes R = ceil(B / 8) words of the ring. The
-streamer requests a row only when R ring words are free, so every response
+for 12-bit pixels, and it takes R = ceil(B / 8) words of the ring. The stride
+is copied at ``job_start``, and the address of the next row is formed a cycle
+ahead of its use, so the ready input only selects it. A request is accepted
+no earlier than two cycles after the address last changed, so the address
+formed ahead is always current. The streamer requests a row only when R ring words are free, so every response
 word has its place before its request leaves. A word becomes free when it has
 been read out of the RAM. At the default build the ring holds 16 rows of 1024
 8-bit pixels or 8 rows of 1024 12-bit pixels, and asg_rd keeps up to 64 words
@@ -323,9 +326,21 @@ and a landing pointer. The request side takes one fill at a time:
 1. It computes the first and last row of the band inside the image, the strip
    row bytes min(128, RB - 128c) and the first strip row, which is o(c) for a
    band that starts above the image and 0 otherwise.
-2. It multiplies the first row by STRIDE in two halves of the stride.
-3. It adds ADDR, both halves and 128c.
-4. It issues one request per row, adding STRIDE after each accepted one.
+   In the same cycle it forms ADDR + 128c and the products b STRIDE[7:0],
+   b STRIDE[15:8] and o(c) STRIDE, taken from the key with no arithmetic in
+   front of the multipliers. The first row is y = 8b - o(c), and o(c) STRIDE
+   is taken as 0 for a band that starts above the image, whose b is 0.
+2. It adds ADDR + 128c + 8b STRIDE[7:0] and 2048b STRIDE[15:8] - o(c) STRIDE.
+3. It adds the two sums into the first row address, which has a register of
+   its own.
+4. It issues one request per row. Each accepted request adds STRIDE to the
+   address that went out.
+
+Every register of this sequence is loaded through one adder or one
+multiplier, and the sequence takes as many cycles as before it was split.
+ADDR and STRIDE are copied at ``job_start``. The bound checkers compare the
+first row address of every fill with ADDR + y STRIDE + 128c and each later
+row with the one before plus STRIDE, and the streaming rows likewise.
 
 The fill's geometry is stored with it in step 1, before any of its words can
 arrive. The landing side walks the fill at the landing pointer strip row by
@@ -353,7 +368,7 @@ The lookup stage is a loop of one cycle: tag compare, first miss, victim and
 its stall flags, then the tags, ages and counts. The victim of each set,
 whether it may be given away and the pairwise age comparisons are formed from
 the state alone, next to the compare, and the hit of each way selects among
-them one-hot. The fill address multiply has a cycle of its own, the tap
+them one-hot. The fill address products have a cycle of their own, the tap
 selects of the data stage are registered one-hot, and the bilinear sum is
 split over two cycles.
 
@@ -582,9 +597,12 @@ cycle. The term stays, because the count of such a line may fall in that
 cycle when the queue was empty.
 
 A unit synthesis of the default build at the slow corner (1.08 V, 125 C) with
-the project constraints (``make synth-unit UNIT=asg_rcache``) gave 25,047
-cells including 3,869 flops and the eight SRAM macros of the four banks, and
-met the 96 MHz clock by the synthesis estimate with 0.05 ns to spare. The
-paths nearest the limit start at the parameter inputs, which carry the
-constraint's 40% input delay. With ideal clocks, every path from a register
-of the unit has at least 0.76 ns of slack. No layout of the unit was run.
+the project constraints (``make synth-unit UNIT=asg_rcache``) gave 25,882
+cells including 4,094 flops and the eight SRAM macros of the four banks, and
+met the 96 MHz clock by the synthesis estimate with 0.119 ns to spare. With
+ideal clocks the worst path is the first row address sum of the fill stage
+(-1.013 ns), followed by the band products (-0.946 ns), the later row
+addresses (-0.912 ns) and the streaming ring count from the pixel format
+input (-0.900 ns). Before the address adders were split, the fill row
+address was -1.283 ns from the stride input and the streaming row address
+-0.856 ns, with an estimate of 0.051 ns. No layout of the unit was run.
