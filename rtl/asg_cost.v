@@ -229,18 +229,34 @@ module asg_cost #(
   end
 
   // memory-error flag of the emitted pixel
-  reg     flag_left;
-  reg     flag_right;
-  integer u;
+  // The tap and high indices pick their history entry by compare, so an index
+  // past the last entry reads as no error rather than an unknown value.
+  reg               flag_left;
+  reg               flag_right;
+  reg               right_seen;
+  reg     [X_W-1:0] right_last;
+  integer           u;
+  integer           e;
   always @(*) begin
     flag_left = 1'b0;
     for (u = 0; u < 5; u = u + 1) begin
       if (((u >= 2) ? (u - 2) : (2 - u)) <= radius_reg) begin
-        flag_left = flag_left | left_poison_hist_reg[g0_taps_reg[3*u+:3]];
+        for (e = 0; e < 5; e = e + 1) begin
+          if (g0_taps_reg[3*u+:3] == e[2:0]) begin
+            flag_left = flag_left | left_poison_hist_reg[e];
+          end
+        end
       end
     end
-    flag_right = right_seen_hist_reg[g0_hi_idx_reg] &&
-        (right_last_hist_reg[g0_hi_idx_reg*X_W+:X_W] >= g0_flag_lo_reg);
+    right_seen = 1'b0;
+    right_last = {X_W{1'b0}};
+    for (e = 0; e < 3; e = e + 1) begin
+      if (g0_hi_idx_reg == e[1:0]) begin
+        right_seen = right_seen_hist_reg[e];
+        right_last = right_last_hist_reg[e*X_W+:X_W];
+      end
+    end
+    flag_right = right_seen && (right_last >= g0_flag_lo_reg);
   end
 
   // window addressing of the current group

@@ -17,12 +17,18 @@ module asg_ram_array #(
   wire [WIDTH-1:0] write_flip;
 
   // STORAGE
+  // The guard keeps the read inside a depth that is not a power of two. The
+  // wrapper checkers assert that the read address is in range.
   always @(posedge clk) begin
     if (wen) begin
       memory[waddr] <= wdata ^ write_flip;
     end
     if (ren) begin
-      rdata <= memory[raddr];
+      if ({1'b0, raddr} < DEPTH[ADDR_W:0]) begin
+        rdata <= memory[raddr];
+      end else begin
+        rdata <= {WIDTH{1'b0}};
+      end
     end
   end
 

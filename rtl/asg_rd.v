@@ -350,18 +350,39 @@ module asg_rd #(
     end
   end
 
+  // GRANTED BURST
+  reg [BEAT_W-1:0] grant_beat;
+  reg [ LEN_W-1:0] grant_len;
+  reg              grant_first;
+  reg              grant_last;
+  reg              grant_extra;
+  reg [       2:0] grant_offset;
+
+  always @(*) begin
+    grant_beat   = {BEAT_W{1'b0}};
+    grant_len    = {LEN_W{1'b0}};
+    grant_first  = 1'b0;
+    grant_last   = 1'b0;
+    grant_extra  = 1'b0;
+    grant_offset = 3'd0;
+    for (i = 0; i < CLIENTS; i = i + 1) begin
+      if (grant_index == i[1:0]) begin
+        grant_beat   = cand_beat[i*BEAT_W+:BEAT_W];
+        grant_len    = cand_len[i*LEN_W+:LEN_W];
+        grant_first  = cand_first[i];
+        grant_last   = cand_last[i];
+        grant_extra  = cand_extra[i];
+        grant_offset = cand_offset[i*3+:3];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (ar_load) begin
-      ar_id_reg <= {{(ID_W - 2) {1'b0}}, grant_index};
-      ar_beat_reg <= cand_beat[grant_index*BEAT_W+:BEAT_W];
-      ar_len_reg <= cand_len[grant_index*LEN_W+:LEN_W];
-      ar_track_reg <= {
-        cand_len[grant_index*LEN_W+:LEN_W],
-        cand_first[grant_index],
-        cand_last[grant_index],
-        cand_extra[grant_index],
-        cand_offset[grant_index*3+:3]
-      };
+      ar_id_reg    <= {{(ID_W - 2) {1'b0}}, grant_index};
+      ar_beat_reg  <= grant_beat;
+      ar_len_reg   <= grant_len;
+      ar_track_reg <= {grant_len, grant_first, grant_last, grant_extra, grant_offset};
     end
   end
 

@@ -53,6 +53,7 @@ module asg_select_right #(
   localparam LQ_PTR_W = $clog2(LQ_DEPTH);
   localparam LQ_CNT_W = $clog2(LQ_DEPTH + 1);
   localparam LQ_W = D_W + OFF_W + 1 + MARGIN_W + 1;
+  localparam [LQ_PTR_W-1:0] LQ_LAST = LQ_DEPTH[LQ_PTR_W-1:0] - 1'b1;
   localparam CREDIT_W = D_W + 2;
   localparam XS_W = X_W + 2;  // signed right coordinates
 
@@ -216,12 +217,10 @@ module asg_select_right #(
       credit_reg   <= {CREDIT_W{1'b0}};
     end else begin
       if (lq_do_push) begin
-        lq_wr_reg <= (lq_wr_reg == LQ_DEPTH[LQ_PTR_W-1:0] - 1'b1) ? {LQ_PTR_W{1'b0}} :
-                     lq_wr_reg + 1'b1;
+        lq_wr_reg <= (lq_wr_reg == LQ_LAST) ? {LQ_PTR_W{1'b0}} : lq_wr_reg + 1'b1;
       end
       if (lq_do_pop) begin
-        lq_rd_reg <= (lq_rd_reg == LQ_DEPTH[LQ_PTR_W-1:0] - 1'b1) ? {LQ_PTR_W{1'b0}} :
-                     lq_rd_reg + 1'b1;
+        lq_rd_reg <= (lq_rd_reg == LQ_LAST) ? {LQ_PTR_W{1'b0}} : lq_rd_reg + 1'b1;
       end
       lq_count_reg <= lq_count_reg + {{(LQ_CNT_W - 1) {1'b0}}, lq_do_push} -
                       {{(LQ_CNT_W - 1) {1'b0}}, lq_do_pop};
@@ -272,10 +271,14 @@ module asg_select_right #(
 
   always @(posedge clk) begin
     if (lq_do_pop) begin
-      ra_entry_reg <= lq_mem_reg[lq_rd_reg];
-      ra_x_reg     <= res_x_reg;
-      ra_eol_reg   <= res_row_end;
-      ra_eof_reg   <= res_frame_end;
+      if ({1'b0, lq_rd_reg} < LQ_DEPTH[LQ_PTR_W:0]) begin
+        ra_entry_reg <= lq_mem_reg[lq_rd_reg];
+      end else begin
+        ra_entry_reg <= {LQ_W{1'b0}};
+      end
+      ra_x_reg   <= res_x_reg;
+      ra_eol_reg <= res_row_end;
+      ra_eof_reg <= res_frame_end;
     end
   end
 

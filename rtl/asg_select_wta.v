@@ -36,6 +36,7 @@ module asg_select_wta #(
   localparam RING_DEPTH = MAX_G + 5;  // covers the first pass latency
   localparam TREE_SPLIT = ($clog2(LANES) + 1) / 2;
   localparam RING_W = $clog2(RING_DEPTH);
+  localparam [RING_W-1:0] RING_LAST = RING_DEPTH[RING_W-1:0] - 1'b1;
 
   integer               l;
 
@@ -46,9 +47,8 @@ module asg_select_wta #(
   wire    [ RING_W-1:0] ring_wr_inc;
   wire    [ RING_W-1:0] pixel_base;
 
-  assign ring_wr_inc = (ring_wr_reg == RING_DEPTH[RING_W-1:0] - 1'b1) ? {RING_W{1'b0}} :
-                       ring_wr_reg + 1'b1;
-  assign pixel_base = in_first ? ring_wr_reg : ring_base_reg;
+  assign ring_wr_inc = (ring_wr_reg == RING_LAST) ? {RING_W{1'b0}} : ring_wr_reg + 1'b1;
+  assign pixel_base  = in_first ? ring_wr_reg : ring_base_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -189,8 +189,7 @@ module asg_select_wta #(
   wire [RING_W-1:0] p2_ptr_inc;
 
   assign p2_last = ({{(G_W - GI_W) {1'b0}}, p2_group_reg} == num_groups - 1'b1);
-  assign p2_ptr_inc = (p2_ptr_reg == RING_DEPTH[RING_W-1:0] - 1'b1) ? {RING_W{1'b0}} :
-                      p2_ptr_reg + 1'b1;
+  assign p2_ptr_inc = (p2_ptr_reg == RING_LAST) ? {RING_W{1'b0}} : p2_ptr_reg + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -268,7 +267,11 @@ module asg_select_wta #(
 
   always @(posedge clk) begin
     if (advance && p2_active_reg) begin
-      s3_data_reg       <= ring_reg[p2_ptr_reg];
+      if ({1'b0, p2_ptr_reg} < RING_DEPTH[RING_W:0]) begin
+        s3_data_reg <= ring_reg[p2_ptr_reg];
+      end else begin
+        s3_data_reg <= {GROUP_W{1'b0}};
+      end
       s3_near_reg       <= near_lanes;
       s3_minus_here_reg <= minus_here;
       s3_plus_here_reg  <= plus_here;

@@ -44,7 +44,9 @@ module asg_cost_sva #(
     input logic [              G_W-1:0] g0_krow_reg,
     input logic [              G_W-1:0] groups_m1_reg,
     input logic [              G_W-1:0] krow_a_reg,
-    input logic [              G_W-1:0] krow_b_reg
+    input logic [              G_W-1:0] krow_b_reg,
+    input logic [                 14:0] g0_taps_reg,
+    input logic [                  1:0] g0_hi_idx_reg
 );
 
   localparam LANES_LOG2 = $clog2(LANES);
@@ -172,6 +174,15 @@ module asg_cost_sva #(
 
   a_window_rows :
   assert property (g0_valid_reg |-> {1'b0, krow_a_reg} == row_a && {1'b0, krow_b_reg} == row_b);
+
+  // FLAG HISTORY
+  // Each tap names one of the five left poison entries and the high index one
+  // of the three right entries.
+  a_taps_in_range :
+  assert property (g0_valid_reg |-> g0_taps_reg[2:0] <= 3'd4 && g0_taps_reg[5:3] <= 3'd4 &&
+      g0_taps_reg[8:6] <= 3'd4 && g0_taps_reg[11:9] <= 3'd4 && g0_taps_reg[14:12] <= 3'd4);
+  a_hi_idx_in_range :
+  assert property (g0_valid_reg |-> g0_hi_idx_reg <= 2'd2);
 
   c_cost_stall :
   cover property (m_cost_valid && !m_cost_ready);

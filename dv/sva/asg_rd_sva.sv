@@ -50,6 +50,7 @@ module asg_rd_sva #(
     input wire [           3:0] outst,
     input wire                  retire,
     input wire [           2:0] grant,
+    input wire [           1:0] grant_index,
     input wire [          14:0] cand_words,
     input wire [3*CREDIT_W-1:0] credit,
     input wire [           2:0] beat_valid,
@@ -124,6 +125,11 @@ module asg_rd_sva #(
   assert property (inactive || (grant & stop) == 3'd0);
   a_pad_idle :
   assert property (pad_busy == 3'd0 |-> pad_valid == 3'd0);
+
+  // ARBITER
+  // The granted client selects the burst fields, so its index names a client.
+  a_grant_index :
+  assert property (grant_index <= 2'd2);
 
   // CREDIT
   a_credit_covers :
@@ -208,15 +214,16 @@ bind asg_rd asg_rd_sva #(
     .CREDIT_W(CREDIT_W)
 ) u_sva (
     .*,
-    .outst     (outst_reg),
-    .retire    (retire),
-    .grant     (grant),
-    .cand_words(cand_words),
-    .credit    (credit_reg),
-    .beat_valid(beat_valid_reg),
-    .pad_valid (pad_valid_reg),
-    .pad_busy  (pad_busy),
-    .stop      (stop_reg)
+    .outst      (outst_reg),
+    .retire     (retire),
+    .grant      (grant),
+    .grant_index(grant_index),
+    .cand_words (cand_words),
+    .credit     (credit_reg),
+    .beat_valid (beat_valid_reg),
+    .pad_valid  (pad_valid_reg),
+    .pad_busy   (pad_busy),
+    .stop       (stop_reg)
 );
 
 bind asg_rd_align asg_rd_align_sva u_sva (

@@ -126,7 +126,9 @@ module asg_select_right_sva #(
     input logic                            rb_valid_reg,
     input logic                            rb_outside_reg,
     input logic                            rb_use_flush_reg,
-    input logic [                   D_W:0] rb_hist_index_reg
+    input logic [                   D_W:0] rb_hist_index_reg,
+    input logic [  $clog2(MAX_DISP+8)-1:0] lq_wr_reg,
+    input logic [  $clog2(MAX_DISP+8)-1:0] lq_rd_reg
 );
 
   localparam LQ_DEPTH = MAX_DISP + 8;
@@ -236,6 +238,11 @@ module asg_select_right_sva #(
   a_flush_pipe :
   assert property (rm_step && in_row_end |-> !(ra_valid_reg && ra_use_flush));
 
+  // LEFT RESULT QUEUE
+  // Both pointers wrap at the last entry of a queue that is not a power of two.
+  a_lq_pointers :
+  assert property (lq_wr_reg < LQ_DEPTH && lq_rd_reg < LQ_DEPTH);
+
 endmodule
 
 module asg_select_wta_sva #(
@@ -252,8 +259,12 @@ module asg_select_wta_sva #(
     input logic px_valid,
     input logic [10:0] run_second_next,
     input logic s4_valid_reg,
-    input logic s4_last_reg
+    input logic s4_last_reg,
+    input logic [$clog2(MAX_DISP/LANES+5)-1:0] ring_wr_reg,
+    input logic [$clog2(MAX_DISP/LANES+5)-1:0] p2_ptr_reg
 );
+
+  localparam RING_DEPTH = MAX_DISP / LANES + 5;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -266,6 +277,11 @@ module asg_select_wta_sva #(
   // the second best always comes from an unmasked lane
   a_second_unmasked :
   assert property (s4_valid_reg && s4_last_reg |-> !run_second_next[10]);
+
+  // GROUP RING
+  // Both pointers wrap at the last entry of a ring that is not a power of two.
+  a_ring_pointers :
+  assert property (ring_wr_reg < RING_DEPTH && p2_ptr_reg < RING_DEPTH);
 
 endmodule
 
