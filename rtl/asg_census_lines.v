@@ -156,7 +156,20 @@ module asg_census_lines #(
     end
   endfunction
 
-  assign ecc_corr_cnt   = count_ones(corr_line);
-  assign ecc_uncorr_cnt = count_ones(uncorr_line);
+  // The counts load on every edge, the clear cycle included, so that a read
+  // completing as the job is cleared is still counted. The clock enable unit
+  // ignores them in a cycle whose edge did not reach this unit.
+  wire [`ASG_ECC_CNT_W-1:0] corr_count = count_ones(corr_line);
+  wire [`ASG_ECC_CNT_W-1:0] uncorr_count = count_ones(uncorr_line);
+  reg  [`ASG_ECC_CNT_W-1:0] corr_cnt_reg;
+  reg  [`ASG_ECC_CNT_W-1:0] uncorr_cnt_reg;
+
+  always @(posedge clk) begin
+    corr_cnt_reg   <= corr_count;
+    uncorr_cnt_reg <= uncorr_count;
+  end
+
+  assign ecc_corr_cnt   = corr_cnt_reg;
+  assign ecc_uncorr_cnt = uncorr_cnt_reg;
 
 endmodule

@@ -445,8 +445,20 @@ module asg_cost_lines #(
           (right_rvalid[n] && right_uncorr[n]);
     end
   end
-  assign ecc_corr_cnt   = corr_sum;
-  assign ecc_uncorr_cnt = uncorr_sum;
+
+  // The counts load on every edge, the clear cycle included, so that a read
+  // completing as the job is cleared is still counted. The clock enable unit
+  // ignores them in a cycle whose edge did not reach this unit.
+  reg [`ASG_ECC_CNT_W-1:0] corr_cnt_reg;
+  reg [`ASG_ECC_CNT_W-1:0] uncorr_cnt_reg;
+
+  always @(posedge clk) begin
+    corr_cnt_reg   <= corr_sum;
+    uncorr_cnt_reg <= uncorr_sum;
+  end
+
+  assign ecc_corr_cnt   = corr_cnt_reg;
+  assign ecc_uncorr_cnt = uncorr_cnt_reg;
 
   // SLOT ASSEMBLY
   // An uncorrectable line read gives an all-zero descriptor with its poison

@@ -183,8 +183,20 @@ module asg_post #(
       .uncorr(line_uncorr)
   );
 
-  assign ecc_corr_cnt   = {{(`ASG_ECC_CNT_W - 1) {1'b0}}, line_corr};
-  assign ecc_uncorr_cnt = {{(`ASG_ECC_CNT_W - 1) {1'b0}}, line_uncorr};
+  // SECDED EVENT COUNTS
+  // The flags load on every edge, the clear cycle included, so that a read
+  // completing as the job is cleared is still counted. The clock enable unit
+  // ignores them in a cycle whose edge did not reach this unit.
+  reg line_corr_reg;
+  reg line_uncorr_reg;
+
+  always @(posedge clk) begin
+    line_corr_reg   <= line_corr;
+    line_uncorr_reg <= line_uncorr;
+  end
+
+  assign ecc_corr_cnt   = {{(`ASG_ECC_CNT_W - 1) {1'b0}}, line_corr_reg};
+  assign ecc_uncorr_cnt = {{(`ASG_ECC_CNT_W - 1) {1'b0}}, line_uncorr_reg};
 
   // COLUMN FORMATION
   // An uncorrectable word reads as invalid, flagged disparities and a zero

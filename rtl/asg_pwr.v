@@ -43,7 +43,6 @@ module asg_pwr (
 
   localparam CNT_W = `ASG_ECC_CNT_W;
   localparam INC_W = `ASG_ECC_INC_W;
-  localparam CLASSES = `ASG_RAM_CLASSES;
 
   // CLOCK ENABLES
   // Every enable is forced on in reset and in the job_clear cycle, so that
@@ -146,55 +145,92 @@ module asg_pwr (
     end
   endfunction
 
-  wire [CLASSES*INC_W-1:0] corr_sum;
-  wire [CLASSES*INC_W-1:0] uncorr_sum;
+  // Census, cost and post register their counts on their own clock. Those
+  // registers are taken while the enable of the previous cycle shows that
+  // they were loaded, and bypass the event register below, so every class
+  // reaches the counters in the same cycle as before.
+  reg loaded_census_reg;
+  reg loaded_cost_reg;
+  reg loaded_post_reg;
 
-  assign corr_sum[`ASG_RAM_CLASS_CACHE*INC_W+:INC_W] = gated(
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_census_reg <= 1'b0;
+      loaded_cost_reg   <= 1'b0;
+      loaded_post_reg   <= 1'b0;
+    end else begin
+      loaded_census_reg <= enable_census;
+      loaded_cost_reg   <= enable_cost;
+      loaded_post_reg   <= enable_post;
+    end
+  end
+
+  wire [INC_W-1:0] cache_corr_sum = gated(
       rcache_l_corr_cnt, enable_rcache
   ) + gated(
       rcache_r_corr_cnt, enable_rcache
   );
-  assign corr_sum[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] = gated(
-      census_l_corr_cnt, enable_census
-  ) + gated(
-      census_r_corr_cnt, enable_census
-  );
-  assign corr_sum[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] = gated(cost_corr_cnt, enable_cost);
-  assign corr_sum[`ASG_RAM_CLASS_PATH*INC_W+:INC_W] = gated(sgm_corr_cnt, enable_sgm);
-  assign corr_sum[`ASG_RAM_CLASS_GRID*INC_W+:INC_W] = gated(warp_corr_cnt, enable_warp);
-  assign corr_sum[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] = gated(post_corr_cnt, enable_post);
+  wire [INC_W-1:0] path_corr_sum = gated(sgm_corr_cnt, enable_sgm);
+  wire [INC_W-1:0] grid_corr_sum = gated(warp_corr_cnt, enable_warp);
 
-  assign uncorr_sum[`ASG_RAM_CLASS_CACHE*INC_W+:INC_W] = gated(
+  wire [INC_W-1:0] cache_uncorr_sum = gated(
       rcache_l_uncorr_cnt, enable_rcache
   ) + gated(
       rcache_r_uncorr_cnt, enable_rcache
   );
-  assign uncorr_sum[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] = gated(
-      census_l_uncorr_cnt, enable_census
-  ) + gated(
-      census_r_uncorr_cnt, enable_census
-  );
-  assign uncorr_sum[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] = gated(cost_uncorr_cnt, enable_cost);
-  assign uncorr_sum[`ASG_RAM_CLASS_PATH*INC_W+:INC_W] = gated(sgm_uncorr_cnt, enable_sgm);
-  assign uncorr_sum[`ASG_RAM_CLASS_GRID*INC_W+:INC_W] = gated(warp_uncorr_cnt, enable_warp);
-  assign uncorr_sum[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] = gated(post_uncorr_cnt, enable_post);
+  wire [INC_W-1:0] path_uncorr_sum = gated(sgm_uncorr_cnt, enable_sgm);
+  wire [INC_W-1:0] grid_uncorr_sum = gated(warp_uncorr_cnt, enable_warp);
 
   // Registered to keep the decoder, the unit count and the 32-bit counter
   // add out of one cycle
-  reg [CLASSES*INC_W-1:0] corr_inc_reg;
-  reg [CLASSES*INC_W-1:0] uncorr_inc_reg;
+  reg [INC_W-1:0] cache_corr_reg;
+  reg [INC_W-1:0] path_corr_reg;
+  reg [INC_W-1:0] grid_corr_reg;
+  reg [INC_W-1:0] cache_uncorr_reg;
+  reg [INC_W-1:0] path_uncorr_reg;
+  reg [INC_W-1:0] grid_uncorr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      corr_inc_reg   <= {CLASSES * INC_W{1'b0}};
-      uncorr_inc_reg <= {CLASSES * INC_W{1'b0}};
+      cache_corr_reg   <= {INC_W{1'b0}};
+      path_corr_reg    <= {INC_W{1'b0}};
+      grid_corr_reg    <= {INC_W{1'b0}};
+      cache_uncorr_reg <= {INC_W{1'b0}};
+      path_uncorr_reg  <= {INC_W{1'b0}};
+      grid_uncorr_reg  <= {INC_W{1'b0}};
     end else begin
-      corr_inc_reg   <= corr_sum;
-      uncorr_inc_reg <= uncorr_sum;
+      cache_corr_reg   <= cache_corr_sum;
+      path_corr_reg    <= path_corr_sum;
+      grid_corr_reg    <= grid_corr_sum;
+      cache_uncorr_reg <= cache_uncorr_sum;
+      path_uncorr_reg  <= path_uncorr_sum;
+      grid_uncorr_reg  <= grid_uncorr_sum;
     end
   end
 
-  assign ecc_corr_inc   = corr_inc_reg;
-  assign ecc_uncorr_inc = uncorr_inc_reg;
+  // SECDED EVENT OUTPUTS
+  assign ecc_corr_inc[`ASG_RAM_CLASS_CACHE*INC_W+:INC_W] = cache_corr_reg;
+  assign ecc_corr_inc[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] = gated(
+      census_l_corr_cnt, loaded_census_reg
+  ) + gated(
+      census_r_corr_cnt, loaded_census_reg
+  );
+  assign ecc_corr_inc[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] = gated(cost_corr_cnt, loaded_cost_reg);
+  assign ecc_corr_inc[`ASG_RAM_CLASS_PATH*INC_W+:INC_W] = path_corr_reg;
+  assign ecc_corr_inc[`ASG_RAM_CLASS_GRID*INC_W+:INC_W] = grid_corr_reg;
+  assign ecc_corr_inc[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] = gated(post_corr_cnt, loaded_post_reg);
+
+  assign ecc_uncorr_inc[`ASG_RAM_CLASS_CACHE*INC_W+:INC_W] = cache_uncorr_reg;
+  assign ecc_uncorr_inc[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] = gated(
+      census_l_uncorr_cnt, loaded_census_reg
+  ) + gated(
+      census_r_uncorr_cnt, loaded_census_reg
+  );
+  assign ecc_uncorr_inc[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] = gated(cost_uncorr_cnt, loaded_cost_reg);
+  assign ecc_uncorr_inc[`ASG_RAM_CLASS_PATH*INC_W+:INC_W] = path_uncorr_reg;
+  assign ecc_uncorr_inc[`ASG_RAM_CLASS_GRID*INC_W+:INC_W] = grid_uncorr_reg;
+  assign ecc_uncorr_inc[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] = gated(
+      post_uncorr_cnt, loaded_post_reg
+  );
 
 endmodule

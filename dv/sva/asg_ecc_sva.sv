@@ -1,0 +1,82 @@
+// SECDED event path from the line RAM units to the ECC increments.
+`include "asg_defs.vh"
+
+module asg_ecc_sva (
+    input wire                                       clk,
+    input wire                                       rst_n,
+    input wire                                       enable_census,
+    input wire                                       enable_cost,
+    input wire                                       enable_post,
+    input wire [                 `ASG_ECC_CNT_W-1:0] census_l_corr,
+    input wire [                 `ASG_ECC_CNT_W-1:0] census_l_uncorr,
+    input wire [                 `ASG_ECC_CNT_W-1:0] census_r_corr,
+    input wire [                 `ASG_ECC_CNT_W-1:0] census_r_uncorr,
+    input wire [                 `ASG_ECC_CNT_W-1:0] cost_corr,
+    input wire [                 `ASG_ECC_CNT_W-1:0] cost_uncorr,
+    input wire                                       post_corr,
+    input wire                                       post_uncorr,
+    input wire [`ASG_RAM_CLASSES*`ASG_ECC_INC_W-1:0] ecc_corr_inc,
+    input wire [`ASG_RAM_CLASSES*`ASG_ECC_INC_W-1:0] ecc_uncorr_inc
+);
+
+  localparam INC_W = `ASG_ECC_INC_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // DECODED EVENTS
+  // Census, cost and post register their counts on their own clock. A read
+  // decoded in a cycle whose edge reaches the unit must reach the increment
+  // exactly once, in the next cycle, whether the job goes on, ends, is
+  // cleared or is aborted, and a stopped unit must add nothing.
+  wire  [INC_W-1:0] pixline_corr = INC_W'(census_l_corr) + INC_W'(census_r_corr);
+  wire  [INC_W-1:0] pixline_uncorr = INC_W'(census_l_uncorr) + INC_W'(census_r_uncorr);
+  logic [INC_W-1:0] pixline_corr_q;
+  logic [INC_W-1:0] pixline_uncorr_q;
+  logic [INC_W-1:0] desc_corr_q;
+  logic [INC_W-1:0] desc_uncorr_q;
+  logic [INC_W-1:0] median_corr_q;
+  logic [INC_W-1:0] median_uncorr_q;
+
+  always_ff @(posedge clk) begin
+    pixline_corr_q   <= enable_census ? pixline_corr : '0;
+    pixline_uncorr_q <= enable_census ? pixline_uncorr : '0;
+    desc_corr_q      <= enable_cost ? INC_W'(cost_corr) : '0;
+    desc_uncorr_q    <= enable_cost ? INC_W'(cost_uncorr) : '0;
+    median_corr_q    <= enable_post ? INC_W'(post_corr) : '0;
+    median_uncorr_q  <= enable_post ? INC_W'(post_uncorr) : '0;
+  end
+
+  a_pixline_corr :
+  assert property (##1 ecc_corr_inc[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] == pixline_corr_q);
+  a_pixline_uncorr :
+  assert property (##1 ecc_uncorr_inc[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] == pixline_uncorr_q);
+  a_desc_corr :
+  assert property (##1 ecc_corr_inc[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] == desc_corr_q);
+  a_desc_uncorr :
+  assert property (##1 ecc_uncorr_inc[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] == desc_uncorr_q);
+  a_median_corr :
+  assert property (##1 ecc_corr_inc[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] == median_corr_q);
+  a_median_uncorr :
+  assert property (##1 ecc_uncorr_inc[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] == median_uncorr_q);
+
+endmodule
+
+bind asg_top asg_ecc_sva u_ecc_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .enable_census  (u_pwr.enable_census),
+    .enable_cost    (u_pwr.enable_cost),
+    .enable_post    (u_pwr.enable_post),
+    .census_l_corr  (u_census_l.u_lines.corr_count),
+    .census_l_uncorr(u_census_l.u_lines.uncorr_count),
+    .census_r_corr  (u_census_r.u_lines.corr_count),
+    .census_r_uncorr(u_census_r.u_lines.uncorr_count),
+    .cost_corr      (u_cost.u_lines.corr_sum),
+    .cost_uncorr    (u_cost.u_lines.uncorr_sum),
+    .post_corr      (u_post.line_corr),
+    .post_uncorr    (u_post.line_uncorr),
+    .ecc_corr_inc   (ecc_corr_inc),
+    .ecc_uncorr_inc (ecc_uncorr_inc)
+);
