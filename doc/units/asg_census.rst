@@ -39,7 +39,8 @@ Ports
    * - ecc_corr_cnt, ecc_uncorr_cnt
      - out
      - 4, 4
-     - line reads completing this cycle with that SECDED outcome, combinational
+     - line reads that completed in the previous cycle with that SECDED outcome,
+       registered
 
 The input markers are not used by the logic, which counts columns and rows
 from the job size. The bound checker compares them with its own count.

@@ -39,7 +39,8 @@ Ports
    * - ecc_corr_cnt, ecc_uncorr_cnt
      - out
      - 4, 4
-     - line reads completing this cycle with that SECDED outcome, combinational
+     - line reads that completed in the previous cycle with that SECDED outcome,
+       registered
 
 ``s_dl_ready`` and ``s_dr_ready`` are each qualified by the other stream's
 valid, so a left and a right descriptor always transfer in the same cycle.
@@ -141,8 +142,11 @@ the read of slot c + 1 and the write of slot c go to different addresses.
 A read with an uncorrectable error gives an all-zero descriptor with its
 poison bit set, and all-zero gradients. Its flag then follows the poison rule
 below. The RAM word is left as it is, so every later read of it counts again.
-Each line read is counted in ``ecc_corr_cnt`` or ``ecc_uncorr_cnt`` in the
-cycle its data returns.
+Each line read is counted in ``ecc_corr_cnt`` or ``ecc_uncorr_cnt`` one
+cycle after its data returns. The count registers load on every edge of the
+unit clock, the ``job_clear`` cycle included, so a read that completes as the
+job is cleared is still counted. They have no reset, and asg_pwr takes them
+only in a cycle whose previous edge reached the unit.
 
 Right-descriptor window
 -----------------------

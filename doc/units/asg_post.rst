@@ -37,8 +37,8 @@ Ports
    * - ecc_corr_cnt, ecc_uncorr_cnt
      - out
      - 4, 4
-     - line RAM reads completing this cycle with that outcome (0 or 1),
-       combinational from the RAM wrapper
+     - line RAM reads that completed in the previous cycle with that outcome
+       (0 or 1), registered
 
 job_start and job_clear return the unit to idle. The input markers are only
 checked by the bound checker.

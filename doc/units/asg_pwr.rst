@@ -43,11 +43,12 @@ Ports
    * - <unit>_corr_cnt, <unit>_uncorr_cnt
      - in
      - 4
-     - reads of the unit's RAMs completing this cycle with that outcome
+     - reads of the unit's RAMs with that outcome, completing this cycle
+       (rcache, sgm, warp) or in the previous one (census, cost, post)
    * - ecc_corr_inc, ecc_uncorr_inc
      - out
      - 6 x 5
-     - registered increments per RAM class, class k in bits 5k+4..5k
+     - increments per RAM class, class k in bits 5k+4..5k
 
 Clock enables
 -------------
@@ -110,10 +111,22 @@ ECC event sums
 
 A unit's count is taken only in a cycle whose edge reaches the unit (its
 enable is high). A stopped unit keeps its RAM outputs, and its ``rvalid``
-would otherwise be counted every cycle. The sums are registered, so the ECC
-counters and the MEMERR flag in asg_regs follow the read by one cycle. The
-decoder, the unit's count and the 32-bit counter add would not fit one cycle
-together.
+would otherwise be counted every cycle. The sums of rcache, sgm and warp are
+registered here, so the ECC counters and the MEMERR flag in asg_regs follow
+the read by one cycle. The decoder, the unit's count and the 32-bit counter
+add would not fit one cycle together.
+
+Census, cost and post register their counts themselves, on their own clock,
+and load them on every edge, the ``job_clear`` cycle included. Their classes
+skip the register here and are gated by a copy of the unit enable from the
+previous cycle instead (``loaded_census_reg``, ``loaded_cost_reg``,
+``loaded_post_reg``), which is high exactly when the unit registers were
+loaded by the last edge. Every class therefore reaches the counters one cycle
+after the read, as before, and a read that completes in the ``job_clear``
+cycle is counted once. The copies reset to 0, so the unit registers, which
+have no reset, are never taken in the first cycle after reset.
+``dv/sva/asg_ecc_sva.sv`` checks each of these increments against the decoded
+events of the cycle before.
 
 Assertions
 ----------
