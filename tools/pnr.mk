@@ -70,6 +70,9 @@ endef
 
 .PHONY: pnr pnr-unit pnr-unit-usage pnr-check-tools
 
+PNR_FAULT_CELL = sg13g2_nand2_1
+PNR_FAULT_INTO = sg13g2_nor2_1
+
 pnr-check-tools:
 	@test -n "$(PNR_EXE)" || { echo "layout: $(PNR) is not installed"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "layout: FLOW_HOME does not point at OpenROAD-flow-scripts"; exit 1; }
@@ -113,3 +116,20 @@ pnr-prove-%: pnr-check-tools
 	@test -f $(PNR_OUT)/$*/eq/in/ref.v || { echo "layout: run $* has not been laid out"; exit 1; }
 	$(call pnr_prove,$*,$(PNR_OUT)/$*)
 	@$(PYTHON) syn/pnr/check_run.py $(PNR_OUT)/$*
+
+# The first proof step on a copy of the synthesized netlist whose first
+# $(PNR_FAULT_CELL) is made a $(PNR_FAULT_INTO). It passes only if the proof
+# finds the two not equal, which shows that the step can fail.
+pnr-fault-%: pnr-check-tools
+	@test -f $(PNR_OUT)/$*/eq/netlist.yaml || { echo "layout: run $* has not been proved"; exit 1; }
+	@rm -rf $(PNR_OUT)/$*/fault && mkdir -p $(PNR_OUT)/$*/fault/in
+	@cp -r $(PNR_OUT)/$*/eq/in/ref.v $(PNR_OUT)/$*/eq/in/ref.v.boxes $(PNR_OUT)/$*/eq/in/stages $(PNR_OUT)/$*/fault/in/
+	@cp $(PNR_OUT)/$*/eq/netlist.yaml $(PNR_OUT)/$*/fault/
+	@sed '0,/^  $(PNR_FAULT_CELL) /s//  $(PNR_FAULT_INTO) /' $(PNR_OUT)/$*/synth/netlist.v > $(PNR_OUT)/$*/fault/in/net.v
+	@! cmp -s $(PNR_OUT)/$*/synth/netlist.v $(PNR_OUT)/$*/fault/in/net.v \
+	 || { echo "layout $*: no $(PNR_FAULT_CELL) in the netlist to change"; exit 1; }
+	@diff $(PNR_OUT)/$*/synth/netlist.v $(PNR_OUT)/$*/fault/in/net.v > $(PNR_OUT)/$*/fault/change.diff || true
+	@cd $(PNR_OUT)/$*/fault && $(EQCHECK) --config netlist.yaml > netlist.log 2>&1; echo $$? > netlist.rc
+	@status=$$(cat $(PNR_OUT)/$*/fault/netlist.rc); \
+	 if [ "$$status" = 1 ]; then echo "layout $*: the changed netlist was found not equal"; \
+	 else echo "layout $*: the changed netlist gave exit $$status, not 1"; exit 1; fi
