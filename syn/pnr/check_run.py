@@ -21,6 +21,12 @@ DRC_ITEM = re.compile(r"^\s*violation type:", re.M | re.I)
 # The gated clock outputs of asg_pwr carry clocks and have no output delay.
 CLOCK_PORTS = re.compile(r"^gclk_")
 
+# Hold is repaired after clock tree synthesis and after global routing.
+HOLD_REPAIR_LOGS = ("4_1_cts.log", "5_1_grt.log")
+HOLD_MARGIN_LINE = re.compile(r"^repair_timing .*-hold_margin (-?[\d.]+)", re.M)
+CONFIG_MARGIN = re.compile(r"^export\s+HOLD_SLACK_MARGIN\s*=\s*(-?[\d.]+)\s*$", re.M)
+CONFIG = pathlib.Path(__file__).resolve().parent / "config.mk"
+
 
 def read(path):
     try:
@@ -117,6 +123,20 @@ def check_run(run):
         for check in CHECKS:
             check_timing(reports, corner, check, result, faults)
 
+    # The hold margin of the layout config, in every hold repair
+    config = CONFIG_MARGIN.search(read(CONFIG) or "")
+    logs = run / "flow" / "logs" / PLATFORM / name / "base"
+    if config is None:
+        faults.append("hold margin not found in the layout config")
+    else:
+        result["hold_margin"] = config.group(1)
+        for log in HOLD_REPAIR_LOGS:
+            margins = HOLD_MARGIN_LINE.findall(read(logs / log) or "")
+            if not margins:
+                faults.append(f"no hold repair found in {log}")
+            elif any(float(margin) != float(config.group(1)) for margin in margins):
+                faults.append(f"hold repair in {log} with margin {' '.join(margins)}, not {config.group(1)}")
+
     # The RTL against the synthesized netlist, and that against the routed one
     verdicts = []
     for step in ("netlist", "layout"):
@@ -126,6 +146,14 @@ def check_run(run):
         if status != 0:
             faults.append(f"equivalence of the {step}: {verdict}")
     result["equivalence"] = "equal" if verdicts == ["equal", "equal"] else "/".join(verdicts)
+
+    # Array reads past the end, whose x the first step took as don't care
+    reads = read(run / "eq" / "x_reads.txt")
+    if reads is None:
+        faults.append("list of reads past an array end missing")
+    else:
+        places = [line.split()[0] for line in reads.splitlines() if line.strip()]
+        result["x_dont_care"] = " ".join(places) if places else "none"
 
     for column, path in (("run_time_s", run / "run_time_s"), ("proof_time_s", run / "eq" / "run_time_s")):
         seconds = read_number(path)
@@ -144,9 +172,9 @@ def main():
     parser.add_argument("--table", action="store_true", help="print one row for each run")
     args = parser.parse_args()
 
-    columns = ["run", "cells", "open_nets", "drc"]
+    columns = ["run", "cells", "hold_margin", "open_nets", "drc"]
     columns += [f"{w}_{c}_{k}" for c in CHECKS for k in CORNERS for w in ("wns", "tns")]
-    columns += ["equivalence", "run_time_s", "proof_time_s", "status"]
+    columns += ["equivalence", "x_dont_care", "run_time_s", "proof_time_s", "status"]
 
     failed = False
     rows = []
