@@ -32,11 +32,20 @@ pnr_parameters = $(foreach p,$(SYNTH_PARAMETERS),$(if $(shell grep -lE '\<parame
 # steps four. The SRAM macros are compared at their pins. Synthesis chooses
 # power-up values for registers that 8 clocks of reset do not set, so the first
 # step holds rst_n low for as long; without it asg_cost had no answer.
+#
+# An array read whose index can pass the end gives x in the reference (SV-276).
+# Under golden_x: free the netlist must then agree for every value of that x,
+# so the proof has to show that the read never leaves the array, and it found
+# no answer in 30 minutes on three units. Where the findings name such a read,
+# the first step takes the x as don't care, as any equivalence check of RTL
+# does. The places go to eq/x_reads.txt, which the check lists.
 # $(1) run name, $(2) run folder
 define pnr_prove
-	@rm -f $(2)/eq/*.rc $(2)/eq/in/net.v $(2)/eq/in/routed.v
+	@rm -f $(2)/eq/*.rc $(2)/eq/in/net.v $(2)/eq/in/routed.v $(2)/eq/x_reads.txt
 	@date +%s > $(2)/eq/start_time
 	@cp $(2)/synth/netlist.v $(2)/eq/in/net.v
+	@sed -nE 's/^warning ([^ ]+): this read of ([^ ]+) can pass the end of .*/\1 \2/p' \
+	   $(2)/eq/findings.txt > $(2)/eq/x_reads.txt
 	@libraries="'$(SYNTH_CELL_LIB)'"; \
 	for macro in $$(grep -ohE '\<RM_IHPSG13_[0-9A-Za-z_]+' $(2)/synth/netlist.v | sort -u); do \
 	  libraries="$$libraries, '$(SG13G2_SRAM_DIR)/lib/$${macro}_$(SYNTH_PVT_$(SYNTH_CORNER)).lib'"; \
@@ -45,7 +54,8 @@ define pnr_prove
 	common="$$common\nliberty_files: [$$libraries]\nmode: replace\nclock: ['clk']\nbudget_wall_s: $(EQCHECK_WALL)"; \
 	$(if $(filter $(1),$(PNR_CONTROL_RULE_OFF)),common="$$common\ncontrol_rule: off";) \
 	printf "input_paths:\n  - ['in/ref.v', 'in/ref.v.boxes']\n  - ['in/net.v', 'in/ref.v.boxes']\n$$common\n" > $(2)/eq/netlist.yaml; \
-	printf "golden_x: free\ncoarse_cells: true\nhints: ['in/stages']\nreport_json: 'netlist.json'\n" >> $(2)/eq/netlist.yaml; \
+	golden_x=$$(test -s $(2)/eq/x_reads.txt && echo dont_care || echo free); \
+	printf "golden_x: $$golden_x\ncoarse_cells: true\nhints: ['in/stages']\nreport_json: 'netlist.json'\n" >> $(2)/eq/netlist.yaml; \
 	if grep -qE '^ *input rst_n;' $(2)/synth/netlist.v; then \
 	  printf "reset: {rst_n: 0}\nreset_cycles: $(PNR_RESET_CYCLES)\n" >> $(2)/eq/netlist.yaml; \
 	fi; \
@@ -59,6 +69,9 @@ define pnr_prove
 endef
 
 .PHONY: pnr pnr-unit pnr-unit-usage pnr-check-tools
+
+PNR_FAULT_CELL = sg13g2_nand2_1
+PNR_FAULT_INTO = sg13g2_nor2_1
 
 pnr-check-tools:
 	@test -n "$(PNR_EXE)" || { echo "layout: $(PNR) is not installed"; exit 1; }
@@ -103,3 +116,20 @@ pnr-prove-%: pnr-check-tools
 	@test -f $(PNR_OUT)/$*/eq/in/ref.v || { echo "layout: run $* has not been laid out"; exit 1; }
 	$(call pnr_prove,$*,$(PNR_OUT)/$*)
 	@$(PYTHON) syn/pnr/check_run.py $(PNR_OUT)/$*
+
+# The first proof step on a copy of the synthesized netlist whose first
+# $(PNR_FAULT_CELL) is made a $(PNR_FAULT_INTO). It passes only if the proof
+# finds the two not equal, which shows that the step can fail.
+pnr-fault-%: pnr-check-tools
+	@test -f $(PNR_OUT)/$*/eq/netlist.yaml || { echo "layout: run $* has not been proved"; exit 1; }
+	@rm -rf $(PNR_OUT)/$*/fault && mkdir -p $(PNR_OUT)/$*/fault/in
+	@cp -r $(PNR_OUT)/$*/eq/in/ref.v $(PNR_OUT)/$*/eq/in/ref.v.boxes $(PNR_OUT)/$*/eq/in/stages $(PNR_OUT)/$*/fault/in/
+	@cp $(PNR_OUT)/$*/eq/netlist.yaml $(PNR_OUT)/$*/fault/
+	@sed '0,/^  $(PNR_FAULT_CELL) /s//  $(PNR_FAULT_INTO) /' $(PNR_OUT)/$*/synth/netlist.v > $(PNR_OUT)/$*/fault/in/net.v
+	@! cmp -s $(PNR_OUT)/$*/synth/netlist.v $(PNR_OUT)/$*/fault/in/net.v \
+	 || { echo "layout $*: no $(PNR_FAULT_CELL) in the netlist to change"; exit 1; }
+	@diff $(PNR_OUT)/$*/synth/netlist.v $(PNR_OUT)/$*/fault/in/net.v > $(PNR_OUT)/$*/fault/change.diff || true
+	@cd $(PNR_OUT)/$*/fault && $(EQCHECK) --config netlist.yaml > netlist.log 2>&1; echo $$? > netlist.rc
+	@status=$$(cat $(PNR_OUT)/$*/fault/netlist.rc); \
+	 if [ "$$status" = 1 ]; then echo "layout $*: the changed netlist was found not equal"; \
+	 else echo "layout $*: the changed netlist gave exit $$status, not 1"; exit 1; fi
