@@ -33,12 +33,9 @@ pnr_parameters = $(foreach p,$(SYNTH_PARAMETERS),$(if $(shell grep -lE '\<parame
 # power-up values for registers that 8 clocks of reset do not set, so the first
 # step holds rst_n low for as long; without it asg_cost had no answer.
 #
-# An array read whose index can pass the end gives x in the reference (SV-276).
-# Under golden_x: free the netlist must then agree for every value of that x,
-# so the proof has to show that the read never leaves the array, and it found
-# no answer in 30 minutes on three units. Where the findings name such a read,
-# the first step takes the x as don't care, as any equivalence check of RTL
-# does. The places go to eq/x_reads.txt, which the check lists.
+# An array read whose index can pass the end gives x in the reference (SV-276),
+# which is an RTL fault. Such reads are listed in eq/x_reads.txt, and the check
+# fails the run while the list is not empty; the proof keeps golden_x: free.
 # $(1) run name, $(2) run folder
 define pnr_prove
 	@rm -f $(2)/eq/*.rc $(2)/eq/in/net.v $(2)/eq/in/routed.v $(2)/eq/x_reads.txt
@@ -54,8 +51,7 @@ define pnr_prove
 	common="$$common\nliberty_files: [$$libraries]\nmode: replace\nclock: ['clk']\nbudget_wall_s: $(EQCHECK_WALL)"; \
 	$(if $(filter $(1),$(PNR_CONTROL_RULE_OFF)),common="$$common\ncontrol_rule: off";) \
 	printf "input_paths:\n  - ['in/ref.v', 'in/ref.v.boxes']\n  - ['in/net.v', 'in/ref.v.boxes']\n$$common\n" > $(2)/eq/netlist.yaml; \
-	golden_x=$$(test -s $(2)/eq/x_reads.txt && echo dont_care || echo free); \
-	printf "golden_x: $$golden_x\ncoarse_cells: true\nhints: ['in/stages']\nreport_json: 'netlist.json'\n" >> $(2)/eq/netlist.yaml; \
+	printf "golden_x: free\ncoarse_cells: true\nhints: ['in/stages']\nreport_json: 'netlist.json'\n" >> $(2)/eq/netlist.yaml; \
 	if grep -qE '^ *input rst_n;' $(2)/synth/netlist.v; then \
 	  printf "reset: {rst_n: 0}\nreset_cycles: $(PNR_RESET_CYCLES)\n" >> $(2)/eq/netlist.yaml; \
 	fi; \
