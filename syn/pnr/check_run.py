@@ -147,13 +147,15 @@ def check_run(run):
             faults.append(f"equivalence of the {step}: {verdict}")
     result["equivalence"] = "equal" if verdicts == ["equal", "equal"] else "/".join(verdicts)
 
-    # Array reads past the end, whose x the first step took as don't care
+    # Array reads that can pass the end are RTL faults
     reads = read(run / "eq" / "x_reads.txt")
     if reads is None:
         faults.append("list of reads past an array end missing")
     else:
         places = [line.split()[0] for line in reads.splitlines() if line.strip()]
-        result["x_dont_care"] = " ".join(places) if places else "none"
+        result["x_reads"] = " ".join(places) if places else "none"
+        if places:
+            faults.append(f"array reads can pass the end at {' '.join(places)}")
 
     for column, path in (("run_time_s", run / "run_time_s"), ("proof_time_s", run / "eq" / "run_time_s")):
         seconds = read_number(path)
@@ -174,7 +176,7 @@ def main():
 
     columns = ["run", "cells", "hold_margin", "open_nets", "drc"]
     columns += [f"{w}_{c}_{k}" for c in CHECKS for k in CORNERS for w in ("wns", "tns")]
-    columns += ["equivalence", "x_dont_care", "run_time_s", "proof_time_s", "status"]
+    columns += ["equivalence", "x_reads", "run_time_s", "proof_time_s", "status"]
 
     failed = False
     rows = []
