@@ -58,6 +58,8 @@ module asg_warp #(
   localparam BYTES_W = `ASG_REQ_BYTES_W;
   localparam COL_DEPTH = 4;
   localparam [FRAC_W-1:0] ROUND_HALF = 4'd8;  // the 128 of the horizontal step, over 16
+  localparam [COL_W-1:0] ROUND_COL = 20'd8;
+  localparam [COL_W-1:0] WEIGHT_SUM = 20'd16;
   localparam COMMIT_W = $clog2(COL_DEPTH + 1);
   localparam TAG_W = FRAC_W + 3;
   localparam LAST_BASE = (RING_ROWS - 1) * MAX_NX;
@@ -362,18 +364,27 @@ module asg_warp #(
   assign {tag_col_end, tag_bottom, tag_last, tag_fy} = tag_data_reg;
 
   // VERTICAL STEP
-  // An uncorrectable node reads as zero and poisons its column.
+  // An uncorrectable node reads as zero and poisons its column. The sum is
+  // taken as N(i, j) (16 - fy) + 8 + N(i, j + 1) fy. The first term comes
+  // from the held upper node, or is 16 N + 8 when fy is 0, and is registered
+  // with the lower node, so the decoder only feeds a multiplexer and the
+  // queue is written through one product by fy and one adder. A register
+  // after the product would cost a cycle at every band change that waits for
+  // its grid row.
   reg               top_poison_reg;
   reg  [NODE_W-1:0] top_data_reg;
   reg               vs_valid_reg;
-  reg  [NODE_W-1:0] vs_top_reg;
-  reg  [NODE_W-1:0] vs_bottom_reg;
+  reg  [COLS_W-1:0] vs_upper_reg;  // upper node times 16 - fy, plus 8
+  reg  [NODE_W-1:0] vs_lower_reg;
   reg  [FRAC_W-1:0] vs_fy_reg;
   reg               vs_poison_reg;
   reg               vs_last_reg;
   wire [NODE_W-1:0] node;
+  wire [COLS_W-1:0] held_weighted;  // held upper node times 16 - fy, plus 8
+  wire [COLS_W-1:0] node_weighted;  // 16 node + 8
   wire              node_top;
   wire              node_take;
+  wire [COLS_W-1:0] col_sum;
 
   assign node      = ram_uncorr ? {NODE_W{1'b0}} : ram_rdata;
   assign node_top  = tag_valid_reg & ~tag_bottom;
@@ -396,54 +407,32 @@ module asg_warp #(
       top_data_reg <= node;
     end
     if (node_take) begin
-      vs_top_reg    <= tag_bottom ? top_data_reg : node;
-      vs_bottom_reg <= node;
+      vs_upper_reg  <= tag_bottom ? held_weighted : node_weighted;
+      vs_lower_reg  <= node;
       vs_fy_reg     <= tag_fy;
       vs_poison_reg <= ram_uncorr | (tag_bottom & top_poison_reg);
       vs_last_reg   <= tag_last;
     end
   end
 
-  // The product by fy is registered, so the queue is written through one
-  // adder. Arithmetic modulo 2^20 is exact because the weighted sum of two
-  // signed 16-bit nodes with weights adding to 16 always fits 20 signed bits.
-  reg                       col_valid_reg;
-  reg                       col_poison_reg;
-  reg                       col_last_reg;
-  reg  [FIELDS*FIELD_W-1:0] col_top_reg;
-  reg  [        COLS_W-1:0] col_step_reg;
-  wire [        COLS_W-1:0] step;
-  wire [        COLS_W-1:0] col_sum;
-
-  always @(posedge clk) begin
-    if (!rst_n || job_clear || job_start) begin
-      col_valid_reg <= 1'b0;
-    end else begin
-      col_valid_reg <= vs_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (vs_valid_reg) begin
-      col_top_reg    <= vs_top_reg;
-      col_step_reg   <= step;
-      col_poison_reg <= vs_poison_reg;
-      col_last_reg   <= vs_last_reg;
-    end
-  end
-
-  // The queue holds V + 8, which puts the rounding constant of the
-  // horizontal step into its sum at no cost, because 16 (V + 8) = 16 V + 128.
+  // Arithmetic modulo 2^20 is exact because the weighted sum of two signed
+  // 16-bit nodes with weights adding to 16 always fits 20 signed bits. The
+  // queue holds V + 8, which puts the rounding constant of the horizontal
+  // step into its sum at no cost, because 16 (V + 8) = 16 V + 128. With fy =
+  // 0 the lower node is the upper one and its weight is 0.
   genvar f;
   generate
     for (f = 0; f < FIELDS; f = f + 1) begin : g_vertical
-      wire [FIELD_W-1:0] top = vs_top_reg[f*FIELD_W+:FIELD_W];
-      wire [FIELD_W-1:0] bottom = vs_bottom_reg[f*FIELD_W+:FIELD_W];
-      wire [  FIELD_W:0] diff = {bottom[FIELD_W-1], bottom} - {top[FIELD_W-1], top};
-      wire [  COL_W-1:0] diff_wide = {{(COL_W - FIELD_W - 1) {diff[FIELD_W]}}, diff};
-      wire [FIELD_W-1:0] col_top = col_top_reg[f*FIELD_W+:FIELD_W];
-      assign step[f*COL_W+:COL_W] = diff_wide * {{(COL_W - FRAC_W) {1'b0}}, vs_fy_reg};
-      assign col_sum[f*COL_W+:COL_W] = {col_top, ROUND_HALF} + col_step_reg[f*COL_W+:COL_W];
+      wire [FIELD_W-1:0] held = top_data_reg[f*FIELD_W+:FIELD_W];
+      wire [FIELD_W-1:0] current = node[f*FIELD_W+:FIELD_W];
+      wire [FIELD_W-1:0] lower = vs_lower_reg[f*FIELD_W+:FIELD_W];
+      wire [  COL_W-1:0] held_wide = {{(COL_W - FIELD_W) {held[FIELD_W-1]}}, held};
+      wire [  COL_W-1:0] lower_wide = {{(COL_W - FIELD_W) {lower[FIELD_W-1]}}, lower};
+      wire [  COL_W-1:0] upper_weight = WEIGHT_SUM - {{(COL_W - FRAC_W) {1'b0}}, tag_fy};
+      wire [  COL_W-1:0] lower_weight = {{(COL_W - FRAC_W) {1'b0}}, vs_fy_reg};
+      assign held_weighted[f*COL_W+:COL_W] = held_wide * upper_weight + ROUND_COL;
+      assign node_weighted[f*COL_W+:COL_W] = {current, ROUND_HALF};
+      assign col_sum[f*COL_W+:COL_W] = vs_upper_reg[f*COL_W+:COL_W] + lower_wide * lower_weight;
     end
   endgenerate
 
@@ -464,8 +453,8 @@ module asg_warp #(
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (job_clear | job_start),
-      .push     (col_valid_reg),
-      .push_data({col_last_reg, col_poison_reg, col_sum}),
+      .push     (vs_valid_reg),
+      .push_data({vs_last_reg, vs_poison_reg, col_sum}),
       .pop      (col_pop),
       .head_data(col_head),
       .empty    (col_empty),

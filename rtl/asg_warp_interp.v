@@ -170,24 +170,42 @@ module asg_warp_interp #(
   // HORIZONTAL STEP
   // s = (16 a + (b - a) fx + 128) >> 8, modulo 2^24 as the sum fits 24
   // signed bits. The columns arrive as V + 8, so 16 a already holds the 128.
-  // The step (b - a) fx is accumulated, one difference a pixel, and at fx = 1
-  // it is the difference itself, so a right column that lands late is still
-  // in time. At fx = 0 the right column may be absent and is not used.
+  // The step (b - a) fx is not multiplied. step_reg holds it for the pixel at
+  // x_reg, so the queues are written from registers through one adder: it is
+  // 0 at fx = 0, the registered difference at fx = 1, and one difference more
+  // at every pixel after that. A right column that lands while fx = 1 waits
+  // sets the step itself. The differences against both columns are formed
+  // side by side, so the shift only picks one of them.
   reg  [ FIELDS*DIFF_W-1:0] diff_reg;  // right column minus left column
-  reg  [  FIELDS*SUM_W-1:0] step_reg;  // the difference times fx, from fx = 2
-  wire [ FIELDS*DIFF_W-1:0] diff_next;
-  wire [  FIELDS*SUM_W-1:0] step_next;
-  wire [        COLS_W-1:0] left_next;
+  reg  [  FIELDS*SUM_W-1:0] step_reg;  // the difference times fx
+  wire [ FIELDS*DIFF_W-1:0] diff_left;  // incoming column minus the left one
+  wire [ FIELDS*DIFF_W-1:0] diff_right;  // incoming column minus the right one
+  wire [  FIELDS*SUM_W-1:0] step_first;  // the step of fx = 1
+  wire [  FIELDS*SUM_W-1:0] step_more;  // one difference more
   wire [FIELDS*FIELD_W-1:0] coord;
+  wire                      next_fx_zero;
 
-  assign left_next = shift ? right_col_reg : left_col_reg;
+  assign next_fx_zero = (fx == {FRAC_W{1'b1}}) | last_x;
 
   always @(posedge clk) begin
     if (load_right) begin
-      diff_reg <= diff_next;
+      diff_reg <= shift ? diff_right : diff_left;
     end
-    if (px_go) begin
-      step_reg <= step_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear || job_start) begin
+      step_reg <= {(FIELDS * SUM_W) {1'b0}};
+    end else if (px_go) begin
+      if (next_fx_zero) begin
+        step_reg <= {(FIELDS * SUM_W) {1'b0}};
+      end else if (fx == {FRAC_W{1'b0}}) begin
+        step_reg <= step_first;
+      end else begin
+        step_reg <= step_more;
+      end
+    end else if (load_right && fx == FX_ONE) begin
+      step_reg <= step_first;
     end
   end
 
@@ -195,22 +213,22 @@ module asg_warp_interp #(
   generate
     for (f = 0; f < FIELDS; f = f + 1) begin : g_horizontal
       wire [ COL_W-1:0] left = left_col_reg[f*COL_W+:COL_W];
+      wire [ COL_W-1:0] right = right_col_reg[f*COL_W+:COL_W];
       wire [ COL_W-1:0] incoming = s_col_data[f*COL_W+:COL_W];
-      wire [ COL_W-1:0] neighbour = left_next[f*COL_W+:COL_W];
       wire [DIFF_W-1:0] diff = diff_reg[f*DIFF_W+:DIFF_W];
-      wire [ SUM_W-1:0] diff_wide = {{(SUM_W - DIFF_W) {diff[DIFF_W-1]}}, diff};
+      wire [DIFF_W-1:0] diff_new = diff_left[f*DIFF_W+:DIFF_W];
+      wire [DIFF_W-1:0] diff_first = load_right ? diff_new : diff;
       wire [ SUM_W-1:0] step = step_reg[f*SUM_W+:SUM_W];
-      wire [ SUM_W-1:0] step_used;
       // The low byte is the rounded-off fraction.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [ SUM_W-1:0] sum;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign diff_next[f*DIFF_W+:DIFF_W] = {incoming[COL_W-1], incoming}
-                                           - {neighbour[COL_W-1], neighbour};
-      assign step_used = (fx == {FRAC_W{1'b0}}) ? {SUM_W{1'b0}} : (fx == FX_ONE) ? diff_wide : step;
-      assign step_next[f*SUM_W+:SUM_W] = step_used + diff_wide;
-      assign sum = {left, {FRAC_W{1'b0}}} + step_used;
+      assign diff_left[f*DIFF_W+:DIFF_W] = {incoming[COL_W-1], incoming} - {left[COL_W-1], left};
+      assign diff_right[f*DIFF_W+:DIFF_W] = {incoming[COL_W-1], incoming} - {right[COL_W-1], right};
+      assign step_first[f*SUM_W+:SUM_W] = {{(SUM_W - DIFF_W) {diff_first[DIFF_W-1]}}, diff_first};
+      assign step_more[f*SUM_W+:SUM_W] = step + {{(SUM_W - DIFF_W) {diff[DIFF_W-1]}}, diff};
+      assign sum = {left, {FRAC_W{1'b0}}} + step;
       assign coord[f*FIELD_W+:FIELD_W] = sum[SUM_W-1:SUM_W-FIELD_W];
     end
   endgenerate

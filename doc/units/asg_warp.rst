@@ -128,13 +128,17 @@ vertical sums of the four fields
    V(i) = 16 N(i, j) + (N(i, j+1) - N(i, j)) fy
 
 which equals N(i, j) (16 - fy) + N(i, j+1) fy and fits 20 signed bits.
-With fy = 0, node (i, j + 1) is not read and its term is zero. The read data
-is registered, the product (N(i, j+1) - N(i, j)) fy is formed and registered
-in the next cycle, and the sum in the cycle after that is written to a
-four-entry column queue. A column takes its queue entry with its first read,
-so the queue never overflows. The queue holds V(i) + 8 rather than V(i),
-because 16 (V(i) + 8) = 16 V(i) + 128 puts the rounding constant of the
-horizontal step into the column at no cost.
+With fy = 0, node (i, j + 1) is not read and its term is zero. The sum is
+formed as N(i, j) (16 - fy) + N(i, j+1) fy. When the lower node arrives, the
+held upper node times 16 - fy is registered with it (16 N(i, j) when fy is
+0), so the decoder of the ring only feeds a multiplexer. The next cycle
+multiplies the lower node by fy, adds the two and writes the sum to a
+four-entry column queue. The product is not registered, because a register
+after it delays every band change that waits for its grid row by a cycle,
+which cost 518 cycles in TOP-RCT-06. A column takes its queue entry with its
+first read, so the queue never overflows. The queue holds V(i) + 8 rather
+than V(i), because 16 (V(i) + 8) = 16 V(i) + 128 puts the rounding constant
+of the horizontal step into the column at no cost.
 
 The horizontal stage holds column i as the left column and column i + 1 as
 the right one and forms, per pixel and field,
@@ -144,17 +148,20 @@ the right one and forms, per pixel and field,
    s = (16 V(i) + (V(i+1) - V(i)) fx + 128) >> 8
 
 which is the formula of the specification. The step (V(i+1) - V(i)) fx is
-not multiplied per pixel. The difference is registered when the right column
-is loaded, the step is taken as the difference itself at fx = 1 and
-accumulated by one difference a pixel from there, and the output queues are
-written from that register and the left column through one adder. The value
-is the same integer as the product, so the coordinates stay bit-exact. The
-right column is needed only from fx = 1. At fx = 15 the right column becomes the left one and the next
-column is loaded behind it. The last column of a row never loads a right
-neighbour, so a row takes exactly NX columns from the queue. At the end of a
-row the window is emptied and the next row's first two columns load in the
-next two cycles, which are the cycles of pixels 0 and 1, so rows follow back
-to back.
+not multiplied. A step register holds it for the pixel to be issued: 0 at
+fx = 0, the difference at fx = 1, and one difference more at every pixel
+after that. The difference is registered when the right column is loaded,
+and a right column that arrives while the pixel at fx = 1 waits sets the
+step itself. The output queues are written from the step register and the
+left column through one adder. The value is the same integer as the product,
+so the coordinates stay bit-exact.
+
+The right column is needed only from fx = 1. At fx = 15 the right column
+becomes the left one and the next column is loaded behind it. The last column
+of a row never loads a right neighbour, so a row takes exactly NX columns
+from the queue. At the end of a row the window is emptied and the next row's
+first two columns load in the next two cycles, which are the cycles of pixels
+0 and 1, so rows follow back to back.
 
 A pixel is issued when both output queues (four coordinates each) have room.
 Each stream pops its own queue, so the two streams can drift apart by up to
@@ -216,10 +223,9 @@ Built with MAX_WIDTH below 1024 (``-GMAX_WIDTH``, run at 16 and 256), the
 testbench runs the random, throughput, SECDED and clear jobs at its smallest
 width (16 or 64) and at MAX_WIDTH, with heights 8, 17 and 40.
 
-In the throughput runs the first coordinate left 126 cycles after job_start
-at width 64 and 565 cycles at width 1024 with 100-cycle latency, which is the
-time to land grid row 0 and one cycle more than before the product of the
-vertical step was registered. From then on the runs took W H cycles, plus 33
+In the throughput runs the first coordinate left 125 cycles after job_start
+at width 64 and 564 cycles at width 1024 with 100-cycle latency, which is the
+time to land grid row 0. From then on the runs took W H cycles, plus 33
 cycles at 1024 x 40 with 200-cycle latency and 1 cycle at 1024 x 40 with
 latency 1, both before output row 2 while grid row 1 was still landing. That gives 1.014 cycles per pixel at
 1024 x 40 and 1.049 at 64 x 40. With a two-row ring (rows requested one band
