@@ -39,8 +39,9 @@ module asg_rcache_fill #(
   localparam WIDE_W = 18;
   localparam HALF_STRIDE_W = `ASG_STRIDE_W / 2;
   localparam BAND_PRODUCT_W = BAND_W + HALF_STRIDE_W;
-  localparam STAGGER_PRODUCT_W = 3 + `ASG_STRIDE_W;
+  localparam STAGGER_W = 3 + `ASG_STRIDE_W;
   localparam BAND_ROWS_LOG = 3;
+  localparam OFFSET_W = `ASG_STRIDE_W + BAND_ROWS_LOG;  // up to 8 STRIDE
   localparam STRIP_BYTES = 128;
   localparam STRIP_BYTES_LOG = 7;
 
@@ -62,48 +63,52 @@ module asg_rcache_fill #(
   localparam [1:0] REQ_ADDRESS = 2'd2;
   localparam [1:0] REQ_ROWS = 2'd3;
 
-  reg  [                  1:0] req_state_reg;
-  reg  [                  1:0] req_state_next;
-  reg  [      `ASG_ADDR_W-1:0] addr_reg;
-  reg  [    `ASG_STRIDE_W-1:0] stride_reg;
-  reg  [      `ASG_ADDR_W-1:0] strip_addr_reg;  // ADDR + 128 c
-  reg  [   BAND_PRODUCT_W-1:0] band_low_reg;  // b STRIDE[7:0]
-  reg  [   BAND_PRODUCT_W-1:0] band_high_reg;  // b STRIDE[15:8]
-  reg  [STAGGER_PRODUCT_W-1:0] stagger_product_reg;  // o STRIDE, or 0 above the image
-  reg  [      `ASG_ADDR_W-1:0] low_sum_reg;
-  reg  [      `ASG_ADDR_W-1:0] high_sum_reg;
-  reg  [      `ASG_ADDR_W-1:0] first_addr_reg;
-  reg                          first_pending_reg;  // the first row is not yet accepted
-  reg  [      `ASG_ADDR_W-1:0] row_addr_reg;
-  reg  [                  2:0] rows_left_reg;
-  reg  [ `ASG_REQ_BYTES_W-1:0] bytes_reg;
-  wire                         req_accept;
-  wire                         fill_requested;
-  wire [            KEY_W-1:0] setup_key;
-  wire [            COL_W-1:0] setup_col;
-  wire [           BAND_W-1:0] setup_band;
-  wire [           WIDE_W-1:0] col_wide;
-  wire [           WIDE_W-1:0] band_top;  // 8 b, the first row of the band before the stagger
-  wire [           WIDE_W-1:0] stagger;
-  wire [           WIDE_W-1:0] first_y;
-  wire [           WIDE_W-1:0] last_y;
-  wire [           WIDE_W-1:0] height_last;
-  wire [           WIDE_W-1:0] row_bytes;
-  wire [           WIDE_W-1:0] strip_start;
-  wire [           WIDE_W-1:0] strip_bytes;
+  reg  [                     1:0] req_state_reg;
+  reg  [                     1:0] req_state_next;
+  reg  [         `ASG_ADDR_W-1:0] addr_reg;
+  reg  [       `ASG_STRIDE_W-1:0] stride_reg;
+  reg  [         `ASG_ADDR_W-1:0] strip_addr_reg;  // ADDR + 128 c
+  reg  [      BAND_PRODUCT_W-1:0] band_low_reg;  // b STRIDE[7:0]
+  reg  [      BAND_PRODUCT_W-1:0] band_high_reg;  // b STRIDE[15:8]
+  reg  [           STAGGER_W-1:0] stagger_stride_reg;  // o STRIDE
+  reg  [         `ASG_ADDR_W-1:0] low_sum_reg;
+  reg  [         `ASG_ADDR_W-1:0] high_sum_reg;
+  reg  [         `ASG_ADDR_W-1:0] first_addr_reg;
+  reg                             first_pending_reg;  // the first row is not yet accepted
+  reg  [            OFFSET_W-1:0] offset_next_reg;  // k STRIDE of the next row
+  reg  [         `ASG_ADDR_W-1:0] row_addr_reg;
+  reg  [                     2:0] rows_left_reg;
+  reg  [    `ASG_REQ_BYTES_W-1:0] bytes_reg;
+  wire                            req_accept;
+  wire [            OFFSET_W-1:0] row_low;
+  wire                            row_carry;
+  wire [`ASG_ADDR_W-OFFSET_W-1:0] first_high_next;
+  wire                            fill_requested;
+  wire [               KEY_W-1:0] setup_key;
+  wire [               COL_W-1:0] setup_col;
+  wire [              BAND_W-1:0] setup_band;
+  wire [              WIDE_W-1:0] col_wide;
+  wire [              WIDE_W-1:0] band_top;  // 8 b, the first row of the band before the stagger
+  wire [              WIDE_W-1:0] stagger;
+  wire [              WIDE_W-1:0] first_y;
+  wire [              WIDE_W-1:0] last_y;
+  wire [              WIDE_W-1:0] height_last;
+  wire [              WIDE_W-1:0] row_bytes;
+  wire [              WIDE_W-1:0] strip_start;
+  wire [              WIDE_W-1:0] strip_bytes;
   // Both counts fit their fields, so the upper bits are spare.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [           WIDE_W-1:0] row_count_less;
-  wire [           WIDE_W-1:0] word_count_less;
+  wire [              WIDE_W-1:0] row_count_less;
+  wire [              WIDE_W-1:0] word_count_less;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // LANDING
-  reg  [                  2:0] land_row_reg;
-  reg  [                  3:0] land_word_reg;
-  wire [            PTR_W-2:0] land_index;
-  wire [                  2:0] land_strip_row;
-  wire                         land_row_end;
-  wire                         land_fill_end;
+  reg  [                     2:0] land_row_reg;
+  reg  [                     3:0] land_word_reg;
+  wire [               PTR_W-2:0] land_index;
+  wire [                     2:0] land_strip_row;
+  wire                            land_row_end;
+  wire                            land_fill_end;
 
   // FILL QUEUE
   assign outstanding = alloc_ptr_reg - land_ptr_reg;
@@ -151,11 +156,17 @@ module asg_rcache_fill #(
   // setup. Then ADDR + 128 c + 8 b STRIDE[7:0] and 2048 b STRIDE[15:8] - o
   // STRIDE are added, and the two sums in the next cycle. A band that starts
   // above the image has b = 0 and y = 0, so its o STRIDE is taken as 0. The
-  // first row is requested from its own register, and each accepted row adds
-  // the stride to the address that went out, so no register is loaded
-  // through two adders. The address and stride are kept from job_start,
+  // first row is requested from its own register. Row k after it is the
+  // first row plus k STRIDE, where k STRIDE is counted up by its own adder,
+  // so the row address register is loaded from registers through one adder
+  // and no multiplexer. The address and stride are kept from job_start,
   // after which the parameters hold.
   assign req_accept = m_req_valid & m_req_ready;
+
+  // The upper bits of a later row only take the carry of the offset, so
+  // they are picked from the first row and its increment by that carry.
+  assign {row_carry, row_low} = {1'b0, first_addr_reg[OFFSET_W-1:0]} + {1'b0, offset_next_reg};
+  assign first_high_next = first_addr_reg[`ASG_ADDR_W-1:OFFSET_W] + 1'b1;
   assign fill_requested = req_accept & (rows_left_reg == 3'd0);
 
   always @(*) begin
@@ -204,34 +215,44 @@ module asg_rcache_fill #(
 
   always @(posedge clk) begin
     if (req_state_reg == REQ_IDLE && req_waiting) begin
-      strip_addr_reg <= addr_reg + {{(`ASG_ADDR_W - WIDE_W) {1'b0}}, strip_start};
-      band_low_reg <= setup_band * stride_reg[HALF_STRIDE_W-1:0];
-      band_high_reg <= setup_band * stride_reg[`ASG_STRIDE_W-1:HALF_STRIDE_W];
-      stagger_product_reg <= (band_top < stagger) ? {STAGGER_PRODUCT_W{1'b0}}
-                                                  : stagger[2:0] * stride_reg;
-      bytes_reg <= strip_bytes[`ASG_REQ_BYTES_W-1:0];
-      last_row_reg[req_ptr_reg[PTR_W-2:0]] <= row_count_less[2:0];
+      bytes_reg                             <= strip_bytes[`ASG_REQ_BYTES_W-1:0];
+      last_row_reg[req_ptr_reg[PTR_W-2:0]]  <= row_count_less[2:0];
       first_row_reg[req_ptr_reg[PTR_W-2:0]] <= (band_top < stagger) ? stagger[2:0] : 3'd0;
       last_word_reg[req_ptr_reg[PTR_W-2:0]] <= word_count_less[3:0];
     end
-    if (req_state_reg == REQ_MULTIPLY) begin
-      low_sum_reg <= strip_addr_reg
-                     + ({{(`ASG_ADDR_W - BAND_PRODUCT_W) {1'b0}}, band_low_reg} << BAND_ROWS_LOG);
-      high_sum_reg <= ({{(`ASG_ADDR_W - BAND_PRODUCT_W) {1'b0}}, band_high_reg}
-                       << (BAND_ROWS_LOG + HALF_STRIDE_W))
-                      - {{(`ASG_ADDR_W - STAGGER_PRODUCT_W) {1'b0}}, stagger_product_reg};
+    if (req_accept) begin
+      row_addr_reg <= {
+        row_carry ? first_high_next : first_addr_reg[`ASG_ADDR_W-1:OFFSET_W], row_low
+      };
     end
     if (req_state_reg == REQ_ADDRESS) begin
-      first_addr_reg <= low_sum_reg + high_sum_reg;
-    end
-    if (req_accept) begin
-      row_addr_reg <= m_req_addr + {{(`ASG_ADDR_W - `ASG_STRIDE_W) {1'b0}}, stride_reg};
+      offset_next_reg <= {{(OFFSET_W - `ASG_STRIDE_W) {1'b0}}, stride_reg};
+    end else if (req_accept) begin
+      offset_next_reg <= offset_next_reg + {{(OFFSET_W - `ASG_STRIDE_W) {1'b0}}, stride_reg};
     end
     if (req_state_reg == REQ_ADDRESS) begin
       rows_left_reg <= last_row_reg[req_ptr_reg[PTR_W-2:0]];
     end else if (req_accept) begin
       rows_left_reg <= rows_left_reg - 1'b1;
     end
+  end
+
+  // FIRST ROW ADDRESS
+  // These stages load in every cycle from the fill at req_ptr_reg, whose key
+  // holds until its last row is accepted, so the first row address is ready
+  // when REQ_ROWS begins. Loading them without an enable also keeps synthesis
+  // from sharing one adder between them and the row step.
+  always @(posedge clk) begin
+    strip_addr_reg <= addr_reg + {{(`ASG_ADDR_W - WIDE_W) {1'b0}}, strip_start};
+    band_low_reg <= setup_band * stride_reg[HALF_STRIDE_W-1:0];
+    band_high_reg <= setup_band * stride_reg[`ASG_STRIDE_W-1:HALF_STRIDE_W];
+    stagger_stride_reg <= (band_top < stagger) ? {STAGGER_W{1'b0}} : stagger[2:0] * stride_reg;
+    low_sum_reg <= strip_addr_reg
+                   + ({{(`ASG_ADDR_W - BAND_PRODUCT_W) {1'b0}}, band_low_reg} << BAND_ROWS_LOG);
+    high_sum_reg <= ({{(`ASG_ADDR_W - BAND_PRODUCT_W) {1'b0}}, band_high_reg}
+                     << (BAND_ROWS_LOG + HALF_STRIDE_W))
+                    - {{(`ASG_ADDR_W - STAGGER_W) {1'b0}}, stagger_stride_reg};
+    first_addr_reg <= low_sum_reg + high_sum_reg;
   end
 
   always @(posedge clk) begin
