@@ -59,9 +59,10 @@ module asg_warp #(
   localparam COL_DEPTH = 4;
   localparam [FRAC_W-1:0] ROUND_HALF = 4'd8;  // the 128 of the horizontal step, over 16
   localparam [COL_W-1:0] ROUND_COL = 20'd8;
-  localparam [COL_W-1:0] WEIGHT_SUM = 20'd16;
+  localparam [FRAC_W:0] WEIGHT_SUM = 5'd16;
   localparam COMMIT_W = $clog2(COL_DEPTH + 1);
-  localparam TAG_W = FRAC_W + 3;
+  localparam WEIGHT_W = FRAC_W + 1;  // 16 - fy, 1 to 16
+  localparam TAG_W = WEIGHT_W + FRAC_W + 3;
   localparam LAST_BASE = (RING_ROWS - 1) * MAX_NX;
   localparam [RAM_AW-1:0] SLOT_STEP = MAX_NX[RAM_AW-1:0];
   localparam [RAM_AW-1:0] SLOT_LAST = LAST_BASE[RAM_AW-1:0];
@@ -130,6 +131,7 @@ module asg_warp #(
   // band r - 3.
   reg                    req_valid_reg;
   reg  [`ASG_ADDR_W-1:0] req_addr_reg;
+  reg  [`ASG_ADDR_W-1:0] next_addr_reg;  // the row after req_addr_reg
   reg  [      ROW_W-1:0] req_rows_reg;
   wire [      ROW_W-1:0] free_rows;
   wire                   req_issue;
@@ -151,8 +153,15 @@ module asg_warp #(
       req_rows_reg  <= req_rows_reg + 1'b1;
     end else if (m_req_valid && m_req_ready) begin
       req_valid_reg <= 1'b0;
-      req_addr_reg  <= req_addr_reg + {{(`ASG_ADDR_W - `ASG_STRIDE_W) {1'b0}}, stride_reg};
+      req_addr_reg  <= next_addr_reg;
     end
+  end
+
+  // The next row address is formed a cycle ahead. A request is accepted no
+  // earlier than two cycles after req_addr_reg last changed, so it is always
+  // current, and the ready input only selects it.
+  always @(posedge clk) begin
+    next_addr_reg <= req_addr_reg + {{(`ASG_ADDR_W - `ASG_STRIDE_W) {1'b0}}, stride_reg};
   end
 
   assign m_req_valid = req_valid_reg;
@@ -330,17 +339,19 @@ module asg_warp #(
   assign ecc_uncorr_cnt = {{(`ASG_ECC_CNT_W - 1) {1'b0}}, ecc_uncorr_reg};
 
   // READ TAGS
-  // {column end, bottom node, last column, fy}, two cycles to the read data.
-  // The tags own the valid, so a read still in flight at job_clear lands
-  // nowhere.
-  reg               tag_pending_reg;
-  reg               tag_valid_reg;
-  reg  [ TAG_W-1:0] tag_pending_data_reg;
-  reg  [ TAG_W-1:0] tag_data_reg;
-  wire              tag_col_end;
-  wire              tag_bottom;
-  wire              tag_last;
-  wire [FRAC_W-1:0] tag_fy;
+  // {column end, bottom node, last column, 16 - fy, fy}, two cycles to the
+  // read data. The tags own the valid, so a read still in flight at
+  // job_clear lands nowhere.
+  reg                 tag_pending_reg;
+  reg                 tag_valid_reg;
+  reg  [   TAG_W-1:0] tag_pending_data_reg;
+  reg  [   TAG_W-1:0] tag_data_reg;
+  wire                tag_col_end;
+  wire                tag_bottom;
+  wire                tag_last;
+  wire [  FRAC_W-1:0] tag_fy;
+  wire [WEIGHT_W-1:0] tag_weight;  // 16 - fy of the upper node
+  wire [WEIGHT_W-1:0] rd_weight;
 
   always @(posedge clk) begin
     if (!rst_n || job_clear || job_start) begin
@@ -352,16 +363,18 @@ module asg_warp #(
     end
   end
 
+  assign rd_weight = WEIGHT_SUM - {1'b0, rd_fy};
+
   always @(posedge clk) begin
     if (rd_go) begin
-      tag_pending_data_reg <= {rd_col_end, rd_bottom_reg, rd_last_col, rd_fy};
+      tag_pending_data_reg <= {rd_col_end, rd_bottom_reg, rd_last_col, rd_weight, rd_fy};
     end
     if (tag_pending_reg) begin
       tag_data_reg <= tag_pending_data_reg;
     end
   end
 
-  assign {tag_col_end, tag_bottom, tag_last, tag_fy} = tag_data_reg;
+  assign {tag_col_end, tag_bottom, tag_last, tag_weight, tag_fy} = tag_data_reg;
 
   // VERTICAL STEP
   // An uncorrectable node reads as zero and poisons its column. The sum is
@@ -428,7 +441,7 @@ module asg_warp #(
       wire [FIELD_W-1:0] lower = vs_lower_reg[f*FIELD_W+:FIELD_W];
       wire [  COL_W-1:0] held_wide = {{(COL_W - FIELD_W) {held[FIELD_W-1]}}, held};
       wire [  COL_W-1:0] lower_wide = {{(COL_W - FIELD_W) {lower[FIELD_W-1]}}, lower};
-      wire [  COL_W-1:0] upper_weight = WEIGHT_SUM - {{(COL_W - FRAC_W) {1'b0}}, tag_fy};
+      wire [  COL_W-1:0] upper_weight = {{(COL_W - WEIGHT_W) {1'b0}}, tag_weight};
       wire [  COL_W-1:0] lower_weight = {{(COL_W - FRAC_W) {1'b0}}, vs_fy_reg};
       assign held_weighted[f*COL_W+:COL_W] = held_wide * upper_weight + ROUND_COL;
       assign node_weighted[f*COL_W+:COL_W] = {current, ROUND_HALF};

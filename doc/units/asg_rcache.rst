@@ -325,22 +325,30 @@ and a landing pointer. The request side takes one fill at a time:
 
 1. It computes the first and last row of the band inside the image, the strip
    row bytes min(128, RB - 128c) and the first strip row, which is o(c) for a
-   band that starts above the image and 0 otherwise.
-   In the same cycle it forms ADDR + 128c and the products b STRIDE[7:0],
-   b STRIDE[15:8] and o(c) STRIDE, taken from the key with no arithmetic in
-   front of the multipliers. The first row is y = 8b - o(c), and o(c) STRIDE
-   is taken as 0 for a band that starts above the image, whose b is 0.
+   band that starts above the image and 0 otherwise. In the same cycle it
+   forms ADDR + 128c and the products b STRIDE[7:0], b STRIDE[15:8] and o(c)
+   STRIDE, taken from the key with no arithmetic in front of the
+   multipliers. The first row is y = 8b - o(c), and o(c) STRIDE is taken as 0
+   for a band that starts above the image, whose b is 0.
 2. It adds ADDR + 128c + 8b STRIDE[7:0] and 2048b STRIDE[15:8] - o(c) STRIDE.
 3. It adds the two sums into the first row address, which has a register of
    its own.
-4. It issues one request per row. Each accepted request adds STRIDE to the
-   address that went out.
+4. It issues one request per row. Row k of the fill goes out at the first row
+   address plus k STRIDE, where k STRIDE is counted up by its own adder at
+   each accepted request. The upper address bits take only the carry of that
+   sum, so they are picked from the first row address and its increment.
 
-Every register of this sequence is loaded through one adder or one
-multiplier, and the sequence takes as many cycles as before it was split.
-ADDR and STRIDE are copied at ``job_start``. The bound checkers compare the
-first row address of every fill with ADDR + y STRIDE + 128c and each later
-row with the one before plus STRIDE, and the streaming rows likewise.
+The stages of steps 1 to 3 load in every cycle from the fill at the request
+pointer, whose key holds until its last row is accepted. Loading them without
+an enable also keeps synthesis from sharing one adder between them and the
+row step, which put a multiplexer in front of a slow adder. Every register of
+the sequence is loaded through one adder or one multiplier, and the sequence
+takes as many cycles as before it was split, so fills are requested in the
+same cycles. ADDR and STRIDE are copied at ``job_start``.
+
+The bound checkers compare the first row address of every fill with ADDR + y
+STRIDE + 128c and each later row with the one before plus STRIDE, and the
+streaming rows likewise.
 
 The fill's geometry is stored with it in step 1, before any of its words can
 arrive. The landing side walks the fill at the landing pointer strip row by

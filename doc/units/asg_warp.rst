@@ -53,7 +53,9 @@ Ports
      - ring reads with that SECDED outcome (0 or 1), registered one cycle after the decoder of the RAM wrapper
 
 The grid stride and the last row number are copied at ``job_start``, so the
-row address and read position adders start from registers. The parameters
+row address and read position adders start from registers. The address of
+the next grid row is formed a cycle ahead, so the request ready only selects
+it. The parameters
 hold from ``job_start`` to the end of the job.
 
 MAX_WIDTH (default 1024) sets the ring size through MAX_NX = ceil((MAX_WIDTH -
@@ -131,7 +133,8 @@ which equals N(i, j) (16 - fy) + N(i, j+1) fy and fits 20 signed bits.
 With fy = 0, node (i, j + 1) is not read and its term is zero. The sum is
 formed as N(i, j) (16 - fy) + N(i, j+1) fy. When the lower node arrives, the
 held upper node times 16 - fy is registered with it (16 N(i, j) when fy is
-0), so the decoder of the ring only feeds a multiplexer. The next cycle
+0), so the decoder of the ring only feeds a multiplexer. The weight 16 - fy
+travels with the read tag. The next cycle
 multiplies the lower node by fy, adds the two and writes the sum to a
 four-entry column queue. The product is not registered, because a register
 after it delays every band change that waits for its grid row by a cycle,
