@@ -411,7 +411,9 @@ model and the rectification model and writes one case file to
 ``dv/tests/cases/rcache``. A case holds the job, the armed flips, every row
 request in order, CNT_MISSES, the SECDED counts and every coordinate with its
 expected pixel and poison bit. The memory byte at address i is a hash of i
-and a salt of the case, which both sides compute. The testbench compares every
+and a salt of the case, which both sides compute. The testbench memory
+repeats every 256 KiB, and the generator gives the model the same copies, so
+an image may lie at any address. The testbench compares every
 pixel, poison bit and marker, every request (address, length and order), the
 number of ``cache_miss`` pulses and the SECDED counts, and checks that the
 credit comes back in full.
@@ -455,6 +457,10 @@ credit comes back in full.
      - 1024 x 9, 12-bit, 16 strip columns
      - rotation
      - 116
+   * - cross8
+     - 200 x 24 at 0x7D003, stride 1031, rows on both sides of 512 KiB
+     - rotation, scale and shift
+     - 7
 
 Every case runs once with latency 1 to 8, 20% response gaps, 30% output
 back-pressure and 20% coordinate gaps. rotate12, thrash8, identity8 and wide12

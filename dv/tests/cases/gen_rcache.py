@@ -35,10 +35,10 @@ def source(data, w, h, pix12, addr, stride):
     for y in range(h):
         start = addr + y * stride
         if pix12:
-            row = data[start:start + 2 * w].astype(np.int64)
+            row = data[np.arange(start, start + 2 * w) % MEM_BYTES].astype(np.int64)
             rows.append((row[0::2] | (row[1::2] << 8)) & 0xFFF)
         else:
-            rows.append(data[start:start + w].astype(np.int64))
+            rows.append(data[np.arange(start, start + w) % MEM_BYTES].astype(np.int64))
     return np.array(rows)
 
 
@@ -111,14 +111,21 @@ CASES = [
     ("thrash8", "thrash", 32, 80, 0, 0x0009, 65, 0, []),
     ("outside8", "outside", 128, 24, 0, 0x5FF1, 135, 0, []),
     ("wide12", "affine", 1024, 9, 1, 0x0006, 2054, 0, []),
+    # rows of one strip on both sides of 512 KiB, where a fill's row address
+    # carries into its upper bits
+    ("cross8", "affine", 200, 24, 0, 0x7D003, 1031, 0, []),
 ]
 
 
 def write_case(name, stream, w, h, pix12, addr, stride, poison_pm, flips, rng):
     salt = int(rng.integers(1, 1 << 16))
     data = pattern(salt)
+    # The testbench memory repeats every MEM_BYTES, so the model gets a copy
+    # of it under every part of the image.
     mem = Memory()
-    mem.write(0, data.tobytes())
+    top = addr + (h - 1) * stride + 2 * w
+    for base in range(0, top, MEM_BYTES):
+        mem.write(base, data.tobytes())
     sx, sy = STREAMS[stream](w, h, rng)
     sx = np.clip(sx, -32768, 32767)
     sy = np.clip(sy, -32768, 32767)
@@ -127,8 +134,8 @@ def write_case(name, stream, w, h, pix12, addr, stride, poison_pm, flips, rng):
     plain, _ = rectify.rectify(src, sx, sy)
     if not np.array_equal(plain, run.pixels):
         raise SystemExit("%s: rectify() and the cache replay disagree" % name)
-    if addr + (h - 1) * stride + 2 * w > MEM_BYTES:
-        raise SystemExit("%s: image past the testbench memory" % name)
+    if (h - 1) * stride + 2 * w > MEM_BYTES:
+        raise SystemExit("%s: image larger than the testbench memory" % name)
 
     # SECDED flips: the m-th write of a bank word, and the coordinates that
     # read the word while it holds that write

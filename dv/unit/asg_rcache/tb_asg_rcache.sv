@@ -596,9 +596,9 @@ module tb_asg_rcache;
 
   initial begin
     static int widths[4] = '{64, 65, 333, 1024};
-    static string cases[11] = '{
+    static string cases[12] = '{
         "identity8", "identity12", "affine8", "affine12", "rotate12", "radial8", "scatter8",
-        "scatter12", "thrash8", "outside8", "wide12"
+        "scatter12", "thrash8", "outside8", "wide12", "cross8"
     };
     int seed;
     // +tb_seed=N replaces the fixed seed for soak runs
