@@ -243,10 +243,10 @@ their drift.
 
 A unit synthesis of the default build at the slow corner (1.08 V, 125 C,
 ``make synth-unit UNIT=asg_warp``), with the project constraints and the two
-SRAM macros of the ring, gave 10,709 cells including 1,688 flops. It meets
-the 96 MHz clock by the synthesis estimate with 0.217 ns to spare and by the
-plain timing with 0.137 ns, where the worst paths are the difference and
-step registers of the horizontal step. Before the horizontal and vertical
-products were cut, the plain timing was -1.293 ns (read position from the
-height input) and the coordinate queues were at -1.242 ns. No layout of the
-unit was run.
+SRAM macros of the ring, gave 11,375 cells including 1,599 flops. It meets
+the 96 MHz clock by the synthesis estimate with 0.131 ns to spare. With ideal
+clocks the worst path is the weighted upper node of the vertical step
+(-0.150 ns), and the coordinate queues have 4.3 ns of slack. Before the cuts
+the estimate was 0.113 ns, and the ideal clock figures were -1.293 ns for
+the read position (from the height input), -1.242 ns for the coordinate
+queues and -1.053 ns for the row address. No layout of the unit was run.
