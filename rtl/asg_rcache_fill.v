@@ -44,6 +44,7 @@ module asg_rcache_fill #(
   localparam OFFSET_W = `ASG_STRIDE_W + BAND_ROWS_LOG;  // up to 8 STRIDE
   localparam STRIP_BYTES = 128;
   localparam STRIP_BYTES_LOG = 7;
+  localparam STRIP_LOW_W = COL_W + STRIP_BYTES_LOG;  // address bits that 128 c reaches
 
   // FILL QUEUE
   reg  [      3:0] line_reg      [0:FILLS-1];
@@ -63,52 +64,55 @@ module asg_rcache_fill #(
   localparam [1:0] REQ_ADDRESS = 2'd2;
   localparam [1:0] REQ_ROWS = 2'd3;
 
-  reg  [                     1:0] req_state_reg;
-  reg  [                     1:0] req_state_next;
-  reg  [         `ASG_ADDR_W-1:0] addr_reg;
-  reg  [       `ASG_STRIDE_W-1:0] stride_reg;
-  reg  [         `ASG_ADDR_W-1:0] strip_addr_reg;  // ADDR + 128 c
-  reg  [      BAND_PRODUCT_W-1:0] band_low_reg;  // b STRIDE[7:0]
-  reg  [      BAND_PRODUCT_W-1:0] band_high_reg;  // b STRIDE[15:8]
-  reg  [           STAGGER_W-1:0] stagger_stride_reg;  // o STRIDE
-  reg  [         `ASG_ADDR_W-1:0] low_sum_reg;
-  reg  [         `ASG_ADDR_W-1:0] high_sum_reg;
-  reg  [         `ASG_ADDR_W-1:0] first_addr_reg;
-  reg                             first_pending_reg;  // the first row is not yet accepted
-  reg  [            OFFSET_W-1:0] offset_next_reg;  // k STRIDE of the next row
-  reg  [         `ASG_ADDR_W-1:0] row_addr_reg;
-  reg  [                     2:0] rows_left_reg;
-  reg  [    `ASG_REQ_BYTES_W-1:0] bytes_reg;
-  wire                            req_accept;
-  wire [            OFFSET_W-1:0] row_low;
-  wire                            row_carry;
-  wire [`ASG_ADDR_W-OFFSET_W-1:0] first_high_next;
-  wire                            fill_requested;
-  wire [               KEY_W-1:0] setup_key;
-  wire [               COL_W-1:0] setup_col;
-  wire [              BAND_W-1:0] setup_band;
-  wire [              WIDE_W-1:0] col_wide;
-  wire [              WIDE_W-1:0] band_top;  // 8 b, the first row of the band before the stagger
-  wire [              WIDE_W-1:0] stagger;
-  wire [              WIDE_W-1:0] first_y;
-  wire [              WIDE_W-1:0] last_y;
-  wire [              WIDE_W-1:0] height_last;
-  wire [              WIDE_W-1:0] row_bytes;
-  wire [              WIDE_W-1:0] strip_start;
-  wire [              WIDE_W-1:0] strip_bytes;
+  reg  [                        1:0] req_state_reg;
+  reg  [                        1:0] req_state_next;
+  reg  [            `ASG_ADDR_W-1:0] addr_reg;
+  reg  [          `ASG_STRIDE_W-1:0] stride_reg;
+  reg  [            `ASG_ADDR_W-1:0] strip_addr_reg;  // ADDR + 128 c
+  reg  [`ASG_ADDR_W-STRIP_LOW_W-1:0] addr_high_next_reg;
+  reg  [         BAND_PRODUCT_W-1:0] band_low_reg;  // b STRIDE[7:0]
+  reg  [         BAND_PRODUCT_W-1:0] band_high_reg;  // b STRIDE[15:8]
+  reg  [              STAGGER_W-1:0] stagger_stride_reg;  // o STRIDE
+  reg  [            `ASG_ADDR_W-1:0] low_sum_reg;
+  reg  [            `ASG_ADDR_W-1:0] high_sum_reg;
+  reg  [            `ASG_ADDR_W-1:0] first_addr_reg;
+  reg                                first_pending_reg;  // the first row is not yet accepted
+  reg  [               OFFSET_W-1:0] offset_next_reg;  // k STRIDE of the next row
+  reg  [            `ASG_ADDR_W-1:0] row_addr_reg;
+  reg  [                        2:0] rows_left_reg;
+  reg  [       `ASG_REQ_BYTES_W-1:0] bytes_reg;
+  wire                               req_accept;
+  wire [            STRIP_LOW_W-1:0] strip_low;
+  wire                               strip_carry;
+  wire [               OFFSET_W-1:0] row_low;
+  wire                               row_carry;
+  wire [   `ASG_ADDR_W-OFFSET_W-1:0] first_high_next;
+  wire                               fill_requested;
+  wire [                  KEY_W-1:0] setup_key;
+  wire [                  COL_W-1:0] setup_col;
+  wire [                 BAND_W-1:0] setup_band;
+  wire [                 WIDE_W-1:0] col_wide;
+  wire [                 WIDE_W-1:0] band_top;  // 8 b, the first row of the band before the stagger
+  wire [                 WIDE_W-1:0] stagger;
+  wire [                 WIDE_W-1:0] first_y;
+  wire [                 WIDE_W-1:0] last_y;
+  wire [                 WIDE_W-1:0] height_last;
+  wire [                 WIDE_W-1:0] row_bytes;
+  wire [                 WIDE_W-1:0] strip_start;
+  wire [                 WIDE_W-1:0] strip_bytes;
   // Both counts fit their fields, so the upper bits are spare.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [              WIDE_W-1:0] row_count_less;
-  wire [              WIDE_W-1:0] word_count_less;
+  wire [                 WIDE_W-1:0] row_count_less;
+  wire [                 WIDE_W-1:0] word_count_less;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // LANDING
-  reg  [                     2:0] land_row_reg;
-  reg  [                     3:0] land_word_reg;
-  wire [               PTR_W-2:0] land_index;
-  wire [                     2:0] land_strip_row;
-  wire                            land_row_end;
-  wire                            land_fill_end;
+  reg  [                        2:0] land_row_reg;
+  reg  [                        3:0] land_word_reg;
+  wire [                  PTR_W-2:0] land_index;
+  wire [                        2:0] land_strip_row;
+  wire                               land_row_end;
+  wire                               land_fill_end;
 
   // FILL QUEUE
   assign outstanding = alloc_ptr_reg - land_ptr_reg;
@@ -164,7 +168,10 @@ module asg_rcache_fill #(
   assign req_accept = m_req_valid & m_req_ready;
 
   // The upper bits of a later row only take the carry of the offset, so
-  // they are picked from the first row and its increment by that carry.
+  // they are picked from the first row and its increment by that carry. ADDR
+  // + 128 c is formed the same way.
+  assign {strip_carry, strip_low} = {1'b0, addr_reg[STRIP_LOW_W-1:0]}
+                                    + {1'b0, setup_col, {STRIP_BYTES_LOG{1'b0}}};
   assign {row_carry, row_low} = {1'b0, first_addr_reg[OFFSET_W-1:0]} + {1'b0, offset_next_reg};
   assign first_high_next = first_addr_reg[`ASG_ADDR_W-1:OFFSET_W] + 1'b1;
   assign fill_requested = req_accept & (rows_left_reg == 3'd0);
@@ -243,10 +250,14 @@ module asg_rcache_fill #(
   // when REQ_ROWS begins. Loading them without an enable also keeps synthesis
   // from sharing one adder between them and the row step.
   always @(posedge clk) begin
-    strip_addr_reg <= addr_reg + {{(`ASG_ADDR_W - WIDE_W) {1'b0}}, strip_start};
+    strip_addr_reg <= {
+      strip_carry ? addr_high_next_reg : addr_reg[`ASG_ADDR_W-1:STRIP_LOW_W], strip_low
+    };
+    addr_high_next_reg <= addr_reg[`ASG_ADDR_W-1:STRIP_LOW_W] + 1'b1;
     band_low_reg <= setup_band * stride_reg[HALF_STRIDE_W-1:0];
     band_high_reg <= setup_band * stride_reg[`ASG_STRIDE_W-1:HALF_STRIDE_W];
-    stagger_stride_reg <= (band_top < stagger) ? {STAGGER_W{1'b0}} : stagger[2:0] * stride_reg;
+    stagger_stride_reg <= (setup_band == {BAND_W{1'b0}}) ? {STAGGER_W{1'b0}}
+                                                         : stagger[2:0] * stride_reg;
     low_sum_reg <= strip_addr_reg
                    + ({{(`ASG_ADDR_W - BAND_PRODUCT_W) {1'b0}}, band_low_reg} << BAND_ROWS_LOG);
     high_sum_reg <= ({{(`ASG_ADDR_W - BAND_PRODUCT_W) {1'b0}}, band_high_reg}

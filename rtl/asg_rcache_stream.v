@@ -47,48 +47,51 @@ module asg_rcache_stream #(
   localparam HALF_W = 16;
 
   // JOB STATE
-  reg                      run_reg;
-  reg                      done_reg;
+  reg                                  run_reg;
+  reg                                  done_reg;
 
   // ROW REQUESTS
-  reg                      req_valid_reg;
-  reg  [  `ASG_ADDR_W-1:0] req_addr_reg;
-  reg  [  `ASG_ADDR_W-1:0] next_addr_reg;  // the row after req_addr_reg
-  reg  [`ASG_STRIDE_W-1:0] stride_reg;
-  reg  [`ASG_HEIGHT_W-1:0] req_rows_reg;
-  reg  [       FREE_W-1:0] free_reg;  // ring words neither reserved nor read
-  reg  [       FREE_W-1:0] free_next;
-  wire [          X_W-1:0] width_x;
-  wire [      BYTES_W-1:0] row_bytes;
-  wire [       FREE_W-1:0] row_words;  // ring words of one row
-  wire                     req_issue;
-  wire                     req_done;
+  reg                                  req_valid_reg;
+  reg  [              `ASG_ADDR_W-1:0] req_addr_reg;
+  reg  [              `ASG_ADDR_W-1:0] next_addr_reg;  // the row after req_addr_reg
+  reg  [            `ASG_STRIDE_W-1:0] stride_reg;
+  wire [            `ASG_STRIDE_W-1:0] next_low;
+  wire                                 next_carry;
+  wire [`ASG_ADDR_W-`ASG_STRIDE_W-1:0] req_high_next;
+  reg  [            `ASG_HEIGHT_W-1:0] req_rows_reg;
+  reg  [                   FREE_W-1:0] free_reg;  // ring words neither reserved nor read
+  reg  [                   FREE_W-1:0] free_next;
+  wire [                      X_W-1:0] width_x;
+  wire [                  BYTES_W-1:0] row_bytes;
+  wire [                   FREE_W-1:0] row_words;  // ring words of one row
+  wire                                 req_issue;
+  wire                                 req_done;
 
   // RING POINTERS
-  reg  [       ADDR_W-1:0] fill_ptr_reg;
-  reg  [       ADDR_W-1:0] rd_ptr_reg;
-  reg  [       FREE_W-1:0] avail_reg;  // words landed and not yet read
-  reg  [       FREE_W-1:0] avail_next;
-  wire                     rd_go;
+  reg  [                   ADDR_W-1:0] fill_ptr_reg;
+  reg  [                   ADDR_W-1:0] rd_ptr_reg;
+  reg  [                   FREE_W-1:0] avail_reg;  // words landed and not yet read
+  reg  [                   FREE_W-1:0] avail_next;
+  wire                                 rd_go;
 
   // PIXEL OUTPUT
-  reg  [          X_W-1:0] x_reg;
-  reg  [`ASG_HEIGHT_W-1:0] y_reg;
-  reg                      pix_valid_reg;
-  reg  [   `ASG_PIX_W-1:0] pix_data_reg;
-  reg                      pix_poison_reg;
-  reg                      pix_eol_reg;
-  reg                      pix_eof_reg;
-  reg  [   `ASG_PIX_W-1:0] pix_lane;
-  wire                     pix_load;
-  wire                     last_x;
-  wire                     last_y;
-  wire                     last_in_word;
+  reg  [                      X_W-1:0] x_reg;
+  reg  [            `ASG_HEIGHT_W-1:0] y_reg;
+  reg                                  pix_valid_reg;
+  reg  [               `ASG_PIX_W-1:0] pix_data_reg;
+  reg                                  pix_poison_reg;
+  reg                                  pix_eol_reg;
+  reg                                  pix_eof_reg;
+  reg  [               `ASG_PIX_W-1:0] pix_lane;
+  wire                                 pix_load;
+  wire                                 last_x;
+  wire                                 last_y;
+  wire                                 last_in_word;
 
   // ROW GEOMETRY
   // The width is at most MAX_WIDTH, so its upper bits are not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                     width_high_unused;
+  wire                                 width_high_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   assign width_high_unused = ^par_width[`ASG_WIDTH_W-1:X_W];
   assign width_x = par_width[X_W-1:0];
@@ -140,11 +143,17 @@ module asg_rcache_stream #(
     end
   end
 
-  // The next row address is formed a cycle ahead. A request is accepted
-  // at the earliest two cycles after req_addr_reg last changed, so it is
-  // always up to date, and the ready input only selects it.
+  // The next row address is formed a cycle ahead, with its upper bits picked
+  // by the carry of the lower ones. A request is accepted at the earliest two
+  // cycles after req_addr_reg last changed, so it is always up to date, and
+  // the ready input only selects it.
+  assign {next_carry, next_low} = {1'b0, req_addr_reg[`ASG_STRIDE_W-1:0]} + {1'b0, stride_reg};
+  assign req_high_next = req_addr_reg[`ASG_ADDR_W-1:`ASG_STRIDE_W] + 1'b1;
+
   always @(posedge clk) begin
-    next_addr_reg <= req_addr_reg + {{(`ASG_ADDR_W - `ASG_STRIDE_W) {1'b0}}, stride_reg};
+    next_addr_reg <= {
+      next_carry ? req_high_next : req_addr_reg[`ASG_ADDR_W-1:`ASG_STRIDE_W], next_low
+    };
   end
 
   assign m_req_valid = req_valid_reg;

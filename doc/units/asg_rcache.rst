@@ -337,6 +337,8 @@ and a landing pointer. The request side takes one fill at a time:
    address plus k STRIDE, where k STRIDE is counted up by its own adder at
    each accepted request. The upper address bits take only the carry of that
    sum, so they are picked from the first row address and its increment.
+   ADDR + 128c of step 1 is formed the same way, and o(c) STRIDE is 0 when b
+   is 0.
 
 The stages of steps 1 to 3 load in every cycle from the fill at the request
 pointer, whose key holds until its last row is accepted. Loading them without
@@ -400,7 +402,8 @@ credit and randomizes ``m_req_ready``.
 
 In streaming mode every pixel, poison bit and marker is compared with the
 image in the byte memory. One run covers widths 64, 65, 333 and 1024 at 8 and
-12 bits with odd strides and unaligned bases, a memory latency of 100 cycles
+12 bits with odd strides and unaligned bases, one job whose rows cross
+64 KiB (stride 4099 from 0xF003), a memory latency of 100 cycles
 with 25% gaps and 25% output back-pressure, a corrected and two uncorrectable
 words (one past the ring wrap), and jobs cut by ``job_clear`` and by reset in
 mid-traffic, each followed by a checked job.
@@ -458,7 +461,7 @@ credit comes back in full.
      - rotation
      - 116
    * - cross8
-     - 200 x 24 at 0x7D003, stride 1031, rows on both sides of 512 KiB
+     - 200 x 24 at 0x7D7C3, stride 1031, rows on both sides of 512 KiB
      - rotation, scale and shift
      - 7
 

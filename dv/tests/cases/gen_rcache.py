@@ -111,9 +111,9 @@ CASES = [
     ("thrash8", "thrash", 32, 80, 0, 0x0009, 65, 0, []),
     ("outside8", "outside", 128, 24, 0, 0x5FF1, 135, 0, []),
     ("wide12", "affine", 1024, 9, 1, 0x0006, 2054, 0, []),
-    # rows of one strip on both sides of 512 KiB, where a fill's row address
-    # carries into its upper bits
-    ("cross8", "affine", 200, 24, 0, 0x7D003, 1031, 0, []),
+    # rows of one strip on both sides of 512 KiB and ADDR + 128 c past a 2 KiB
+    # line, so the fill addresses carry into their upper bits
+    ("cross8", "affine", 200, 24, 0, 0x7D7C3, 1031, 0, []),
 ]
 
 

@@ -635,6 +635,8 @@ module tb_asg_rcache;
     pix_ready_pct = 75;
     run_job(1024, 12, 1'b1, 2048 + 6, 32'h0000_1006, 0, 0);
     run_job(333, 10, 1'b0, 341, 32'h0000_2003, 0, 0);
+    // rows on both sides of 64 KiB, where the next row address carries
+    run_job(333, 10, 1'b0, 4099, 32'h0000_F003, 0, 0);
     pix_ready_pct = 100;
     run_job(640, 8, 1'b0, 640, 32'h0000_0000, 0, 0);
     run_job(640, 8, 1'b1, 1280, 32'h0000_0000, 0, 0);
