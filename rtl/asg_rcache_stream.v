@@ -64,6 +64,8 @@ module asg_rcache_stream #(
   wire [                      X_W-1:0] width_x;
   wire [                  BYTES_W-1:0] row_bytes;
   wire [                   FREE_W-1:0] row_words;  // ring words of one row
+  reg  [                  BYTES_W-1:0] row_bytes_reg;
+  reg  [                   FREE_W-1:0] row_words_reg;
   wire                                 req_issue;
   wire                                 req_done;
 
@@ -89,7 +91,8 @@ module asg_rcache_stream #(
   wire                                 last_in_word;
 
   // ROW GEOMETRY
-  // The width is at most MAX_WIDTH, so its upper bits are not used.
+  // The width is at most MAX_WIDTH, so its upper bits are not used. The row
+  // length is kept from job_start, after which the parameters hold.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                                 width_high_unused;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -103,13 +106,13 @@ module asg_rcache_stream #(
   // REQUEST ISSUE
   // A row is requested only once its whole length is reserved in the ring.
   assign req_done = (req_rows_reg == par_height);
-  assign req_issue = run_reg & ~req_valid_reg & ~req_done & (free_reg >= row_words);
+  assign req_issue = run_reg & ~req_valid_reg & ~req_done & (free_reg >= row_words_reg);
   assign rd_go = m_rd_valid & m_rd_ready;
 
   always @(*) begin
     free_next = free_reg;
     if (req_issue) begin
-      free_next = free_next - row_words;
+      free_next = free_next - row_words_reg;
     end
     if (rd_go) begin
       free_next = free_next + 1'b1;
@@ -124,6 +127,8 @@ module asg_rcache_stream #(
       req_rows_reg  <= {`ASG_HEIGHT_W{1'b0}};
       free_reg      <= DATA_WORDS[FREE_W-1:0];
       stride_reg    <= {`ASG_STRIDE_W{1'b0}};
+      row_bytes_reg <= {BYTES_W{1'b0}};
+      row_words_reg <= {FREE_W{1'b0}};
     end else if (job_start) begin
       run_reg       <= enable;
       req_valid_reg <= 1'b0;
@@ -131,6 +136,8 @@ module asg_rcache_stream #(
       req_rows_reg  <= {`ASG_HEIGHT_W{1'b0}};
       free_reg      <= DATA_WORDS[FREE_W-1:0];
       stride_reg    <= par_stride;
+      row_bytes_reg <= row_bytes;
+      row_words_reg <= row_words;
     end else begin
       free_reg <= free_next;
       if (req_issue) begin
@@ -158,7 +165,7 @@ module asg_rcache_stream #(
 
   assign m_req_valid = req_valid_reg;
   assign m_req_addr  = req_addr_reg;
-  assign m_req_bytes = row_bytes;
+  assign m_req_bytes = row_bytes_reg;
 
   // RING POINTERS
   // Rows sit back to back in the ring, so landing and reading both walk it
