@@ -614,13 +614,14 @@ cycle. The term stays, because the count of such a line may fall in that
 cycle when the queue was empty.
 
 A unit synthesis of the default build at the slow corner (1.08 V, 125 C) with
-the project constraints (``make synth-unit UNIT=asg_rcache``) gave 25,783
-cells including 4,113 flops and the eight SRAM macros of the four banks, and
-met the 96 MHz clock by the synthesis estimate with 0.094 ns to spare. With
+the project constraints (``make synth-unit UNIT=asg_rcache``) gave 25,799
+cells including 4,155 flops and the eight SRAM macros of the four banks, and
+met the 96 MHz clock by the synthesis estimate with 0.148 ns to spare. With
 ideal clocks the worst path is the later row address of the fill stage
-(-0.907 ns), followed by paths from the pixel format input (-0.902 ns). The
-streaming row address has 1.06 ns of slack and the first row address
-1.22 ns. Before the address adders were split, the estimate was 0.051 ns and
-the ideal clock figures were -1.283 ns for the fill row address and
--0.856 ns for the streaming one, both from the stride input. No layout of
-the unit was run.
+(-0.705 ns), followed by paths of the tap stage from the pixel format input
+(-0.684 ns). The streaming row address has 1.14 ns of slack and the first
+row address of a fill 1.46 ns. Before the address adders were split, the
+estimate was 0.051 ns and the ideal clock figures were -1.283 ns for the fill
+row address, -1.232 ns for the streaming ring count and -0.856 ns for the
+streaming row address, all from parameter inputs. No layout of the unit was
+run.
