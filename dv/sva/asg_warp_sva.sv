@@ -187,3 +187,44 @@ bind asg_warp asg_warp_sva #(
     .COMMIT_W (COMMIT_W),
     .COL_DEPTH(COL_DEPTH)
 ) u_sva (.*);
+
+// Checker of the horizontal step: the accumulated step equals the product.
+module asg_warp_interp_sva #(
+    parameter int COL_W = 20
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   job_clear,
+    input logic                   px_go,
+    input logic [            3:0] fx,
+    input logic [4*(COL_W+4)-1:0] step_reg,
+    input logic [    4*COL_W-1:0] left_col_reg,
+    input logic [    4*COL_W-1:0] right_col_reg
+);
+
+  localparam int SUM_W = COL_W + 4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || job_clear);
+
+  function automatic logic step_exact(input logic [4*SUM_W-1:0] step,
+                                      input logic [4*COL_W-1:0] left,
+                                      input logic [4*COL_W-1:0] right, input logic [3:0] x);
+    logic exact = 1'b1;
+    for (int f = 0; f < 4; f++) begin
+      logic signed [SUM_W-1:0] a = SUM_W'(signed'(left[f*COL_W+:COL_W]));
+      logic signed [SUM_W-1:0] b = SUM_W'(signed'(right[f*COL_W+:COL_W]));
+      logic [SUM_W-1:0] product = SUM_W'((b - a) * signed'({1'b0, x}));
+      exact &= (step[f*SUM_W+:SUM_W] == (x == 4'd0 ? '0 : product));
+    end
+    return exact;
+  endfunction
+
+  // At fx = 0 the right column may be absent, and the step must be 0.
+  a_step_exact :
+  assert property (px_go |-> step_exact(step_reg, left_col_reg, right_col_reg, fx));
+
+endmodule
+
+bind asg_warp_interp asg_warp_interp_sva #(.COL_W(COL_W)) u_sva (.*);
