@@ -239,7 +239,8 @@ The bound checker ``asg_warp_sva`` covers the request, response and both
 coordinate handshakes, the request length, the credit bound of 16 words, the
 ``rsp_last`` position, one RAM access per cycle, the column queue bound, the
 three-row ring bound, the ``eol`` and ``eof`` markers of both streams and
-their drift.
+their drift. A checker bound to ``asg_warp_interp`` compares the step register
+of every issued pixel with (V(i+1) - V(i)) fx.
 
 A unit synthesis of the default build at the slow corner (1.08 V, 125 C,
 ``make synth-unit UNIT=asg_warp``), with the project constraints and the two
