@@ -325,22 +325,32 @@ and a landing pointer. The request side takes one fill at a time:
 
 1. It computes the first and last row of the band inside the image, the strip
    row bytes min(128, RB - 128c) and the first strip row, which is o(c) for a
-   band that starts above the image and 0 otherwise.
-   In the same cycle it forms ADDR + 128c and the products b STRIDE[7:0],
-   b STRIDE[15:8] and o(c) STRIDE, taken from the key with no arithmetic in
-   front of the multipliers. The first row is y = 8b - o(c), and o(c) STRIDE
-   is taken as 0 for a band that starts above the image, whose b is 0.
+   band that starts above the image and 0 otherwise. In the same cycle it
+   forms ADDR + 128c and the products b STRIDE[7:0], b STRIDE[15:8] and o(c)
+   STRIDE, taken from the key with no arithmetic in front of the
+   multipliers. The first row is y = 8b - o(c), and o(c) STRIDE is taken as 0
+   for a band that starts above the image, whose b is 0.
 2. It adds ADDR + 128c + 8b STRIDE[7:0] and 2048b STRIDE[15:8] - o(c) STRIDE.
 3. It adds the two sums into the first row address, which has a register of
    its own.
-4. It issues one request per row. Each accepted request adds STRIDE to the
-   address that went out.
+4. It issues one request per row. Row k of the fill goes out at the first row
+   address plus k STRIDE, where k STRIDE is counted up by its own adder at
+   each accepted request. The upper address bits take only the carry of that
+   sum, so they are picked from the first row address and its increment.
+   ADDR + 128c of step 1 is formed the same way, and o(c) STRIDE is 0 when b
+   is 0.
 
-Every register of this sequence is loaded through one adder or one
-multiplier, and the sequence takes as many cycles as before it was split.
-ADDR and STRIDE are copied at ``job_start``. The bound checkers compare the
-first row address of every fill with ADDR + y STRIDE + 128c and each later
-row with the one before plus STRIDE, and the streaming rows likewise.
+The stages of steps 1 to 3 load in every cycle from the fill at the request
+pointer, whose key holds until its last row is accepted. Loading them without
+an enable also keeps synthesis from sharing one adder between them and the
+row step, which put a multiplexer in front of a slow adder. Every register of
+the sequence is loaded through one adder or one multiplier, and the sequence
+takes as many cycles as before it was split, so fills are requested in the
+same cycles. ADDR and STRIDE are copied at ``job_start``.
+
+The bound checkers compare the first row address of every fill with ADDR + y
+STRIDE + 128c and each later row with the one before plus STRIDE, and the
+streaming rows likewise.
 
 The fill's geometry is stored with it in step 1, before any of its words can
 arrive. The landing side walks the fill at the landing pointer strip row by
@@ -392,7 +402,8 @@ credit and randomizes ``m_req_ready``.
 
 In streaming mode every pixel, poison bit and marker is compared with the
 image in the byte memory. One run covers widths 64, 65, 333 and 1024 at 8 and
-12 bits with odd strides and unaligned bases, a memory latency of 100 cycles
+12 bits with odd strides and unaligned bases, one job whose rows cross
+64 KiB (stride 4099 from 0xF003), a memory latency of 100 cycles
 with 25% gaps and 25% output back-pressure, a corrected and two uncorrectable
 words (one past the ring wrap), and jobs cut by ``job_clear`` and by reset in
 mid-traffic, each followed by a checked job.
@@ -403,7 +414,9 @@ model and the rectification model and writes one case file to
 ``dv/tests/cases/rcache``. A case holds the job, the armed flips, every row
 request in order, CNT_MISSES, the SECDED counts and every coordinate with its
 expected pixel and poison bit. The memory byte at address i is a hash of i
-and a salt of the case, which both sides compute. The testbench compares every
+and a salt of the case, which both sides compute. The testbench memory
+repeats every 256 KiB, and the generator gives the model the same copies, so
+an image may lie at any address. The testbench compares every
 pixel, poison bit and marker, every request (address, length and order), the
 number of ``cache_miss`` pulses and the SECDED counts, and checks that the
 credit comes back in full.
@@ -447,6 +460,10 @@ credit comes back in full.
      - 1024 x 9, 12-bit, 16 strip columns
      - rotation
      - 116
+   * - cross8
+     - 200 x 24 at 0x7D7C3, stride 1031, rows on both sides of 512 KiB
+     - rotation, scale and shift
+     - 7
 
 Every case runs once with latency 1 to 8, 20% response gaps, 30% output
 back-pressure and 20% coordinate gaps. rotate12, thrash8, identity8 and wide12
@@ -597,12 +614,14 @@ cycle. The term stays, because the count of such a line may fall in that
 cycle when the queue was empty.
 
 A unit synthesis of the default build at the slow corner (1.08 V, 125 C) with
-the project constraints (``make synth-unit UNIT=asg_rcache``) gave 25,882
-cells including 4,094 flops and the eight SRAM macros of the four banks, and
-met the 96 MHz clock by the synthesis estimate with 0.119 ns to spare. With
-ideal clocks the worst path is the first row address sum of the fill stage
-(-1.013 ns), followed by the band products (-0.946 ns), the later row
-addresses (-0.912 ns) and the streaming ring count from the pixel format
-input (-0.900 ns). Before the address adders were split, the fill row
-address was -1.283 ns from the stride input and the streaming row address
--0.856 ns, with an estimate of 0.051 ns. No layout of the unit was run.
+the project constraints (``make synth-unit UNIT=asg_rcache``) gave 25,799
+cells including 4,155 flops and the eight SRAM macros of the four banks, and
+met the 96 MHz clock by the synthesis estimate with 0.148 ns to spare. With
+ideal clocks the worst path is the later row address of the fill stage
+(-0.705 ns), followed by paths of the tap stage from the pixel format input
+(-0.684 ns). The streaming row address has 1.14 ns of slack and the first
+row address of a fill 1.46 ns. Before the address adders were split, the
+estimate was 0.051 ns and the ideal clock figures were -1.283 ns for the fill
+row address, -1.232 ns for the streaming ring count and -0.856 ns for the
+streaming row address, all from parameter inputs. No layout of the unit was
+run.

@@ -53,7 +53,9 @@ Ports
      - ring reads with that SECDED outcome (0 or 1), registered one cycle after the decoder of the RAM wrapper
 
 The grid stride and the last row number are copied at ``job_start``, so the
-row address and read position adders start from registers. The parameters
+row address and read position adders start from registers. The address of
+the next grid row is formed a cycle ahead, so the request ready only selects
+it. The parameters
 hold from ``job_start`` to the end of the job.
 
 MAX_WIDTH (default 1024) sets the ring size through MAX_NX = ceil((MAX_WIDTH -
@@ -128,13 +130,18 @@ vertical sums of the four fields
    V(i) = 16 N(i, j) + (N(i, j+1) - N(i, j)) fy
 
 which equals N(i, j) (16 - fy) + N(i, j+1) fy and fits 20 signed bits.
-With fy = 0, node (i, j + 1) is not read and its term is zero. The read data
-is registered, the product (N(i, j+1) - N(i, j)) fy is formed and registered
-in the next cycle, and the sum in the cycle after that is written to a
-four-entry column queue. A column takes its queue entry with its first read,
-so the queue never overflows. The queue holds V(i) + 8 rather than V(i),
-because 16 (V(i) + 8) = 16 V(i) + 128 puts the rounding constant of the
-horizontal step into the column at no cost.
+With fy = 0, node (i, j + 1) is not read and its term is zero. The sum is
+formed as N(i, j) (16 - fy) + N(i, j+1) fy. When the lower node arrives, the
+held upper node times 16 - fy is registered with it (16 N(i, j) when fy is
+0), so the decoder of the ring only feeds a multiplexer. The weight 16 - fy
+travels with the read tag. The next cycle
+multiplies the lower node by fy, adds the two and writes the sum to a
+four-entry column queue. The product is not registered, because a register
+after it delays every band change that waits for its grid row by a cycle,
+which cost 518 cycles in TOP-RCT-06. A column takes its queue entry with its
+first read, so the queue never overflows. The queue holds V(i) + 8 rather
+than V(i), because 16 (V(i) + 8) = 16 V(i) + 128 puts the rounding constant
+of the horizontal step into the column at no cost.
 
 The horizontal stage holds column i as the left column and column i + 1 as
 the right one and forms, per pixel and field,
@@ -144,17 +151,20 @@ the right one and forms, per pixel and field,
    s = (16 V(i) + (V(i+1) - V(i)) fx + 128) >> 8
 
 which is the formula of the specification. The step (V(i+1) - V(i)) fx is
-not multiplied per pixel. The difference is registered when the right column
-is loaded, the step is taken as the difference itself at fx = 1 and
-accumulated by one difference a pixel from there, and the output queues are
-written from that register and the left column through one adder. The value
-is the same integer as the product, so the coordinates stay bit-exact. The
-right column is needed only from fx = 1. At fx = 15 the right column becomes the left one and the next
-column is loaded behind it. The last column of a row never loads a right
-neighbour, so a row takes exactly NX columns from the queue. At the end of a
-row the window is emptied and the next row's first two columns load in the
-next two cycles, which are the cycles of pixels 0 and 1, so rows follow back
-to back.
+not multiplied. A step register holds it for the pixel to be issued: 0 at
+fx = 0, the difference at fx = 1, and one difference more at every pixel
+after that. The difference is registered when the right column is loaded,
+and a right column that arrives while the pixel at fx = 1 waits sets the
+step itself. The output queues are written from the step register and the
+left column through one adder. The value is the same integer as the product,
+so the coordinates stay bit-exact.
+
+The right column is needed only from fx = 1. At fx = 15 the right column
+becomes the left one and the next column is loaded behind it. The last column
+of a row never loads a right neighbour, so a row takes exactly NX columns
+from the queue. At the end of a row the window is emptied and the next row's
+first two columns load in the next two cycles, which are the cycles of pixels
+0 and 1, so rows follow back to back.
 
 A pixel is issued when both output queues (four coordinates each) have room.
 Each stream pops its own queue, so the two streams can drift apart by up to
@@ -216,10 +226,9 @@ Built with MAX_WIDTH below 1024 (``-GMAX_WIDTH``, run at 16 and 256), the
 testbench runs the random, throughput, SECDED and clear jobs at its smallest
 width (16 or 64) and at MAX_WIDTH, with heights 8, 17 and 40.
 
-In the throughput runs the first coordinate left 126 cycles after job_start
-at width 64 and 565 cycles at width 1024 with 100-cycle latency, which is the
-time to land grid row 0 and one cycle more than before the product of the
-vertical step was registered. From then on the runs took W H cycles, plus 33
+In the throughput runs the first coordinate left 125 cycles after job_start
+at width 64 and 564 cycles at width 1024 with 100-cycle latency, which is the
+time to land grid row 0. From then on the runs took W H cycles, plus 33
 cycles at 1024 x 40 with 200-cycle latency and 1 cycle at 1024 x 40 with
 latency 1, both before output row 2 while grid row 1 was still landing. That gives 1.014 cycles per pixel at
 1024 x 40 and 1.049 at 64 x 40. With a two-row ring (rows requested one band
@@ -230,14 +239,15 @@ The bound checker ``asg_warp_sva`` covers the request, response and both
 coordinate handshakes, the request length, the credit bound of 16 words, the
 ``rsp_last`` position, one RAM access per cycle, the column queue bound, the
 three-row ring bound, the ``eol`` and ``eof`` markers of both streams and
-their drift.
+their drift. A checker bound to ``asg_warp_interp`` compares the step register
+of every issued pixel with (V(i+1) - V(i)) fx.
 
 A unit synthesis of the default build at the slow corner (1.08 V, 125 C,
 ``make synth-unit UNIT=asg_warp``), with the project constraints and the two
-SRAM macros of the ring, gave 10,709 cells including 1,688 flops. It meets
-the 96 MHz clock by the synthesis estimate with 0.217 ns to spare and by the
-plain timing with 0.137 ns, where the worst paths are the difference and
-step registers of the horizontal step. Before the horizontal and vertical
-products were cut, the plain timing was -1.293 ns (read position from the
-height input) and the coordinate queues were at -1.242 ns. No layout of the
-unit was run.
+SRAM macros of the ring, gave 11,375 cells including 1,599 flops. It meets
+the 96 MHz clock by the synthesis estimate with 0.131 ns to spare. With ideal
+clocks the worst path is the weighted upper node of the vertical step
+(-0.150 ns), and the coordinate queues have 4.3 ns of slack. Before the cuts
+the estimate was 0.113 ns, and the ideal clock figures were -1.293 ns for
+the read position (from the height input), -1.242 ns for the coordinate
+queues and -1.053 ns for the row address. No layout of the unit was run.

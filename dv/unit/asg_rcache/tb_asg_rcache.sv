@@ -596,9 +596,9 @@ module tb_asg_rcache;
 
   initial begin
     static int widths[4] = '{64, 65, 333, 1024};
-    static string cases[11] = '{
+    static string cases[12] = '{
         "identity8", "identity12", "affine8", "affine12", "rotate12", "radial8", "scatter8",
-        "scatter12", "thrash8", "outside8", "wide12"
+        "scatter12", "thrash8", "outside8", "wide12", "cross8"
     };
     int seed;
     // +tb_seed=N replaces the fixed seed for soak runs
@@ -635,6 +635,8 @@ module tb_asg_rcache;
     pix_ready_pct = 75;
     run_job(1024, 12, 1'b1, 2048 + 6, 32'h0000_1006, 0, 0);
     run_job(333, 10, 1'b0, 341, 32'h0000_2003, 0, 0);
+    // rows on both sides of 64 KiB, where the next row address carries
+    run_job(333, 10, 1'b0, 4099, 32'h0000_F003, 0, 0);
     pix_ready_pct = 100;
     run_job(640, 8, 1'b0, 640, 32'h0000_0000, 0, 0);
     run_job(640, 8, 1'b1, 1280, 32'h0000_0000, 0, 0);
