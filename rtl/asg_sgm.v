@@ -70,6 +70,8 @@ module asg_sgm #(
   reg  [         X_W-1:0] width_reg;
   reg  [         X_W-1:0] row_slots_reg;
   reg  [         Y_W-1:0] height_reg;
+  reg  [         X_W-1:0] col_last_reg;  // row_slots - 1
+  reg  [         Y_W-1:0] row_last_reg;  // height - 1
   reg  [             2:0] vert_ahead_reg;
   reg  [             2:0] diag_ahead_reg;
   reg  [  `ASG_PEN_W-1:0] p1_reg;
@@ -91,6 +93,8 @@ module asg_sgm #(
       width_reg       <= {X_W{1'b0}};
       row_slots_reg   <= {X_W{1'b0}};
       height_reg      <= {Y_W{1'b0}};
+      col_last_reg    <= {X_W{1'b0}};
+      row_last_reg    <= {Y_W{1'b0}};
       vert_ahead_reg  <= 3'd5;
       diag_ahead_reg  <= 3'd4;
       p1_reg          <= {`ASG_PEN_W{1'b0}};
@@ -106,6 +110,8 @@ module asg_sgm #(
       width_reg       <= start_width;
       row_slots_reg   <= start_width + {{(X_W - 1) {1'b0}}, start_width[0]};
       height_reg      <= par_height;
+      col_last_reg    <= start_width + {{(X_W - 1) {1'b0}}, start_width[0]} - 1'b1;
+      row_last_reg    <= par_height - 1'b1;
       // A path reads k pixels ahead only where the words of a pixel return
       // before stage 2 selects them and its last word before the update of
       // group 0. The step keeps the read in the bank not being written.
@@ -117,6 +123,8 @@ module asg_sgm #(
   // SLOT SEQUENCE: GROUPS, A BUBBLE AT ONE GROUP, AN EMPTY PIXEL AFTER AN ODD ROW
   reg  [  X_W-1:0] x_reg;
   reg  [  Y_W-1:0] y_reg;
+  reg  [  X_W-1:0] x_next_reg;  // x + 1, a cycle after x moves
+  reg  [  Y_W-1:0] y_next_reg;  // y + 1, a cycle after y moves
   reg  [CNT_W-1:0] slot_reg;
   reg              done_reg;
   reg              out_valid_reg;
@@ -137,19 +145,32 @@ module asg_sgm #(
     end else if (advance && slot_open) begin
       if (slot_reg == slot_last_reg) begin
         slot_reg <= {CNT_W{1'b0}};
-        if (x_reg == row_slots_reg - 1'b1) begin
+        if (x_reg == col_last_reg) begin
           x_reg <= {X_W{1'b0}};
-          if (y_reg == height_reg - 1'b1) begin
+          if (y_reg == row_last_reg) begin
             done_reg <= 1'b1;
           end else begin
-            y_reg <= y_reg + 1'b1;
+            y_reg <= y_next_reg;
           end
         end else begin
-          x_reg <= x_reg + 1'b1;
+          x_reg <= x_next_reg;
         end
       end else begin
         slot_reg <= slot_reg + 1'b1;
       end
+    end
+  end
+
+  // The column and row counts are incremented apart from the slot logic, so
+  // that the carry chains do not follow advance. A pixel takes at least two
+  // slots, so each sum is ready by the next step of its count.
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      x_next_reg <= {{(X_W - 1) {1'b0}}, 1'b1};
+      y_next_reg <= {{(Y_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      x_next_reg <= x_reg + 1'b1;
+      y_next_reg <= y_reg + 1'b1;
     end
   end
 
@@ -378,7 +399,6 @@ module asg_sgm #(
   wire [           2:0] corr_path;
   wire [           2:0] uncorr_path;
 
-  reg                   s5_slot_reg;
   reg                   s5_real_reg;
   reg  [       X_W-1:0] s5_x_reg;
   reg  [       Y_W-1:0] s5_y_reg;
@@ -434,17 +454,20 @@ module asg_sgm #(
       .s2_x       (s2_x_reg),
       .s2_y       (s2_y_reg),
       .s2_group   (s2_group_reg),
+      .s3_slot    (s3_slot_reg),
       .s3_real    (s3_real_reg),
+      .s3_x       (s3_x_reg),
+      .s3_y       (s3_y_reg),
       .s3_group   (s3_group_reg),
+      .s3_cost    (s3_cost_reg),
+      .s4_slot    (s4_slot_reg),
       .s4_real    (s4_real_reg),
+      .s4_x       (s4_x_reg),
+      .s4_y       (s4_y_reg),
       .s4_group   (s4_group_reg),
       .s4_cost    (s4_cost_reg),
       .s4_p2_adapt(p2_up),
       .s4_error   (error_up),
-      .s5_slot    (s5_slot_reg),
-      .s5_real    (s5_real_reg),
-      .s5_x       (s5_x_reg),
-      .s5_y       (s5_y_reg),
       .s5_group   (s5_group_reg),
       .lr         (lr_up),
       .ecc_corr   (corr_path[0]),
@@ -475,17 +498,20 @@ module asg_sgm #(
       .s2_x       (s2_x_reg),
       .s2_y       (s2_y_reg),
       .s2_group   (s2_group_reg),
+      .s3_slot    (s3_slot_reg),
       .s3_real    (s3_real_reg),
+      .s3_x       (s3_x_reg),
+      .s3_y       (s3_y_reg),
       .s3_group   (s3_group_reg),
+      .s3_cost    (s3_cost_reg),
+      .s4_slot    (s4_slot_reg),
       .s4_real    (s4_real_reg),
+      .s4_x       (s4_x_reg),
+      .s4_y       (s4_y_reg),
       .s4_group   (s4_group_reg),
       .s4_cost    (s4_cost_reg),
       .s4_p2_adapt(p2_upleft),
       .s4_error   (error_upleft),
-      .s5_slot    (s5_slot_reg),
-      .s5_real    (s5_real_reg),
-      .s5_x       (s5_x_reg),
-      .s5_y       (s5_y_reg),
       .s5_group   (s5_group_reg),
       .lr         (lr_upleft),
       .ecc_corr   (corr_path[1]),
@@ -516,17 +542,20 @@ module asg_sgm #(
       .s2_x       (s2_x_reg),
       .s2_y       (s2_y_reg),
       .s2_group   (s2_group_reg),
+      .s3_slot    (s3_slot_reg),
       .s3_real    (s3_real_reg),
+      .s3_x       (s3_x_reg),
+      .s3_y       (s3_y_reg),
       .s3_group   (s3_group_reg),
+      .s3_cost    (s3_cost_reg),
+      .s4_slot    (s4_slot_reg),
       .s4_real    (s4_real_reg),
+      .s4_x       (s4_x_reg),
+      .s4_y       (s4_y_reg),
       .s4_group   (s4_group_reg),
       .s4_cost    (s4_cost_reg),
       .s4_p2_adapt(p2_upright),
       .s4_error   (error_upright),
-      .s5_slot    (s5_slot_reg),
-      .s5_real    (s5_real_reg),
-      .s5_x       (s5_x_reg),
-      .s5_y       (s5_y_reg),
       .s5_group   (s5_group_reg),
       .lr         (lr_upright),
       .ecc_corr   (corr_path[2]),
@@ -559,10 +588,8 @@ module asg_sgm #(
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      s5_slot_reg <= 1'b0;
       s5_real_reg <= 1'b0;
     end else if (advance) begin
-      s5_slot_reg <= s4_slot_reg;
       s5_real_reg <= s4_real_reg;
     end
   end
@@ -616,7 +643,7 @@ module asg_sgm #(
       sum_first_reg <= (s5_group_reg == 0);
       sum_last_reg  <= s5_last;
       sum_eol_reg   <= s5_eol;
-      sum_eof_reg   <= s5_eol && (s5_y_reg == height_reg - 1'b1);
+      sum_eof_reg   <= s5_eol && (s5_y_reg == row_last_reg);
     end
   end
 

@@ -69,13 +69,46 @@ module asg_sgm_hpath #(
   end
 
   // STAGE 3: Q TERMS AND NEIGHBOUR TERMS, ONE CYCLE AHEAD OF THE UPDATE
-  reg     [        TERM_W-1:0] same_term;
-  reg     [        TERM_W-1:0] below_term;
-  reg     [        TERM_W-1:0] above_term;
+  reg     [          LR_W-1:0] same_lane;
+  reg     [          LR_W-1:0] below_lane;
+  reg     [          LR_W-1:0] above_lane;
+  reg                          has_below;
+  reg                          has_above;
+  reg     [        COST_W-1:0] lane_cost;
   reg     [        TERM_W-1:0] best_term;
+  reg     [        TERM_W-1:0] best_cost;
   reg     [  LANES*TERM_W-1:0] near_next;
+  reg     [  LANES*TERM_W-1:0] near_cost_next;
   reg     [Q_TERMS*TERM_W-1:0] q_terms;
   integer                      l;
+
+  // A = min(Lr', Lr'(d-1) + P1, Lr'(d+1) + P1) and C + A. The three compares
+  // are made side by side, and C is added to every term beside them.
+  // The result holds C + A above A.
+  function [2*TERM_W-1:0] neighbour_terms;
+    input [LR_W-1:0] same;
+    input [LR_W-1:0] below;
+    input [LR_W-1:0] above;
+    input use_below;
+    input use_above;
+    input [COST_W-1:0] cost;
+    input [`ASG_PEN_W-1:0] p1;
+    reg [TERM_W-1:0] term;
+    reg [TERM_W-1:0] sum;
+    begin
+      if (use_above && ({2'b00, above} + {2'b00, p1} < {2'b00, same}) && (!use_below || (above < below))) begin
+        term = {2'b00, above} + {2'b00, p1};
+        sum  = {3'b000, cost} + {2'b00, above} + {2'b00, p1};
+      end else if (use_below && ({2'b00, below} + {2'b00, p1} < {2'b00, same})) begin
+        term = {2'b00, below} + {2'b00, p1};
+        sum  = {3'b000, cost} + {2'b00, below} + {2'b00, p1};
+      end else begin
+        term = {2'b00, same};
+        sum  = {3'b000, cost} + {2'b00, same};
+      end
+      neighbour_terms = {sum, term};
+    end
+  endfunction
 
   // Lane LANES-1 needs lane 0 of the next group, which the update of the
   // previous pixel writes only one cycle earlier at two groups, so that lane
@@ -83,33 +116,42 @@ module asg_sgm_hpath #(
   // the upper neighbour until stage 4.
   always @* begin
     for (l = 0; l < LANES; l = l + 1) begin
-      same_term = {2'b00, s3_prev_reg[l*LR_W+:LR_W]};
+      same_lane = s3_prev_reg[l*LR_W+:LR_W];
+      lane_cost = s3_cost[l*COST_W+:COST_W];
       if (l == 0) begin
-        below_term = (s3_group != 0) ? {2'b00, s4_top_reg} + {2'b00, par_p1} : TERM_NONE;
+        below_lane = s4_top_reg;
+        has_below  = (s3_group != 0);
       end else begin
-        below_term = {2'b00, s3_prev_reg[(l-1)*LR_W+:LR_W]} + {2'b00, par_p1};
+        below_lane = s3_prev_reg[(l-1)*LR_W+:LR_W];
+        has_below  = 1'b1;
       end
       if (l == LANES - 1) begin
-        above_term = TERM_NONE;
+        above_lane = {LR_W{1'b0}};
+        has_above  = 1'b0;
       end else begin
-        above_term = {2'b00, s3_prev_reg[(l+1)*LR_W+:LR_W]} + {2'b00, par_p1};
+        above_lane = s3_prev_reg[(l+1)*LR_W+:LR_W];
+        has_above  = 1'b1;
       end
-      best_term = (below_term < same_term) ? below_term : same_term;
-      best_term = (above_term < best_term) ? above_term : best_term;
+      {best_cost, best_term} =
+          neighbour_terms(same_lane, below_lane, above_lane, has_below, has_above, lane_cost, par_p1);
       near_next[l*TERM_W+:TERM_W] = best_term;
-      q_terms[l*TERM_W+:TERM_W] = {3'b000, s3_cost[l*COST_W+:COST_W]} + best_term;
+      near_cost_next[l*TERM_W+:TERM_W] = best_cost;
+      q_terms[l*TERM_W+:TERM_W] = best_cost;
       if ((l == LANES - 1) && (s3_group != last_group)) begin
         q_terms[l*TERM_W+:TERM_W] = TERM_NONE;
       end
     end
 
     // deferred top lane of the group below
-    same_term = {2'b00, s4_top_reg};
-    below_term = {2'b00, s4_top_below_reg} + {2'b00, par_p1};
-    above_term = {2'b00, s3_prev_reg[LR_W-1:0]} + {2'b00, par_p1};
-    best_term = (below_term < same_term) ? below_term : same_term;
-    best_term = (above_term < best_term) ? above_term : best_term;
-    q_terms[LANES*TERM_W+:TERM_W] = {3'b000, s4_cost[(LANES-1)*COST_W+:COST_W]} + best_term;
+    same_lane = s4_top_reg;
+    below_lane = s4_top_below_reg;
+    above_lane = s3_prev_reg[LR_W-1:0];
+    has_below = 1'b1;
+    has_above = 1'b1;
+    lane_cost = s4_cost[(LANES-1)*COST_W+:COST_W];
+    {best_cost, best_term} =
+        neighbour_terms(same_lane, below_lane, above_lane, has_below, has_above, lane_cost, par_p1);
+    q_terms[LANES*TERM_W+:TERM_W] = best_cost;
     if (s3_group == 0) begin
       q_terms[LANES*TERM_W+:TERM_W] = TERM_NONE;
     end
@@ -129,7 +171,14 @@ module asg_sgm_hpath #(
   );
 
   // STAGE 3 TO 4
-  reg [LANES*TERM_W-1:0] near_reg;
+  // The top lane keeps A - P1 as well, so that stage 4 compares the upper
+  // neighbour with it before adding P1.
+  reg  [LANES*TERM_W-1:0] near_reg;
+  reg  [LANES*TERM_W-1:0] near_cost_reg;
+  reg  [      TERM_W-1:0] top_margin_reg;  // A - P1 of the top lane
+  reg                     top_margin_ok_reg;  // A above P1
+
+  wire [      TERM_W-1:0] top_near_next = near_next[(LANES-1)*TERM_W+:TERM_W];
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -141,9 +190,12 @@ module asg_sgm_hpath #(
 
   always @(posedge clk) begin
     if (advance && s3_real) begin
-      s4_top_below_reg <= s3_prev_reg[(LANES-2)*LR_W+:LR_W];
-      near_reg         <= near_next;
-      q1_reg           <= q1_values;
+      s4_top_below_reg  <= s3_prev_reg[(LANES-2)*LR_W+:LR_W];
+      near_reg          <= near_next;
+      near_cost_reg     <= near_cost_next;
+      top_margin_reg    <= top_near_next - {2'b00, par_p1};
+      top_margin_ok_reg <= (top_near_next > {2'b00, par_p1});
+      q1_reg            <= q1_values;
     end
   end
 
@@ -232,24 +284,43 @@ module asg_sgm_hpath #(
   end
 
   // STAGE 4: UPDATE
-  // The upper neighbour of the top lane is lane 0 of the next group, which
-  // stage 3 holds.
-  reg  [      WORD_W-1:0] lr_reg;
-  wire [      TERM_W-1:0] top_above = {2'b00, s3_prev_reg[LR_W-1:0]} + {2'b00, par_p1};
-  wire [      TERM_W-1:0] top_near = near_reg[(LANES-1)*TERM_W+:TERM_W];
-  wire                    top_take_above = (s4_group != last_group) && (top_above < top_near);
-  wire [TERM_W*LANES-1:0] near = {top_take_above ? top_above : top_near, near_reg[(LANES-1)*TERM_W-1:0]};
+  reg  [        WORD_W-1:0] lr_reg;
+  wire [(LANES-1)*LR_W-1:0] lr_low;
 
   asg_sgm_lr #(
-      .LANES(LANES)
+      .LANES(LANES - 1)
   ) u_lr (
-      .near    (near),
-      .cost    (s4_cost),
-      .prev_min(path_min_reg),
-      .p2_adapt(s4_p2_adapt),
-      .restart (s4_first_col),
-      .lr      (lr_next)
+      .near     (near_reg[(LANES-1)*TERM_W-1:0]),
+      .near_cost(near_cost_reg[(LANES-1)*TERM_W-1:0]),
+      .cost     (s4_cost[(LANES-1)*COST_W-1:0]),
+      .prev_min (path_min_reg),
+      .p2_adapt (s4_p2_adapt),
+      .restart  (s4_first_col),
+      .lr       (lr_low)
   );
+
+  // TOP LANE
+  // Its upper neighbour U is lane 0 of the next group, which stage 3 holds,
+  // and at two groups the update of the cycle before wrote it. U is compared
+  // with A - P1 and M' + P2' - P1 from registers, and every result is formed
+  // beside the compares. P2' is never below P1.
+  wire [LR_W-1:0] top_upper = s3_prev_reg[LR_W-1:0];
+  wire [TERM_W-1:0] top_cost = {3'b000, s4_cost[(LANES-1)*COST_W+:COST_W]};
+  wire [TERM_W-1:0] top_near = near_reg[(LANES-1)*TERM_W+:TERM_W];
+  wire [TERM_W-1:0] top_jump = {2'b00, path_min_reg} + {2'b00, s4_p2_adapt};
+  wire [TERM_W-1:0] top_jump_margin = top_jump - {2'b00, par_p1};
+  wire top_take_upper = (s4_group != last_group) && top_margin_ok_reg && ({2'b00, top_upper} < top_margin_reg);
+  wire top_near_wins = top_take_upper ? ({2'b00, top_upper} < top_jump_margin) : (top_near < top_jump);
+  wire [TERM_W-1:0] top_upper_lr = top_cost + {2'b00, top_upper} + {2'b00, par_p1} - {2'b00, path_min_reg};
+  wire [TERM_W-1:0] top_near_lr = near_cost_reg[(LANES-1)*TERM_W+:TERM_W] - {2'b00, path_min_reg};
+  wire [TERM_W-1:0] top_jump_lr = top_cost + {2'b00, s4_p2_adapt};
+  // Lr never exceeds 254, which the bound checker holds.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TERM_W-1:0] top_lr = s4_first_col ? top_cost :
+      (top_near_wins ? (top_take_upper ? top_upper_lr : top_near_lr) : top_jump_lr);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign lr_next = {top_lr[LR_W-1:0], lr_low};
 
   always @(posedge clk) begin
     if (advance && s4_real) begin

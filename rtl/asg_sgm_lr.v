@@ -4,9 +4,10 @@
 module asg_sgm_lr #(
     parameter LANES = 16
 ) (
-    input  wire [(`ASG_LR_W+2)*LANES-1:0] near,      // A, smallest neighbour term
+    input  wire [(`ASG_LR_W+2)*LANES-1:0] near,       // A, smallest neighbour term
+    input  wire [(`ASG_LR_W+2)*LANES-1:0] near_cost,  // C + A
     input  wire [  `ASG_COST_W*LANES-1:0] cost,
-    input  wire [          `ASG_LR_W-1:0] prev_min,  // M'
+    input  wire [          `ASG_LR_W-1:0] prev_min,   // M'
     input  wire [         `ASG_PEN_W-1:0] p2_adapt,
     input  wire                           restart,
     output wire [    `ASG_LR_W*LANES-1:0] lr
@@ -18,7 +19,7 @@ module asg_sgm_lr #(
 
   // Lr = C + min(A, M' + P2') - M'. Where M' + P2' wins, Lr = C + P2', so
   // M' + P2' only steers the choice and every lane value is formed beside
-  // the compare.
+  // the compare. C + A comes from the stage before.
   wire [TERM_W-1:0] jump_term = {2'b00, prev_min} + {2'b00, p2_adapt};
 
   genvar l;
@@ -26,7 +27,7 @@ module asg_sgm_lr #(
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
       wire [TERM_W-1:0] near_min = near[l*TERM_W+:TERM_W];
       wire [TERM_W-1:0] cost_term = {3'b000, cost[l*COST_W+:COST_W]};
-      wire [TERM_W-1:0] near_lr = near_min + (cost_term - {2'b00, prev_min});
+      wire [TERM_W-1:0] near_lr = near_cost[l*TERM_W+:TERM_W] - {2'b00, prev_min};
       wire [TERM_W-1:0] jump_lr = cost_term + {2'b00, p2_adapt};
       // Lr never exceeds 254, which the bound checker holds.
       /* verilator lint_off UNUSEDSIGNAL */

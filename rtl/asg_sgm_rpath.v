@@ -27,19 +27,22 @@ module asg_sgm_rpath #(
     input  wire [              Y_W-1:0] s2_y,
     input  wire [            CNT_W-1:0] s2_group,
     // stage 3
+    input  wire                         s3_slot,
     input  wire                         s3_real,
+    input  wire [              X_W-1:0] s3_x,
+    input  wire [              Y_W-1:0] s3_y,
     input  wire [            CNT_W-1:0] s3_group,
+    input  wire [`ASG_COST_W*LANES-1:0] s3_cost,
     // stage 4
+    input  wire                         s4_slot,
     input  wire                         s4_real,
+    input  wire [              X_W-1:0] s4_x,
+    input  wire [              Y_W-1:0] s4_y,
     input  wire [            CNT_W-1:0] s4_group,
     input  wire [`ASG_COST_W*LANES-1:0] s4_cost,
     input  wire [       `ASG_PEN_W-1:0] s4_p2_adapt,
     output wire                         s4_error,     // uncorrectable word restarts the path
     // stage 5
-    input  wire                         s5_slot,
-    input  wire                         s5_real,
-    input  wire [              X_W-1:0] s5_x,
-    input  wire [              Y_W-1:0] s5_y,
     input  wire [            CNT_W-1:0] s5_group,
     output wire [  `ASG_LR_W*LANES-1:0] lr,
     // SECDED outcome of a read returning this cycle
@@ -48,8 +51,8 @@ module asg_sgm_rpath #(
 );
 
   localparam LR_W = `ASG_LR_W;
+  localparam COST_W = `ASG_COST_W;
   localparam TERM_W = LR_W + 2;
-  localparam [TERM_W-1:0] TERM_NONE = {TERM_W{1'b1}};
   localparam WORD_W = LR_W * LANES;
   localparam RAM_DEPTH = (MAX_WIDTH / 2) * MAX_G;
   localparam ADDR_W = $clog2(RAM_DEPTH);
@@ -121,36 +124,47 @@ module asg_sgm_rpath #(
 
   // STAGE 3: SMALLEST NEIGHBOUR TERM OF EACH LANE
   reg  [TERM_W*LANES-1:0] near_reg;
+  reg  [TERM_W*LANES-1:0] near_cost_reg;
   reg                     uses_row_reg;
   wire [TERM_W*LANES-1:0] near_next;
+  wire [TERM_W*LANES-1:0] near_cost_next;
 
+  // The three compares are made side by side, and C is added to every term
+  // beside them, so that C + A is ready with A.
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_near
-      wire [TERM_W-1:0] same_term = {2'b00, cur_prev_reg[l*LR_W+:LR_W]};
-      wire [TERM_W-1:0] below_term;
-      wire [TERM_W-1:0] above_term;
+      wire [  LR_W-1:0] same_lane = cur_prev_reg[l*LR_W+:LR_W];
+      wire [  LR_W-1:0] below_lane;
+      wire [  LR_W-1:0] above_lane;
+      wire              has_below;
+      wire              has_above;
+      wire [TERM_W-1:0] cost_term = {3'b000, s3_cost[l*COST_W+:COST_W]};
 
       if (l == 0) begin : g_bottom
-        assign below_term = (s3_group != 0) ? {2'b00, below_prev_reg} + {2'b00, par_p1} : TERM_NONE;
+        assign below_lane = below_prev_reg;
+        assign has_below  = (s3_group != 0);
       end else begin : g_below
-        assign below_term = {2'b00, cur_prev_reg[(l-1)*LR_W+:LR_W]} + {2'b00, par_p1};
+        assign below_lane = cur_prev_reg[(l-1)*LR_W+:LR_W];
+        assign has_below  = 1'b1;
       end
       if (l == LANES - 1) begin : g_top
-        assign above_term = (s3_group != last_group) ? {2'b00, above_prev_reg} + {2'b00, par_p1} : TERM_NONE;
+        assign above_lane = above_prev_reg;
+        assign has_above  = (s3_group != last_group);
       end else begin : g_above
-        assign above_term = {2'b00, cur_prev_reg[(l+1)*LR_W+:LR_W]} + {2'b00, par_p1};
+        assign above_lane = cur_prev_reg[(l+1)*LR_W+:LR_W];
+        assign has_above  = 1'b1;
       end
 
-      asg_sgm_min #(
-          .N     (3),
-          .W     (TERM_W),
-          .LEVELS(2),
-          .N_OUT (1)
-      ) u_min (
-          .in_values ({above_term, below_term, same_term}),
-          .out_values(near_next[l*TERM_W+:TERM_W])
-      );
+      wire [TERM_W-1:0] same_term = {2'b00, same_lane};
+      wire [TERM_W-1:0] below_term = {2'b00, below_lane} + {2'b00, par_p1};
+      wire [TERM_W-1:0] above_term = {2'b00, above_lane} + {2'b00, par_p1};
+      wire take_above = has_above && (above_term < same_term) && (!has_below || (above_term < below_term));
+      wire take_below = !take_above && has_below && (below_term < same_term);
+
+      assign near_next[l*TERM_W+:TERM_W] = take_above ? above_term : (take_below ? below_term : same_term);
+      assign near_cost_next[l*TERM_W+:TERM_W] = take_above ? cost_term + {2'b00, above_lane} + {2'b00, par_p1} :
+          (take_below ? cost_term + {2'b00, below_lane} + {2'b00, par_p1} : cost_term + same_term);
     end
   endgenerate
 
@@ -164,7 +178,8 @@ module asg_sgm_rpath #(
 
   always @(posedge clk) begin
     if (advance && s3_real) begin
-      near_reg <= near_next;
+      near_reg      <= near_next;
+      near_cost_reg <= near_cost_next;
     end
   end
 
@@ -179,12 +194,13 @@ module asg_sgm_rpath #(
   asg_sgm_lr #(
       .LANES(LANES)
   ) u_lr (
-      .near    (near_reg),
-      .cost    (s4_cost),
-      .prev_min(head_min_reg),
-      .p2_adapt(s4_p2_adapt),
-      .restart (!uses_row_reg || head_err_reg),
-      .lr      (lr_next)
+      .near     (near_reg),
+      .near_cost(near_cost_reg),
+      .cost     (s4_cost),
+      .prev_min (head_min_reg),
+      .p2_adapt (s4_p2_adapt),
+      .restart  (!uses_row_reg || head_err_reg),
+      .lr       (lr_next)
   );
 
   wire                 min_pop = advance && s4_real && uses_row_reg && (s4_group == last_group);
@@ -204,36 +220,75 @@ module asg_sgm_rpath #(
     end
   end
 
-  // STAGE 5: WRITE THIS PIXEL, READ AHEAD IN THE OTHER BANK
-  wire [X_W:0] target_sum = {1'b0, s5_x} + {{(X_W - 2) {1'b0}}, ahead};
+  // STAGE 3 TO 4: READ TARGET
+  // The pixel k positions ahead, in the row after a wrap.
+  wire [X_W:0] target_sum = {1'b0, s3_x} + {{(X_W - 2) {1'b0}}, ahead};
   wire target_wrap = (target_sum >= {1'b0, row_slots});
-  // The target column lies in the row after a wrap.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [X_W:0] target_x_wide = target_wrap ? target_sum - {1'b0, row_slots} : target_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [X_W-1:0] target_x = target_x_wide[X_W-1:0];
-  wire [Y_W-1:0] target_y = target_wrap ? s5_y + 1'b1 : s5_y;
+
+  reg [X_W-1:0] target_x_reg;
+  reg [Y_W-1:0] target_y_reg;
+
+  always @(posedge clk) begin
+    if (advance && s3_slot) begin
+      target_x_reg <= target_x_wide[X_W-1:0];
+      target_y_reg <= target_wrap ? s3_y + 1'b1 : s3_y;
+    end
+  end
+
+  // STAGE 4 TO 5: ACCESSES OF THE NEXT SLOT
+  // Stage 5 writes its pixel and reads ahead in the other bank. Both accesses
+  // are worked out one stage early and registered, so that stage 5 only
+  // gates them with advance.
+  wire [X_W-1:0] target_x = target_x_reg;
+  wire [Y_W-1:0] target_y = target_y_reg;
   wire [X_W-1:0] read_col = (OFFSET < 0) ? target_x - 1'b1 : ((OFFSET > 0) ? target_x + 1'b1 : target_x);
 
-  wire write_en = advance && s5_real && (s5_y != height - 1'b1);
-  wire read_en = advance && s5_slot && (s5_group < group_count) && (target_y < height) && uses_row(
-      target_x, target_y, width
-  );
-  wire write_bank = s5_x[0];
-  wire read_bank = read_col[0];
+  wire write_next = s4_real && (s4_y != height - 1'b1);
+  wire read_next = s4_slot && (s4_group < group_count) && (target_y < height) && uses_row(target_x, target_y, width);
   localparam [ADDR_W-1:0] ROW_WORDS = MAX_G[ADDR_W-1:0];
 
-  wire [ADDR_W-1:0] write_pair = {{(ADDR_W - X_W + 1) {1'b0}}, s5_x[X_W-1:1]};
+  wire [ADDR_W-1:0] write_pair = {{(ADDR_W - X_W + 1) {1'b0}}, s4_x[X_W-1:1]};
   wire [ADDR_W-1:0] read_pair = {{(ADDR_W - X_W + 1) {1'b0}}, read_col[X_W-1:1]};
-  wire [ADDR_W-1:0] group_addr = {{(ADDR_W - CNT_W) {1'b0}}, s5_group};
-  wire [ADDR_W-1:0] write_addr = write_pair * ROW_WORDS + group_addr;
-  wire [ADDR_W-1:0] read_addr = read_pair * ROW_WORDS + group_addr;
+  wire [ADDR_W-1:0] group_addr = {{(ADDR_W - CNT_W) {1'b0}}, s4_group};
+
+  reg write_ok_reg;
+  reg read_ok_reg;
+  reg write_bank_reg;
+  reg read_bank_reg;
+  reg [ADDR_W-1:0] write_addr_reg;
+  reg [ADDR_W-1:0] read_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      write_ok_reg <= 1'b0;
+      read_ok_reg  <= 1'b0;
+    end else if (advance) begin
+      write_ok_reg <= write_next;
+      read_ok_reg  <= read_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      write_bank_reg <= s4_x[0];
+      read_bank_reg  <= read_col[0];
+      write_addr_reg <= write_pair * ROW_WORDS + group_addr;
+      read_addr_reg  <= read_pair * ROW_WORDS + group_addr;
+    end
+  end
+
+  // STAGE 5: WRITE THIS PIXEL, READ AHEAD IN THE OTHER BANK
+  wire write_en = advance && write_ok_reg;
+  wire read_en = advance && read_ok_reg;
 
   wire [1:0] bank_read;
   wire [1:0] bank_write;
 
-  assign bank_read  = {read_en && read_bank, read_en && !read_bank};
-  assign bank_write = {write_en && write_bank, write_en && !write_bank};
+  assign bank_read  = {read_en && read_bank_reg, read_en && !read_bank_reg};
+  assign bank_write = {write_en && write_bank_reg, write_en && !write_bank_reg};
 
   wire [WORD_W-1:0] bank_rdata[0:1];
   wire [1:0] bank_rvalid;
@@ -251,7 +306,7 @@ module asg_sgm_rpath #(
           .rst_n (rst_n),
           .en    (bank_read[b] || bank_write[b]),
           .we    (bank_write[b]),
-          .addr  (bank_write[b] ? write_addr : read_addr),
+          .addr  (bank_write[b] ? write_addr_reg : read_addr_reg),
           .wdata (lr_reg),
           .rdata (bank_rdata[b]),
           .rvalid(bank_rvalid[b]),

@@ -17,10 +17,12 @@ paths) and ``asg_sgm_min`` (a minimum tree of a given number of levels).
 
 A minimum tree takes two levels at once as a minimum of four values by
 all-pairs compares, which is about half as deep as two levels of compare and
-select. The lane update takes the smallest of its three neighbour terms A
-(Lr', Lr'(d-1) + P1, Lr'(d+1) + P1) that way. Because C + min(A, M' + P2') - M'
-is C + P2' wherever M' + P2' wins, the update forms both A + C - M' and
-C + P2' beside the compare, and M' + P2' only selects between them.
+select. The lane update is split over two stages. Stage 3 takes the smallest
+of the three neighbour terms A (Lr', Lr'(d-1) + P1, Lr'(d+1) + P1) by three
+compares side by side, adds C to every term beside them, and registers A and
+C + A. Because C + min(A, M' + P2') - M' is C + P2' wherever M' + P2' wins,
+stage 4 forms both C + A - M' and C + P2' beside the compare of A with
+M' + P2', which only selects between them.
 
 Ports
 -----
@@ -96,6 +98,9 @@ slots until job_clear, which drains the pipeline.
    * - 4
      - Lr of the four paths from A, rest of the Q tree, running Q and Cmin,
        M(x) at the last group
+   * - 4 to 5
+     - bank, address and enable of the path-row write and read of the next
+       slot, registered
    * - 5
      - four-path sum into the output register, path-row write, path-row read
        ahead
@@ -138,9 +143,12 @@ the cycle in which stage 3 handles group 0, so lane LANES - 1 of every group
 below the last is deferred and enters the Q terms of the next group, together
 with that group's own lanes 0 to LANES - 2 (LANES + 1 terms). The last group
 also takes its own top lane, which has no upper neighbour. For the same
-reason A of the top lane is registered without its upper neighbour, and
-stage 4 takes the smaller of it and lane 0 of the next group plus P1, which
-is in the stage 3 word register by then. At the last group
+reason A of the top lane is registered without its upper neighbour, together
+with A - P1. Stage 4 takes lane 0 of the next group (U), which is in the
+stage 3 word register by then, and compares U with A - P1 and with
+M' + P2' - P1 directly, which is the same as comparing U + P1 with A and
+M' + P2' (P2' is never below P1). At two groups U is the update of the cycle
+before, so this compare and select is the one-cycle loop of the path. At the last group
 stage 4 forms M(x) from the running Q, the running cost minimum and P2'(x),
 in time for group 0 of pixel x + 1. With the deferral, the horizontal loop
 closes at one group per cycle for every G of 2 or more, and with the bubble
@@ -187,7 +195,8 @@ counted in positions of W' per row, where a is that pixel's previous column
 on the path (x for up, x - 1 for upper left, x + 1 for upper right). The
 read is made only when that pixel exists and its previous pixel lies inside
 the image. Read and write of one cycle then fall in opposite banks, because
-k plus the column offset is odd.
+k plus the column offset is odd. Both accesses are worked out from the stage 4
+slot and registered, so stage 5 only gates them with ``advance``.
 
 .. list-table::
    :header-rows: 1
@@ -253,16 +262,19 @@ The bound checkers hold the output handshake, the input markers, Lr at most
 254 on every path, the horizontal M against the minimum of the Lr written,
 each RAM path's M' against the minimum of the previous row's Lr, one access
 per bank and cycle, reads only on advancing cycles, and the read-ahead
-buffers neither overrunning nor being read before the data has returned.
+buffers neither overrunning nor being read before the data has returned,
+with the window index of each read inside the words held.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
      - Result
-   * - LANES 16, 8 and 32 at MAX_DISP 128, MAX_DISP 96, MAX_WIDTH 256 with
-       MAX_DISP 64, proof size (MAX_WIDTH 64, MAX_DISP 8, LANES 4), seeds 1
-       to 3, random initial state
+   * - default build, seeds 1 to 3 (``dv/run_units.py asg_sgm``)
+     - pass
+   * - LANES 8 and 32 at MAX_DISP 128, MAX_DISP 96, MAX_WIDTH 256 with
+       MAX_DISP 64, proof size (MAX_WIDTH 64, MAX_DISP 8, LANES 4), one seed
+       each
      - pass
    * - rate at G = 2, 8 and 1 (64 x 4 pixels, first input to last output)
      - 2.02, 8.02 and 2.02 cycles per pixel
@@ -273,8 +285,9 @@ Synthesis
 The unit alone (default build: MAX_WIDTH 1024, MAX_DISP 128, LANES 16) was
 synthesized with ``make synth-unit UNIT=asg_sgm`` at the slow corner (1.08 V,
 125 C) at 96 MHz (10.417 ns), with the SRAM macros' slow models and 40% of
-the period at every port. The penalties and the shift are registered on
-job_start, so no port reaches the update logic in the same cycle.
+the period at every port. The penalties, the shift and the last column and
+row of the job are registered on job_start, so no port reaches the update
+logic in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -282,22 +295,22 @@ job_start, so no port reaches the update logic in the same cycle.
    * - Figure
      - Value
    * - cells
-     - 95,908, of them 15,081 registers and 48 SRAM macros
+     - 108,929, of them 18,389 registers and 48 SRAM macros
    * - area
-     - 15.20 mm2, of it 13.71 mm2 of macros
+     - 15.45 mm2, of it 13.71 mm2 of macros
    * - setup slack, estimate
-     - +0.183 ns, met, from a path-row RAM read register to
-       ``ecc_uncorr_cnt``
+     - +0.031 ns, met, from ``rst_n`` to a path-row RAM read register
    * - setup slack, plain netlist timing
-     - -2.975 ns, from the previous-pixel word of the horizontal path through
-       the lane update to its previous-pixel register
+     - -2.047 ns, from P1 through the stage 3 Q terms of the horizontal path
+       to ``q1_reg``
 
 The two slacks are explained in the synthesis notes. In plain netlist timing
-the horizontal minimum (into ``path_min_reg``) has -1.26 ns. The other
-failing paths are the lane updates of the four paths (-1.5 to -3.0 ns) and
-the stage 3 Q terms of the horizontal path (-2.6 ns), which select the
-previous-pixel word by group before their adds and compares. The synthesis
-trades spare time for area, so the estimate stays close to zero whenever the
-clock is met, and a path with time to spare by the estimate can be built
-slower than it needs. About 10,000 of the registers are the three read-ahead
-buffers, and 1,024 hold the horizontal path's previous pixel.
+the next groups are the pixel minimum of the words read by the vertical path
+(``min_run_reg``, -1.21 ns) and C + A of the diagonal and vertical paths
+(``near_cost_reg``, -1.17 and -1.08 ns). Every other group is above -0.9 ns.
+The synthesis trades spare time for area, so the estimate stays close to
+zero whenever the clock is met, and a path with time to spare by the
+estimate can be built slower than it needs. Small changes elsewhere in the
+unit move these figures by up to a nanosecond. About 12,000 of the registers
+are the three read-ahead buffers, and 1,024 hold the horizontal path's
+previous pixel.

@@ -88,11 +88,15 @@ module asg_sgm_formal_env #(
     input wire [              X_W-1:0] width_reg,
     input wire [              X_W-1:0] row_slots_reg,
     input wire [    `ASG_HEIGHT_W-1:0] height_reg,
+    input wire [              X_W-1:0] col_last_reg,
+    input wire [    `ASG_HEIGHT_W-1:0] row_last_reg,
     input wire [       `ASG_PEN_W-1:0] p1_reg,
     input wire [       `ASG_PEN_W-1:0] p2_reg,
     input wire [     `ASG_SHIFT_W-1:0] shift_reg,
     input wire [              X_W-1:0] x_reg,
     input wire [    `ASG_HEIGHT_W-1:0] y_reg,
+    input wire [              X_W-1:0] x_next_reg,
+    input wire [    `ASG_HEIGHT_W-1:0] y_next_reg,
     input wire                         done_reg,
     input wire                         out_valid_reg,
     input wire                         s1_slot_reg,
@@ -122,7 +126,6 @@ module asg_sgm_formal_env #(
     input wire [            CNT_W-1:0] s4_group_reg,
     input wire [`ASG_COST_W*LANES-1:0] s4_cost_reg,
     input wire [      `ASG_COST_W-1:0] s4_cost_min_reg,
-    input wire                         s5_slot_reg,
     input wire                         s5_real_reg,
     input wire [              X_W-1:0] s5_x_reg,
     input wire [    `ASG_HEIGHT_W-1:0] s5_y_reg,
@@ -255,14 +258,17 @@ module asg_sgm_formal_env #(
     env_ok = {ENV_CHECKS{1'b1}};
     check_index = 0;
     `ASG_HOLDS(env_ok, !live || (job_on_reg == active_reg))
-    `ASG_HOLDS(env_ok, !live || ({s5_slot_reg, s4_slot_reg, s3_slot_reg, s2_slot_reg, s1_slot_reg} == real_stages))
+    `ASG_HOLDS(env_ok, !live || ({s4_slot_reg, s3_slot_reg, s2_slot_reg, s1_slot_reg} == real_stages[3:0]))
     `ASG_HOLDS(env_ok, !live || active_reg || (real_stages == 5'd0))
     `ASG_HOLDS(env_ok, !live || active_reg || (!out_valid_reg && !done_reg && (pos0 == {POS_W{1'b0}})))
     `ASG_HOLDS(env_ok, !running || (group_count_reg == par_ndisp[CNT_W+1:2]))
     `ASG_HOLDS(env_ok, !running || (slot_last_reg == group_count_reg - 1'b1))
     `ASG_HOLDS(env_ok, !running || ((width_reg == par_width[X_W-1:0]) && (row_slots_reg == width_reg)))
     `ASG_HOLDS(env_ok, !running || (height_reg == par_height))
+    `ASG_HOLDS(env_ok, !running || ((col_last_reg == row_slots_reg - 1'b1) && (row_last_reg == height_reg - 1'b1)))
     `ASG_HOLDS(env_ok, !running || ((p1_reg == par_p1) && (p2_reg == par_p2) && (shift_reg == par_shift)))
+    `ASG_HOLDS(env_ok, !live || (y_next_reg == y_reg + 1'b1) || ((x_reg == 0) && (slot_reg == 0)))
+    `ASG_HOLDS(env_ok, !live || (x_next_reg == x_reg + 1'b1) || (slot_reg == 0))
     `ASG_HOLDS(env_ok, !running || ((x_reg < row_slots_reg) && (y_reg < height_reg) && (slot_reg <= slot_last_reg)))
     `ASG_HOLDS(env_ok, !running || !done_reg || ((y_reg == height_reg - 1'b1) && (x_reg == 0) && (slot_reg == 0)))
     `ASG_HOLDS(env_ok, !running || done_reg || s1_real_reg || (pos0 == {POS_W{1'b0}}))
@@ -295,7 +301,7 @@ module asg_sgm_formal_env #(
                (u_p2_left.product[14+:7] == u_p2_left.quotient_reg))
     `ASG_HOLDS(env_ok, !live || !(s3_real_reg && s4_real_reg && (s3_group_reg != 0)) ||
                (((u_p2_left.quotient_reg < p1_reg) ? p1_reg : u_p2_left.quotient_reg) == p2_left))
-    `ASG_HOLDS(env_ok, !live || !s4_real_reg || (p2_left <= `ASG_PEN_MAX))
+    `ASG_HOLDS(env_ok, !live || !s4_real_reg || ((p2_left <= `ASG_PEN_MAX) && (p2_left >= p1_reg)))
   end
 
 `ifdef ASG_FORMAL_LEFT
@@ -388,6 +394,9 @@ module asg_sgm_hpath_formal #(
     input wire [        `ASG_LR_W-1:0] s4_top_reg,
     input wire [        `ASG_LR_W-1:0] s4_top_below_reg,
     input wire [LANES*(`ASG_LR_W+2)-1:0] near_reg,
+    input wire [LANES*(`ASG_LR_W+2)-1:0] near_cost_reg,
+    input wire [          `ASG_LR_W+1:0] top_margin_reg,
+    input wire                         top_margin_ok_reg,
     input wire [ Q1_OUT*(`ASG_LR_W+2)-1:0] q1_reg,
     input wire [          `ASG_LR_W+1:0] q_run_reg,
     input wire [      `ASG_COST_W-1:0] cost_min_run_reg,
@@ -476,6 +485,7 @@ module asg_sgm_hpath_formal #(
   reg [TERM_W-1:0] lane_q;
   reg [TERM_W*LANES-1:0] lane_qs;
   reg [TERM_W*LANES-1:0] lane_near;  // neighbour terms without the upper one of the top lane
+  wire [TERM_W-1:0] top_near = lane_near[(LANES-1)*TERM_W+:TERM_W];
   reg [TERM_W-1:0] group_q;
   reg [TERM_W-1:0] below;
   reg [TERM_W-1:0] above;
@@ -563,7 +573,9 @@ module asg_sgm_hpath_formal #(
     `ASG_HOLDS(left_ok, !valid || (cur_prev_reg == (s4_group[0] ? prev_word_1 : prev_word_0)))
     `ASG_HOLDS(left_ok, !valid || ((s4_top_reg == cur_prev_reg[(LANES-1)*LR_W+:LR_W]) &&
                                    (s4_top_below_reg == cur_prev_reg[(LANES-2)*LR_W+:LR_W])))
-    `ASG_HOLDS(left_ok, !valid || (near_reg == lane_near))
+    `ASG_HOLDS(left_ok, !valid || ((near_reg == lane_near) && (near_cost_reg == lane_qs)))
+    `ASG_HOLDS(left_ok, !valid || ((top_margin_ok_reg == (top_near > {2'b00, par_p1})) &&
+                                   (top_margin_reg == top_near - {2'b00, par_p1})))
     `ASG_HOLDS(left_ok, !valid || (q_group == ((s4_group == 0) ? group_q : group_defer_q)))
     `ASG_HOLDS(left_ok, !interior || (s4_group != 0) || (path_min_reg == prev_word_min))
     `ASG_HOLDS(left_ok, !later_group || (s4_p2_adapt == group_p2))
