@@ -391,12 +391,13 @@ module asg_sgm_hpath_formal #(
     input wire [  `ASG_LR_W*LANES-1:0] prev_word_0,
     input wire [  `ASG_LR_W*LANES-1:0] prev_word_1,
     input wire [  `ASG_LR_W*LANES-1:0] s3_prev_reg,
+    input wire [(`ASG_LR_W+1)*LANES-1:0] s3_prev_p1_reg,
     input wire [        `ASG_LR_W-1:0] s4_top_reg,
-    input wire [        `ASG_LR_W-1:0] s4_top_below_reg,
+    input wire [          `ASG_LR_W:0] s4_top_p1_reg,
+    input wire [          `ASG_LR_W:0] s4_top_below_p1_reg,
+    input wire [(`ASG_LR_W+1)*LANES-1:0] cost_p1_reg,
     input wire [LANES*(`ASG_LR_W+2)-1:0] near_reg,
     input wire [LANES*(`ASG_LR_W+2)-1:0] near_cost_reg,
-    input wire [          `ASG_LR_W+1:0] top_margin_reg,
-    input wire                         top_margin_ok_reg,
     input wire [ Q1_OUT*(`ASG_LR_W+2)-1:0] q1_reg,
     input wire [          `ASG_LR_W+1:0] q_run_reg,
     input wire [      `ASG_COST_W-1:0] cost_min_run_reg,
@@ -448,6 +449,19 @@ module asg_sgm_hpath_formal #(
 
   wire valid = rst_n && !clear && s4_real;
   wire valid3 = rst_n && !clear && s3_real;
+
+  // Lr' + P1 of every lane of the stage 3 word
+  reg [(LR_W+1)*LANES-1:0] s3_prev_sums;
+  integer j;
+
+  reg [(LR_W+1)*LANES-1:0] s4_cost_sums;
+
+  always @* begin
+    for (j = 0; j < LANES; j = j + 1) begin
+      s3_prev_sums[j*(LR_W+1)+:LR_W+1] = {1'b0, s3_prev_reg[j*LR_W+:LR_W]} + {1'b0, par_p1};
+      s4_cost_sums[j*(LR_W+1)+:LR_W+1] = {2'b00, s4_cost[j*COST_W+:COST_W]} + {1'b0, par_p1};
+    end
+  end
   wire update = valid && advance;
 
   // MINIMA OF THE WORDS
@@ -485,7 +499,6 @@ module asg_sgm_hpath_formal #(
   reg [TERM_W-1:0] lane_q;
   reg [TERM_W*LANES-1:0] lane_qs;
   reg [TERM_W*LANES-1:0] lane_near;  // neighbour terms without the upper one of the top lane
-  wire [TERM_W-1:0] top_near = lane_near[(LANES-1)*TERM_W+:TERM_W];
   reg [TERM_W-1:0] group_q;
   reg [TERM_W-1:0] below;
   reg [TERM_W-1:0] above;
@@ -571,11 +584,13 @@ module asg_sgm_hpath_formal #(
     // stored words, neighbour terms, Q terms and running minima
     `ASG_HOLDS(left_ok, !valid3 || (s3_prev_reg == (s3_group[0] ? prev_word_1 : prev_word_0)))
     `ASG_HOLDS(left_ok, !valid || (cur_prev_reg == (s4_group[0] ? prev_word_1 : prev_word_0)))
+    `ASG_HOLDS(left_ok, !valid3 || (s3_prev_p1_reg == s3_prev_sums))
     `ASG_HOLDS(left_ok, !valid || ((s4_top_reg == cur_prev_reg[(LANES-1)*LR_W+:LR_W]) &&
-                                   (s4_top_below_reg == cur_prev_reg[(LANES-2)*LR_W+:LR_W])))
+                                   (s4_top_p1_reg == {1'b0, s4_top_reg} + {1'b0, par_p1}) &&
+                                   (s4_top_below_p1_reg ==
+                                    {1'b0, cur_prev_reg[(LANES-2)*LR_W+:LR_W]} + {1'b0, par_p1})))
     `ASG_HOLDS(left_ok, !valid || ((near_reg == lane_near) && (near_cost_reg == lane_qs)))
-    `ASG_HOLDS(left_ok, !valid || ((top_margin_ok_reg == (top_near > {2'b00, par_p1})) &&
-                                   (top_margin_reg == top_near - {2'b00, par_p1})))
+    `ASG_HOLDS(left_ok, !valid || (cost_p1_reg == s4_cost_sums))
     `ASG_HOLDS(left_ok, !valid || (q_group == ((s4_group == 0) ? group_q : group_defer_q)))
     `ASG_HOLDS(left_ok, !interior || (s4_group != 0) || (path_min_reg == prev_word_min))
     `ASG_HOLDS(left_ok, !later_group || (s4_p2_adapt == group_p2))
