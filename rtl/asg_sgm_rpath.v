@@ -130,7 +130,9 @@ module asg_sgm_rpath #(
   wire [TERM_W*LANES-1:0] near_cost_next;
 
   // The three compares are made side by side, and C is added to every term
-  // beside them, so that C + A is ready with A.
+  // beside them, so that C + A is ready with A. The terms are picked by
+  // AND-OR, because a multiplexer over adders lets synthesis move the adder
+  // after the select.
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_near
@@ -161,10 +163,15 @@ module asg_sgm_rpath #(
       wire [TERM_W-1:0] above_term = {2'b00, above_lane} + {2'b00, par_p1};
       wire take_above = has_above && (above_term < same_term) && (!has_below || (above_term < below_term));
       wire take_below = !take_above && has_below && (below_term < same_term);
+      wire take_same = !take_above && !take_below;
+      wire [TERM_W-1:0] above_cost = cost_term + {2'b00, above_lane} + {2'b00, par_p1};
+      wire [TERM_W-1:0] below_cost = cost_term + {2'b00, below_lane} + {2'b00, par_p1};
+      wire [TERM_W-1:0] same_cost = cost_term + same_term;
 
-      assign near_next[l*TERM_W+:TERM_W] = take_above ? above_term : (take_below ? below_term : same_term);
-      assign near_cost_next[l*TERM_W+:TERM_W] = take_above ? cost_term + {2'b00, above_lane} + {2'b00, par_p1} :
-          (take_below ? cost_term + {2'b00, below_lane} + {2'b00, par_p1} : cost_term + same_term);
+      assign near_next[l*TERM_W+:TERM_W] = ({TERM_W{take_above}} & above_term) |
+          ({TERM_W{take_below}} & below_term) | ({TERM_W{take_same}} & same_term);
+      assign near_cost_next[l*TERM_W+:TERM_W] = ({TERM_W{take_above}} & above_cost) |
+          ({TERM_W{take_below}} & below_cost) | ({TERM_W{take_same}} & same_cost);
     end
   endgenerate
 
@@ -372,22 +379,63 @@ module asg_sgm_rpath #(
   end
 
   // PIXEL MINIMUM OF THE WORDS READ
-  wire [LR_W-1:0] word_min;
-  reg  [LR_W-1:0] min_run_reg;
-  reg             err_run_reg;
+  // The lanes are reduced to four, which meet the running minimum in one
+  // level of all-pairs compares.
+  localparam PART_LEVELS = LANE_LEVELS - 2;
+  localparam PARTS = 4;
+  localparam CANDS = PARTS + 1;
+
+  wire    [PARTS*LR_W-1:0] word_parts;
+  reg     [      LR_W-1:0] min_run_reg;
+  reg                      err_run_reg;
 
   asg_sgm_min #(
       .N     (LANES),
       .W     (LR_W),
-      .LEVELS(LANE_LEVELS),
-      .N_OUT (1)
+      .LEVELS(PART_LEVELS),
+      .N_OUT (PARTS)
   ) u_word_min (
       .in_values (last_word_reg),
-      .out_values(word_min)
+      .out_values(word_parts)
   );
 
-  wire [LR_W-1:0] min_all = (last_first_reg || (word_min < min_run_reg)) ? word_min : min_run_reg;
-  wire            err_all = last_err_reg || (!last_first_reg && err_run_reg);
+  // candidates: the four parts, then the running minimum after the first word
+  wire    [CANDS*LR_W-1:0] cand_values = {min_run_reg, word_parts};
+  wire    [     CANDS-1:0] cand_used = {!last_first_reg, {PARTS{1'b1}}};
+  reg     [ CANDS*CANDS-1:0] cand_le;  // entry a*CANDS+b: candidate a at most b, for a < b
+  reg     [     CANDS-1:0] cand_wins;
+  reg     [      LR_W-1:0] min_all;
+  integer                  a;
+  integer                  c;
+
+  // The lowest candidate wins, the first of equal ones.
+  always @* begin
+    cand_le = {(CANDS * CANDS) {1'b0}};
+    for (a = 0; a < CANDS; a = a + 1) begin
+      for (c = a + 1; c < CANDS; c = c + 1) begin
+        cand_le[a*CANDS+c] = (cand_values[a*LR_W+:LR_W] <= cand_values[c*LR_W+:LR_W]);
+      end
+    end
+    for (a = 0; a < CANDS; a = a + 1) begin
+      cand_wins[a] = cand_used[a];
+      for (c = 0; c < CANDS; c = c + 1) begin
+        if (c < a) begin
+          cand_wins[a] = cand_wins[a] && (!cand_used[c] || !cand_le[c*CANDS+a]);
+        end else if (c > a) begin
+          cand_wins[a] = cand_wins[a] && (!cand_used[c] || cand_le[a*CANDS+c]);
+        end
+      end
+    end
+
+    min_all = {LR_W{1'b0}};
+    for (a = 0; a < CANDS; a = a + 1) begin
+      if (cand_wins[a]) begin
+        min_all = min_all | cand_values[a*LR_W+:LR_W];
+      end
+    end
+  end
+
+  wire err_all = last_err_reg || (!last_first_reg && err_run_reg);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
