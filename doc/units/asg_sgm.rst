@@ -22,7 +22,10 @@ of the three neighbour terms A (Lr', Lr'(d-1) + P1, Lr'(d+1) + P1) by three
 compares side by side, adds C to every term beside them, and registers A and
 C + A. Because C + min(A, M' + P2') - M' is C + P2' wherever M' + P2' wins,
 stage 4 forms both C + A - M' and C + P2' beside the compare of A with
-M' + P2', which only selects between them.
+M' + P2', which only selects between them. Where such a choice picks one of
+several sums, the sums are combined by AND-OR under one-hot selects rather
+than by a multiplexer. Synthesis otherwise shares one adder behind the
+multiplexer, which puts the adder after the compare.
 
 Ports
 -----
@@ -90,11 +93,12 @@ slots until job_clear, which drains the pipeline.
        levels 1 and 2
    * - 2
      - P2 times reciprocal, rest of the cost minimum, previous-pixel word of
-       the horizontal path, previous-row word and upper neighbour lane from
-       the read-ahead buffer of each RAM path
+       the horizontal path and Lr' + P1 of its lanes, previous-row word and
+       upper neighbour lane from the read-ahead buffer of each RAM path
    * - 3
      - P2' = max(P1, quotient), Q terms, two tree levels and the neighbour
-       terms A of the horizontal path, A of every lane of each RAM path
+       terms A of the horizontal path, C + P1 of its lanes, A of every lane
+       of each RAM path
    * - 4
      - Lr of the four paths from A, rest of the Q tree, running Q and Cmin,
        M(x) at the last group
@@ -133,9 +137,13 @@ carried without a pass over the groups:
 
 M(0) is the minimum cost of pixel 0, where the path restarts.
 
-Stage 2 reads the word of group g of the previous pixel into a register. At
-P = 2 that word is the one stage 4 writes in the same cycle, so it is taken
-from the update instead. Stage 3 forms the Q terms of group g from registers
+Stage 2 reads the word of group g of the previous pixel into a register,
+together with Lr' + P1 of every lane, so that stage 3 compares and adds sums
+that are already formed. At P = 2 that word is the one stage 4 writes in the
+same cycle, so it is taken from the update instead. For this the update forms
+Lr + P1 of every lane beside Lr, from C + P1 (registered in stage 3),
+C + A + P1 - M' and C + P1 + P2', so that the bypass adds no adder to the
+loop. Stage 3 forms the Q terms of group g from registers
 in the cycle in which stage 4 updates group g - 1, together with A of every
 lane, and stage 4 finishes the tree in the cycle of the update of group g. The top lane of group g needs lane 0 of group g + 1 of the previous
 pixel. At G = 2 that lane of group 1 is written by stage 4 only at the end of
@@ -143,12 +151,11 @@ the cycle in which stage 3 handles group 0, so lane LANES - 1 of every group
 below the last is deferred and enters the Q terms of the next group, together
 with that group's own lanes 0 to LANES - 2 (LANES + 1 terms). The last group
 also takes its own top lane, which has no upper neighbour. For the same
-reason A of the top lane is registered without its upper neighbour, together
-with A - P1. Stage 4 takes lane 0 of the next group (U), which is in the
-stage 3 word register by then, and compares U with A - P1 and with
-M' + P2' - P1 directly, which is the same as comparing U + P1 with A and
-M' + P2' (P2' is never below P1). At two groups U is the update of the cycle
-before, so this compare and select is the one-cycle loop of the path. At the last group
+reason A of the top lane is registered without its upper neighbour. Stage 4
+takes U + P1 from the stage 3 sums register, where U is lane 0 of the next
+group, and compares it with A and with M' + P2'. At two groups U is the
+update of the cycle before, so this compare and select is the one-cycle loop
+of the path. At the last group
 stage 4 forms M(x) from the running Q, the running cost minimum and P2'(x),
 in time for group 0 of pixel x + 1. With the deferral, the horizontal loop
 closes at one group per cycle for every G of 2 or more, and with the bubble
@@ -158,14 +165,13 @@ At G = 2 this stage 4 work is the loop of the unit, so it is laid out flat:
 
 - the tree entries of the group and the running Q (from group 1 up) meet in
   one level of all-pairs compares;
-- Q - M' is compared with Cmin + P2' as Q < Cmin + P2' + M', for every
-  candidate, while the subtractions Q - M' are formed beside it;
-- Cmin + P2' + M' is formed for both cost minimum candidates before the
-  compare of the cost minima has settled.
+- Cmin + P2' is formed from registers for both cost minimum candidates
+  before the compare of the cost minima has settled;
+- Q - M' of every candidate is compared with Cmin + P2', so that M' passes
+  one subtraction and one compare on its way to M(x).
 
-M' and P2' fit in 8 bits and Cmin in 7, so Cmin + P2' + M' stays below 1,024
-and the compare gives the same result as the subtraction followed by a
-compare. A Q below M' would fail both forms.
+The compare also requires Q to be at least M', so a wrapped difference
+Q - M' never wins.
 
 Path-row RAM
 ------------
@@ -228,7 +234,9 @@ no read is repeated. The buffer holds at most (k + 1) P - 3 words, and its
 size is max(4 MAX_G, 12) for up and max(3 MAX_G, 16) for the diagonals,
 rounded up to a power of two so that the window index is always in range. A stall cannot overrun the buffer because reads are issued only on
 advancing cycles. A small queue of eight entries holds M' and the error bit
-of each pixel. A read still in flight at job_clear is dropped by its tag.
+of each pixel. The lanes of each returned word are reduced to four, which
+meet the running minimum of the pixel in one level of all-pairs compares.
+A read still in flight at job_clear is dropped by its tag.
 
 SECDED
 ------
@@ -273,8 +281,8 @@ with the window index of each read inside the words held.
    * - default build, seeds 1 to 3 (``dv/run_units.py asg_sgm``)
      - pass
    * - LANES 8 and 32 at MAX_DISP 128, MAX_DISP 96, MAX_WIDTH 256 with
-       MAX_DISP 64, proof size (MAX_WIDTH 64, MAX_DISP 8, LANES 4), one seed
-       each
+       MAX_DISP 64, proof size (MAX_DISP 8, LANES 4) at MAX_WIDTH 16 and 64,
+       one seed each
      - pass
    * - rate at G = 2, 8 and 1 (64 x 4 pixels, first input to last output)
      - 2.02, 8.02 and 2.02 cycles per pixel
@@ -295,22 +303,30 @@ logic in the same cycle.
    * - Figure
      - Value
    * - cells
-     - 108,929, of them 18,389 registers and 48 SRAM macros
+     - 114,568, of them 18,688 registers and 48 SRAM macros
    * - area
-     - 15.45 mm2, of it 13.71 mm2 of macros
+     - 15.52 mm2, of it 13.71 mm2 of macros
    * - setup slack, estimate
-     - +0.031 ns, met, from ``rst_n`` to a path-row RAM read register
+     - +0.032 ns, met, from ``rst_n`` to a path-row RAM read register
    * - setup slack, plain netlist timing
-     - -2.047 ns, from P1 through the stage 3 Q terms of the horizontal path
-       to ``q1_reg``
+     - -2.543 ns, from P2 through the multiply of the adaptive P2 of the
+       horizontal path to ``quotient_reg``
 
 The two slacks are explained in the synthesis notes. In plain netlist timing
-the next groups are the pixel minimum of the words read by the vertical path
-(``min_run_reg``, -1.21 ns) and C + A of the diagonal and vertical paths
-(``near_cost_reg``, -1.17 and -1.08 ns). Every other group is above -0.9 ns.
-The synthesis trades spare time for area, so the estimate stays close to
-zero whenever the clock is met, and a path with time to spare by the
-estimate can be built slower than it needs. Small changes elsewhere in the
-unit move these figures by up to a nanosecond. About 12,000 of the registers
-are the three read-ahead buffers, and 1,024 hold the horizontal path's
-previous pixel.
+the four P2 multiplies (``quotient_reg``, -2.54 to -1.55 ns) are the only
+groups below zero. The update and minimum logic of the paths is above zero:
+M(x) of the horizontal path (``path_min_reg``, +0.08 ns), C + A of the
+diagonal paths (``near_cost_reg``, +0.16 ns) and the stage 3 Q terms of the
+horizontal path (``q1_reg``, +0.20 ns). The synthesis trades spare time for
+area, so the estimate stays close to zero whenever the clock is met, and a
+path with time to spare by the estimate can be built slower than it needs.
+The multiplies show this most. Their logic is the same as in earlier runs in
+which they stood at -0.8 ns, and in the whole engine (``make synth``) they
+are at +0.32 ns or above. Small changes elsewhere in the unit move these
+figures by up to two nanoseconds. About 12,000 of the registers are the three
+read-ahead buffers, and 1,024 hold the horizontal path's previous pixel.
+
+In the whole engine (``make synth``, same build and corner) the worst group
+of the unit is M(x) of the horizontal path at -0.77 ns, and the Q terms are at
+-0.08 ns. Every other group of the unit is above +0.3 ns, among them the
+per-pixel loop of the horizontal path from M' to the stored word (+1.80 ns).
