@@ -77,8 +77,14 @@ module asg_rcache_fill #(
   reg  [            `ASG_ADDR_W-1:0] high_sum_reg;
   reg  [            `ASG_ADDR_W-1:0] first_addr_reg;
   reg                                first_pending_reg;  // the first row is not yet accepted
-  reg  [               OFFSET_W-1:0] offset_next_reg;  // k STRIDE of the next row
-  reg  [            `ASG_ADDR_W-1:0] row_addr_reg;
+  reg  [               OFFSET_W-1:0] offset_reg;  // k STRIDE of the row on the port
+  reg  [               OFFSET_W-1:0] offset_next_reg;  // (k + 1) STRIDE
+  reg  [               OFFSET_W-1:0] row_low_reg;  // from offset_reg of the cycle before
+  reg  [               OFFSET_W-1:0] row_low_next_reg;  // from offset_next_reg of the cycle before
+  reg                                row_carry_reg;
+  reg                                row_carry_next_reg;
+  reg  [   `ASG_ADDR_W-OFFSET_W-1:0] first_high_next_reg;
+  reg                                stepped_reg;  // a row was accepted in the cycle before
   reg  [                        2:0] rows_left_reg;
   reg  [       `ASG_REQ_BYTES_W-1:0] bytes_reg;
   wire                               req_accept;
@@ -86,7 +92,11 @@ module asg_rcache_fill #(
   wire                               strip_carry;
   wire [               OFFSET_W-1:0] row_low;
   wire                               row_carry;
-  wire [   `ASG_ADDR_W-OFFSET_W-1:0] first_high_next;
+  wire [               OFFSET_W-1:0] row_low_next;
+  wire                               row_carry_next;
+  wire [               OFFSET_W-1:0] step_low;
+  wire                               step_carry;
+  wire [            `ASG_ADDR_W-1:0] row_addr;
   wire                               fill_requested;
   wire [                  KEY_W-1:0] setup_key;
   wire [                  COL_W-1:0] setup_col;
@@ -161,10 +171,9 @@ module asg_rcache_fill #(
   // STRIDE are added, and the two sums in the next cycle. A band that starts
   // above the image has b = 0 and y = 0, so its o STRIDE is taken as 0. The
   // first row is requested from its own register. Row k after it is the
-  // first row plus k STRIDE, where k STRIDE is counted up by its own adder,
-  // so the row address register is loaded from registers through one adder
-  // and no multiplexer. The address and stride are kept from job_start,
-  // after which the parameters hold.
+  // first row plus k STRIDE, where k STRIDE is counted up by its own adder.
+  // The address and stride are kept from job_start, after which the
+  // parameters hold.
   assign req_accept = m_req_valid & m_req_ready;
 
   // The upper bits of a later row only take the carry of the offset, so
@@ -172,8 +181,9 @@ module asg_rcache_fill #(
   // + 128 c is formed the same way.
   assign {strip_carry, strip_low} = {1'b0, addr_reg[STRIP_LOW_W-1:0]}
                                     + {1'b0, setup_col, {STRIP_BYTES_LOG{1'b0}}};
-  assign {row_carry, row_low} = {1'b0, first_addr_reg[OFFSET_W-1:0]} + {1'b0, offset_next_reg};
-  assign first_high_next = first_addr_reg[`ASG_ADDR_W-1:OFFSET_W] + 1'b1;
+  assign {row_carry, row_low} = {1'b0, first_addr_reg[OFFSET_W-1:0]} + {1'b0, offset_reg};
+  assign {row_carry_next, row_low_next} = {1'b0, first_addr_reg[OFFSET_W-1:0]}
+                                          + {1'b0, offset_next_reg};
   assign fill_requested = req_accept & (rows_left_reg == 3'd0);
 
   always @(*) begin
@@ -227,14 +237,11 @@ module asg_rcache_fill #(
       first_row_reg[req_ptr_reg[PTR_W-2:0]] <= (band_top < stagger) ? stagger[2:0] : 3'd0;
       last_word_reg[req_ptr_reg[PTR_W-2:0]] <= word_count_less[3:0];
     end
-    if (req_accept) begin
-      row_addr_reg <= {
-        row_carry ? first_high_next : first_addr_reg[`ASG_ADDR_W-1:OFFSET_W], row_low
-      };
-    end
     if (req_state_reg == REQ_ADDRESS) begin
+      offset_reg      <= {OFFSET_W{1'b0}};
       offset_next_reg <= {{(OFFSET_W - `ASG_STRIDE_W) {1'b0}}, stride_reg};
     end else if (req_accept) begin
+      offset_reg      <= offset_next_reg;
       offset_next_reg <= offset_next_reg + {{(OFFSET_W - `ASG_STRIDE_W) {1'b0}}, stride_reg};
     end
     if (req_state_reg == REQ_ADDRESS) begin
@@ -266,6 +273,33 @@ module asg_rcache_fill #(
     first_addr_reg <= low_sum_reg + high_sum_reg;
   end
 
+  // ROW ADDRESS
+  // Both sums are registered in every cycle, so the request port sees no
+  // adder. The one of offset_reg lags an accept by a cycle, and then the one
+  // of offset_next_reg, taken before the accept, holds the same row. The upper
+  // bits are picked by the registered carry.
+  always @(posedge clk) begin
+    row_low_reg         <= row_low;
+    row_carry_reg       <= row_carry;
+    row_low_next_reg    <= row_low_next;
+    row_carry_next_reg  <= row_carry_next;
+    first_high_next_reg <= first_addr_reg[`ASG_ADDR_W-1:OFFSET_W] + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear || job_start) begin
+      stepped_reg <= 1'b0;
+    end else begin
+      stepped_reg <= req_accept;
+    end
+  end
+
+  assign step_low = stepped_reg ? row_low_next_reg : row_low_reg;
+  assign step_carry = stepped_reg ? row_carry_next_reg : row_carry_reg;
+  assign row_addr = {
+    step_carry ? first_high_next_reg : first_addr_reg[`ASG_ADDR_W-1:OFFSET_W], step_low
+  };
+
   always @(posedge clk) begin
     if (!rst_n || job_clear || job_start) begin
       first_pending_reg <= 1'b0;
@@ -277,7 +311,7 @@ module asg_rcache_fill #(
   end
 
   assign m_req_valid = (req_state_reg == REQ_ROWS);
-  assign m_req_addr = first_pending_reg ? first_addr_reg : row_addr_reg;
+  assign m_req_addr = first_pending_reg ? first_addr_reg : row_addr;
   assign m_req_bytes = bytes_reg;
 
   // LANDING

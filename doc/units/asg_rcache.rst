@@ -334,11 +334,18 @@ and a landing pointer. The request side takes one fill at a time:
 3. It adds the two sums into the first row address, which has a register of
    its own.
 4. It issues one request per row. Row k of the fill goes out at the first row
-   address plus k STRIDE, where k STRIDE is counted up by its own adder at
-   each accepted request. The upper address bits take only the carry of that
-   sum, so they are picked from the first row address and its increment.
-   ADDR + 128c of step 1 is formed the same way, and o(c) STRIDE is 0 when b
-   is 0.
+   address plus k STRIDE, where k STRIDE and (k + 1) STRIDE are counted up at
+   each accepted request. The low 19 bits of the first row address plus each
+   of them, with the carry, are registered in every cycle. The upper address
+   bits take only that carry, so they are picked from the first row address
+   and its registered increment. ADDR + 128c of step 1 is formed the same
+   way, and o(c) STRIDE is 0 when b is 0.
+
+In the cycle after an accepted request the sum of k STRIDE still holds the
+row before, so the request address takes the sum of (k + 1) STRIDE, which was
+formed one cycle earlier. Otherwise it takes the sum of k STRIDE. The request
+port therefore sees only multiplexers behind registers, and the second row
+can go out in the cycle after the first.
 
 The stages of steps 1 to 3 load in every cycle from the fill at the request
 pointer, whose key holds until its last row is accepted. Loading them without
@@ -617,10 +624,20 @@ A unit synthesis of the default build at the slow corner (1.08 V, 125 C) with
 the project constraints (``make synth-unit UNIT=asg_rcache``) gave 25,799
 cells including 4,155 flops and the eight SRAM macros of the four banks, and
 met the 96 MHz clock by the synthesis estimate with 0.148 ns to spare. With
-ideal clocks the worst path is the later row address of the fill stage
+ideal clocks the worst path was the later row address of the fill stage
 (-0.705 ns), followed by paths of the tap stage from the pixel format input
-(-0.684 ns). The streaming row address has 1.14 ns of slack and the first
-row address of a fill 1.46 ns. Before the address adders were split, the
+(-0.684 ns). The streaming row address had 1.14 ns of slack and the first
+row address of a fill 1.46 ns.
+
+With the later row sums registered as described under the fill stage, the
+same run gives 26,078 cells including 4,197 flops. The worst path between
+registers has 0.256 ns of slack (tap stage to the tags), and the fill stage
+has no path below 0.3 ns. The worst paths are now those of the tap stage from
+the pixel format input (-1.079 ns with ideal clocks), which did not change
+and moved with the mapping of the rest of the unit, and the synthesis
+estimate is -0.030 ns on a path from the mode input to the credit output.
+Both start at parameter inputs, which carry 4.17 ns of input delay in the
+unit run and come from registers in the engine. Before the address adders were split, the
 estimate was 0.051 ns and the ideal clock figures were -1.283 ns for the fill
 row address, -1.232 ns for the streaming ring count and -0.856 ns for the
 streaming row address, all from parameter inputs. No layout of the unit was
