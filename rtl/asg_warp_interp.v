@@ -54,6 +54,8 @@ module asg_warp_interp #(
   reg  [   X_W-1:0] x_reg;
   reg  [   H_W-1:0] y_reg;
   reg  [   X_W-1:0] width_last_reg;
+  reg  [   X_W-1:0] width_before_reg;  // the pixel before the last
+  reg               last_x_reg;
   reg  [   H_W-1:0] height_last_reg;
   wire [FRAC_W-1:0] fx;
   wire              last_x;
@@ -68,7 +70,7 @@ module asg_warp_interp #(
   assign width_high_unused = ^par_width[`ASG_WIDTH_W-1:X_W];
 
   assign fx = x_reg[FRAC_W-1:0];
-  assign last_x = (x_reg == width_last_reg);
+  assign last_x = last_x_reg;
   assign last_y = (y_reg == height_last_reg);
 
   // COLUMN WINDOW
@@ -106,13 +108,28 @@ module asg_warp_interp #(
   // last row are kept as registers.
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      run_reg         <= 1'b0;
-      width_last_reg  <= {X_W{1'b0}};
-      height_last_reg <= {H_W{1'b0}};
+      run_reg          <= 1'b0;
+      width_last_reg   <= {X_W{1'b0}};
+      width_before_reg <= {X_W{1'b0}};
+      height_last_reg  <= {H_W{1'b0}};
     end else if (job_start) begin
-      run_reg         <= 1'b1;
-      width_last_reg  <= par_width[X_W-1:0] - 1'b1;
-      height_last_reg <= par_height - 1'b1;
+      run_reg          <= 1'b1;
+      width_last_reg   <= par_width[X_W-1:0] - 1'b1;
+      width_before_reg <= par_width[X_W-1:0] - {{(X_W - 2) {1'b0}}, 2'd2};
+      height_last_reg  <= par_height - 1'b1;
+    end
+  end
+
+  // LAST PIXEL OF THE ROW
+  // The compare is made for the next pixel, so the column window sees the
+  // last pixel from a register.
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      last_x_reg <= 1'b1;
+    end else if (job_start) begin
+      last_x_reg <= (par_width[X_W-1:0] == {{(X_W - 1) {1'b0}}, 1'b1});
+    end else if (px_go) begin
+      last_x_reg <= last_x_reg ? (width_last_reg == {X_W{1'b0}}) : (x_reg == width_before_reg);
     end
   end
 

@@ -166,6 +166,11 @@ from the queue. At the end of a row the window is emptied and the next row's
 first two columns load in the next two cycles, which are the cycles of pixels
 0 and 1, so rows follow back to back.
 
+The window decides on the last pixel of a row from a register. With every
+issued pixel it compares x with W - 2, which is kept from ``job_start`` next
+to W - 1, so the flag is set for the pixel that follows. This keeps the
+11-bit compare off the load enables of the window and the step register.
+
 A pixel is issued when both output queues (four coordinates each) have room.
 Each stream pops its own queue, so the two streams can drift apart by up to
 four coordinates. With both streams ready, one coordinate per stream leaves
@@ -240,14 +245,22 @@ coordinate handshakes, the request length, the credit bound of 16 words, the
 ``rsp_last`` position, one RAM access per cycle, the column queue bound, the
 three-row ring bound, the ``eol`` and ``eof`` markers of both streams and
 their drift. A checker bound to ``asg_warp_interp`` compares the step register
-of every issued pixel with (V(i+1) - V(i)) fx.
+of every issued pixel with (V(i+1) - V(i)) fx, and the last pixel flag with
+the compare of x and W - 1 in every cycle.
 
 A unit synthesis of the default build at the slow corner (1.08 V, 125 C,
 ``make synth-unit UNIT=asg_warp``), with the project constraints and the two
-SRAM macros of the ring, gave 11,375 cells including 1,599 flops. It meets
+SRAM macros of the ring, gave 11,375 cells including 1,599 flops. It met
 the 96 MHz clock by the synthesis estimate with 0.131 ns to spare. With ideal
-clocks the worst path is the weighted upper node of the vertical step
-(-0.150 ns), and the coordinate queues have 4.3 ns of slack. Before the cuts
+clocks the worst path was the weighted upper node of the vertical step
+(-0.150 ns), and the coordinate queues had 4.3 ns of slack.
+
+With the last pixel of a row registered, the same run gives 11,456 cells
+including 1,610 flops, 0.196 ns by the estimate and 0.483 ns with ideal
+clocks, on the grid row count of the read side. The step and difference
+registers of the horizontal step have 0.536 ns and 0.657 ns (0.423 ns and
+0.319 ns before), and the weighted upper node 0.754 ns. That path was not
+changed and moved with the mapping of the rest of the unit. Before the cuts
 the estimate was 0.113 ns, and the ideal clock figures were -1.293 ns for
 the read position (from the height input), -1.242 ns for the coordinate
 queues and -1.053 ns for the row address. No layout of the unit was run.

@@ -190,7 +190,8 @@ bind asg_warp asg_warp_sva #(
 
 // Checker of the horizontal step: the accumulated step equals the product.
 module asg_warp_interp_sva #(
-    parameter int COL_W = 20
+    parameter int COL_W = 20,
+    parameter int X_W   = 11
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -199,7 +200,10 @@ module asg_warp_interp_sva #(
     input logic [            3:0] fx,
     input logic [4*(COL_W+4)-1:0] step_reg,
     input logic [    4*COL_W-1:0] left_col_reg,
-    input logic [    4*COL_W-1:0] right_col_reg
+    input logic [    4*COL_W-1:0] right_col_reg,
+    input logic                   last_x,
+    input logic [        X_W-1:0] x_reg,
+    input logic [        X_W-1:0] width_last_reg
 );
 
   localparam int SUM_W = COL_W + 4;
@@ -225,6 +229,13 @@ module asg_warp_interp_sva #(
   a_step_exact :
   assert property (px_go |-> step_exact(step_reg, left_col_reg, right_col_reg, fx));
 
+  // The last pixel of the row is kept as a register.
+  a_last_x :
+  assert property (last_x == (x_reg == width_last_reg));
+
 endmodule
 
-bind asg_warp_interp asg_warp_interp_sva #(.COL_W(COL_W)) u_sva (.*);
+bind asg_warp_interp asg_warp_interp_sva #(
+    .COL_W(COL_W),
+    .X_W  (X_W)
+) u_sva (.*);
