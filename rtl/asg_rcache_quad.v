@@ -38,6 +38,8 @@ module asg_rcache_quad #(
   localparam PIX_W = `ASG_PIX_W;
   localparam TAP_W = 4 + 3 + 4 + 3;
   localparam QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam QUEUE_PTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
+  localparam integer QUEUE_LAST = QUEUE_DEPTH - 1;
   localparam OUT_DEPTH = 8;
   localparam OUT_CNT_W = 4;
   localparam OUT_W = PIX_W + 3;
@@ -49,12 +51,14 @@ module asg_rcache_quad #(
   localparam [WEIGHT_W-1:0] WEIGHT_ONE = 16;
 
   // LOOKUP QUEUE
+  reg [ENTRY_W-1:0] queue_mem_reg[0:QUEUE_DEPTH-1];
+  reg [QUEUE_PTR_W-1:0] queue_wr_ptr_reg;
+  reg [QUEUE_PTR_W-1:0] queue_rd_ptr_reg;
+  reg [QUEUE_CNT_W-1:0] queue_count_reg;
   wire [ENTRY_W-1:0] head;
   wire queue_empty;
   wire queue_full;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [QUEUE_CNT_W-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire queue_push;
   wire [3:0] head_fx;
   wire [3:0] head_fy;
   wire head_poison;
@@ -114,21 +118,41 @@ module asg_rcache_quad #(
   wire out_room;
 
   // LOOKUP QUEUE
-  asg_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (job_clear | job_start),
-      .push     (s_look_valid),
-      .push_data(s_look_data),
-      .pop      (issue),
-      .head_data(head),
-      .empty    (queue_empty),
-      .full     (queue_full),
-      .count    (queue_count)
-  );
+  // The free entry at the write pointer takes the data in every cycle, and the
+  // push only moves the pointer and the count. This keeps the tag compare,
+  // which decides the push, off the enables of the entries.
+  assign queue_push  = s_look_valid & ~queue_full;
+  assign queue_empty = (queue_count_reg == {QUEUE_CNT_W{1'b0}});
+  assign queue_full  = (queue_count_reg == QUEUE_DEPTH[QUEUE_CNT_W-1:0]);
+  assign head        = queue_mem_reg[queue_rd_ptr_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear || job_start) begin
+      queue_wr_ptr_reg <= {QUEUE_PTR_W{1'b0}};
+      queue_rd_ptr_reg <= {QUEUE_PTR_W{1'b0}};
+      queue_count_reg  <= {QUEUE_CNT_W{1'b0}};
+    end else begin
+      if (queue_push) begin
+        queue_wr_ptr_reg <= (queue_wr_ptr_reg == QUEUE_LAST[QUEUE_PTR_W-1:0]) ? {QUEUE_PTR_W{1'b0}}
+                                                                              : queue_wr_ptr_reg + 1'b1;
+      end
+      if (issue) begin
+        queue_rd_ptr_reg <= (queue_rd_ptr_reg == QUEUE_LAST[QUEUE_PTR_W-1:0]) ? {QUEUE_PTR_W{1'b0}}
+                                                                              : queue_rd_ptr_reg + 1'b1;
+      end
+      if (queue_push && !issue) begin
+        queue_count_reg <= queue_count_reg + 1'b1;
+      end else if (issue && !queue_push) begin
+        queue_count_reg <= queue_count_reg - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!queue_full) begin
+      queue_mem_reg[queue_wr_ptr_reg] <= s_look_data;
+    end
+  end
 
   assign s_look_ready = ~queue_full;
   assign {head_fx, head_fy, head_poison, head_eol, head_eof, head_taps} = head;

@@ -389,6 +389,12 @@ them one-hot. The fill address products have a cycle of their own, the tap
 selects of the data stage are registered one-hot, and the bilinear sum is
 split over two cycles.
 
+The push that ends this loop reaches only the pointer and the count of the
+lookup queue. The free entry at the write pointer takes the lookup result in
+every cycle, whether it is pushed or not, so the 32 entries are loaded with
+no enable from the tag compare. An entry is never written while the queue is
+full, because then the write pointer holds the head.
+
 Job control
 -----------
 

@@ -410,3 +410,16 @@ bind asg_rcache_fill asg_rcache_fill_sva #(
     .BAND_W(BAND_W)
 ) u_sva (.*);
 bind asg_rcache_quad asg_rcache_quad_sva u_sva (.*);
+bind asg_rcache_quad asg_fifo_sva #(
+    .DEPTH  (QUEUE_DEPTH),
+    .COUNT_W(QUEUE_CNT_W)
+) u_queue_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clear(job_clear | job_start),
+    .push (s_look_valid),
+    .pop  (issue),
+    .empty(queue_empty),
+    .full (queue_full),
+    .count(queue_count_reg)
+);
