@@ -73,6 +73,7 @@ module asg_rcache_fill #(
   reg  [         BAND_PRODUCT_W-1:0] band_low_reg;  // b STRIDE[7:0]
   reg  [         BAND_PRODUCT_W-1:0] band_high_reg;  // b STRIDE[15:8]
   reg  [              STAGGER_W-1:0] stagger_stride_reg;  // o STRIDE
+  reg                                band_zero_reg;
   reg  [            `ASG_ADDR_W-1:0] low_sum_reg;
   reg  [            `ASG_ADDR_W-1:0] high_sum_reg;
   reg  [            `ASG_ADDR_W-1:0] first_addr_reg;
@@ -169,7 +170,8 @@ module asg_rcache_fill #(
   // because b and o come straight from the key and can be multiplied at
   // setup. Then ADDR + 128 c + 8 b STRIDE[7:0] and 2048 b STRIDE[15:8] - o
   // STRIDE are added, and the two sums in the next cycle. A band that starts
-  // above the image has b = 0 and y = 0, so its o STRIDE is taken as 0. The
+  // above the image has b = 0 and y = 0, so its o STRIDE is dropped from the
+  // second sum, which keeps the band compare off the multiplier. The
   // first row is requested from its own register. Row k after it is the
   // first row plus k STRIDE, where k STRIDE is counted up by its own adder.
   // The address and stride are kept from job_start, after which the
@@ -263,13 +265,14 @@ module asg_rcache_fill #(
     addr_high_next_reg <= addr_reg[`ASG_ADDR_W-1:STRIP_LOW_W] + 1'b1;
     band_low_reg <= setup_band * stride_reg[HALF_STRIDE_W-1:0];
     band_high_reg <= setup_band * stride_reg[`ASG_STRIDE_W-1:HALF_STRIDE_W];
-    stagger_stride_reg <= (setup_band == {BAND_W{1'b0}}) ? {STAGGER_W{1'b0}}
-                                                         : stagger[2:0] * stride_reg;
+    stagger_stride_reg <= stagger[2:0] * stride_reg;
+    band_zero_reg <= (setup_band == {BAND_W{1'b0}});
     low_sum_reg <= strip_addr_reg
                    + ({{(`ASG_ADDR_W - BAND_PRODUCT_W) {1'b0}}, band_low_reg} << BAND_ROWS_LOG);
     high_sum_reg <= ({{(`ASG_ADDR_W - BAND_PRODUCT_W) {1'b0}}, band_high_reg}
                      << (BAND_ROWS_LOG + HALF_STRIDE_W))
-                    - {{(`ASG_ADDR_W - STAGGER_W) {1'b0}}, stagger_stride_reg};
+                    - {{(`ASG_ADDR_W - STAGGER_W) {1'b0}},
+                       band_zero_reg ? {STAGGER_W{1'b0}} : stagger_stride_reg};
     first_addr_reg <= low_sum_reg + high_sum_reg;
   end
 

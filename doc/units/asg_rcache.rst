@@ -328,9 +328,11 @@ and a landing pointer. The request side takes one fill at a time:
    band that starts above the image and 0 otherwise. In the same cycle it
    forms ADDR + 128c and the products b STRIDE[7:0], b STRIDE[15:8] and o(c)
    STRIDE, taken from the key with no arithmetic in front of the
-   multipliers. The first row is y = 8b - o(c), and o(c) STRIDE is taken as 0
-   for a band that starts above the image, whose b is 0.
-2. It adds ADDR + 128c + 8b STRIDE[7:0] and 2048b STRIDE[15:8] - o(c) STRIDE.
+   multipliers. The first row is y = 8b - o(c), except for a band that
+   starts above the image, which has b = 0 and y = 0. A flag for b = 0 is
+   registered beside the products.
+2. It adds ADDR + 128c + 8b STRIDE[7:0] and 2048b STRIDE[15:8] - o(c) STRIDE,
+   where o(c) STRIDE is taken as 0 when the flag is set.
 3. It adds the two sums into the first row address, which has a register of
    its own.
 4. It issues one request per row. Row k of the fill goes out at the first row
@@ -339,7 +341,7 @@ and a landing pointer. The request side takes one fill at a time:
    of them, with the carry, are registered in every cycle. The upper address
    bits take only that carry, so they are picked from the first row address
    and its registered increment. ADDR + 128c of step 1 is formed the same
-   way, and o(c) STRIDE is 0 when b is 0.
+   way.
 
 In the cycle after an accepted request the sum of k STRIDE still holds the
 row before, so the request address takes the sum of (k + 1) STRIDE, which was
@@ -633,18 +635,22 @@ met the 96 MHz clock by the synthesis estimate with 0.148 ns to spare. With
 ideal clocks the worst path was the later row address of the fill stage
 (-0.705 ns), followed by paths of the tap stage from the pixel format input
 (-0.684 ns). The streaming row address had 1.14 ns of slack and the first
-row address of a fill 1.46 ns.
-
-With the later row sums registered as described under the fill stage, the
-same run gives 26,078 cells including 4,197 flops. The worst path between
-registers has 0.256 ns of slack (tap stage to the tags), and the fill stage
-has no path below 0.3 ns. The worst paths are now those of the tap stage from
-the pixel format input (-1.079 ns with ideal clocks), which did not change
-and moved with the mapping of the rest of the unit, and the synthesis
-estimate is -0.030 ns on a path from the mode input to the credit output.
-Both start at parameter inputs, which carry 4.17 ns of input delay in the
-unit run and come from registers in the engine. Before the address adders were split, the
+row address of a fill 1.46 ns. Before the address adders were split, the
 estimate was 0.051 ns and the ideal clock figures were -1.283 ns for the fill
 row address, -1.232 ns for the streaming ring count and -0.856 ns for the
-streaming row address, all from parameter inputs. No layout of the unit was
+streaming row address, all from parameter inputs.
+
+With the later row sums registered, the lookup queue entries loaded without
+the push and the band flag taken out of the stagger product, as described
+above, the same run gives 25,990 cells including 4,198 flops and 0.033 ns by
+the estimate, on a path from the mode input to the pixel output. With ideal
+clocks the fill row address is gone from the worst paths, the lookup queue
+count has 1.03 ns of slack (0.96 ns before) and the stagger product 1.34 ns
+(0.77 ns before). The worst paths are those of the tap stage from the pixel
+format input (-1.264 ns), followed by the product b STRIDE[15:8] of the fill
+(-0.310 ns, 1.35 ns before) and the tag key update from the tap set
+(0.103 ns, 1.56 ns before). These three were not changed and moved with the
+mapping of the rest of the unit, by more than a nanosecond between runs of
+the intermediate steps. The parameter inputs carry 4.17 ns of input delay in
+the unit run and come from registers in the engine. No layout of the unit was
 run.
