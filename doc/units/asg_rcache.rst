@@ -652,5 +652,15 @@ format input (-1.264 ns), followed by the product b STRIDE[15:8] of the fill
 (0.103 ns, 1.56 ns before). These three were not changed and moved with the
 mapping of the rest of the unit, by more than a nanosecond between runs of
 the intermediate steps. The parameter inputs carry 4.17 ns of input delay in
-the unit run and come from registers in the engine. No layout of the unit was
+the unit run and come from registers in the engine.
+
+In one whole-engine run at the default build (``make synth``, whose ideal
+clock figures vary by about 1 ns between runs), no endpoint of the fill stage
+was among the 1,000 worst, which reach -0.99 ns. Before these changes the fill
+row address was at -2.54 ns and the first row address at -2.03 ns. The worst
+paths of the unit are now those of the lookup loop from the tap set: the
+reference flags of the tags at -2.10 ns, the tag keys at -1.91 ns, the lookup
+queue count at -1.74 ns and its entries at -1.63 ns, where the run before
+gave -2.09, -2.32, -2.64 and -2.62 ns. The tap registers now show the same
+loop through the ready of the tap stage (-1.88 ns). No layout of the unit was
 run.

@@ -263,4 +263,10 @@ registers of the horizontal step have 0.536 ns and 0.657 ns (0.423 ns and
 changed and moved with the mapping of the rest of the unit. Before the cuts
 the estimate was 0.113 ns, and the ideal clock figures were -1.293 ns for
 the read position (from the height input), -1.242 ns for the coordinate
-queues and -1.053 ns for the row address. No layout of the unit was run.
+queues and -1.053 ns for the row address.
+
+In one whole-engine run at the default build (``make synth``, whose ideal
+clock figures vary by about 1 ns between runs), the horizontal step reached
+-1.40 ns for the difference and -1.06 ns for the step register, against
+-1.92 ns and -1.90 ns from x in the run before, and now start at the column
+queue. The weighted upper node gave -1.13 ns. No layout of the unit was run.
