@@ -328,17 +328,26 @@ and a landing pointer. The request side takes one fill at a time:
    band that starts above the image and 0 otherwise. In the same cycle it
    forms ADDR + 128c and the products b STRIDE[7:0], b STRIDE[15:8] and o(c)
    STRIDE, taken from the key with no arithmetic in front of the
-   multipliers. The first row is y = 8b - o(c), and o(c) STRIDE is taken as 0
-   for a band that starts above the image, whose b is 0.
-2. It adds ADDR + 128c + 8b STRIDE[7:0] and 2048b STRIDE[15:8] - o(c) STRIDE.
+   multipliers. The first row is y = 8b - o(c), except for a band that
+   starts above the image, which has b = 0 and y = 0. A flag for b = 0 is
+   registered beside the products.
+2. It adds ADDR + 128c + 8b STRIDE[7:0] and 2048b STRIDE[15:8] - o(c) STRIDE,
+   where o(c) STRIDE is taken as 0 when the flag is set.
 3. It adds the two sums into the first row address, which has a register of
    its own.
 4. It issues one request per row. Row k of the fill goes out at the first row
-   address plus k STRIDE, where k STRIDE is counted up by its own adder at
-   each accepted request. The upper address bits take only the carry of that
-   sum, so they are picked from the first row address and its increment.
-   ADDR + 128c of step 1 is formed the same way, and o(c) STRIDE is 0 when b
-   is 0.
+   address plus k STRIDE, where k STRIDE and (k + 1) STRIDE are counted up at
+   each accepted request. The low 19 bits of the first row address plus each
+   of them, with the carry, are registered in every cycle. The upper address
+   bits take only that carry, so they are picked from the first row address
+   and its registered increment. ADDR + 128c of step 1 is formed the same
+   way.
+
+In the cycle after an accepted request the sum of k STRIDE still holds the
+row before, so the request address takes the sum of (k + 1) STRIDE, which was
+formed one cycle earlier. Otherwise it takes the sum of k STRIDE. The request
+port therefore sees only multiplexers behind registers, and the second row
+can go out in the cycle after the first.
 
 The stages of steps 1 to 3 load in every cycle from the fill at the request
 pointer, whose key holds until its last row is accepted. Loading them without
@@ -381,6 +390,12 @@ the state alone, next to the compare, and the hit of each way selects among
 them one-hot. The fill address products have a cycle of their own, the tap
 selects of the data stage are registered one-hot, and the bilinear sum is
 split over two cycles.
+
+The push that ends this loop reaches only the pointer and the count of the
+lookup queue. The free entry at the write pointer takes the lookup result in
+every cycle, whether it is pushed or not, so the 32 entries are loaded with
+no enable from the tag compare. An entry is never written while the queue is
+full, because then the write pointer holds the head.
 
 Job control
 -----------
@@ -617,11 +632,35 @@ A unit synthesis of the default build at the slow corner (1.08 V, 125 C) with
 the project constraints (``make synth-unit UNIT=asg_rcache``) gave 25,799
 cells including 4,155 flops and the eight SRAM macros of the four banks, and
 met the 96 MHz clock by the synthesis estimate with 0.148 ns to spare. With
-ideal clocks the worst path is the later row address of the fill stage
+ideal clocks the worst path was the later row address of the fill stage
 (-0.705 ns), followed by paths of the tap stage from the pixel format input
-(-0.684 ns). The streaming row address has 1.14 ns of slack and the first
+(-0.684 ns). The streaming row address had 1.14 ns of slack and the first
 row address of a fill 1.46 ns. Before the address adders were split, the
 estimate was 0.051 ns and the ideal clock figures were -1.283 ns for the fill
 row address, -1.232 ns for the streaming ring count and -0.856 ns for the
-streaming row address, all from parameter inputs. No layout of the unit was
+streaming row address, all from parameter inputs.
+
+With the later row sums registered, the lookup queue entries loaded without
+the push and the band flag taken out of the stagger product, as described
+above, the same run gives 25,990 cells including 4,198 flops and 0.033 ns by
+the estimate, on a path from the mode input to the pixel output. With ideal
+clocks the fill row address is gone from the worst paths, the lookup queue
+count has 1.03 ns of slack (0.96 ns before) and the stagger product 1.34 ns
+(0.77 ns before). The worst paths are those of the tap stage from the pixel
+format input (-1.264 ns), followed by the product b STRIDE[15:8] of the fill
+(-0.310 ns, 1.35 ns before) and the tag key update from the tap set
+(0.103 ns, 1.56 ns before). These three were not changed and moved with the
+mapping of the rest of the unit, by more than a nanosecond between runs of
+the intermediate steps. The parameter inputs carry 4.17 ns of input delay in
+the unit run and come from registers in the engine.
+
+In one whole-engine run at the default build (``make synth``, whose ideal
+clock figures vary by about 1 ns between runs), no endpoint of the fill stage
+was among the 1,000 worst, which reach -0.99 ns. Before these changes the fill
+row address was at -2.54 ns and the first row address at -2.03 ns. The worst
+paths of the unit are now those of the lookup loop from the tap set: the
+reference flags of the tags at -2.10 ns, the tag keys at -1.91 ns, the lookup
+queue count at -1.74 ns and its entries at -1.63 ns, where the run before
+gave -2.09, -2.32, -2.64 and -2.62 ns. The tap registers now show the same
+loop through the ready of the tap stage (-1.88 ns). No layout of the unit was
 run.
