@@ -23,6 +23,7 @@ DEFAULT = "w1024_d128_l16"
 RANDOM_LATENCY = [("latency", 40, 200), ("reorder", 1)]
 STRESS = [("latency", 40, 200), ("reorder", 2), ("ready_low", 30), ("gap", 20)]
 THROUGHPUT = [("latency", 100, 100), ("reorder", 1), ("ready_low", 25), ("gap", 25)]
+SLOW_THROUGHPUT = [("latency", 200, 200), ("reorder", 1), ("ready_low", 25), ("gap", 25)]
 IDLE_GAP = 200  # cycles with the queue empty, for the idle checker
 
 FIELD_MASKS = {
@@ -270,6 +271,84 @@ def gen_reset(test, build, rng):
     case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
     case.cmd("check_output")
     case.cmd("check_idle")
+    return case
+
+
+def gen_reset_rectify(test, build, rng):
+    """Reset halfway through a rectified job, with strip fills, grid reads and writes in flight.
+
+    The first access after reset is an IRQ_ENABLE write in the first cycle, and the
+    rectified job that follows must be exact with its own fills and tag 0.
+    """
+    case = C.Case(test.test_id, build)
+    first = C.make_job(rng, build, 333, 24, 64, rectify=1, grid="radial", base=0x1000_0000)
+    second = C.make_job(rng, build, 200, 16, 32, rectify=1, pix12=1, grid="radial",
+                        base=0x3000_0000)
+    for job in (first, second):
+        C.add_job(case, job)
+        C.compute(case, job)
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[first])
+    case.reads_file("reads_first.txt", [], partial=[first])
+    for line in RANDOM_LATENCY + [("ready_low", 20), ("gap", 20)]:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, first.params)
+    case.cmd("submit")
+    halfway = C.ideal_cycles(first.params, build) // 2
+    case.comment("reset at cycle %d of the job, about half its ideal length" % halfway)
+    case.cmd("reset_at", "c", halfway, 5)
+    case.cmd("wait_reset", 2_000_000)
+
+    case.comment("interrupt enable written in the first cycle after reset, then the next job")
+    case.write(C.IRQ_ENABLE, 0x1F)
+    case.read(C.IRQ_ENABLE, 0x1F)
+    engine = M.Engine(build)
+    next_job(case, engine, build, second)
+    case.read(C.SUBMIT_TAG, 0x100)
+    return case
+
+
+def gen_reset_abort(test, build, rng):
+    """Reset while an abort drains its bursts, then a read in the first cycle.
+
+    The abort fires with four reads outstanding at 150 to 200 cycles of latency, so
+    the drain outlasts the refused SUBMIT. The reset ends the abort, so no record
+    or ABORT_DONE of the first job may be seen.
+    """
+    case = C.Case(test.test_id, build)
+    first = C.make_job(rng, build, 333, 24, 64, base=0x1000_0000)
+    second = C.make_job(rng, build, 100, 12, 32, base=0x2000_0000)
+    for job in (first, second):
+        C.add_job(case, job)
+    C.compute(case, second)
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[first])
+    case.reads_file("reads_first.txt", [], partial=[first])
+    for line in [("latency", 150, 200), ("reorder", 1)]:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, first.params)
+    case.cmd("submit")
+    case.cmd("abort_at", "r", 4, 30)
+    case.cmd("wait_status", 0x2, 0x2, 2_000_000)
+    case.read(C.STATUS, 0x3, 0x7)
+    case.comment("SUBMIT while the abort drains is refused")
+    case.cmd("submit")
+    case.read(C.REFUSE, 1 << 3, 0x1F)
+    case.read(C.SUBMIT_TAG, 0x000)
+    case.read(C.STATUS, 0x3, 0x7)
+    case.cmd("reset", 4)
+    case.read(C.STATUS, 0)
+    case.read(C.IRQ_STATUS, 0)
+    case.read(C.COMPLETION, 0)
+    case.read(C.CNT_ABORTED, 0)
+    case.cmd("check_idle")
+
+    case.comment("the next job is exact and gets tag 0")
+    case.write(C.IRQ_ENABLE, 0x1F)
+    engine = M.Engine(build)
+    next_job(case, engine, build, second)
     return case
 
 
@@ -609,6 +688,30 @@ def gen_thrash(test, build, rng, w, h, d, ratio=4, **extra):
         raise AssertionError("the warp does not thrash: %d fills for %d strips" %
                              (misses, strips))
     case.lines.insert(0, "# %d strip fills for the %d strips of both images" % (misses, strips))
+    return case
+
+
+def gen_odd_strides(test, build, rng, w=320, h=24, d=32, strides=(333, 336)):
+    """Strip rows at odd and even strides that span 17 beats and cross 4 KiB.
+
+    The generator checks that both cameras have strip rows split at 16 beats
+    and at a 4 KiB boundary, so the case cannot lose what it is for.
+    """
+    job = C.make_job(rng, build, w, h, d, rectify=1, grid="radial", odd=False)
+    job.params = C.replace(job.params, left_stride=strides[0], right_stride=strides[1],
+                           left_addr=0x1400_0000 + int(rng.integers(0, 0x1000)),
+                           right_addr=0x1500_0000 + int(rng.integers(0, 0x1000)))
+    case = C.single_job_case(test.test_id, build, job, memory=RANDOM_LATENCY)
+    runs = M.rcache.camera_runs(job.params, job.result.coords)
+    for camera, run in enumerate(runs):
+        split = [M.rcache.bursts(a, n) for a, n in run.requests]
+        long_rows = sum(1 for b in split if len(b) > 1 and sum(n for _, n in b) > 16)
+        page = sum(1 for a, n in run.requests if a >> 12 != (a + n - 1) >> 12)
+        if not long_rows or not page:
+            raise AssertionError("camera %d: %d strip rows over 16 beats, %d across 4 KiB" %
+                                 (camera, long_rows, page))
+        case.lines.insert(0, "# camera %d, stride %d: %d strip rows over 16 beats, %d across 4 KiB"
+                          % (camera, strides[camera], long_rows, page))
     return case
 
 
@@ -998,6 +1101,10 @@ TESTS = [
             "w512_d128_l32", ["bypass", "sweep"], seed=36),
 
     Test("TOP-RST-01", ["REQ-RST-01", "REQ-RST-02"], gen_reset, tags=["reset"]),
+    Test("TOP-RST-02", ["REQ-RST-02", "REQ-FUN-05"], gen_reset_rectify, tags=["reset", "rectify"],
+         seed=26),
+    Test("TOP-RST-03", ["REQ-RST-02", "REQ-JOB-03"], gen_reset_abort, tags=["reset", "abort"],
+         seed=27),
 
     _bypass("TOP-PRF-01", 640, 480, 128, ["REQ-PERF-01"], tags=["bypass", "perf", "long"],
             seed=41, memory=THROUGHPUT, perf=8.5, odd=False, scene="terrain_640_8"),
@@ -1023,7 +1130,12 @@ TESTS = [
             seed=48, memory=THROUGHPUT, perf=0.0, odd=False, rectify=1, pix12=1,
             grid="radial"),
 
-    # features that land later
+    # grid rows under long latency: a stall per band of 16 rows would show at width 64
+    _bypass("TOP-PRF-09", 64, 240, 32, ["REQ-PERF-02", "REQ-FUN-05"], tags=["rectify", "perf"],
+            seed=49, memory=SLOW_THROUGHPUT, perf=2.3, odd=False, rectify=1, grid="radial"),
+    _bypass("TOP-PRF-10", 1024, 48, 32, ["REQ-PERF-02", "REQ-FUN-05"], tags=["rectify", "perf"],
+            seed=50, memory=SLOW_THROUGHPUT, perf=2.3, odd=False, rectify=1),
+
     _bypass("TOP-WIN-01", 97, 12, 32, ["REQ-FUN-04"], tags=["window"], seed=51, window=3),
     _bypass("TOP-WIN-02", 333, 10, 64, ["REQ-FUN-04"], tags=["window"], seed=52, window=5),
     _bypass("TOP-WIN-03", 64, 16, 128, ["REQ-FUN-04"], tags=["window"], seed=53, window=5,
@@ -1039,6 +1151,8 @@ TESTS = [
     Test("TOP-RCT-06", ["REQ-FUN-05", "REQ-FUN-03", "REQ-MEM-04"], gen_thrash,
          tags=["rectify"], seed=66,
          args=dict(w=256, h=40, d=32, pix12=1, grid="zigzag", window=5)),
+    Test("TOP-RCT-09", ["REQ-FUN-05", "REQ-MEM-01"], gen_odd_strides, tags=["rectify"],
+         seed=69),
     Test("TOP-RCT-07", ["REQ-FUN-05", "REQ-JOB-02", "REQ-MEM-04"], gen_late_prefetch,
          tags=["rectify"], seed=67),
     Test("TOP-RCT-08", ["REQ-FUN-05", "REQ-ERR-03"], gen_late_halt,
