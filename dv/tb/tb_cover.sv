@@ -227,6 +227,14 @@ module tb_cover #(
     job: coverpoint running {bins running = {1};}
   endgroup
 
+  covergroup cg_reset_state with function sample (
+      bit rectified,
+      bit aborting
+  );
+    rectified_job: coverpoint rectified {bins running = {1};}
+    abort_drain: coverpoint aborting {bins draining = {1};}
+  endgroup
+
   // REGISTER READS
   covergroup cg_status with function sample (logic [31:0] value);
     queued: coverpoint value[`ASG_STATUS_QUEUE_MSB:`ASG_STATUS_QUEUE_LSB] {
@@ -304,6 +312,7 @@ module tb_cover #(
   cg_command    command_cover = new;
   cg_abort      abort_cover = new;
   cg_reset      reset_cover = new;
+  cg_reset_state reset_state_cover = new;
   cg_status     status_cover = new;
   cg_refusal    refusal_cover = new;
   cg_completion completion_cover = new;
@@ -349,7 +358,19 @@ module tb_cover #(
   wire w_take = m_axi_wvalid && m_axi_wready;
   wire apb_done = s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pslverr;
 
-  always @(negedge rst_n) reset_cover.sample(reads_out, writes_out, job_active);
+  // an abort of a running job, until the job ends
+  bit abort_pending = 0;
+  always @(posedge clk) begin
+    if (!rst_n || !job_active) abort_pending <= 1'b0;
+    else if (apb_done && s_apb_pwrite && s_apb_paddr == `ASG_REG_CMD && s_apb_pstrb[0] &&
+             s_apb_pwdata[`ASG_CMD_ABORT])
+      abort_pending <= 1'b1;
+  end
+
+  always @(negedge rst_n) begin
+    reset_cover.sample(reads_out, writes_out, job_active);
+    reset_state_cover.sample(job_active && par_rectify, abort_pending);
+  end
 
   // AXI SAMPLING
   always @(posedge clk) begin

@@ -1130,10 +1130,11 @@ TESTS = [
             seed=48, memory=THROUGHPUT, perf=0.0, odd=False, rectify=1, pix12=1,
             grid="radial"),
 
-    # grid rows under long latency: a stall per band of 16 rows would show at width 64
-    _bypass("TOP-PRF-09", 64, 240, 32, ["REQ-PERF-02", "REQ-FUN-05"], tags=["rectify", "perf"],
+    # rectified throughput under 200-cycle latency, against the requirements' limit at
+    # D = 32; a stall per band of grid rows would show at width 64
+    _bypass("TOP-PRF-09", 64, 240, 32, ["REQ-FUN-05", "REQ-MEM-04"], tags=["rectify", "perf"],
             seed=49, memory=SLOW_THROUGHPUT, perf=2.3, odd=False, rectify=1, grid="radial"),
-    _bypass("TOP-PRF-10", 1024, 48, 32, ["REQ-PERF-02", "REQ-FUN-05"], tags=["rectify", "perf"],
+    _bypass("TOP-PRF-10", 1024, 48, 32, ["REQ-FUN-05", "REQ-MEM-04"], tags=["rectify", "perf"],
             seed=50, memory=SLOW_THROUGHPUT, perf=2.3, odd=False, rectify=1),
 
     _bypass("TOP-WIN-01", 97, 12, 32, ["REQ-FUN-04"], tags=["window"], seed=51, window=3),
