@@ -275,7 +275,7 @@ def gen_reset(test, build, rng):
 
 
 def gen_reset_rectify(test, build, rng):
-    """Reset halfway through a rectified job, with strip fills, grid reads and writes in flight.
+    """Reset halfway through a rectified job, with strip fills and grid reads in flight.
 
     The first access after reset is an IRQ_ENABLE write in the first cycle, and the
     rectified job that follows must be exact with its own fills and tag 0.
@@ -956,6 +956,86 @@ def gen_secded(test, build, rng, ram="path", flips=1, row=None, window=1, pix12=
     return case
 
 
+
+def instance_flips(ram, build, params, rng):
+    """(site, flip, data bits) of one word near the middle row in every RAM of a class."""
+    w, h = params.width, params.height
+    middle = h // 2
+    names = {1: "upleft", 2: "up", 3: "upright"}
+    out = []
+    for camera, side in enumerate("lr"):
+        if ram == "cache":
+            words = -(-(2 * w if params.pix12 else w) // 8)
+            for bank in range(R.CACHE_BANKS):
+                start = middle * words + int(rng.integers(0, words - R.CACHE_BANKS))
+                n = start + (bank - start) % R.CACHE_BANKS
+                out.append(("cache_%s%d" % (side, bank), R.stream_flip(camera, n), 64))
+        elif ram == "pixline":
+            for row in range(middle - 3, middle + 3):
+                line = row % R.CENSUS_LINES
+                word = int(rng.integers(0, w // R.CENSUS_LANES))
+                flip = R.Flip(R.CLASS_PIXLINE, (camera, line), word, row // R.CENSUS_LINES + 1, 0)
+                out.append(("pix_%s%d" % (side, line), flip, 4 * 13))
+        elif ram == "desc":
+            for row in range(middle - 2, middle + 2):
+                line = row % R.COST_LINES
+                flip = R.Flip(R.CLASS_DESC, (camera, line), int(rng.integers(0, w)),
+                              row // R.COST_LINES + 1, 0)
+                out.append(("desc_%s%d" % (side, line), flip, 111 if camera == 0 else 63))
+    if ram == "path":
+        max_g = build.max_disp // build.lanes
+        for path in (1, 2, 3):
+            for bank in (0, 1):
+                column = 2 * int(rng.integers(1, (w - 2) // 2)) + bank
+                group = int(rng.integers(0, params.ndisp // build.lanes))
+                flip = R.Flip(R.CLASS_PATH, (path, bank), (column >> 1) * max_g + group,
+                              middle, 0)
+                out.append(("path_%s%d" % (names[path], bank), flip, 8 * build.lanes))
+    return out
+
+
+def gen_secded_every(test, build, rng, ram="path", flips=1):
+    """One flip in a word of every RAM of a class, all armed before SUBMIT.
+
+    Each flip must be read at least once in the model, so no RAM of the class
+    goes unchecked, and the counters sum over the RAMs.
+    """
+    w = int(rng.integers(64, 101))
+    h = int(rng.integers(12, 17))
+    job = C.make_job(rng, build, w, h, 32, base=0x1000_0000)
+    scratch = C.Case(test.test_id, build)
+    C.add_job(scratch, job)
+    armed = []
+    lines = []
+    for site, flip, data_bits in instance_flips(ram, build, job.params, rng):
+        bits = sorted(int(b) for b in rng.choice(secded_code_width(data_bits), flips,
+                                                 replace=False))
+        flip.mask = R.bit_mask(bits)
+        corr, uncorr = R.counts(R.inject([flip], job.params, build, scratch.mem))
+        if sum(corr) + sum(uncorr) == 0:
+            raise AssertionError("%s word %x is never read" % (site, flip.address))
+        armed.append(flip)
+        lines.append("flip %s %x %x %s" % (site, flip.address, flip.writes,
+                                           " ".join("%x" % b for b in bits)))
+    job.inject = R.inject(armed, job.params, build, scratch.mem)
+    corr, uncorr = R.counts(job.inject)
+
+    clean = M.run_job(job.params, scratch.mem.copy(), build, write=False)
+    damaged = M.run_job(job.params, scratch.mem.copy(), build, inject=job.inject, write=False)
+    if flips == 1:
+        assert sum(corr) >= len(armed) and not any(uncorr), (corr, uncorr)
+        assert np.array_equal(damaged.disp, clean.disp)
+        assert np.array_equal(damaged.conf, clean.conf)
+    else:
+        assert sum(uncorr) >= len(armed) and not any(corr), (corr, uncorr)
+        assert damaged.memerr_bit.any(), "the flips leave no flag"
+
+    case = C.single_job_case(test.test_id, build, job, memory=RANDOM_LATENCY)
+    at = case.lines.index("submit")
+    case.lines[at:at] = ["# %d RAMs of class %s: corr %s uncorr %s, %d flagged pixels" %
+                         (len(armed), ram, corr, uncorr, int(damaged.memerr_bit.sum()))] + lines
+    return case
+
 # ACCURACY
 
 def gen_accuracy(test, build, rng, scene="terrain_320_8", limits=None, window=5):
@@ -1226,6 +1306,12 @@ TESTS = [
     Test("TOP-ECC-19", ["REQ-ECC-01", "REQ-FUN-05"], gen_secded, tags=["secded", "rectify"],
          seed=139, args=dict(ram="cache", flips=1, rectify=1, pix12=1, grid="zigzag",
                              size=(256, 40), rewritten=True)),
+] + [
+    # one flip in every RAM of the classes that have more than one
+    Test("TOP-ECC-%02d" % (20 + 2 * k + flips - 1), ["REQ-ECC-0%d" % flips], gen_secded_every,
+         tags=["secded", "negative"], seed=150 + 2 * k + flips, args=dict(ram=ram, flips=flips))
+    for k, ram in enumerate(("cache", "pixline", "desc", "path")) for flips in (1, 2)
+] + [
     # the netlist run and the power cases, which also run on the RTL
     _bypass("TOP-GLS-01", 64, 8, 32, ["REQ-NET-01"], LAYOUT, ["netlist", "long"], seed=140),
     Test("TOP-PWR-01", ["REQ-PWR-01"], gen_power_job, POWER, ["power", "long"], seed=141,
