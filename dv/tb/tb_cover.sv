@@ -229,10 +229,12 @@ module tb_cover #(
 
   covergroup cg_reset_state with function sample (
       bit rectified,
-      bit aborting
+      bit aborting,
+      bit both_full
   );
     rectified_job: coverpoint rectified {bins running = {1};}
     abort_drain: coverpoint aborting {bins draining = {1};}
+    both_at_limit: coverpoint both_full {bins limit = {1};}
   endgroup
 
   // REGISTER READS
@@ -369,7 +371,8 @@ module tb_cover #(
 
   always @(negedge rst_n) begin
     reset_cover.sample(reads_out, writes_out, job_active);
-    reset_state_cover.sample(job_active && par_rectify, abort_pending);
+    reset_state_cover.sample(job_active && par_rectify, abort_pending,
+                             reads_out == OUTSTANDING && writes_out == OUTSTANDING);
   end
 
   // AXI SAMPLING

@@ -352,6 +352,42 @@ def gen_reset_abort(test, build, rng):
     return case
 
 
+def gen_reset_writes(test, build, rng):
+    """Reset with reads and writes outstanding up to the limit, then a read in the first cycle.
+
+    The memory latency is raised to 4,000 cycles while the job writes, as in
+    TOP-ABT-06, so that both kinds of burst fill up before the reset.
+    """
+    case = C.Case(test.test_id, build)
+    first = C.make_job(rng, build, 1024, 32, 32, pix12=1, base=0x1000_0000)
+    second = C.make_job(rng, build, 200, 12, 32, base=0x3000_0000)
+    for job in (first, second):
+        C.add_job(case, job)
+    C.compute(case, second)
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[first])
+    case.reads_file("reads_first.txt", [], partial=[first])
+    for line in STRESS:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, first.params)
+    case.cmd("submit")
+    case.cmd("wait", 20000)
+    case.cmd("latency", 4000, 4000)
+    case.cmd("wait", 3000)
+    case.cmd("reset", 4)
+    case.cmd(*STRESS[0])
+    case.read(C.STATUS, 0)
+    case.read(C.IRQ_STATUS, 0)
+    case.read(C.COMPLETION, 0)
+    case.cmd("check_idle")
+
+    case.comment("the next job is exact and gets tag 0")
+    case.write(C.IRQ_ENABLE, 0x1F)
+    engine = M.Engine(build)
+    next_job(case, engine, build, second)
+    return case
+
 # QUEUE, SHADOWING AND ABORT
 
 def gen_queue(test, build, rng):
@@ -1185,6 +1221,7 @@ TESTS = [
          seed=26),
     Test("TOP-RST-03", ["REQ-RST-02", "REQ-JOB-03"], gen_reset_abort, tags=["reset", "abort"],
          seed=27),
+    Test("TOP-RST-04", ["REQ-RST-02", "REQ-MEM-02"], gen_reset_writes, tags=["reset"], seed=28),
 
     _bypass("TOP-PRF-01", 640, 480, 128, ["REQ-PERF-01"], tags=["bypass", "perf", "long"],
             seed=41, memory=THROUGHPUT, perf=8.5, odd=False, scene="terrain_640_8"),
