@@ -6,11 +6,21 @@ They worked concrete cases through the plan and reported only faults they
 could show. A second reading of the plan and the requirements added the cases
 marked R2. Each row gives the failing case, its severity, the fix or the
 reason for none, and the test or run that covers it. Test IDs are those of the
-verification plan, and a unit testbench is named by its top module.
+verification plan, a unit testbench is named by its top module, a proof by
+its harness and task as ``make formal`` lists it, and a bound assertion by its
+checker and label.
+
+The "Covered by" column was checked against the tree as it stands. We ran
+every top-level test of the default set (``python3 dv/run_tests.py -j 2``, 84
+tests with the five added for this table, of which TOP-PRF-09 fails and is
+listed as a known issue) and every unit testbench on both seeds
+(``python3 dv/run_units.py -j 2``, 22 runs). Runs that we only name, and did
+not repeat for this table, are marked "not rerun". Their last results are in
+the verification plan (Status) and in the synthesis and layout notes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 40 8 30 24
+   :widths: 8 36 8 26 32
 
    * - ID
      - Failing case
@@ -23,8 +33,13 @@ verification plan, and a unit testbench is named by its top module.
      - high
      - Every unit enable is forced on while rst_n is low and in the job_clear
        cycle.
-     - asg_pwr_sva, TOP-RST-01. The netlist run from X is planned with make
-       pnr and has not been run.
+     - asg_pwr_sva. TOP-RST-01 (reset in mid-traffic, APB read and SUBMIT in
+       the first cycle after reset), TOP-RST-02 (reset in a rectified job,
+       IRQ_ENABLE write in the first cycle), TOP-RST-03 (reset in an abort
+       drain, STATUS read in the first cycle), and the known-control-output
+       check of tb_top in every test. TOP-GLS-01 under ``make netlist-test``
+       (netlist started from unknown values, passed by the synthesis notes,
+       Netlist runs; not rerun).
    * - DR-02
      - Seven unread records, a running job and four queued jobs, then an
        abort that needs five records with one free entry.
@@ -32,14 +47,19 @@ verification plan, and a unit testbench is named by its top module.
      - A completion entry is reserved at acceptance, and SUBMIT is refused
        while records, running and queued jobs fill eight entries or an abort
        is in progress.
-     - tb_asg_regs, the model's Engine tests, TOP-ABT-02
+     - TOP-QUE-02 (COMPL_FULL, then ABORT, eight records in order),
+       TOP-RST-03 (SUBMIT refused with ABORTING during the drain),
+       tb_asg_regs (seven records and an abort, SUBMIT while aborting), the
+       model's Engine tests, regs_jobs:prove and regs_jobs:order in
+       ``make formal`` (not rerun)
    * - DR-03
      - Proof build of width 16, 8 disparities and 4 lanes refuses every job,
        so ordering proofs pass vacuously.
      - high
      - MIN_WIDTH = min(64, MAX_WIDTH) and MIN_DISP = min(32, MAX_DISP).
-     - make lint and make elab at the proof build, the formal job cover in
-       dv/formal
+     - TOP-BLD-05 (a 16x8 job at D = 8 on the proof build), regs_jobs:cover
+       (a job completes and its record is read, reached in step 23), the proof
+       build in ``make elab``
    * - DR-04
      - Path-row banks by pixel parity collide at odd widths when the row turns
        and the parity shifts by W.
@@ -47,69 +67,79 @@ verification plan, and a unit testbench is named by its top module.
      - Reads run two or three pixels ahead so that a path's read and write
        fall in opposite banks, and a row of odd width ends with an empty
        pixel slot.
-     - TOP-BYP-02, TOP-BYP-03, TOP-BYP-06, TOP-BYP-08 (widths 65 and 333),
-       the bank assertion in asg_sgm_sva and asg_ram_1p_sva
+     - TOP-BYP-02, 03, 06 and 08 (widths 65 and 333 at D = 32 and 128),
+       TOP-PIX-01 and TOP-WIN-02 (333 at D = 64), with
+       asg_sgm_rpath_sva a_bank0_one and a_bank1_one (no read and write of one
+       parity bank in a cycle) bound in every top-level and tb_asg_sgm run
    * - DR-05
      - Two grid rows leave the next row nowhere to land, and the front end
        stalls every 16 rows.
      - medium
      - Three grid rows as a ring, the next fetched while a band is produced.
-     - tb_asg_warp throughput check at 100 and 200-cycle latency. The top
-       level rectified runs wait for the cache mode.
+     - tb_asg_warp (no coordinate bubble at 200-cycle latency, widths 64 and
+       1024). TOP-PRF-09 and 10 (rectified, D = 32, fixed 200-cycle latency
+       with 25% back-pressure, limit 2.3 cycles per pixel): width 1024 passes
+       at 2.194, width 64 fails at 2.627 and is a known issue (see below).
+       TOP-PRF-03 to 07 under ``make test-long`` (not rerun).
    * - DR-06
      - A strip row at stride 333 spans 17 beats, and at stride 336 it crosses
        4 KiB.
      - medium
      - A request is split at 16 beats and at 4 KiB, and clients count words.
-     - tb_asg_rd (unaligned requests across 4 KiB). TOP-RCT-02 to 07,
-       TOP-ABT-04 and TOP-ECC-17 to 19 check every strip-fill burst against
-       the model, with unaligned strip rows and rows across 4 KiB.
+     - TOP-RCT-09 (strides 333 and 336, the generator requires strip rows of
+       17 beats and across 4 KiB in both cameras), tb_asg_rd (unaligned
+       requests across 4 KiB). TOP-RCT-02, 05, TOP-ABT-04 and TOP-ECC-17 also
+       have odd strides with strip rows across 4 KiB. Every rectified test
+       checks its strip-fill bursts against the model.
    * - DR-07
      - At 640x480, 12-bit, D = 32, all strips of a band are first touched in
        one output row and the job needs about 2.4 cycles per pixel.
      - high
      - Staggered strip bands and prefetch of the strip below, reproduced by
        the model.
-     - TOP-PRF-03 to 07: 2.018 to 2.025 cycles per pixel at D = 32 and
-       8.023 to 8.025 at D = 128
+     - TOP-PRF-03 to 07 under ``make test-long`` (not rerun): 2.018 to 2.025
+       cycles per pixel at D = 32 and 8.023 to 8.025 at D = 128
    * - DR-08
      - At 1024 pixels and 12 bits one band fills the whole cache and a radial
        warp thrashes.
      - medium
      - No change, the cache size is fixed by the requirements. The figure is
-       to be measured and listed as a known limit.
-     - TOP-PRF-08 (1024x480, D = 32): 7.818 cycles per pixel, each strip
-       filled about 11 times
+       measured and listed as a known limit.
+     - TOP-PRF-08 under ``make test-long`` (1024x480, D = 32, not rerun):
+       7.818 cycles per pixel, each strip filled about 11 times
    * - DR-09
      - Macro clock-to-output plus SECDED decode does not fit one cycle at the
        slow corner.
      - medium
      - The wrapper registers the macro output and decodes in the next cycle,
        so every read takes two cycles.
-     - tb_asg_ram (latency and hold), unit synthesis runs at the slow corner
+     - tb_asg_ram (latency and hold), asg_ram_1p_sva a_rvalid_after_read.
+       ``make synth`` and ``make pnr`` at the slow corner (not rerun)
    * - DR-10
      - The horizontal path at G = 2 needs about 12.5 ns for one group in one
        cycle.
      - medium
      - The Q reduction runs one group ahead of the Lr update and every
        reduction tree is pipelined.
-     - Synthesis of asg_sgm at the slow corner (make synth-unit), tb_asg_sgm
-       throughput at G = 2
+     - tb_asg_sgm (two groups and the deferred boundary lane), TOP-PRF-10
+       (D = 32). ``make synth-unit UNIT=asg_sgm`` and TOP-PRF-02, 05 under
+       ``make test-long`` (not rerun)
    * - DR-11
      - The layout build's asg_cost is about 58,000 cells, over the size for a
        single layout run.
      - medium
      - No change to the sizes. The layout config states how the block is
        split.
-     - make pnr, not run yet
+     - ``make pnr`` (not rerun): asg_cost is laid out in parts, with the cell
+       counts in the README
    * - R2-1
      - A prefetch read still outstanding when the last B returns is answered
        after the next job starts, on the same ARID.
      - high
      - A job ends only once no read burst is outstanding, through the same
        drain as an abort, and every job end pulses job_clear.
-     - TOP-QUE-01 and the bypass tests (no stray beat is allowed), asg_regs
-       FSM in tb_asg_regs
+     - TOP-RCT-07 (a prefetch held 1,500 cycles past the last B, then a
+       second job exact), TOP-QUE-01, tb_asg_regs
    * - R2-2
      - A stray BID or a short read burst makes the drain wait for a response
        that never comes, so the job never ends.
@@ -117,7 +147,8 @@ verification plan, and a unit testbench is named by its top module.
      - The drain is bounded by 4096 cycles without a response, after which
        the engine records every job, acknowledges the abort and halts until
        reset.
-     - tb_asg_regs, TOP-ERR-09 and TOP-ERR-10
+     - TOP-ERR-09, 10, TOP-RCT-08 (drain timeout after the last B),
+       tb_asg_regs
    * - R2-3
      - A double error in a right-camera word damages the descriptors that
        other left pixels match against, and those pixels go unflagged.
@@ -125,23 +156,68 @@ verification plan, and a unit testbench is named by its top module.
      - Every left pixel whose costs read a damaged right descriptor for an
        in-range candidate is flagged.
      - TOP-ECC-13 to 15 (double flips in right-camera cache, census line and
-       descriptor line words), tb_asg_cost
+       descriptor line words), TOP-ECC-18 (right camera, cache mode),
+       tb_asg_cost
    * - R2-4
      - The confidence valid bit is taken before the median and can contradict
        the disparity written.
      - medium
      - The valid bit is formed from the median output.
-     - tb_asg_post, the bypass tests (confidence plane bit-exact)
+     - tb_asg_post, and the confidence plane compared byte for byte in every
+       job test
    * - R2-5
      - At G = 2 the Q reduction of group 0 needs a lane of group 1 of the
        previous pixel that is still being computed.
      - high
      - The boundary lane enters the reduction one cycle later, together with
        group 1 (see the asg_sgm note).
-     - tb_asg_sgm at D = 2 LANES, TOP-BYP-01 to TOP-BYP-04 (D = 32)
+     - tb_asg_sgm at D = 2 LANES, TOP-BYP-01 to 04 (D = 32), sgm_bound left0
+       to left6 in ``make formal`` (not rerun)
    * - R2-6
      - A grid for H = 2048 needs a node at y = 2048, which signed 12.4 cannot
        hold.
      - medium
      - Heights above 2033 are refused.
-     - TOP-REF-01 (H = 2034 refused), the model validation tests (2033 accepted)
+     - TOP-REF-01 to 03 (H = 2034 refused), the model validation tests (2033
+       accepted)
+
+Open findings
+-------------
+
+TOP-PRF-09 fails. A rectified 64x240 job at D = 32 with the radial grid,
+under a fixed 200-cycle read latency and 25% back-pressure, takes 2.627
+cycles per pixel against the limit of 2.3 (ideal 2). We ran the same job
+shape to locate the loss:
+
+.. list-table::
+   :header-rows: 1
+
+   * - 64x240, D = 32
+     - Memory
+     - Cycles per pixel
+   * - bypass
+     - 200 cycles, 25% back-pressure
+     - 2.060
+   * - rectified, identity grid
+     - 200 cycles, 25% back-pressure
+     - 2.537
+   * - rectified, radial grid
+     - 200 cycles, 25% back-pressure
+     - 2.627
+   * - rectified, radial grid
+     - 200 cycles, no back-pressure
+     - 2.584
+   * - rectified, radial grid
+     - 100 cycles, 25% back-pressure
+     - 2.208
+   * - rectified, identity grid
+     - 100 cycles, no back-pressure
+     - 2.070
+
+A 64x48 job under the same memory takes 3.007, so the loss is about 34
+cycles per output row in steady state rather than a start-up cost. The warp
+unit alone shows no bubble at 200 cycles (tb_asg_warp), so we expect the
+strip fills of asg_rcache to be issued too late when an output row lasts
+only 128 cycles. The requirements set no figure at this size and latency,
+so the 2.3 limit is taken from their figure at D = 32. Width 1024 under the
+same memory passes (TOP-PRF-10, 2.194).

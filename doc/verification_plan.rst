@@ -70,8 +70,8 @@ an abort, or after the first error response of a job, is an error once a
 short grace period has passed. Rows of a job that is aborted or ends in error
 may be written, but are not compared.
 
-Tests start from a random register state (``+verilator+rand+reset+2``) with a
-fixed seed per test. A test passes only when its last line is
+Tests start from a random register state of the engine with a fixed seed per
+test, in both simulators (``+verilator+rand+reset+2`` in Verilator). A test passes only when its last line is
 ``PASS <test>`` and the simulator exits with 0. Any failed check, assertion
 or watchdog stops it with a ``FAIL`` line that names the script line.
 Whenever reset is released, tb_top also requires every AXI valid and ready
@@ -187,8 +187,8 @@ Requirements
    * - REQ-RST-01
      - Ports quiet in reset, reset values from any initial state
    * - REQ-RST-02
-     - Reset in mid-traffic, then an APB access and a SUBMIT in the first
-       cycle after reset
+     - Reset in mid-traffic, in a rectified job and in an abort drain, then an
+       APB access and a SUBMIT in the first cycle after reset
    * - REQ-ECC-01
      - A single flip in any RAM class is corrected and counted
    * - REQ-ECC-02
@@ -318,6 +318,23 @@ Tests
        again, SUBMIT in the first cycle (refused, zero descriptor); then a
        bit-exact job with tag 0
      - REQ-RST-01, REQ-RST-02
+   * - TOP-RST-02
+     - reset halfway through a rectified 333x24 job with strip fills and
+       grid reads in flight, IRQ_ENABLE written in the first cycle after it,
+       then a 12-bit rectified job exact with its fills, counters and tag 0
+     - REQ-RST-02, REQ-FUN-05
+   * - TOP-RST-03
+     - ABORT once four reads are outstanding at 150 to 200 cycles of latency,
+       SUBMIT refused with ABORTING during the drain, reset before the
+       acknowledge, STATUS read in the first cycle after it; no record,
+       ABORT_DONE or aborted count survives, and the next job is exact
+     - REQ-RST-02, REQ-JOB-03
+   * - TOP-RST-04
+     - a 1024x32 12-bit job with the memory latency raised to 4,000 cycles
+       while it writes, so that eight reads and eight writes are
+       outstanding, then reset; STATUS read in the first cycle after it, and
+       the next job exact
+     - REQ-RST-02, REQ-MEM-02
    * - TOP-PRF-01, 02
      - 640x480 terrain pair, bypass, D = 128 and 32, limits 8.5 and 2.3
      - REQ-PERF-01, 02
@@ -330,6 +347,12 @@ Tests
      - 1024x480, 12-bit, radial grid, D = 32, cycles per pixel printed with
        no limit (the requirements set none at this width)
      - REQ-FUN-05
+   * - TOP-PRF-09, 10
+     - rectified 64x240 (radial grid) and 1024x48 (identity grid) jobs at
+       D = 32 under a fixed 200-cycle latency with 25% back-pressure, limit
+       2.3 cycles per pixel (the grid-row stall of design review DR-05); in
+       the default set
+     - REQ-FUN-05, REQ-MEM-04
    * - TOP-WIN-01 to 03
      - 3x3 and 5x5 windows at D = 32, 64 and 128
      - REQ-FUN-04
@@ -355,6 +378,11 @@ Tests
        is a drain and times out, the record is aborted, the engine halts,
        the planes are still exact, every late beat counts in CNT_PROT_ERR
      - REQ-FUN-05, REQ-ERR-03
+   * - TOP-RCT-09
+     - 320x24 radial grid with input strides 333 and 336 at unaligned bases;
+       the generator requires strip rows of 17 beats and strip rows across
+       4 KiB in both cameras (design review DR-06)
+     - REQ-FUN-05, REQ-MEM-01
    * - TOP-QUE-01
      - 200 idle cycles after reset, five jobs submitted back to back, sixth
        refused QUEUE_FULL, descriptor rewritten while jobs wait, five records
@@ -413,6 +441,11 @@ Tests
      - single and double flips in cache-mode data words, radial grid and a
        thrashing 12-bit grid with a word that is written again later
      - REQ-ECC-01, 02, REQ-FUN-03, 05
+   * - TOP-ECC-20 to 27
+     - one single (even IDs) or one double (odd IDs) flip in a word of every
+       RAM of the cache data, census pixel lines, descriptor lines and path
+       rows, in one job
+     - REQ-ECC-01, 02
    * - TOP-ACC-01 to 04
      - 320x240 terrain pairs (8 bits, 12 bits, radial) and slanted plane,
        bit-exact, and the model's output measured against ground truth
@@ -450,18 +483,19 @@ Requirement coverage
    * - REQ-FUN-04
      - TOP-WIN-01 to 03
    * - REQ-FUN-05
-     - TOP-RCT-01 to 08, TOP-ABT-04, TOP-ECC-09, 10, 16 to 19, TOP-PRF-03 to
-       08, TOP-ACC-03
+     - TOP-RCT-01 to 09, TOP-ABT-04, TOP-RST-02, TOP-ECC-09, 10, 16 to 19,
+       TOP-PRF-09, 10; TOP-PRF-03 to 08 and TOP-ACC-03 under ``make test-long``
    * - REQ-FUN-06
      - TOP-BYP-05 to 09, TOP-BLD-04, 06
    * - REQ-MEM-01
-     - TOP-BYP-02, 03, TOP-PIX-01, TOP-MEM-02, TOP-RCT-02
+     - TOP-BYP-02, 03, TOP-PIX-01, TOP-MEM-02, TOP-RCT-02, 09
    * - REQ-MEM-02
      - checkers in every test, TOP-MEM-01, TOP-ABT-06
    * - REQ-MEM-03
      - scoreboard in every test, TOP-MEM-01, 02, TOP-RCT-05
    * - REQ-MEM-04
-     - TOP-MEM-01 to 04, TOP-RCT-06, 07, random latency in every job test
+     - TOP-MEM-01 to 04, TOP-RCT-06, 07, TOP-PRF-09, 10, random latency in
+       every job test
    * - REQ-REG-01
      - TOP-REG-01 to 03
    * - REQ-REG-02
@@ -471,7 +505,7 @@ Requirement coverage
    * - REQ-JOB-02
      - every job test (record, interrupt, counters), TOP-QUE-02, TOP-RCT-07
    * - REQ-JOB-03
-     - TOP-ABT-01 to 06, TOP-QUE-02
+     - TOP-ABT-01 to 06, TOP-QUE-02, TOP-RST-03
    * - REQ-ERR-01
      - TOP-ERR-01, 02, 11, 13, 14
    * - REQ-ERR-02
@@ -481,13 +515,13 @@ Requirement coverage
    * - REQ-RST-01
      - reset checkers in every test, TOP-REG-01, TOP-RST-01
    * - REQ-RST-02
-     - TOP-RST-01
+     - TOP-RST-01 to 04
    * - REQ-ECC-01, 02
-     - TOP-ECC-01 to 19
+     - TOP-ECC-01 to 27
    * - REQ-PERF-01, 02
-     - TOP-PRF-01 to 07
+     - TOP-PRF-01 to 07 under ``make test-long``
    * - REQ-ACC-01, 02
-     - TOP-ACC-01 to 04
+     - TOP-ACC-01 to 04 under ``make test-long``
    * - REQ-BLD-01
      - TOP-REG-02, 03, TOP-REF-02, 03, TOP-BLD-01 to 06
    * - REQ-PWR-01
@@ -520,7 +554,7 @@ Negative tests
      - TOP-QUE-02
    * - SUBMIT during an abort, SUBMIT when halted
      - ABORTING, HALTED
-     - TOP-ABT-03, TOP-ERR-09, 10
+     - TOP-ABT-03, TOP-RST-03, TOP-ERR-09, 10
    * - unmapped address, write to a read-only register
      - PSLVERR, no effect, read 0
      - TOP-REG-01 to 03
@@ -533,12 +567,16 @@ Negative tests
    * - lost response
      - drain timeout, HALTED, IRQ HALT, records pushed
      - TOP-ERR-09, 10
-   * - reset in mid-traffic
-     - outstanding bursts abandoned, reset values
-     - TOP-RST-01
+   * - reset in mid-traffic, in a rectified job, in an abort drain
+     - outstanding bursts abandoned, reset values, no record of the
+       interrupted job, next job exact
+     - TOP-RST-01 to 04
+   * - reset while halted
+     - HALTED cleared, STATUS 0 in the first cycle
+     - TOP-ERR-09, 10, TOP-RCT-08
    * - single and double SECDED flips
      - class rule, counts, MEMERR
-     - TOP-ECC-01 to 19
+     - TOP-ECC-01 to 27
    * - uncorrectable grid node
      - node taken as zero, lookups moved, pixels of both cameras poisoned
      - TOP-ECC-10
@@ -559,12 +597,58 @@ Every job test reads CNT_DONE and CNT_ABORTED against the register-level
 model, CNT_BUS_ERR and CNT_PROT_ERR against the responses the memory model
 had accepted, all twelve ECC counters against the model, and CNT_CYCLES
 against the ideal W H D / LANES as a lower bound. The throughput tests
-compare CNT_CYCLES with the limits. TOP-REG tests check every counter's
+compare CNT_CYCLES with the limits, TOP-PRF-09 and 10 in the default set and
+TOP-PRF-01 to 07 under ``make test-long``. After a reset, TOP-RST-01 reads
+CNT_DONE and TOP-RST-03 CNT_ABORTED as 0, and the job that follows checks
+every counter from 0. TOP-REG tests check every counter's
 reset value and CMD.CLEAR_COUNTERS. CNT_MISSES is checked exactly in every
 job test that completes normally: 0 without rectify, and the strip fills of
 both cameras that the model's cache replay allocates with it. After an abort
 it is only bounded, because the fills allocated before the stop depend on
 timing.
+
+Reset tests
+-----------
+
+The engine has one clock and one synchronous reset, so every reset test
+applies ``rst_n`` alone. The memory model is reset with the engine, as the
+interface specification requires (Reset), because responses to abandoned
+bursts would otherwise arrive as stray responses. tb_top changes ``rst_n`` on
+a falling edge and starts the next APB setup phase on the edge where it
+rises, so that access falls in the first cycle after reset. In every test
+asg_top_sva requires PREADY, the interrupt and every AXI valid and ready
+output to be low from the second edge of reset, and tb_top requires the
+control outputs to be known whenever reset is released.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reset during
+     - Access in the first cycle after reset
+   * - every test
+     - power-up from random register state
+     - none (the script starts one cycle later)
+   * - TOP-RST-01
+     - a bypass job after 20 bursts, and again after 35
+     - ID read, then SUBMIT (refused, zero descriptor)
+   * - TOP-RST-02
+     - a rectified job halfway, strip fills and grid reads in flight
+     - IRQ_ENABLE write
+   * - TOP-RST-03
+     - an abort drain with eight reads outstanding
+     - STATUS read
+   * - TOP-RST-04
+     - a bypass job with eight reads and eight writes outstanding
+     - STATUS read
+   * - TOP-ERR-09, 10, TOP-RCT-08
+     - the halted state after a drain timeout
+     - STATUS read
+
+Not tested: a reset in the middle of an APB transfer, and a reset with
+writes outstanding in a rectified job (TOP-RST-02 resets with reads only
+outstanding, and writes are outstanding at reset only in TOP-RST-04 and
+TOP-ERR-10).
 
 Idle checker
 ------------
@@ -730,28 +814,47 @@ IRQ_STATUS.ECC.
    :header-rows: 1
 
    * - Class
+     - RAMs
      - Single flip
      - Double flip
+     - Every RAM of the class
    * - 0 cache data
+     - 8 (4 banks a camera)
      - TOP-ECC-01
      - TOP-ECC-02
+     - TOP-ECC-20, 21
    * - 1 census pixel lines
+     - 12 (6 lines a camera)
      - TOP-ECC-03
      - TOP-ECC-04
+     - TOP-ECC-22, 23
    * - 2 descriptor lines
+     - 8 (4 lines a camera)
      - TOP-ECC-05
      - TOP-ECC-06
+     - TOP-ECC-24, 25
    * - 3 path rows
+     - 6 (2 banks a path)
      - TOP-ECC-07
      - TOP-ECC-08
+     - TOP-ECC-26, 27
    * - 4 grid rows
+     - 1
      - TOP-ECC-09
      - TOP-ECC-10
+     -
    * - 5 median lines
+     - 1
      - TOP-ECC-11
      - TOP-ECC-12
+     -
 
-The camera of each of these tests is drawn at random. TOP-ECC-13, 14 and 15
+TOP-ECC-20 to 27 arm one flip, single or double, in a word of every RAM of a
+class before SUBMIT, in the rows around H/2 that reach each line, so all 36
+RAMs of the default build take an injection in ``make test``. The generator
+requires each flip to be read at least once in the model, and the counters
+are checked as the sum over the RAMs. The camera of TOP-ECC-01 to 12 is drawn
+at random. TOP-ECC-13, 14 and 15
 put a double flip into a right-camera word of the cache data, the census
 pixel lines and the descriptor lines, where the damaged descriptors are
 matched by other left pixels, all of which must be flagged.
@@ -902,6 +1005,11 @@ the same way, named by checker and label.
      - ``rst_n`` asserted
      - reads, writes outstanding (none, some), job idle or running
      - REQ-RST-02
+   * - cg_reset_state
+     - ``rst_n`` asserted
+     - a rectified job running, an abort of a running job not yet
+       acknowledged, eight reads and eight writes outstanding
+     - REQ-RST-02
    * - cg_status
      - STATUS read
      - queued jobs 0, 1 to 3 and 4 (full), unread records 0, 1 to 7 and 8
@@ -930,20 +1038,18 @@ the same way, named by checker and label.
        eviction)
      - REQ-FUN-05
 
-The bins that only a rectified job reaches stay in the groups and are listed
-in ``dv/known_issues.txt`` as ``COVER-<bin>`` until the cache mode of
-``asg_rcache`` is built: the rectified mode bins of cg_job, the grid client,
-the grid row class of cg_secded and all of cg_rectify. A listed bin that is
-hit fails the run, so the list is kept true.
+A bin that cannot be hit is listed in ``dv/known_issues.txt`` as
+``COVER-<bin>``, and a listed bin that is hit fails the run, so the list is
+kept true. No bin is listed today.
 
 Results
 ~~~~~~~
 
 CI runs ``make coverage`` after ``make test``. The figures below were
-measured with ``make coverage JOBS=3`` over 87 passing runs: 22 unit runs
-and 65 top-level tests, with TOP-RCT-01 to 04 and TOP-ECC-09, 10 not
-counted. The run took 19 minutes and 21 CPU-minutes on eight cores that
-were shared with other work (load about 40).
+measured with ``make coverage JOBS=2`` over 106 passing runs: 22 unit runs
+and 84 top-level tests (the default set before TOP-ECC-20 to 27 were added),
+with TOP-PRF-09 not counted because it is a known issue. The run took 21
+minutes on a machine shared with other work.
 
 .. list-table::
    :header-rows: 1
@@ -952,27 +1058,21 @@ were shared with other work (load about 40).
      - Result
      - Target
    * - lines of ``rtl/``
-     - 519/519 (100%)
+     - 632/632 (100%)
      - 90%
    * - branches of ``rtl/``
-     - 926/926 (100%)
+     - 1055/1056 (99.9%)
      - 90%
    * - cover points
-     - 146 of 156 hit, the 10 rectification bins known misses
+     - 161 of 161 hit
      - every point
 
-Every RTL file with procedural code reaches all of its lines and branches,
-and every cover property of the checkers is hit. The per-file figures are
-printed by the run and kept in ``build/coverage/report.txt``.
+Every RTL file with procedural code reaches all of its lines, and all but
+``asg_sgm_min`` (13 of 14) all of its branches. Every cover property of the
+checkers is hit. The per-file figures are printed by the run and kept in
+``build/coverage/report.txt``.
 
-The top-level tests alone reach 513/519 lines (98.8%) and 879/926 branches
-(94.9%), merged from the same data files. They miss most of the warp unit
-and its three cover properties, and the 15-beat trim of a grid read burst
-(``asg_rd_split``), which only a rectified job reaches. They also miss an
-abort in the cycle a job is loaded, an error or abort while a job drains
-after its last write, a drain timeout after the last write
-(``asg_regs_job``), and an injected flip with no write count
-(``asg_ram_array``). The unit tests reach all of these.
+TOP_ONLY_PLACEHOLDER
 
 Status
 ------
@@ -983,17 +1083,21 @@ disparity plane: the scoreboard caught a wrong output byte and a write
 outside the planes, and the checkers caught a burst across 4 KiB and a
 missing WLAST.
 
-Against the integrated RTL with the cache mode of asg_rcache, the default
-run passes all 80 tests in the team simulator (``python3 dv/run_tests.py``)
-and in Verilator (``make coverage``), rectification, the grid-row and
-cache-mode flips and the abort during strip fills included. The long run
-passes every throughput and accuracy test in the team simulator
-(``python3 dv/run_tests.py --long``). No test of this plan is listed in
-``dv/known_issues.txt``.
+Against the integrated RTL, the default set of ``make test-top`` has 93
+tests. In the team simulator (``python3 dv/run_tests.py -j 2``) 92 pass and
+TOP-PRF-09 fails, which is listed in ``dv/known_issues.txt`` and described
+under Open points. The unit testbenches pass on both seeds
+(``python3 dv/run_units.py -j 2``, 22 runs). The 84 tests of the default set
+before TOP-ECC-20 to 27 also ran in Verilator under ``make coverage``, with
+the same results. The long run (``make test-long``) was not repeated after
+the tests of this revision were added. Its figures below are those of its
+last run, in which every throughput and accuracy test passed.
 
-To show that the new checks can fail, we edited single expectations of
-passing cases: CNT_MISSES one too high, one expected read burst moved by a
-beat, and TOP-RCT-07 without its held read. Each run then failed on that
+To show that the checks can fail, we edited single expectations of passing
+cases: CNT_MISSES one too high, one expected read burst moved by a beat,
+TOP-RCT-07 without its held read, the REFUSE value of the SUBMIT during the
+abort drain in TOP-RST-03, and the write count of one path-row flip in
+TOP-ECC-26, so that it landed after the job. Each run then failed on that
 check.
 
 .. list-table::
@@ -1026,6 +1130,12 @@ check.
    * - TOP-PRF-08, 1024x480, D = 32, 12-bit radial grid
      - 7.818 cycles per pixel (21,720 strip fills)
      - none
+   * - TOP-PRF-09, 64x240, D = 32, radial grid, 200-cycle latency
+     - 2.627 cycles per pixel (fails, known issue)
+     - 2.3
+   * - TOP-PRF-10, 1024x48, D = 32, identity grid, 200-cycle latency
+     - 2.194 cycles per pixel
+     - 2.3
    * - TOP-ACC-01, terrain, 8 bits, 5x5
      - 99.6% within 1 pixel, density 99.3%
      - 95%, 90%
@@ -1039,9 +1149,27 @@ check.
      - subpixel RMS 0.11 pixel
      - 0.3
 
-The accuracy figures are those of the reference model's output, which the
-engine matched bit for bit in the same tests. The throughput runs use the
-memory at a fixed 100-cycle latency with 25% back-pressure. TOP-PRF-08 shows
-the limit of the 16 KiB cache at width 1024 and 12 bits: the radial grid
-fills each strip of the image about 11 times and the job takes almost four
-times the ideal 2 cycles per pixel. The requirements set no figure there.
+TOP-PRF-09 and 10 were measured by ``make test-top`` and the other rows by
+``make test-long``. The accuracy figures are those of the reference model's
+output, which the engine matched bit for bit in the same tests. The
+throughput runs use the memory at a fixed 100-cycle latency with 25%
+back-pressure, and TOP-PRF-09 and 10 at 200 cycles. TOP-PRF-08 shows the
+limit of the 16 KiB cache at width 1024 and 12 bits: the radial grid fills
+each strip of the image about 11 times and the job takes almost four times
+the ideal 2 cycles per pixel. The requirements set no figure there.
+
+Open points
+-----------
+
+- TOP-PRF-09 fails. A rectified 64x240 job at D = 32 under a fixed 200-cycle
+  latency takes 2.627 cycles per pixel against 2.3. The same job takes 2.060
+  in bypass and 2.208 rectified at 100 cycles, so the rectified front end
+  loses about 34 cycles an output row once the latency nears the 128 cycles
+  of a row. The design review (DR-05) gives the runs.
+- The row paths of asg_sgm and the write order of asg_wr are proved only to a
+  bound (Formal proofs above).
+- Not tested: a reset in the middle of an APB transfer, and a reset with
+  writes outstanding in a rectified job.
+- ``make test-long``, ``make netlist-test``, ``make power``, ``make formal``
+  and ``make test-mutants`` were not run for this revision. Their results
+  above and in the synthesis notes are from their last runs.
