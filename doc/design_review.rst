@@ -36,7 +36,8 @@ the verification plan (Status) and in the synthesis and layout notes.
      - asg_pwr_sva. TOP-RST-01 (reset in mid-traffic, APB read and SUBMIT in
        the first cycle after reset), TOP-RST-02 (reset in a rectified job,
        IRQ_ENABLE write in the first cycle), TOP-RST-03 (reset in an abort
-       drain, STATUS read in the first cycle), and the known-control-output
+       drain, STATUS read in the first cycle), TOP-RST-04 (reset with eight
+       reads and eight writes outstanding), and the known-control-output
        check of tb_top in every test. TOP-GLS-01 under ``make netlist-test``
        (netlist started from unknown values, passed by the synthesis notes,
        Netlist runs; not rerun).
@@ -130,8 +131,9 @@ the verification plan (Status) and in the synthesis and layout notes.
      - medium
      - No change to the sizes. The layout config states how the block is
        split.
-     - ``make pnr`` (not rerun): asg_cost is laid out in parts, with the cell
-       counts in the README
+     - ``make pnr`` (not rerun): asg_cost is laid out whole at 8 disparities
+       and 2 lanes, and its window, sum and line parts alone, with the cell
+       counts of every run in the layout notes (Split)
    * - R2-1
      - A prefetch read still outstanding when the last B returns is answered
        after the next job starts, on the same ARID.

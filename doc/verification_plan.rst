@@ -688,28 +688,28 @@ simulator of ``make test-top`` these runs gave:
      - Gaps between jobs
    * - TOP-REG-01
      - 410
-     - 12,300
+     - 14,760
      - 0
      - 0
    * - TOP-QUE-01
      - 269
-     - 8,070
+     - 9,684
      - 1
      - 0
    * - TOP-ABT-01
      - 300
-     - 9,000
+     - 10,800
      - 1
      - 1
    * - TOP-ABT-02
      - 306
-     - 9,180
+     - 11,016
      - 1
      - 1
 
-All 30 RAM wrappers of the default build are checked in every idle cycle.
-Over the whole of ``make test-top`` the checker saw 59 idle gaps after reset
-and 13 between jobs, and it fired in none of the runs.
+All 36 RAM wrappers are checked in every idle cycle, in every build of the
+default set. Over the 94 tests of ``make test-top`` the checker saw 92 idle
+gaps after reset and 19 between jobs, and it fired in none of the runs.
 The deliberate test bugs D01 to D03 of ``dv/mutants/directed.tsv`` show that
 the checker fires on a RAM select and on a unit enable left on while idle.
 
@@ -880,13 +880,18 @@ SymbiYosys at the proof build (w16_d8_l4), where a job has width 16 and
 8 disparities. ``make formal`` runs every proof, four at a time, and prints
 one PASS or FAIL line per run. A failed, undecided or timed-out run fails
 the target, and CI runs it after the tests. The harnesses, the input rules
-and the results are in ``dv/formal/README.rst``, and every property is also
-a concurrent assertion in the unit's bound checker in ``dv/sva``.
+and the results are described in the formal proof notes (Formal proofs), and
+every property is also a concurrent assertion in the unit's bound checker in
+``dv/sva``.
 
 - Unbounded: the Lr range, the absence of wrap and the true minimum M' of the
   horizontal path (asg_sgm), the right disparity of the left-right check
-  (asg_select), and the job queue and completion records of asg_regs (one
-  record per accepted job, in acceptance order, read back in that order).
+  (asg_select), the job queue and completion records of asg_regs (one
+  record per accepted job, in acceptance order, read back in that order),
+  and its event counters.
+- Covers: a job of the proof build completes and its record is read back
+  (regs_jobs cover), so validation at the proof build accepts jobs and the
+  ordering proofs are not vacuous.
 - Still bounded, and listed in ``dv/known_issues.txt``: the same Lr and M'
   properties on the three row paths of asg_sgm (30 cycles, where 41 reach
   the first update from row 1), and the write order and pixel bytes of
@@ -1072,7 +1077,11 @@ Every RTL file with procedural code reaches all of its lines, and all but
 checkers is hit. The per-file figures are printed by the run and kept in
 ``build/coverage/report.txt``.
 
-TOP_ONLY_PLACEHOLDER
+The 84 top-level runs alone, merged from the same data files, reach 628/632
+lines (99.4%) and 1053/1056 branches (99.7%) and every cover point. They
+miss two lines of ``asg_rd_split``, two lines and a branch of
+``asg_regs_job`` and a branch of ``asg_ram_array``, which the unit tests
+reach, and the branch of ``asg_sgm_min`` that no run reaches.
 
 Status
 ------
