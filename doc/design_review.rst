@@ -71,7 +71,9 @@ the verification plan (Status) and in the synthesis and layout notes.
      - TOP-BYP-02, 03, 06 and 08 (widths 65 and 333 at D = 32 and 128),
        TOP-PIX-01 and TOP-WIN-02 (333 at D = 64), with
        asg_sgm_rpath_sva a_bank0_one and a_bank1_one (no read and write of one
-       parity bank in a cycle) bound in every top-level and tb_asg_sgm run
+       parity bank in a cycle) bound in every top-level and tb_asg_sgm run.
+       The cover group cg_path_banks shows the cycles in which a path reads
+       one bank and writes the other.
    * - DR-05
      - Two grid rows leave the next row nowhere to land, and the front end
        stalls every 16 rows.

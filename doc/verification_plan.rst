@@ -71,7 +71,8 @@ short grace period has passed. Rows of a job that is aborted or ends in error
 may be written, but are not compared.
 
 Tests start from a random register state of the engine with a fixed seed per
-test, in both simulators (``+verilator+rand+reset+2`` in Verilator). A test passes only when its last line is
+test, in both simulators (``+verilator+rand+reset+2`` in Verilator). A test
+passes only when its last line is
 ``PASS <test>`` and the simulator exits with 0. Any failed check, assertion
 or watchdog stops it with a ``FAIL`` line that names the script line.
 Whenever reset is released, tb_top also requires every AXI valid and ready
@@ -324,16 +325,17 @@ Tests
        then a 12-bit rectified job exact with its fills, counters and tag 0
      - REQ-RST-02, REQ-FUN-05
    * - TOP-RST-03
-     - ABORT once four reads are outstanding at 150 to 200 cycles of latency,
-       SUBMIT refused with ABORTING during the drain, reset before the
-       acknowledge, STATUS read in the first cycle after it; no record,
-       ABORT_DONE or aborted count survives, and the next job is exact
+     - ABORT once at least four reads are outstanding at 150 to 200 cycles
+       of latency, SUBMIT refused with ABORTING during the drain, and reset
+       before the acknowledge. STATUS is read in the first cycle after it, no
+       record, ABORT_DONE or aborted count survives, and the next job is
+       exact
      - REQ-RST-02, REQ-JOB-03
    * - TOP-RST-04
      - a 1024x32 12-bit job with the memory latency raised to 4,000 cycles
-       while it writes, so that eight reads and eight writes are
-       outstanding, then reset; STATUS read in the first cycle after it, and
-       the next job exact
+       while it writes, so that eight reads and eight writes are outstanding
+       at the reset, STATUS read in the first cycle after it, and the next
+       job exact
      - REQ-RST-02, REQ-MEM-02
    * - TOP-PRF-01, 02
      - 640x480 terrain pair, bypass, D = 128 and 32, limits 8.5 and 2.3
@@ -349,9 +351,9 @@ Tests
      - REQ-FUN-05
    * - TOP-PRF-09, 10
      - rectified 64x240 (radial grid) and 1024x48 (identity grid) jobs at
-       D = 32 under a fixed 200-cycle latency with 25% back-pressure, limit
-       2.3 cycles per pixel (the grid-row stall of design review DR-05); in
-       the default set
+       D = 32 under a fixed 200-cycle latency with 25% back-pressure, with
+       a limit of 2.3 cycles per pixel (the grid-row stall of design review
+       DR-05), in the default set
      - REQ-FUN-05, REQ-MEM-04
    * - TOP-WIN-01 to 03
      - 3x3 and 5x5 windows at D = 32, 64 and 128
@@ -379,9 +381,9 @@ Tests
        the planes are still exact, every late beat counts in CNT_PROT_ERR
      - REQ-FUN-05, REQ-ERR-03
    * - TOP-RCT-09
-     - 320x24 radial grid with input strides 333 and 336 at unaligned bases;
-       the generator requires strip rows of 17 beats and strip rows across
-       4 KiB in both cameras (design review DR-06)
+     - 320x24 radial grid with input strides 333 and 336 at unaligned bases.
+       The generator requires strip rows of 17 beats and strip rows across
+       4 KiB in both cameras (design review DR-06).
      - REQ-FUN-05, REQ-MEM-01
    * - TOP-QUE-01
      - 200 idle cycles after reset, five jobs submitted back to back, sixth
@@ -636,7 +638,7 @@ control outputs to be known whenever reset is released.
      - a rectified job halfway, strip fills and grid reads in flight
      - IRQ_ENABLE write
    * - TOP-RST-03
-     - an abort drain with eight reads outstanding
+     - an abort drain with reads outstanding
      - STATUS read
    * - TOP-RST-04
      - a bypass job with eight reads and eight writes outstanding
@@ -888,7 +890,7 @@ every property is also a concurrent assertion in the unit's bound checker in
   horizontal path (asg_sgm), the right disparity of the left-right check
   (asg_select), the job queue and completion records of asg_regs (one
   record per accepted job, in acceptance order, read back in that order),
-  and its event counters.
+  and the event counters against a plain adder.
 - Covers: a job of the proof build completes and its record is read back
   (regs_jobs cover), so validation at the proof build accepts jobs and the
   ordering proofs are not vacuous.
@@ -956,9 +958,11 @@ Most groups watch the ports: a register read samples the value that software
 sees, and the AXI handshakes give the bursts, responses and outstanding
 counts. Where an event cannot be seen at the ports, the group reads a wire of
 ``asg_top``: the active descriptor at ``job_start``, the path gradients on the
-cost stream and the warped source coordinates. Verilator's ``get_coverage()``
-returns 0, so the script reads every bin from the coverage database and
-lists it as hit, missed or known, named ``group.point.bin``. A bin counts
+cost stream and the warped source coordinates. cg_path_banks reads the bank
+ports of the three row paths inside ``asg_sgm`` by hierarchical name.
+Verilator's ``get_coverage()`` returns 0, so the script reads every bin from
+the coverage database and lists it as hit, missed or known, named
+``group.point.bin``. A bin counts
 once over all builds. The cover properties of the bound checkers are listed
 the same way, named by checker and label.
 
@@ -1036,6 +1040,12 @@ the same way, named by checker and label.
      - non-zero ECC counter read
      - RAM class by single and double error
      - REQ-ECC-01, 02
+   * - cg_path_banks
+     - every cycle
+     - for each row path, a read of one parity bank and a write of the other
+       in the same cycle (both orders), the cycles in which the bank
+       assertions of the row-path checker can fail
+     - REQ-FUN-02
    * - cg_rectify
      - warped coordinate, AR of an input plane
      - left or right coordinate outside the source image, one input burst

@@ -294,6 +294,21 @@ module tb_cover #(
     class_error: cross ram, error;
   endgroup
 
+  // PATH-ROW BANKS
+  // A read and a write of one path in the same cycle, in opposite parity banks.
+  // The bank assertions of the row-path checker only bite in such cycles.
+  covergroup cg_path_banks with function sample (
+      logic [3:0] upleft,
+      logic [3:0] up,
+      logic [3:0] upright
+  );
+    upleft_path: coverpoint upleft {bins read0_write1 = {4'b0110}; bins read1_write0 = {4'b1001};}
+    up_path: coverpoint up {bins read0_write1 = {4'b0110}; bins read1_write0 = {4'b1001};}
+    upright_path: coverpoint upright {
+      bins read0_write1 = {4'b0110}; bins read1_write0 = {4'b1001};
+    }
+  endgroup
+
   // RECTIFICATION
   covergroup cg_rectify with function sample (
       bit left_outside,
@@ -321,6 +336,7 @@ module tb_cover #(
   cg_interrupt  interrupt_cover = new;
   cg_secded     secded_cover = new;
   cg_rectify    rectify_cover = new;
+  cg_path_banks path_bank_cover = new;
 
   // HELPERS
   function automatic int gradient_class(int field);
@@ -359,6 +375,14 @@ module tb_cover #(
   wire b_take = m_axi_bvalid && m_axi_bready;
   wire w_take = m_axi_wvalid && m_axi_wready;
   wire apb_done = s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pslverr;
+
+  // bank ports of the three row paths, {read, write}
+  always @(posedge clk) begin
+    if (rst_n)
+      path_bank_cover.sample({u_sgm.u_upleft.bank_read, u_sgm.u_upleft.bank_write},
+                             {u_sgm.u_up.bank_read, u_sgm.u_up.bank_write},
+                             {u_sgm.u_upright.bank_read, u_sgm.u_upright.bank_write});
+  end
 
   // an abort of a running job, until the job ends
   bit abort_pending = 0;
