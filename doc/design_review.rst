@@ -11,12 +11,13 @@ its harness and task as ``make formal`` lists it, and a bound assertion by its
 checker and label.
 
 The "Covered by" column was checked against the tree as it stands. We ran
-every top-level test of the default set (``python3 dv/run_tests.py -j 2``, 84
-tests with the five added for this table, of which TOP-PRF-09 fails and is
-listed as a known issue) and every unit testbench on both seeds
-(``python3 dv/run_units.py -j 2``, 22 runs). Runs that we only name, and did
-not repeat for this table, are marked "not rerun". Their last results are in
-the verification plan (Status) and in the synthesis and layout notes.
+every top-level test of the default set (``python3 dv/run_tests.py -j 2``, 94
+tests with those added for this table, of which 93 pass and TOP-PRF-09 fails
+and is listed as a known issue), every unit testbench on both seeds
+(``python3 dv/run_units.py -j 2``, 22 runs), the model tests and the three
+asg_regs proofs named below. Runs that we only name, and did not repeat for
+this table, are marked "not rerun". Their last results are in the
+verification plan (Status) and in the synthesis and layout notes.
 
 .. list-table::
    :header-rows: 1
@@ -33,7 +34,8 @@ the verification plan (Status) and in the synthesis and layout notes.
      - high
      - Every unit enable is forced on while rst_n is low and in the job_clear
        cycle.
-     - asg_pwr_sva. TOP-RST-01 (reset in mid-traffic, APB read and SUBMIT in
+     - asg_pwr_sva a_on_in_reset and a_on_in_clear. TOP-RST-01 (reset in
+       mid-traffic, APB read and SUBMIT in
        the first cycle after reset), TOP-RST-02 (reset in a rectified job,
        IRQ_ENABLE write in the first cycle), TOP-RST-03 (reset in an abort
        drain, STATUS read in the first cycle), TOP-RST-04 (reset with eight
@@ -51,16 +53,16 @@ the verification plan (Status) and in the synthesis and layout notes.
      - TOP-QUE-02 (COMPL_FULL, then ABORT, eight records in order),
        TOP-RST-03 (SUBMIT refused with ABORTING during the drain),
        tb_asg_regs (seven records and an abort, SUBMIT while aborting), the
-       model's Engine tests, regs_jobs:prove and regs_jobs:order in
-       ``make formal`` (not rerun)
+       model's Engine tests, and the proofs regs_jobs:prove and
+       regs_jobs:order (rerun, passed)
    * - DR-03
      - Proof build of width 16, 8 disparities and 4 lanes refuses every job,
        so ordering proofs pass vacuously.
      - high
      - MIN_WIDTH = min(64, MAX_WIDTH) and MIN_DISP = min(32, MAX_DISP).
      - TOP-BLD-05 (a 16x8 job at D = 8 on the proof build), regs_jobs:cover
-       (a job completes and its record is read, reached in step 23), the proof
-       build in ``make elab``
+       (a job completes and its record is read, reached in step 23 when
+       rerun), and the proof build in ``make elab`` (not rerun)
    * - DR-04
      - Path-row banks by pixel parity collide at odd widths when the row turns
        and the parity shifts by W.
@@ -92,8 +94,8 @@ the verification plan (Status) and in the synthesis and layout notes.
      - TOP-RCT-09 (strides 333 and 336, the generator requires strip rows of
        17 beats and across 4 KiB in both cameras), tb_asg_rd (unaligned
        requests across 4 KiB). TOP-RCT-02, 05, TOP-ABT-04 and TOP-ECC-17 also
-       have odd strides with strip rows across 4 KiB. Every rectified test
-       checks its strip-fill bursts against the model.
+       have odd strides with strip rows across 4 KiB. Every rectified job that
+       completes has its strip-fill bursts checked against the model.
    * - DR-07
      - At 640x480, 12-bit, D = 32, all strips of a band are first touched in
        one output row and the job needs about 2.4 cycles per pixel.
@@ -117,7 +119,9 @@ the verification plan (Status) and in the synthesis and layout notes.
      - The wrapper registers the macro output and decodes in the next cycle,
        so every read takes two cycles.
      - tb_asg_ram (latency and hold), asg_ram_1p_sva a_rvalid_after_read.
-       ``make synth`` and ``make pnr`` at the slow corner (not rerun)
+       ``make synth`` and ``make pnr`` at the slow corner (not rerun). The
+       last layout run of asg_cost_lines misses setup by 0.171 ns on its
+       SECDED count outputs, a known issue (PNR-asg_cost_lines).
    * - DR-10
      - The horizontal path at G = 2 needs about 12.5 ns for one group in one
        cycle.
@@ -161,7 +165,8 @@ the verification plan (Status) and in the synthesis and layout notes.
        in-range candidate is flagged.
      - TOP-ECC-13 to 15 (double flips in right-camera cache, census line and
        descriptor line words), TOP-ECC-18 (right camera, cache mode),
-       tb_asg_cost
+       TOP-ECC-21, 23 and 25 (double flips in every RAM of these classes,
+       both cameras), tb_asg_cost
    * - R2-4
      - The confidence valid bit is taken before the median and can contradict
        the disparity written.

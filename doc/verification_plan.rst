@@ -904,9 +904,10 @@ Running
 
 ``python3 dv/run_tests.py`` builds each configuration once into
 ``build/top/<build>/`` and runs every test not tagged ``long``, in parallel.
-Tests are selected by ID (wildcards allowed) or tag, ``--long`` runs the
-640x480 throughput and accuracy tests, ``--all`` runs everything and
-``--list`` prints the selection. A test listed in ``dv/known_issues.txt``
+Tests are selected by ID (wildcards allowed) or tag. ``--long`` runs the
+tests tagged long (the throughput and accuracy tests, and the netlist and
+power cases on the RTL), ``--all`` runs everything and ``--list`` prints the
+selection. A test listed in ``dv/known_issues.txt``
 that fails is reported as known and does not fail the run. One that passes
 is reported as an unexpected pass and fails the run, so the list is kept
 true. The last line reads ``N passed, N failed``.
@@ -1102,15 +1103,17 @@ disparity plane: the scoreboard caught a wrong output byte and a write
 outside the planes, and the checkers caught a burst across 4 KiB and a
 missing WLAST.
 
-Against the integrated RTL, the default set of ``make test-top`` has 93
-tests. In the team simulator (``python3 dv/run_tests.py -j 2``) 92 pass and
+Against the integrated RTL, the default set of ``make test-top`` has 94
+tests. In the team simulator (``python3 dv/run_tests.py -j 2``) 93 pass and
 TOP-PRF-09 fails, which is listed in ``dv/known_issues.txt`` and described
 under Open points. The unit testbenches pass on both seeds
-(``python3 dv/run_units.py -j 2``, 22 runs). The 84 tests of the default set
-before TOP-ECC-20 to 27 also ran in Verilator under ``make coverage``, with
-the same results. The long run (``make test-long``) was not repeated after
-the tests of this revision were added. Its figures below are those of its
-last run, in which every throughput and accuracy test passed.
+(``python3 dv/run_units.py -j 2``, 22 runs), and so do the model tests
+(``make test-python``, 76 tests). The default set also ran in Verilator
+under ``make coverage`` with the same results. Of ``make formal`` only the
+asg_regs tasks regs_jobs cover, prove and order were run, and they passed.
+The long run (``make test-long``) was not repeated after the tests of this
+revision were added. Its figures below are those of its last run, in which
+every throughput and accuracy test passed.
 
 To show that the checks can fail, we edited single expectations of passing
 cases: CNT_MISSES one too high, one expected read burst moved by a beat,
@@ -1189,6 +1192,7 @@ Open points
   bound (Formal proofs above).
 - Not tested: a reset in the middle of an APB transfer, and a reset with
   writes outstanding in a rectified job.
-- ``make test-long``, ``make netlist-test``, ``make power``, ``make formal``
-  and ``make test-mutants`` were not run for this revision. Their results
-  above and in the synthesis notes are from their last runs.
+- ``make test-long``, ``make netlist-test``, ``make power``, ``make synth``,
+  ``make pnr``, ``make test-mutants`` and all but three tasks of ``make
+  formal`` were not run for this revision. Their results above and in the
+  synthesis and layout notes are from their last runs.
