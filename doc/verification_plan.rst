@@ -480,8 +480,8 @@ Requirement coverage
    * - REQ-FUN-02
      - TOP-BYP-01 to 08
    * - REQ-FUN-03
-     - TOP-PIX-01, 02, TOP-BLD-02, TOP-RCT-03, 06, TOP-ECC-18, 19, TOP-PRF-07,
-       TOP-ACC-02
+     - TOP-PIX-01, 02, TOP-BLD-02, TOP-RCT-03, 06, TOP-RST-02, TOP-ECC-18,
+       19; TOP-PRF-03, 07 and TOP-ACC-02 under ``make test-long``
    * - REQ-FUN-04
      - TOP-WIN-01 to 03
    * - REQ-FUN-05
