@@ -1062,10 +1062,10 @@ Results
 ~~~~~~~
 
 CI runs ``make coverage`` after ``make test``. The figures below were
-measured with ``make coverage JOBS=2`` over 106 passing runs: 22 unit runs
-and 84 top-level tests (the default set before TOP-ECC-20 to 27 were added),
-with TOP-PRF-09 not counted because it is a known issue. The run took 21
-minutes on a machine shared with other work.
+measured with ``make coverage JOBS=2`` over 115 passing runs: 22 unit runs
+and 93 top-level tests, with TOP-PRF-09 not counted because it is a known
+issue. The run took 8 minutes with the Verilator builds of an earlier run at
+hand, and 21 minutes from clean, on a machine shared with other work.
 
 .. list-table::
    :header-rows: 1
@@ -1080,7 +1080,7 @@ minutes on a machine shared with other work.
      - 1055/1056 (99.9%)
      - 90%
    * - cover points
-     - 161 of 161 hit
+     - 168 of 168 hit
      - every point
 
 Every RTL file with procedural code reaches all of its lines, and all but
@@ -1088,7 +1088,7 @@ Every RTL file with procedural code reaches all of its lines, and all but
 checkers is hit. The per-file figures are printed by the run and kept in
 ``build/coverage/report.txt``.
 
-The 84 top-level runs alone, merged from the same data files, reach 628/632
+The 93 top-level runs alone, merged from the same data files, reach 628/632
 lines (99.4%) and 1053/1056 branches (99.7%) and every cover point. They
 miss two lines of ``asg_rd_split``, two lines and a branch of
 ``asg_regs_job`` and a branch of ``asg_ram_array``, which the unit tests
