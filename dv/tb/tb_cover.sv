@@ -227,6 +227,16 @@ module tb_cover #(
     job: coverpoint running {bins running = {1};}
   endgroup
 
+  covergroup cg_reset_state with function sample (
+      bit rectified,
+      bit aborting,
+      bit both_full
+  );
+    rectified_job: coverpoint rectified {bins running = {1};}
+    abort_drain: coverpoint aborting {bins draining = {1};}
+    both_at_limit: coverpoint both_full {bins limit = {1};}
+  endgroup
+
   // REGISTER READS
   covergroup cg_status with function sample (logic [31:0] value);
     queued: coverpoint value[`ASG_STATUS_QUEUE_MSB:`ASG_STATUS_QUEUE_LSB] {
@@ -284,6 +294,21 @@ module tb_cover #(
     class_error: cross ram, error;
   endgroup
 
+  // PATH-ROW BANKS
+  // A read and a write of one path in the same cycle, in opposite parity banks.
+  // The bank assertions of the row-path checker only bite in such cycles.
+  covergroup cg_path_banks with function sample (
+      logic [3:0] upleft,
+      logic [3:0] up,
+      logic [3:0] upright
+  );
+    upleft_path: coverpoint upleft {bins read0_write1 = {4'b0110}; bins read1_write0 = {4'b1001};}
+    up_path: coverpoint up {bins read0_write1 = {4'b0110}; bins read1_write0 = {4'b1001};}
+    upright_path: coverpoint upright {
+      bins read0_write1 = {4'b0110}; bins read1_write0 = {4'b1001};
+    }
+  endgroup
+
   // RECTIFICATION
   covergroup cg_rectify with function sample (
       bit left_outside,
@@ -304,12 +329,14 @@ module tb_cover #(
   cg_command    command_cover = new;
   cg_abort      abort_cover = new;
   cg_reset      reset_cover = new;
+  cg_reset_state reset_state_cover = new;
   cg_status     status_cover = new;
   cg_refusal    refusal_cover = new;
   cg_completion completion_cover = new;
   cg_interrupt  interrupt_cover = new;
   cg_secded     secded_cover = new;
   cg_rectify    rectify_cover = new;
+  cg_path_banks path_bank_cover = new;
 
   // HELPERS
   function automatic int gradient_class(int field);
@@ -349,7 +376,28 @@ module tb_cover #(
   wire w_take = m_axi_wvalid && m_axi_wready;
   wire apb_done = s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pslverr;
 
-  always @(negedge rst_n) reset_cover.sample(reads_out, writes_out, job_active);
+  // bank ports of the three row paths, {read, write}
+  always @(posedge clk) begin
+    if (rst_n)
+      path_bank_cover.sample({u_sgm.u_upleft.bank_read, u_sgm.u_upleft.bank_write},
+                             {u_sgm.u_up.bank_read, u_sgm.u_up.bank_write},
+                             {u_sgm.u_upright.bank_read, u_sgm.u_upright.bank_write});
+  end
+
+  // an abort of a running job, until the job ends
+  bit abort_pending = 0;
+  always @(posedge clk) begin
+    if (!rst_n || !job_active) abort_pending <= 1'b0;
+    else if (apb_done && s_apb_pwrite && s_apb_paddr == `ASG_REG_CMD && s_apb_pstrb[0] &&
+             s_apb_pwdata[`ASG_CMD_ABORT])
+      abort_pending <= 1'b1;
+  end
+
+  always @(negedge rst_n) begin
+    reset_cover.sample(reads_out, writes_out, job_active);
+    reset_state_cover.sample(job_active && par_rectify, abort_pending,
+                             reads_out == OUTSTANDING && writes_out == OUTSTANDING);
+  end
 
   // AXI SAMPLING
   always @(posedge clk) begin

@@ -23,6 +23,7 @@ DEFAULT = "w1024_d128_l16"
 RANDOM_LATENCY = [("latency", 40, 200), ("reorder", 1)]
 STRESS = [("latency", 40, 200), ("reorder", 2), ("ready_low", 30), ("gap", 20)]
 THROUGHPUT = [("latency", 100, 100), ("reorder", 1), ("ready_low", 25), ("gap", 25)]
+SLOW_THROUGHPUT = [("latency", 200, 200), ("reorder", 1), ("ready_low", 25), ("gap", 25)]
 IDLE_GAP = 200  # cycles with the queue empty, for the idle checker
 
 FIELD_MASKS = {
@@ -272,6 +273,120 @@ def gen_reset(test, build, rng):
     case.cmd("check_idle")
     return case
 
+
+def gen_reset_rectify(test, build, rng):
+    """Reset halfway through a rectified job, with strip fills and grid reads in flight.
+
+    The first access after reset is an IRQ_ENABLE write in the first cycle, and the
+    rectified job that follows must be exact with its own fills and tag 0.
+    """
+    case = C.Case(test.test_id, build)
+    first = C.make_job(rng, build, 333, 24, 64, rectify=1, grid="radial", base=0x1000_0000)
+    second = C.make_job(rng, build, 200, 16, 32, rectify=1, pix12=1, grid="radial",
+                        base=0x3000_0000)
+    for job in (first, second):
+        C.add_job(case, job)
+        C.compute(case, job)
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[first])
+    case.reads_file("reads_first.txt", [], partial=[first])
+    for line in RANDOM_LATENCY + [("ready_low", 20), ("gap", 20)]:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, first.params)
+    case.cmd("submit")
+    halfway = C.ideal_cycles(first.params, build) // 2
+    case.comment("reset at cycle %d of the job, about half its ideal length" % halfway)
+    case.cmd("reset_at", "c", halfway, 5)
+    case.cmd("wait_reset", 2_000_000)
+
+    case.comment("interrupt enable written in the first cycle after reset, then the next job")
+    case.write(C.IRQ_ENABLE, 0x1F)
+    case.read(C.IRQ_ENABLE, 0x1F)
+    engine = M.Engine(build)
+    next_job(case, engine, build, second)
+    case.read(C.SUBMIT_TAG, 0x100)
+    return case
+
+
+def gen_reset_abort(test, build, rng):
+    """Reset while an abort drains its bursts, then a read in the first cycle.
+
+    The abort fires with four reads outstanding at 150 to 200 cycles of latency, so
+    the drain outlasts the refused SUBMIT. The reset ends the abort, so no record
+    or ABORT_DONE of the first job may be seen.
+    """
+    case = C.Case(test.test_id, build)
+    first = C.make_job(rng, build, 333, 24, 64, base=0x1000_0000)
+    second = C.make_job(rng, build, 100, 12, 32, base=0x2000_0000)
+    for job in (first, second):
+        C.add_job(case, job)
+    C.compute(case, second)
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[first])
+    case.reads_file("reads_first.txt", [], partial=[first])
+    for line in [("latency", 150, 200), ("reorder", 1)]:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, first.params)
+    case.cmd("submit")
+    case.cmd("abort_at", "r", 4, 30)
+    case.cmd("wait_status", 0x2, 0x2, 2_000_000)
+    case.read(C.STATUS, 0x3, 0x7)
+    case.comment("SUBMIT while the abort drains is refused")
+    case.cmd("submit")
+    case.read(C.REFUSE, 1 << 3, 0x1F)
+    case.read(C.SUBMIT_TAG, 0x000)
+    case.read(C.STATUS, 0x3, 0x7)
+    case.cmd("reset", 4)
+    case.read(C.STATUS, 0)
+    case.read(C.IRQ_STATUS, 0)
+    case.read(C.COMPLETION, 0)
+    case.read(C.CNT_ABORTED, 0)
+    case.cmd("check_idle")
+
+    case.comment("the next job is exact and gets tag 0")
+    case.write(C.IRQ_ENABLE, 0x1F)
+    engine = M.Engine(build)
+    next_job(case, engine, build, second)
+    return case
+
+
+def gen_reset_writes(test, build, rng):
+    """Reset with reads and writes outstanding up to the limit, then a read in the first cycle.
+
+    The memory latency is raised to 4,000 cycles while the job writes, as in
+    TOP-ABT-06, so that both kinds of burst fill up before the reset.
+    """
+    case = C.Case(test.test_id, build)
+    first = C.make_job(rng, build, 1024, 32, 32, pix12=1, base=0x1000_0000)
+    second = C.make_job(rng, build, 200, 12, 32, base=0x3000_0000)
+    for job in (first, second):
+        C.add_job(case, job)
+    C.compute(case, second)
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[first])
+    case.reads_file("reads_first.txt", [], partial=[first])
+    for line in STRESS:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, first.params)
+    case.cmd("submit")
+    case.cmd("wait", 20000)
+    case.cmd("latency", 4000, 4000)
+    case.cmd("wait", 3000)
+    case.cmd("reset", 4)
+    case.cmd(*STRESS[0])
+    case.read(C.STATUS, 0)
+    case.read(C.IRQ_STATUS, 0)
+    case.read(C.COMPLETION, 0)
+    case.cmd("check_idle")
+
+    case.comment("the next job is exact and gets tag 0")
+    case.write(C.IRQ_ENABLE, 0x1F)
+    engine = M.Engine(build)
+    next_job(case, engine, build, second)
+    return case
 
 # QUEUE, SHADOWING AND ABORT
 
@@ -612,6 +727,30 @@ def gen_thrash(test, build, rng, w, h, d, ratio=4, **extra):
     return case
 
 
+def gen_odd_strides(test, build, rng, w=320, h=24, d=32, strides=(333, 336)):
+    """Strip rows at odd and even strides that span 17 beats and cross 4 KiB.
+
+    The generator checks that both cameras have strip rows split at 16 beats
+    and at a 4 KiB boundary, so the case cannot lose what it is for.
+    """
+    job = C.make_job(rng, build, w, h, d, rectify=1, grid="radial", odd=False)
+    job.params = C.replace(job.params, left_stride=strides[0], right_stride=strides[1],
+                           left_addr=0x1400_0000 + int(rng.integers(0, 0x1000)),
+                           right_addr=0x1500_0000 + int(rng.integers(0, 0x1000)))
+    case = C.single_job_case(test.test_id, build, job, memory=RANDOM_LATENCY)
+    runs = M.rcache.camera_runs(job.params, job.result.coords)
+    for camera, run in enumerate(runs):
+        split = [M.rcache.bursts(a, n) for a, n in run.requests]
+        long_rows = sum(1 for b in split if len(b) > 1 and sum(n for _, n in b) > 16)
+        page = sum(1 for a, n in run.requests if a >> 12 != (a + n - 1) >> 12)
+        if not long_rows or not page:
+            raise AssertionError("camera %d: %d strip rows over 16 beats, %d across 4 KiB" %
+                                 (camera, long_rows, page))
+        case.lines.insert(0, "# camera %d, stride %d: %d strip rows over 16 beats, %d across 4 KiB"
+                          % (camera, strides[camera], long_rows, page))
+    return case
+
+
 def gen_abort_idle(test, build, rng):
     """Abort with nothing running, and SUBMIT together with ABORT."""
     case = C.Case(test.test_id, build)
@@ -853,6 +992,86 @@ def gen_secded(test, build, rng, ram="path", flips=1, row=None, window=1, pix12=
     return case
 
 
+
+def instance_flips(ram, build, params, rng):
+    """(site, flip, data bits) of one word near the middle row in every RAM of a class."""
+    w, h = params.width, params.height
+    middle = h // 2
+    names = {1: "upleft", 2: "up", 3: "upright"}
+    out = []
+    for camera, side in enumerate("lr"):
+        if ram == "cache":
+            words = -(-(2 * w if params.pix12 else w) // 8)
+            for bank in range(R.CACHE_BANKS):
+                start = middle * words + int(rng.integers(0, words - R.CACHE_BANKS))
+                n = start + (bank - start) % R.CACHE_BANKS
+                out.append(("cache_%s%d" % (side, bank), R.stream_flip(camera, n), 64))
+        elif ram == "pixline":
+            for row in range(middle - 3, middle + 3):
+                line = row % R.CENSUS_LINES
+                word = int(rng.integers(0, w // R.CENSUS_LANES))
+                flip = R.Flip(R.CLASS_PIXLINE, (camera, line), word, row // R.CENSUS_LINES + 1, 0)
+                out.append(("pix_%s%d" % (side, line), flip, 4 * 13))
+        elif ram == "desc":
+            for row in range(middle - 2, middle + 2):
+                line = row % R.COST_LINES
+                flip = R.Flip(R.CLASS_DESC, (camera, line), int(rng.integers(0, w)),
+                              row // R.COST_LINES + 1, 0)
+                out.append(("desc_%s%d" % (side, line), flip, 111 if camera == 0 else 63))
+    if ram == "path":
+        max_g = build.max_disp // build.lanes
+        for path in (1, 2, 3):
+            for bank in (0, 1):
+                column = 2 * int(rng.integers(1, (w - 2) // 2)) + bank
+                group = int(rng.integers(0, params.ndisp // build.lanes))
+                flip = R.Flip(R.CLASS_PATH, (path, bank), (column >> 1) * max_g + group,
+                              middle, 0)
+                out.append(("path_%s%d" % (names[path], bank), flip, 8 * build.lanes))
+    return out
+
+
+def gen_secded_every(test, build, rng, ram="path", flips=1):
+    """One flip in a word of every RAM of a class, all armed before SUBMIT.
+
+    Each flip must be read at least once in the model, so no RAM of the class
+    goes unchecked, and the counters sum over the RAMs.
+    """
+    w = int(rng.integers(64, 101))
+    h = int(rng.integers(12, 17))
+    job = C.make_job(rng, build, w, h, 32, base=0x1000_0000)
+    scratch = C.Case(test.test_id, build)
+    C.add_job(scratch, job)
+    armed = []
+    lines = []
+    for site, flip, data_bits in instance_flips(ram, build, job.params, rng):
+        bits = sorted(int(b) for b in rng.choice(secded_code_width(data_bits), flips,
+                                                 replace=False))
+        flip.mask = R.bit_mask(bits)
+        corr, uncorr = R.counts(R.inject([flip], job.params, build, scratch.mem))
+        if sum(corr) + sum(uncorr) == 0:
+            raise AssertionError("%s word %x is never read" % (site, flip.address))
+        armed.append(flip)
+        lines.append("flip %s %x %x %s" % (site, flip.address, flip.writes,
+                                           " ".join("%x" % b for b in bits)))
+    job.inject = R.inject(armed, job.params, build, scratch.mem)
+    corr, uncorr = R.counts(job.inject)
+
+    clean = M.run_job(job.params, scratch.mem.copy(), build, write=False)
+    damaged = M.run_job(job.params, scratch.mem.copy(), build, inject=job.inject, write=False)
+    if flips == 1:
+        assert sum(corr) >= len(armed) and not any(uncorr), (corr, uncorr)
+        assert np.array_equal(damaged.disp, clean.disp)
+        assert np.array_equal(damaged.conf, clean.conf)
+    else:
+        assert sum(uncorr) >= len(armed) and not any(corr), (corr, uncorr)
+        assert damaged.memerr_bit.any(), "the flips leave no flag"
+
+    case = C.single_job_case(test.test_id, build, job, memory=RANDOM_LATENCY)
+    at = case.lines.index("submit")
+    case.lines[at:at] = ["# %d RAMs of class %s: corr %s uncorr %s, %d flagged pixels" %
+                         (len(armed), ram, corr, uncorr, int(damaged.memerr_bit.sum()))] + lines
+    return case
+
 # ACCURACY
 
 def gen_accuracy(test, build, rng, scene="terrain_320_8", limits=None, window=5):
@@ -998,6 +1217,11 @@ TESTS = [
             "w512_d128_l32", ["bypass", "sweep"], seed=36),
 
     Test("TOP-RST-01", ["REQ-RST-01", "REQ-RST-02"], gen_reset, tags=["reset"]),
+    Test("TOP-RST-02", ["REQ-RST-02", "REQ-FUN-05"], gen_reset_rectify, tags=["reset", "rectify"],
+         seed=26),
+    Test("TOP-RST-03", ["REQ-RST-02", "REQ-JOB-03"], gen_reset_abort, tags=["reset", "abort"],
+         seed=27),
+    Test("TOP-RST-04", ["REQ-RST-02", "REQ-MEM-02"], gen_reset_writes, tags=["reset"], seed=28),
 
     _bypass("TOP-PRF-01", 640, 480, 128, ["REQ-PERF-01"], tags=["bypass", "perf", "long"],
             seed=41, memory=THROUGHPUT, perf=8.5, odd=False, scene="terrain_640_8"),
@@ -1023,7 +1247,13 @@ TESTS = [
             seed=48, memory=THROUGHPUT, perf=0.0, odd=False, rectify=1, pix12=1,
             grid="radial"),
 
-    # features that land later
+    # rectified throughput under 200-cycle latency, against the requirements' limit at
+    # D = 32; a stall per band of grid rows would show at width 64
+    _bypass("TOP-PRF-09", 64, 240, 32, ["REQ-FUN-05", "REQ-MEM-04"], tags=["rectify", "perf"],
+            seed=49, memory=SLOW_THROUGHPUT, perf=2.3, odd=False, rectify=1, grid="radial"),
+    _bypass("TOP-PRF-10", 1024, 48, 32, ["REQ-FUN-05", "REQ-MEM-04"], tags=["rectify", "perf"],
+            seed=50, memory=SLOW_THROUGHPUT, perf=2.3, odd=False, rectify=1),
+
     _bypass("TOP-WIN-01", 97, 12, 32, ["REQ-FUN-04"], tags=["window"], seed=51, window=3),
     _bypass("TOP-WIN-02", 333, 10, 64, ["REQ-FUN-04"], tags=["window"], seed=52, window=5),
     _bypass("TOP-WIN-03", 64, 16, 128, ["REQ-FUN-04"], tags=["window"], seed=53, window=5,
@@ -1039,6 +1269,8 @@ TESTS = [
     Test("TOP-RCT-06", ["REQ-FUN-05", "REQ-FUN-03", "REQ-MEM-04"], gen_thrash,
          tags=["rectify"], seed=66,
          args=dict(w=256, h=40, d=32, pix12=1, grid="zigzag", window=5)),
+    Test("TOP-RCT-09", ["REQ-FUN-05", "REQ-MEM-01"], gen_odd_strides, tags=["rectify"],
+         seed=69),
     Test("TOP-RCT-07", ["REQ-FUN-05", "REQ-JOB-02", "REQ-MEM-04"], gen_late_prefetch,
          tags=["rectify"], seed=67),
     Test("TOP-RCT-08", ["REQ-FUN-05", "REQ-ERR-03"], gen_late_halt,
@@ -1111,6 +1343,12 @@ TESTS = [
     Test("TOP-ECC-19", ["REQ-ECC-01", "REQ-FUN-05"], gen_secded, tags=["secded", "rectify"],
          seed=139, args=dict(ram="cache", flips=1, rectify=1, pix12=1, grid="zigzag",
                              size=(256, 40), rewritten=True)),
+] + [
+    # one flip in every RAM of the classes that have more than one
+    Test("TOP-ECC-%02d" % (20 + 2 * k + flips - 1), ["REQ-ECC-0%d" % flips], gen_secded_every,
+         tags=["secded", "negative"], seed=150 + 2 * k + flips, args=dict(ram=ram, flips=flips))
+    for k, ram in enumerate(("cache", "pixline", "desc", "path")) for flips in (1, 2)
+] + [
     # the netlist run and the power cases, which also run on the RTL
     _bypass("TOP-GLS-01", 64, 8, 32, ["REQ-NET-01"], LAYOUT, ["netlist", "long"], seed=140),
     Test("TOP-PWR-01", ["REQ-PWR-01"], gen_power_job, POWER, ["power", "long"], seed=141,
