@@ -527,6 +527,70 @@ module tb_asg_cost #(
              ndisp, window, (use_reset != 0) ? "reset" : "job_clear", break_cycle);
   endtask
 
+  // A job cleared in the cycle that decodes its first line read with a SECDED
+  // error. Every decoded event, the one of the clear cycle included, must
+  // reach the count outputs exactly once. Only one flip is armed, so none is
+  // left armed for the next job.
+  task automatic clear_at_event_job(int job_width, int job_height, int job_disp, int job_window,
+                                    int right, int double_flip);
+    int decoded_corr = 0;
+    int decoded_uncorr = 0;
+    int event_cycle;
+    int row;
+    width     = job_width;
+    height    = job_height;
+    ndisp     = job_disp;
+    window    = job_window;
+    left_gap  = 20;
+    right_gap = 10;
+    make_image($urandom_range(ndisp - 1), 8);
+    row = $urandom_range(height - 1);
+    g_inject.flip(right, row % 4, $urandom_range(width - 1), row / 4 + 1,
+                  (double_flip != 0) ? DOUBLE_FLIP : SINGLE_FLIP);
+    par_width  <= 16'(width);
+    par_height <= 16'(height);
+    par_ndisp  <= 8'(ndisp);
+    par_window <= 3'(window);
+    base_corr   = seen_corr;
+    base_uncorr = seen_uncorr;
+    job_start <= 1'b1;
+    @(posedge clk);
+    job_start <= 1'b0;
+    fork
+      begin
+        fork
+          drive_left();
+          drive_right();
+          forever begin
+            m_cost_ready <= ($urandom_range(99) >= 30);
+            @(posedge clk);
+          end
+        join_none
+        while (decoded_corr + decoded_uncorr == 0) begin
+          @(negedge clk);
+          decoded_corr += int'(dut.u_lines.corr_sum);
+          decoded_uncorr += int'(dut.u_lines.uncorr_sum);
+        end
+        event_cycle = cycle;
+        job_clear <= 1'b1;
+        @(posedge clk);
+        disable fork;
+      end
+    join
+    job_clear    <= 1'b0;
+    s_dl_valid   <= 1'b0;
+    s_dr_valid   <= 1'b0;
+    m_cost_ready <= 1'b0;
+    repeat (10) @(posedge clk);
+    if (seen_corr - base_corr != decoded_corr || seen_uncorr - base_uncorr != decoded_uncorr) begin
+      $error("SECDED counts at a clear: corrected %0d decoded %0d, uncorrectable %0d decoded %0d",
+             seen_corr - base_corr, decoded_corr, seen_uncorr - base_uncorr, decoded_uncorr);
+      errors++;
+    end
+    $display("job W=%0d H=%0d D=%0d window=%0d cleared at cycle %0d with %0d and %0d decoded",
+             width, height, ndisp, window, event_cycle, decoded_corr, decoded_uncorr);
+  endtask
+
   initial begin
     rst_n        = 1'b0;
     job_start    = 1'b0;
@@ -571,6 +635,10 @@ module tb_asg_cost #(
     run_job(64, 8, 32, 3, 20, 20, 0);
     break_job(64, 9, MAX_DISP, 3, 1);
     run_job(65, 8, MAX_DISP, 5, 20, 20, 0);
+    clear_at_event_job(65, 10, 32, 5, 0, 0);
+    run_job(64, 8, MAX_DISP, 3, 20, 20, 1);
+    clear_at_event_job(64, 9, MAX_DISP, 3, 1, 1);
+    run_job(65, 8, 32, 1, 20, 20, 1);
 
     if (errors != 0) begin
       $error("FAIL tb_asg_cost: %0d errors", errors);

@@ -299,6 +299,62 @@ module tb_asg_post;
     $display("job W=%0d cut by %s", w, use_reset ? "reset" : "job_clear");
   endtask
 
+  // Cuts a job with job_clear in the cycle that decodes the flipped line word.
+  // Pixels that leave before the cut must match, and the event of the clear
+  // cycle must still be counted, once.
+  task automatic clear_at_event_job(int w, int fault);
+    int bit_a;
+    int bit_b;
+    logic [LINE_CODE_W-1:0] mask;
+    job_w = w;
+    job_h = 8;
+    valid_pct = 90;
+    ready_pct = 60;
+    make_plane();
+    fault_armed = 1;
+    fault_double = (fault == 2);
+    fault_x = $urandom_range(w - 1);
+    fault_row = $urandom_range(job_h - 1);
+    model_job();
+    corr_seen   = 0;
+    uncorr_seen = 0;
+    par_width  <= 16'(w);
+    par_height <= 16'(job_h);
+    @(posedge clk);
+    job_start <= 1'b1;
+    @(posedge clk);
+    job_start <= 1'b0;
+    bit_a = $urandom_range(LINE_CODE_W - 1);
+    bit_b = (bit_a + $urandom_range(1, LINE_CODE_W - 1)) % LINE_CODE_W;
+    mask = '0;
+    mask[bit_a] = 1'b1;
+    if (fault_double) mask[bit_b] = 1'b1;
+    dut.u_lines.arm_flip(fault_x, fault_row + 1, mask);
+    fork
+      begin
+        fork
+          drive_job();
+        join_none
+        do @(negedge clk); while (!(dut.line_corr || dut.line_uncorr));
+        job_clear <= 1'b1;
+        @(posedge clk);
+        disable fork;
+      end
+    join
+    job_clear   <= 1'b0;
+    s_sel_valid <= 1'b0;
+    #1;
+    expected.delete();
+    repeat (10) @(posedge clk);
+    if (corr_seen != ((fault == 1) ? 1 : 0) || uncorr_seen != ((fault == 2) ? 1 : 0)) begin
+      $error("SECDED counts at a clear: corrected %0d, uncorrectable %0d, fault kind %0d",
+             corr_seen, uncorr_seen, fault);
+      errors++;
+    end
+    $display("job W=%0d cleared as the flipped word at (%0d, %0d) was read, fault=%0d", w, fault_x,
+             fault_row, fault);
+  endtask
+
   initial begin
     longint cycles;
     int w_even = (MAX_WIDTH < 64) ? MAX_WIDTH : 64;
@@ -326,6 +382,12 @@ module tb_asg_post;
     run_job(w_odd, 8, 80, 80, 0, cycles);
     abort_job(w_even, 1);
     run_job(w_even, 8, 80, 80, 1, cycles);
+
+    // a job cleared in the cycle of a SECDED event, then a clean job
+    clear_at_event_job(w_odd, 1);
+    run_job(w_odd, 8, 80, 80, 0, cycles);
+    clear_at_event_job(w_even, 2);
+    run_job(w_even, 8, 80, 80, 2, cycles);
 
     // one pixel per cycle with a free output
     run_job(MAX_WIDTH, 8, 100, 100, 0, cycles);
