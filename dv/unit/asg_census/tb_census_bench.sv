@@ -342,6 +342,66 @@ module tb_census_bench #(
              by_reset ? "reset" : "job_clear", out_idx);
   endtask
 
+  // FRAME CLEARED AT AN EVENT
+  // The frame is cut by job_clear in the cycle that decodes the first read of
+  // the flipped word. Every decoded event, the one of the clear cycle
+  // included, must reach the count outputs exactly once.
+  task automatic clear_at_event_frame(input int w, input int h, input int flip_row,
+                                      input int flip_word, input int flip_bits);
+    int decoded_corr;
+    int decoded_uncorr;
+    longint start;
+    width = w;
+    height = h;
+    img = new[w * h];
+    img_poison = new[w * h];
+    foreach (img[i]) begin
+      img[i] = $urandom_range(255);
+      img_poison[i] = 1'b0;
+    end
+    bad_row  = (flip_bits == 2) ? flip_row : -1;
+    bad_word = (flip_bits == 2) ? flip_word : -1;
+    arm_line(flip_row, flip_word, (flip_bits == 2) ? 59'h0_0100_0000_0001 : 59'h400_0000);
+    par_width      = 16'(w);
+    par_height     = 16'(h);
+    par_thresh     = 12'(3);
+    valid_pct      = 80;
+    ready_pct      = 80;
+    in_idx         = 0;
+    out_idx        = 0;
+    saw_eof        = 1'b0;
+    corr_seen      = 0;
+    uncorr_seen    = 0;
+    decoded_corr   = 0;
+    decoded_uncorr = 0;
+    @(posedge clk);
+    job_start <= 1'b1;
+    @(posedge clk);
+    job_start <= 1'b0;
+    running = 1'b1;
+    start   = cycle;
+    while (decoded_corr + decoded_uncorr == 0) begin
+      @(negedge clk);
+      decoded_corr += int'(dut.u_lines.corr_count);
+      decoded_uncorr += int'(dut.u_lines.uncorr_count);
+      if (cycle - start > WATCHDOG) begin
+        $fatal(1, "bench %0d: no SECDED event at input %0d output %0d", LEFT, in_idx, out_idx);
+      end
+    end
+    job_clear <= 1'b1;
+    @(posedge clk);
+    job_clear <= 1'b0;
+    repeat (3) @(posedge clk);
+    running = 1'b0;
+    if (corr_seen != decoded_corr || uncorr_seen != decoded_uncorr) begin
+      $error("bench %0d: SECDED counts at a clear %0d/%0d, decoded %0d/%0d", LEFT, corr_seen,
+             uncorr_seen, decoded_corr, decoded_uncorr);
+      errors++;
+    end
+    $display("bench %0d W=%0d H=%0d cleared at the first read of word %0d of row %0d, flip=%0d",
+             LEFT, w, h, flip_word, flip_row, flip_bits);
+  endtask
+
   initial begin
     static int widths[5] = '{64, 65, 66, 67, 333};
     int seed;
@@ -383,6 +443,12 @@ module tb_census_bench #(
       run_frame(333, 8, 8, 4, 0, 0, 0, 0, 1'b0);
       abort_frame(65, 10, 597, 1'b1);
       run_frame(65, 9, 12, 4, 0, 0, 0, 0, 1'b1);
+
+      // cut in the cycle of a SECDED event, then a clean frame
+      clear_at_event_frame(66, 10, 5, 12, 1);
+      run_frame(66, 9, 8, 3, 0, 0, 0, 0, 1'b0);
+      clear_at_event_frame(67, 11, 2, 10, 2);
+      run_frame(67, 9, 8, 3, 0, 0, 0, 0, 1'b0);
     end
     done = 1'b1;
   end
