@@ -74,6 +74,11 @@ The memory is selected only in a cycle with ``en`` (or ``wen``, ``ren``).
 Each macro tile of a depth-tiled array is selected only when the address
 falls into its rows.
 
+The flop array (``asg_ram_array``) reads a stored word only when the address
+is below DEPTH and loads zero otherwise, so a depth that is not a power of
+two never gives an unknown word. The wrapper checkers assert that every
+selected address is in range, so the zero word is never used.
+
 SECDED code
 -----------
 
