@@ -110,6 +110,7 @@ module asg_census #(
   reg [X_W-1:0] col_reg;
   reg [SRC_BUS_W-1:0] src_reg;
   reg [SRC_BUS_W-1:0] src_next_reg;  // sources of the following pass
+  reg input_pass_reg;  // the pass takes input pixels
 
   wire [X_W-1:0] width_x = par_width[X_W-1:0];
   wire [X_W-1:0] last_x = width_x - 1'b1;
@@ -120,7 +121,7 @@ module asg_census #(
   wire [2:0] mod6_plus1 = (pass_mod6_reg == 3'd5) ? 3'd0 : pass_mod6_reg + 1'b1;
   reg tail_pass_reg;  // pass H+3
   reg [H_W-1:0] pass_plus1_reg;
-  wire input_pass = (pass_reg < par_height);
+  wire input_pass = input_pass_reg;
   wire tail_pass = tail_pass_reg;
   wire col_last = tail_pass ? (col_reg == EDGE_COLS - 1'b1) : (col_reg == last_x);
   wire col_early = (col_reg < EDGE_COLS);
@@ -166,6 +167,19 @@ module asg_census #(
       end else begin
         col_reg <= col_reg + 1'b1;
       end
+    end
+  end
+
+  // INPUT PASS FLAG
+  // Loaded with the pass count rather than compared after it, so that the
+  // ready output and the line address do not wait for the height compare.
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      input_pass_reg <= 1'b0;
+    end else if (job_start) begin
+      input_pass_reg <= (par_height != {`ASG_HEIGHT_W{1'b0}});
+    end else if (step && col_last) begin
+      input_pass_reg <= (pass_plus1_reg < par_height);
     end
   end
 

@@ -90,6 +90,11 @@ cycle, in which the column count is 0 and cannot end the pass. The bound
 checker holds that the pass number, its line and H have not changed since
 the previous cycle whenever a column other than the first is formed.
 
+The flag of an input pass (p < H) is a register, loaded at job_start and at
+the step that ends a pass from the next pass number, so ``s_pix_ready`` and
+the line addresses do not depend on a compare with H. The bound checker
+holds it equal to the compare while the unit runs.
+
 Columns left and right of the image are replicated in the window stage. The
 output pixel carries its distances to the left and right edges, saturated at
 4, and every window column past an edge is replaced by the edge column, which

@@ -4,31 +4,32 @@
 module asg_census_sva #(
     parameter MAX_WIDTH = 1024
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     job_start,
-    input logic                     job_clear,
-    input logic [ `ASG_WIDTH_W-1:0] par_width,
-    input logic [`ASG_HEIGHT_W-1:0] par_height,
-    input logic                     s_pix_valid,
-    input logic                     s_pix_ready,
-    input logic [   `ASG_PIX_W-1:0] s_pix_data,
-    input logic                     s_pix_poison,
-    input logic                     s_pix_eol,
-    input logic                     s_pix_eof,
-    input logic                     m_desc_valid,
-    input logic                     m_desc_ready,
-    input logic [`ASG_CENSUS_W-1:0] m_desc_data,
-    input logic [ `ASG_GRADS_W-1:0] m_desc_grads,
-    input logic                     m_desc_poison,
-    input logic                     m_desc_eol,
-    input logic                     m_desc_eof,
-    input logic [              2:0] out_committed,
-    input logic                     run_reg,
-    input logic                     step,
-    input logic [`ASG_HEIGHT_W-1:0] pass_reg,
-    input logic [              2:0] pass_mod6_reg,
-    input logic [$clog2(MAX_WIDTH):0] col_reg
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       job_start,
+    input logic                       job_clear,
+    input logic [   `ASG_WIDTH_W-1:0] par_width,
+    input logic [  `ASG_HEIGHT_W-1:0] par_height,
+    input logic                       s_pix_valid,
+    input logic                       s_pix_ready,
+    input logic [     `ASG_PIX_W-1:0] s_pix_data,
+    input logic                       s_pix_poison,
+    input logic                       s_pix_eol,
+    input logic                       s_pix_eof,
+    input logic                       m_desc_valid,
+    input logic                       m_desc_ready,
+    input logic [  `ASG_CENSUS_W-1:0] m_desc_data,
+    input logic [   `ASG_GRADS_W-1:0] m_desc_grads,
+    input logic                       m_desc_poison,
+    input logic                       m_desc_eol,
+    input logic                       m_desc_eof,
+    input logic [                2:0] out_committed,
+    input logic                       run_reg,
+    input logic                       step,
+    input logic [  `ASG_HEIGHT_W-1:0] pass_reg,
+    input logic [                2:0] pass_mod6_reg,
+    input logic [$clog2(MAX_WIDTH):0] col_reg,
+    input logic                       input_pass_reg
 );
 
   localparam int OUT_DEPTH = 4;
@@ -44,6 +45,10 @@ module asg_census_sva #(
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !m_desc_valid && !s_pix_ready);
   a_idle_no_ready :
   assert property (!run_reg |-> !s_pix_ready);
+
+  // The registered input flag follows the pass count.
+  a_input_pass :
+  assert property (run_reg |-> input_pass_reg == (pass_reg < par_height));
 
   // HANDSHAKES
   a_desc_hold :
@@ -107,8 +112,13 @@ module asg_census_sva #(
   // are registered from these, so they must have held since the last cycle
   // whenever a column but the first is formed.
   a_pass_settled :
-  assert property (run_reg && (col_reg != 0) |-> $stable(pass_reg) && $stable(pass_mod6_reg) &&
-                   $stable(par_height));
+  assert property (run_reg && (col_reg != 0) |-> $stable(
+      pass_reg
+  ) && $stable(
+      pass_mod6_reg
+  ) && $stable(
+      par_height
+  ));
 
   a_flush_without_input :
   assert property (run_reg && in_y == int'(par_height) && int'(out_committed) < OUT_DEPTH |-> step);
