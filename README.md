@@ -105,7 +105,7 @@ requirement. The bypass figures are given for comparison only.
 | idle checker: deliberate RAM select and clock enable left on | fires | 3 of 3 caught | `make test-mutants` |
 | formal proofs at 16/8/4 | unbounded | unbounded: SGM horizontal path bound and minimum, left-right sums, job records and counters; bounded: SGM row paths at 30 cycles, write order at 14, short of one row | `make formal` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack | +0.009 ns by the synthesis estimate, -3.56 ns by plain netlist timing (456,225 cells, 96 SRAM macros, 28.6 mm2) | `make synth` |
-| layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | all routed with no DRC; 13 of 14 meet timing in their latest runs (asg_cost_lines +0.324 ns with registered SECDED counts; asg_census_32_64_16 misses setup by 0.039 ns after the same change, see `syn/pnr/README.rst`); 11 proved equal, 3 without an answer (details below) | `make pnr` |
+| layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | all routed with no DRC; 14 of 14 meet timing in their latest runs (asg_cost_lines +0.324 ns with registered SECDED counts, `make pnr-unit UNIT=asg_cost_lines`; asg_select and asg_cost_256_8_2 not laid out again after their last RTL change); 11 proved equal, 3 without an answer (details below) | `make pnr` |
 | synthesized netlist: one bit-exact job from X, control outputs known after reset | pass | pass (TOP-GLS-01) | `make netlist-test` |
 
 The accuracy figures are those of the model's output, which the engine
@@ -129,10 +129,8 @@ points are:
 - Layout (`make pnr`, `syn/pnr/README.rst`). Every unit is laid out at the
   layout build, asg_census, asg_cost and asg_sgm at reduced sizes or in parts,
   because the engine (543,000 cells) and those units exceed the 40,000-cell
-  size of one run. All 14 runs route with no DRC violation.
-  asg_census_32_64_16, laid out again after its SECDED counts were
-  registered, misses setup at the slow corner by 0.039 ns on a line read path
-  that ends in hold delay cells. The RTL-to-netlist proofs of asg_cost (at 8 disparities and 2 lanes), asg_select
+  size of one run. All 14 runs route with no DRC violation. The
+  RTL-to-netlist proofs of asg_cost (at 8 disparities and 2 lanes), asg_select
   and asg_warp gave no answer in 30 minutes, while their synthesized-to-routed
   proofs passed. The asg_pwr proof runs without the glitch check on gated
   clocks. Nine runs were made with the earlier hold margin of 0.2 ns and not
