@@ -105,7 +105,7 @@ requirement. The bypass figures are given for comparison only.
 | idle checker: deliberate RAM select and clock enable left on | fires | 3 of 3 caught | `make test-mutants` |
 | formal proofs at 16/8/4 | unbounded | unbounded: SGM horizontal path bound and minimum, left-right sums, job records and counters; bounded: SGM row paths at 30 cycles, write order at 14, short of one row | `make formal` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack | +0.009 ns by the synthesis estimate, -3.56 ns by plain netlist timing (456,225 cells, 96 SRAM macros, 28.6 mm2) | `make synth` |
-| layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | all routed with no DRC; 14 of 14 meet timing in their latest runs (asg_cost_lines +0.324 ns with registered SECDED counts, `make pnr-unit UNIT=asg_cost_lines`; asg_select and asg_cost_256_8_2 not laid out again after their last RTL change); 11 proved equal, 3 without an answer (details below) | `make pnr` |
+| layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | all routed with no DRC; 14 of 14 meet timing in their latest runs (asg_cost_lines +0.324 ns with registered SECDED counts, `make pnr-unit UNIT=asg_cost_lines`; asg_cost_256_8_2 not laid out again after its last RTL change); 11 proved equal, 3 without an answer (details below) | `make pnr` |
 | synthesized netlist: one bit-exact job from X, control outputs known after reset | pass | pass (TOP-GLS-01) | `make netlist-test` |
 
 The accuracy figures are those of the model's output, which the engine
