@@ -43,7 +43,15 @@ module asg_wr_sva (
     input wire        wr_bus_err,
     input wire        wr_prot_err,
     // internal state, connected by the bind
-    input wire [ 3:0] outst
+    input wire [ 3:0] outst,
+    input wire [ 3:0] order_count,
+    input wire        w_active,
+    input wire [28:0] disp_first,
+    input wire [28:0] disp_beat,
+    input wire [ 3:0] disp_count,
+    input wire [28:0] conf_first,
+    input wire [28:0] conf_beat,
+    input wire [ 3:0] conf_count
 );
 
   localparam OUTST_MAX = `ASG_AXI_OUTSTANDING;
@@ -104,6 +112,30 @@ module asg_wr_sva (
   assert property ((wr_bus_err || wr_prot_err) |-> wr_resp);
   a_disp_even :
   assert property (job_start |-> !par_disp_addr[0] && !par_disp_stride[0]);
+
+  // W ORDER AND PACKERS
+  // Bursts issued on AW whose last W beat is not yet taken are queued for W,
+  // loading their beats, or waiting on their last beat.
+  int w_open;
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      w_open <= 0;
+    end else begin
+      w_open <= w_open + int'(m_axi_awvalid && m_axi_awready) -
+          int'(m_axi_wvalid && m_axi_wready && m_axi_wlast);
+    end
+  end
+
+  a_w_open :
+  assert property (w_open == int'(order_count) + int'(w_active) + int'(m_axi_wvalid && m_axi_wlast));
+  a_disp_burst :
+  assert property (disp_first <= disp_beat && disp_first[28:9] == disp_beat[28:9] &&
+                   disp_beat - disp_first == 29'(disp_count));
+  a_conf_burst :
+  assert property (conf_first <= conf_beat && conf_first[28:9] == conf_beat[28:9] &&
+                   conf_beat - conf_first == 29'(conf_count));
+  c_done :
+  cover property (wr_done);
 
   // PIXEL MARKERS
   int x;
@@ -291,5 +323,13 @@ endmodule
 
 bind asg_wr asg_wr_sva u_sva (
     .*,
-    .outst(outst_reg)
+    .outst      (outst_reg),
+    .order_count(order_count),
+    .w_active   (w_active_reg),
+    .disp_first (g_plane[0].g_disp.u_pack.first_reg),
+    .disp_beat  (g_plane[0].g_disp.u_pack.beat_reg),
+    .disp_count (g_plane[0].g_disp.u_pack.count_reg),
+    .conf_first (g_plane[1].g_conf.u_pack.first_reg),
+    .conf_beat  (g_plane[1].g_conf.u_pack.beat_reg),
+    .conf_count (g_plane[1].g_conf.u_pack.count_reg)
 );
