@@ -96,10 +96,13 @@ coverage:
 	$(PYTHON) dv/coverage.py -j $(JOBS) --out $(BUILD_DIR)/coverage
 
 # FORMAL PROOFS (proof build; four runs at a time, each with its own time-out)
-FORMAL_RUNS = sgm_bound:cover wr_once:bmc sgm_bound:rows regs_jobs:cover sgm_bound:left6 \
+FORMAL_RUNS = sgm_bound:cover sgm_bound:rows regs_jobs:cover sgm_bound:left6 wr_once:cover \
               select_lr:cover sgm_bound:left2 sgm_bound:left0 sgm_bound:left1 sgm_bound:left3 \
-              sgm_bound:left4 sgm_bound:left5 wr_once:cover regs_jobs:prove select_lr:prove \
-              regs_jobs:order regs_count:inc1 regs_count:inc2 regs_count:inc5
+              sgm_bound:left4 sgm_bound:left5 wr_once:share4 wr_once:share5 wr_once:share2 \
+              wr_once:share3 regs_jobs:prove select_lr:prove wr_once:share6 wr_once:share7 \
+              wr_once:share8 wr_once:share9 wr_once:share10 wr_once:share11 wr_once:share12 \
+              wr_once:share0 wr_once:share1 regs_jobs:order regs_count:inc1 regs_count:inc2 \
+              regs_count:inc5
 FORMAL_JOBS ?= 4
 
 formal:

@@ -1,24 +1,49 @@
 [tasks]
-bmc
+share0 prove
+share1 prove
+share2 prove
+share3 prove
+share4 prove
+share5 prove
+share6 prove
+share7 prove
+share8 prove
+share9 prove
+share10 prove
+share11 prove
+share12 prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 14
+prove: mode prove
+prove: depth 1
 cover: mode cover
-cover: depth 15
+cover: depth 150
+cover: skip 125
 multiclock off
-timeout 600
+timeout 300
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+prove: smtbmc --nopresat bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
-read_slang -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+share0: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=0 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+share1: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=1 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+share2: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=2 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+share3: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=3 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+share4: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=4 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+share5: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=5 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+share6: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=6 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+share7: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=7 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+share8: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=8 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+share9: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=9 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+share10: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=10 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+share11: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=11 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+share12: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=12 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+cover: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_JOB -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
 prep -top asg_wr
 flatten
-techmap
 opt -fast
 setundef -anyseq
 opt_clean
