@@ -782,12 +782,13 @@ a concurrent assertion in the unit's bound checker in ``dv/sva``.
 
 - Unbounded: the Lr range, the absence of wrap and the true minimum M' of the
   horizontal path (asg_sgm), the right disparity of the left-right check
-  (asg_select), and the job queue and completion records of asg_regs (one
-  record per accepted job, in acceptance order, read back in that order).
+  (asg_select), the job queue and completion records of asg_regs (one
+  record per accepted job, in acceptance order, read back in that order),
+  and the write order, pixel bytes and AXI rules of asg_wr, with every row
+  of both planes written at ``wr_done``.
 - Still bounded, and listed in ``dv/known_issues.txt``: the same Lr and M'
   properties on the three row paths of asg_sgm (30 cycles, where 41 reach
-  the first update from row 1), and the write order and pixel bytes of
-  asg_wr (14 cycles, where about 40 reach the first beat of row 1).
+  the first update from row 1).
 
 Running
 -------
