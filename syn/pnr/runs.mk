@@ -6,7 +6,7 @@ PNR_RUNS = \
   asg_regs:asg_regs:256:64:16 \
   asg_post:asg_post:256:64:16 \
   asg_rcache:asg_rcache:256:64:16 \
-  asg_sgm_256_32_8:asg_sgm:256:32:8 \
+  asg_sgm_256_32_4:asg_sgm:256:32:4 \
   asg_census_32_64_16:asg_census:32:64:16 \
   asg_cost_256_8_2:asg_cost:256:8:2 \
   asg_cost_window_256_32_8:asg_cost_window:256:32:8 \
