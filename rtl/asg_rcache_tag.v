@@ -119,20 +119,28 @@ module asg_rcache_tag #(
 
   assign op_miss = op_enable & ~op_hit;
 
+  // LOOP INDICES OF THE LATER BLOCKS
+  // The lookup loop keeps its own indices. Yosys, which reads the RTL for the
+  // proofs, takes an index shared by several processes as multiply driven and
+  // resolves it to a constant, which breaks the lookup.
+  integer m;
+  integer v;
+  integer j;
+
   // VICTIMS
   // The oldest way of every set, and whether it may be given away now.
   always @(*) begin
-    for (l = 0; l < LINES; l = l + 1) begin
-      referenced[l] = (ref_reg[l] != {REF_W{1'b0}}) | ref_add_reg[l];
-      busy[l] = pending_reg[l] | referenced[l];
+    for (m = 0; m < LINES; m = m + 1) begin
+      referenced[m] = (ref_reg[m] != {REF_W{1'b0}}) | ref_add_reg[m];
+      busy[m] = pending_reg[m] | referenced[m];
     end
     victim_way  = {(SETS * 2) {1'b0}};
     victim_busy = {SETS{1'b0}};
-    for (k = 0; k < SETS; k = k + 1) begin
-      for (w = 0; w < WAYS; w = w + 1) begin
-        if (age_reg[k*WAYS+w] == 2'd0) begin
-          victim_way[k*2+:2] = w[1:0];
-          victim_busy[k]     = busy[k*WAYS+w];
+    for (j = 0; j < SETS; j = j + 1) begin
+      for (v = 0; v < WAYS; v = v + 1) begin
+        if (age_reg[j*WAYS+v] == 2'd0) begin
+          victim_way[j*2+:2] = v[1:0];
+          victim_busy[j]     = busy[j*WAYS+v];
         end
       end
     end
@@ -142,9 +150,9 @@ module asg_rcache_tag #(
   // One line per cycle, for the first operation that misses.
   always @(*) begin
     candidate = 3'd0;
-    for (k = OPS - 1; k >= 0; k = k - 1) begin
-      if (op_miss[k]) begin
-        candidate = k[2:0];
+    for (j = OPS - 1; j >= 0; j = j - 1) begin
+      if (op_miss[j]) begin
+        candidate = j[2:0];
       end
     end
     candidate_set = op_set[candidate*2+:2];
@@ -169,12 +177,12 @@ module asg_rcache_tag #(
     entry_taps = {(4 * TAP_W) {1'b0}};
     use_lines  = {LINES{1'b0}};
     tap_line   = 4'd0;
-    for (k = 0; k < 4; k = k + 1) begin
-      tap_line = op_hit[k] ? {op_set[k*2+:2], op_way[k*2+:2]} : victim_line;
-      entry_taps[k*TAP_W+:TAP_W] = {
-        tap_line, s_tap_row[k*3+:3], s_tap_word[k*4+:4], s_tap_lane[k*3+:3]
+    for (j = 0; j < 4; j = j + 1) begin
+      tap_line = op_hit[j] ? {op_set[j*2+:2], op_way[j*2+:2]} : victim_line;
+      entry_taps[j*TAP_W+:TAP_W] = {
+        tap_line, s_tap_row[j*3+:3], s_tap_word[j*4+:4], s_tap_lane[j*3+:3]
       };
-      if (s_tap_used[k]) begin
+      if (s_tap_used[j]) begin
         use_lines[tap_line] = 1'b1;
       end
     end
@@ -191,20 +199,20 @@ module asg_rcache_tag #(
   always @(*) begin
     newer      = {(LINES * WAYS) {1'b0}};
     victim_hit = {(SETS * WAYS) {1'b0}};
-    for (l = 0; l < LINES; l = l + 1) begin
-      for (w = 0; w < WAYS; w = w + 1) begin
-        newer[l*WAYS+w] = (age_reg[l] > age_reg[(l/WAYS)*WAYS+w]);
+    for (m = 0; m < LINES; m = m + 1) begin
+      for (v = 0; v < WAYS; v = v + 1) begin
+        newer[m*WAYS+v] = (age_reg[m] > age_reg[(m/WAYS)*WAYS+v]);
       end
-      victim_hit[l] = (age_reg[l] == 2'd0);
+      victim_hit[m] = (age_reg[m] == 2'd0);
     end
     touch = {(SETS * WAYS) {1'b0}};
-    for (k = 0; k < SETS; k = k + 1) begin
-      if (alloc_go && candidate_set == k[1:0]) begin
-        touch[k*WAYS+:WAYS] = victim_hit[k*WAYS+:WAYS];
+    for (j = 0; j < SETS; j = j + 1) begin
+      if (alloc_go && candidate_set == j[1:0]) begin
+        touch[j*WAYS+:WAYS] = victim_hit[j*WAYS+:WAYS];
       end
       for (t = 0; t < 4; t = t + 1) begin
-        if (s_tap_valid && op_enable[t] && op_set[t*2+:2] == k[1:0]) begin
-          touch[k*WAYS+:WAYS] = touch[k*WAYS+:WAYS] | op_way_hit[t*WAYS+:WAYS];
+        if (s_tap_valid && op_enable[t] && op_set[t*2+:2] == j[1:0]) begin
+          touch[j*WAYS+:WAYS] = touch[j*WAYS+:WAYS] | op_way_hit[t*WAYS+:WAYS];
         end
       end
     end
@@ -212,15 +220,15 @@ module asg_rcache_tag #(
 
   always @(posedge clk) begin
     if (!rst_n || job_clear || job_start) begin
-      for (l = 0; l < LINES; l = l + 1) begin
-        age_reg[l] <= l[1:0];
+      for (m = 0; m < LINES; m = m + 1) begin
+        age_reg[m] <= m[1:0];
       end
     end else begin
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (touch[l]) begin
-          age_reg[l] <= AGE_NEWEST;
-        end else if ((touch[(l/WAYS)*WAYS+:WAYS] & newer[l*WAYS+:WAYS]) != {WAYS{1'b0}}) begin
-          age_reg[l] <= age_reg[l] - 1'b1;
+      for (m = 0; m < LINES; m = m + 1) begin
+        if (touch[m]) begin
+          age_reg[m] <= AGE_NEWEST;
+        end else if ((touch[(m/WAYS)*WAYS+:WAYS] & newer[m*WAYS+:WAYS]) != {WAYS{1'b0}}) begin
+          age_reg[m] <= age_reg[m] - 1'b1;
         end
       end
     end
@@ -256,16 +264,16 @@ module asg_rcache_tag #(
   always @(posedge clk) begin
     if (!rst_n || job_clear || job_start) begin
       ref_add_reg <= {LINES{1'b0}};
-      for (l = 0; l < LINES; l = l + 1) begin
-        ref_reg[l] <= {REF_W{1'b0}};
+      for (m = 0; m < LINES; m = m + 1) begin
+        ref_reg[m] <= {REF_W{1'b0}};
       end
     end else begin
       ref_add_reg <= push ? use_lines : {LINES{1'b0}};
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (ref_add_reg[l] && !(release_valid && release_lines[l])) begin
-          ref_reg[l] <= ref_reg[l] + 1'b1;
-        end else if (!ref_add_reg[l] && release_valid && release_lines[l]) begin
-          ref_reg[l] <= ref_reg[l] - 1'b1;
+      for (m = 0; m < LINES; m = m + 1) begin
+        if (ref_add_reg[m] && !(release_valid && release_lines[m])) begin
+          ref_reg[m] <= ref_reg[m] + 1'b1;
+        end else if (!ref_add_reg[m] && release_valid && release_lines[m]) begin
+          ref_reg[m] <= ref_reg[m] - 1'b1;
         end
       end
     end
