@@ -99,7 +99,7 @@ coverage:
 FORMAL_RUNS = sgm_bound:cover wr_once:bmc sgm_bound:rows regs_jobs:cover sgm_bound:left6 \
               select_lr:cover sgm_bound:left2 sgm_bound:left0 sgm_bound:left1 sgm_bound:left3 \
               sgm_bound:left4 sgm_bound:left5 wr_once:cover regs_jobs:prove select_lr:prove \
-              regs_jobs:order regs_count:inc1 regs_count:inc2 regs_count:inc5
+              regs_jobs:order regs_count:inc1 regs_count:inc2 regs_count:inc5 rcache_tag:prove
 FORMAL_JOBS ?= 4
 
 formal:

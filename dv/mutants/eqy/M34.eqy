@@ -1,41 +1,37 @@
 [gold]
 # Proved on the lookup stage with each set formed from its key, as the tap
 # stage forms it, and every output registered, so that eqy does not cut the
-# stage at its output nets. Both sides start from reset. The valid bits and the
-# three key bits that give the set (column bits 1:0, band bit 0) are left
-# unmatched, so PDR must show that a line only ever holds a strip of its own
-# set. The extra way of the loop is then the first way of the next set and
-# never hits. Past the last set it reads line 16, which does not exist, so
-# undefined bits are taken as 0, as the condition treats them in simulation.
-read_slang -I gold/rtl --dir-prefix gold/ gold/rtl/asg_rcache_tag.v ../dv/mutants/eqy/M34_tag.v --top M34_tag --keep-hierarchy
+# stage at its output nets. The harness holds the stage where a valid line
+# holds a strip of another set, a state that the rcache_tag formal run shows
+# unreachable. Every register is then matched, and each partition is proved
+# for any state of the others. The extra way of the loop is the first way of
+# the next set and never hits. Past the last set it reads line 16, which does
+# not exist. The shifts that read it are mapped to gates first, so that the
+# undefined bits they fill in are taken as 0, as the condition treats them in
+# simulation, and not left free for the solver.
+read_slang -I gold/rtl --dir-prefix gold/ gold/rtl/asg_rcache_tag.v ../dv/mutants/eqy/M34_tag.v --top M34_tag
 hierarchy -top M34_tag
 flatten
-setattr -set init 16'b0 w:u_tag.valid_reg
 prep -top M34_tag
 memory_map
 opt_clean
+techmap t:$shiftx
 setundef -zero
 splitnets
 rename -hide w:* t:*ff* %co:+[Q] w:* %i %d x:* %d
 
 [gate]
-read_slang -I gate/rtl --dir-prefix gate/ gate/rtl/asg_rcache_tag.v ../dv/mutants/eqy/M34_tag.v --top M34_tag --keep-hierarchy
+read_slang -I gate/rtl --dir-prefix gate/ gate/rtl/asg_rcache_tag.v ../dv/mutants/eqy/M34_tag.v --top M34_tag
 hierarchy -top M34_tag
 flatten
-setattr -set init 16'b0 w:u_tag.valid_reg
 prep -top M34_tag
 memory_map
 opt_clean
+techmap t:$shiftx
 setundef -zero
 splitnets
 rename -hide w:* t:*ff* %co:+[Q] w:* %i %d x:* %d
 
-[match M34_tag]
-gold-nomatch /u_tag\.valid_reg\[\d+\]/
-gate-nomatch /u_tag\.valid_reg\[\d+\]/
-gold-nomatch /u_tag\.key_reg\[\d+\]\[(0|9|10)\]/
-gate-nomatch /u_tag\.key_reg\[\d+\]\[(0|9|10)\]/
-
-[strategy pdr]
-use sby
-engine abc pdr
+[strategy sat]
+use sat
+depth 1

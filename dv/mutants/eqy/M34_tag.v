@@ -1,4 +1,4 @@
-// Proof harness of asg_rcache_tag with each set formed from its key and every output registered.
+// Proof harness of asg_rcache_tag with each set formed from its key, the set invariant applied and every output registered.
 module M34_tag #(
     parameter COL_W = 4,
     parameter BAND_W = 9
@@ -42,7 +42,9 @@ module M34_tag #(
   // SETS
   reg [4*2-1:0] tap_set;
   reg [2*2-1:0] prefetch_set;
+  reg lines_in_set;
   integer t;
+  integer l;
 
   // OUTPUTS
   wire s_tap_ready_next;
@@ -66,6 +68,21 @@ module M34_tag #(
     end
   end
 
+  // SET INVARIANT
+  // Every valid line holds a strip of its own set, which the rcache_tag formal
+  // run proves on the lookup stage from reset. Where it fails, the stage is
+  // held and its outputs read 0. Those states are unreachable, so both sides
+  // keep their behaviour, and eqy can compare them register by register.
+  always @(*) begin
+    lines_in_set = 1'b1;
+    for (l = 0; l < 16; l = l + 1) begin
+      if (u_tag.valid_reg[l]
+          && u_tag.key_reg[l][BAND_W+:2] + {u_tag.key_reg[l][0], 1'b0} != l[3:2]) begin
+        lines_in_set = 1'b0;
+      end
+    end
+  end
+
   asg_rcache_tag #(
       .COL_W (COL_W),
       .BAND_W(BAND_W)
@@ -74,7 +91,7 @@ module M34_tag #(
       .rst_n            (rst_n),
       .job_start        (job_start),
       .job_clear        (job_clear),
-      .s_tap_valid      (s_tap_valid),
+      .s_tap_valid      (s_tap_valid & lines_in_set),
       .s_tap_ready      (s_tap_ready_next),
       .s_tap_key        (s_tap_key),
       .s_tap_set        (tap_set),
@@ -110,14 +127,14 @@ module M34_tag #(
   // The outputs are registered, so that eqy compares them without cutting the
   // stage at its output nets.
   always @(posedge clk) begin
-    s_tap_ready <= s_tap_ready_next;
-    m_alloc_valid <= m_alloc_valid_next;
-    m_alloc_line <= m_alloc_line_next;
-    m_alloc_key <= m_alloc_key_next;
-    m_look_valid <= m_look_valid_next;
-    m_look_data <= m_look_data_next;
-    line_pending <= line_pending_next;
-    cache_miss <= cache_miss_next;
+    s_tap_ready   <= s_tap_ready_next & lines_in_set;
+    m_alloc_valid <= m_alloc_valid_next & lines_in_set;
+    m_alloc_line  <= lines_in_set ? m_alloc_line_next : 4'd0;
+    m_alloc_key   <= lines_in_set ? m_alloc_key_next : {KEY_W{1'b0}};
+    m_look_valid  <= m_look_valid_next & lines_in_set;
+    m_look_data   <= lines_in_set ? m_look_data_next : 67'd0;
+    line_pending  <= lines_in_set ? line_pending_next : 16'd0;
+    cache_miss    <= cache_miss_next & lines_in_set;
   end
 
 endmodule
