@@ -51,8 +51,8 @@ Ports
    * - ecc_corr_cnt, ecc_uncorr_cnt
      - out
      - 4, 4
-     - path-row reads completing this cycle with that SECDED outcome (0 to 3),
-       combinational
+     - path-row reads completed in the previous cycle with that SECDED outcome
+       (0 to 3), registered
 
 The input markers are not used by the logic, which counts groups, columns and
 rows from the job parameters. The bound checker compares them with its count.
@@ -87,14 +87,15 @@ slots until job_clear, which drains the pipeline.
      - gradient shift and reciprocal lookup (four paths), cost minimum
        levels 1 and 2
    * - 2
-     - P2 times reciprocal, rest of the cost minimum
+     - P2 times reciprocal, rest of the cost minimum, previous-pixel word of
+       the horizontal path, previous-row word and upper neighbour lane from
+       the read-ahead buffer of each RAM path
    * - 3
-     - P2' = max(P1, quotient), Q terms and two tree levels of the horizontal
-       path, previous-row word and upper neighbour lane from the read-ahead
-       buffer of each RAM path
+     - P2' = max(P1, quotient), Q terms, two tree levels and the neighbour
+       terms A of the horizontal path, A of every lane of each RAM path
    * - 4
-     - Lr of the four paths, rest of the Q tree, running Q and Cmin, M(x) at
-       the last group
+     - Lr of the four paths from A, rest of the Q tree, running Q and Cmin,
+       M(x) at the last group
    * - 5
      - four-path sum into the output register, path-row write, path-row read
        ahead
@@ -127,14 +128,19 @@ carried without a pass over the groups:
 
 M(0) is the minimum cost of pixel 0, where the path restarts.
 
-Stage 3 forms the Q terms of group g in the cycle in which stage 4 updates
-group g - 1, and stage 4 finishes the tree in the cycle of the update of
-group g. The top lane of group g needs lane 0 of group g + 1 of the previous
+Stage 2 reads the word of group g of the previous pixel into a register. At
+P = 2 that word is the one stage 4 writes in the same cycle, so it is taken
+from the update instead. Stage 3 forms the Q terms of group g from registers
+in the cycle in which stage 4 updates group g - 1, together with A of every
+lane, and stage 4 finishes the tree in the cycle of the update of group g. The top lane of group g needs lane 0 of group g + 1 of the previous
 pixel. At G = 2 that lane of group 1 is written by stage 4 only at the end of
 the cycle in which stage 3 handles group 0, so lane LANES - 1 of every group
 below the last is deferred and enters the Q terms of the next group, together
 with that group's own lanes 0 to LANES - 2 (LANES + 1 terms). The last group
-also takes its own top lane, which has no upper neighbour. At the last group
+also takes its own top lane, which has no upper neighbour. For the same
+reason A of the top lane is registered without its upper neighbour, and
+stage 4 takes the smaller of it and lane 0 of the next group plus P1, which
+is in the stage 3 word register by then. At the last group
 stage 4 forms M(x) from the running Q, the running cost minimum and P2'(x),
 in time for group 0 of pixel x + 1. With the deferral, the horizontal loop
 closes at one group per cycle for every G of 2 or more, and with the bubble
@@ -190,8 +196,8 @@ k plus the column offset is odd.
      - k, G of 4 or more
      - k, G of 3 or less
    * - up
-     - 3
-     - 3
+     - 3 (G of 3 or more)
+     - 5 (G of 2 or less)
    * - upper left, upper right
      - 2
      - 4
@@ -199,15 +205,19 @@ k plus the column offset is odd.
 The last word of pixel x is requested at stage 5 of slot (x - k, G - 1). It
 returns two cycles later, its lane minimum is taken in the next cycle and the
 pixel minimum M' is in the head register one cycle after that, while stage 4
-of group 0 of pixel x needs it. That gives the condition k P >= G + 4, and the
-word window loaded in stage 3 needs k P >= 6. Two pixels ahead fail it for
-G = 2 and 3, so the diagonals read four pixels ahead there. The read of a
+of group 0 of pixel x needs it. That gives the condition k P >= G + 4. The
+word window is selected in stage 2 and registered, stage 3 forms A of every
+lane from it and registers A, and stage 4 finishes the update from A, M' and
+P2'. A word and its upper neighbour must then be back by stage 2, which needs
+k P >= 7. Two pixels ahead fail this for G = 2 and 3, and three for G = 1 and
+2, so the diagonals read four and the vertical path five pixels ahead there. The read of a
 word always comes before the write of the same address in the row, because
 the written pixel lies behind the read one.
 
-Every word returns into the path's read-ahead buffer (4 MAX_G words for up,
-max(3 MAX_G, 16) for the diagonals), whatever the stalls, so no read is
-repeated. A stall cannot overrun the buffer because reads are issued only on
+Every word returns into the path's read-ahead buffer whatever the stalls, so
+no read is repeated. The buffer holds at most (k + 1) P - 3 words, and its
+size is max(4 MAX_G, 12) for up and max(3 MAX_G, 16) for the diagonals,
+rounded up to a power of two so that the window index is always in range. A stall cannot overrun the buffer because reads are issued only on
 advancing cycles. A small queue of eight entries holds M' and the error bit
 of each pixel. A read still in flight at job_clear is dropped by its tag.
 
