@@ -59,8 +59,9 @@ through the hook there. All 26 unit rows were run with the full copy, and
 each failed on a mismatch, an assertion or the watchdog of its testbench.
 
 With six rows at a time on eight cores, the 26 test rows take about two
-minutes. The M35 proof takes about 15 seconds, M17 about two minutes and M04
-and M07 about five minutes each, so the proofs set the length of the run. A
+minutes. The M35 proof takes about 15 seconds, M17 about two minutes, M04
+and M07 about five minutes each and M34 about six, so the proofs set the
+length of the run. A
 test row and a proof are each stopped after 15 minutes. On a loaded machine
 the proofs can run past that: with a load average of about 40 on the eight
 cores, M07 took six minutes and M04 took 17.
@@ -69,8 +70,8 @@ Equivalence proofs
 ------------------
 
 Eight mutants survived every test. On reading the RTL we found all eight
-equivalent, so no test can kill them. Five are proved, two are waived and the
-proof of one does not finish. A proof runs eqy on the unit at its
+equivalent, so no test can kill them. Six are proved and two are waived. A
+proof runs eqy on the unit at its
 default parameters, with the original RTL in ``gold/`` and the mutated copy in
 ``gate/`` of the row's build folder. Submodules that the mutant does not touch
 are the same on both sides, so they are kept as black boxes and eqy proves
@@ -105,20 +106,30 @@ their inputs equal.
   image row, and both then give that row, so the SAT strategy proves every
   register of ``asg_rcache_fill`` equal, in about 15 seconds.
 
-The proof of one row does not finish, so the row fails the run:
-
 * M34 runs the tag compare of the lookup stage over a fifth way, which is the
-  first way of the next set, or line 16 past the last set. A line only ever
-  holds a strip of its own set, so that way never hits, and line 16 does not
-  exist, so its read is undefined and a four-state simulator treats the
-  condition as false. The proof runs on ``asg_rcache_tag`` in a harness
-  (``dv/mutants/eqy/M34_tag.v``) that forms each set from its key, as the tap
-  stage does, and registers every output, to keep eqy from cutting the stage
-  at its output nets. Undefined bits are taken as 0, both sides start from
-  reset, and the valid bits and the three key bits that give the set are left
-  unmatched. Seventeen partitions were proved in about a minute, but PDR on
-  the partition that holds the allocation and the queue entry had not ended
-  after 15 minutes, so the row is listed in ``dv/known_issues.txt``.
+  first way of the next set, or line 16 past the last set. The proof runs on
+  ``asg_rcache_tag`` in a harness (``dv/mutants/eqy/M34_tag.v``) that forms
+  each set from its key, as the tap stage does, and registers every output,
+  to keep eqy from cutting the stage at its output nets. It rests on one
+  invariant of the stage: every valid line holds a strip of its own set, so
+  the fifth way never hits. The formal run ``rcache_tag`` proves that
+  invariant on the unmodified stage by k-induction, under the same rule for
+  the sets (``dv/formal/README.rst``), and the bound checker
+  ``asg_rcache_tag_set_sva`` asserts it in every simulation. The harness holds
+  the stage (no tap is taken) and clears its outputs in any state that breaks
+  the invariant. Those states are unreachable, so the harness changes neither
+  side, and every register can then be matched, so the SAT strategy proves
+  each register and output equal for any matched state. The shifts that read
+  line 16 are mapped to gates before ``setundef``, so the undefined bits they
+  fill in are taken as 0, as a four-state simulator treats the condition,
+  and are not left free for the solver. The proof takes about six minutes.
+
+  The first runs of this proof failed on the original side. Yosys took the
+  loop indices that the lookup shared with the later blocks of the stage as
+  driven from several processes and resolved them to a constant, so its
+  model of the lookup missed lines that hold the key. Those blocks now have
+  their own indices. The lookup keeps its own, so the mutated line is
+  unchanged.
 
 As a check that each set-up can fail, we ran it once on a pair that is not
 equivalent:
@@ -131,6 +142,12 @@ equivalent:
   burst queue entries not equivalent
 * M35 against a fill stage that compares ``band_top + 6`` instead, where eqy
   failed on ``last_row_reg``
+* M34 against a lookup that leaves out the last way (``w < WAYS - 1``), where
+  eqy failed on the age, key and output registers of ``asg_rcache_tag``
+
+A planted fault in the allocation (the victim line taken in the set of
+operation 0 rather than of the missing operation) made the ``rcache_tag``
+induction fail.
 
 Two rows are waived, the most the requirements allow. Both are equivalent, but
 their proofs need an invariant over pipeline state that we did not complete:
@@ -279,7 +296,8 @@ Results
    * - M34
      - rcache
      - data
-     - proof not finished (``dv/mutants/eqy/M34.eqy``), fails
+     - proved equivalent (``dv/mutants/eqy/M34.eqy``), with the set invariant
+       of ``rcache_tag``
    * - M35
      - rcache
      - control

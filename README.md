@@ -101,7 +101,7 @@ requirement. The bypass figures are given for comparison only.
 | SECDED single and double flips in every RAM class, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-ECC-01 to 19) | `make test` |
 | line and branch coverage of the RTL (Verilator points, 102 runs) | 90% | 100% lines (625/625), 99.9% branches (1035/1036) | `make coverage` |
 | cover points of the verification plan | all hit | 159 of 159 | `make coverage` |
-| mutants (deliberate test bugs on copies), 33 rows: 29 of the first draw of 30 (M09's line is gone) and 4 on the cache mode | killed or proved, at most 2 waived | 25 killed, 5 proved equivalent, 2 waived (M21, M23), 1 proof unfinished (M34) | `make test-mutants` |
+| mutants (deliberate test bugs on copies), 33 rows: 29 of the first draw of 30 (M09's line is gone) and 4 on the cache mode | killed or proved, at most 2 waived | 25 killed, 6 proved equivalent, 2 waived (M21, M23); M34's new proof was run alone | `make test-mutants` |
 | idle checker: deliberate RAM select and clock enable left on | fires | 3 of 3 caught | `make test-mutants` |
 | formal proofs at 16/8/4 | unbounded | unbounded: SGM horizontal path bound and minimum, left-right sums, job records and counters; bounded: SGM row paths at 30 cycles, write order at 14, short of one row | `make formal` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack | +0.009 ns by the synthesis estimate, -3.56 ns by plain netlist timing (456,225 cells, 96 SRAM macros, 28.6 mm2) | `make synth` |
@@ -147,7 +147,6 @@ points are:
 - Formal (`make formal`, `dv/formal/README.rst`). The row paths of asg_sgm are
   checked to 30 cycles and the write order of asg_wr to 14, short of the 41
   and about 40 cycles that reach row 1 at the proof build.
-- Mutant M34 is equivalent by reading, but its proof does not finish.
 - Power (`make power`) was measured with rectification bypassed, on the
   synthesized netlist without wires or clock tree. The rectified power cases
   pass on the RTL, but their gate-level power was not run.
