@@ -96,10 +96,16 @@ coverage:
 	$(PYTHON) dv/coverage.py -j $(JOBS) --out $(BUILD_DIR)/coverage
 
 # FORMAL PROOFS (proof build; four runs at a time, each with its own time-out)
-FORMAL_RUNS = sgm_bound:cover wr_once:bmc sgm_bound:rows regs_jobs:cover sgm_bound:left6 \
+FORMAL_RUNS = sgm_bound:cover wr_once:bmc regs_jobs:cover sgm_bound:left6 \
               select_lr:cover sgm_bound:left2 sgm_bound:left0 sgm_bound:left1 sgm_bound:left3 \
               sgm_bound:left4 sgm_bound:left5 wr_once:cover regs_jobs:prove select_lr:prove \
-              regs_jobs:order regs_count:inc1 regs_count:inc2 regs_count:inc5 rcache_tag:prove
+              regs_jobs:order regs_count:inc1 regs_count:inc2 regs_count:inc5 rcache_tag:prove \
+              sgm_rows:up_state0 sgm_rows:up_state1 sgm_rows:up_state2 sgm_rows:up_state3 \
+              sgm_rows:upleft_state0 sgm_rows:upleft_state1 sgm_rows:upleft_state2 \
+              sgm_rows:upleft_state3 sgm_rows:upright_state0 sgm_rows:upright_state1 \
+              sgm_rows:upright_state2 sgm_rows:upright_state3 sgm_rows:cover sgm_rows:up_update \
+              sgm_rows:upleft_update sgm_rows:upright_update sgm_rows:up_top sgm_rows:upleft_top \
+              sgm_rows:upright_top ram_code:row_bank secded:word32
 FORMAL_JOBS ?= 4
 
 formal:

@@ -458,6 +458,22 @@ module asg_sgm_rows_path_formal #(
   // neighbour term of the lane.
   integer u_i;
 
+  // Words of the stage 4 group, kept by the harness because only their
+  // neighbour terms go on to stage 4.
+  reg [WORD_W-1:0] s4_prev;
+  reg [LR_W-1:0] s4_below;
+  reg [LR_W-1:0] s4_above;
+  reg [TERM_W-1:0] lane_term;
+  reg [TERM_W-1:0] side_term;
+
+  always @(posedge clk) begin
+    if (advance && s3_real) begin
+      s4_prev  <= cur_prev_reg;
+      s4_below <= below_prev_reg;
+      s4_above <= above_prev_reg;
+    end
+  end
+
   always @* begin
     update_ok = 8'hFF;
     if (live && update && uses_row_reg) begin
@@ -471,6 +487,19 @@ module asg_sgm_rows_path_formal #(
         if (jump < wide) wide = jump;
         if ((wide > 12'd254) || (wide > jump)) update_ok[3] = 1'b0;
         if (lr_next[u_i*LR_W+:LR_W] != wide[LR_W-1:0]) update_ok[4] = 1'b0;
+      end
+    end
+    // A of every lane is the smallest of its own term and its neighbours plus P1
+    if (live && s4_real && uses_row_reg) begin
+      for (u_i = 0; u_i < LANES; u_i = u_i + 1) begin
+        lane_term = {2'b00, s4_prev[u_i*LR_W+:LR_W]};
+        if (u_i == 0) side_term = s4_slot[0] ? {2'b00, s4_below} + {2'b00, par_p1} : NONE;
+        else side_term = {2'b00, s4_prev[(u_i-1)*LR_W+:LR_W]} + {2'b00, par_p1};
+        if (side_term < lane_term) lane_term = side_term;
+        if (u_i == LANES - 1) side_term = !s4_slot[0] ? {2'b00, s4_above} + {2'b00, par_p1} : NONE;
+        else side_term = {2'b00, s4_prev[(u_i+1)*LR_W+:LR_W]} + {2'b00, par_p1};
+        if (side_term < lane_term) lane_term = side_term;
+        if (near_reg[u_i*TERM_W+:TERM_W] != lane_term) update_ok[6] = 1'b0;
       end
     end
     if (live && update && !uses_row_reg) begin
