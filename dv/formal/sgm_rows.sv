@@ -54,6 +54,7 @@ module asg_sgm_rows_path_formal #(
     input  wire [        `ASG_LR_W-1:0] below_prev_reg,
     input  wire                         s3_uses_row_reg,
     input  wire [(`ASG_LR_W+2)*LANES-1:0] near_reg,
+    input  wire [(`ASG_LR_W+2)*LANES-1:0] near_cost_reg,
     input  wire                         uses_row_reg,
     input  wire [  `ASG_LR_W*LANES-1:0] lr_reg,
     input  wire [  `ASG_LR_W*LANES-1:0] lr_next,
@@ -71,8 +72,13 @@ module asg_sgm_rows_path_formal #(
     input  wire                         read_en,
     input  wire [                  1:0] bank_write,
     input  wire [                  3:0] write_addr,
-    input  wire [                  4:0] target_x,
-    input  wire [    `ASG_HEIGHT_W-1:0] target_y,
+    input  wire                         write_ok_reg,
+    input  wire                         write_bank_reg,
+    input  wire                         read_ok_reg,
+    input  wire                         read_bank_reg,
+    input  wire [                  3:0] read_addr_reg,
+    input  wire [                  4:0] target_x_reg,
+    input  wire [    `ASG_HEIGHT_W-1:0] target_y_reg,
     input  wire [                 38:0] memory_0        [0:15],
     input  wire [                 38:0] memory_1        [0:15],
     input  wire [                 38:0] array_0,
@@ -196,7 +202,7 @@ module asg_sgm_rows_path_formal #(
   reg [19:0] push_pixel;  // last minimum pushed
   reg [19:0] acc_pixel;  // pixel whose first word is in the running minimum
   reg        acc_part;
-  wire [20:0] read_slot = {target_y, target_x[3:0], s5_slot[0]};
+  wire [20:0] read_slot = s5_slot + {ahead, 1'b0};  // target of the read stage 5 issues
 
   always @(posedge clk) begin
     tag1_slot <= read_slot;
@@ -342,6 +348,17 @@ module asg_sgm_rows_path_formal #(
                ((held <= WORDS) && (held[PTR_W-1:0] == word_wr_ptr_reg - word_rd_ptr_reg) &&
                 (minima <= 4'd6) && (minima[2:0] == min_wr_ptr_reg - min_rd_ptr_reg)))
 
+    // accesses of stage 5, worked out at stage 4
+    `ASG_ROWS_HOLDS(state_ok, !(live && active && s4_real) ||
+               ({target_y_reg, target_x_reg} == {slot_y(s4_slot + {ahead, 1'b0}), 1'b0, slot_x(s4_slot + {ahead, 1'b0})}))
+    `ASG_ROWS_HOLDS(state_ok, !live ||
+               ((write_ok_reg == (s5_real && (slot_y(s5_slot) != height - 1'b1))) &&
+                (read_ok_reg == (s5_real && reading(target_now)))))
+    `ASG_ROWS_HOLDS(state_ok, !(live && active && s5_real) ||
+               ((write_bank_reg == s5_slot[1]) && (write_addr == {s5_slot[4:2], s5_slot[0]}) &&
+                (read_bank_reg == column(target_now)[0]) &&
+                (read_addr_reg == {column(target_now)[3:1], target_now[0]})))
+
     // issue frontier
     `ASG_ROWS_HOLDS(state_ok, !(live && active && s5_real) ||
                (issue_slot == ((slot_y(target_now) >= height) ? {height, FIRST_READ[4:0]} :
@@ -453,6 +470,11 @@ module asg_sgm_rows_path_formal #(
     end
   end
 
+  // Every check has a bit of its own, so the vector must hold them all.
+  always @* begin
+    if (live) assert (check_index <= CHECKS);
+  end
+
   // UPDATE FROM THE ROW ABOVE
   // Lr = C + min(A, M' + P2') - M', checked wide, with A the smallest
   // neighbour term of the lane.
@@ -500,6 +522,9 @@ module asg_sgm_rows_path_formal #(
         else side_term = {2'b00, s4_prev[(u_i+1)*LR_W+:LR_W]} + {2'b00, par_p1};
         if (side_term < lane_term) lane_term = side_term;
         if (near_reg[u_i*TERM_W+:TERM_W] != lane_term) update_ok[6] = 1'b0;
+        if (near_cost_reg[u_i*TERM_W+:TERM_W] != {3'b000, s4_cost[u_i*COST_W+:COST_W]} + near_reg[u_i*TERM_W+:TERM_W]) begin
+          update_ok[7] = 1'b0;
+        end
       end
     end
     if (live && update && !uses_row_reg) begin
@@ -594,7 +619,7 @@ module asg_sgm_rows_formal #(
     input wire [            CNT_W-1:0] s5_group_reg
 );
 
-  localparam STATE_CHECKS = 128;
+  localparam STATE_CHECKS = 160;
 
   reg first_cycle = 1'b1;
   reg [1:0] since;  // cycles past reset or a job clear, up to 3
@@ -609,10 +634,10 @@ module asg_sgm_rows_formal #(
   wire settled = (since == 2'd3);
 
   // SLOT SEQUENCE FROM THE HORIZONTAL-PATH HARNESS
-  // Checks 0 to 40 of env_ok hold the job parameters and the slot positions of
+  // Checks 0 to 43 of env_ok hold the job parameters and the slot positions of
   // the stages. The cost minima and the adaptive P2 of the left path, which
   // follow, are not needed here.
-  localparam ENV_SLOTS = 41;
+  localparam ENV_SLOTS = 44;
 
   always @* begin
     if (!first_cycle) assume (&u_formal_env.env_ok[ENV_SLOTS-1:0]);
@@ -681,6 +706,7 @@ module asg_sgm_rows_formal #(
       .below_prev_reg (inst.below_prev_reg), \
       .s3_uses_row_reg(inst.s3_uses_row_reg), \
       .near_reg       (inst.near_reg), \
+      .near_cost_reg  (inst.near_cost_reg), \
       .uses_row_reg   (inst.uses_row_reg), \
       .lr_reg         (inst.lr_reg), \
       .lr_next        (inst.lr_next), \
@@ -697,9 +723,14 @@ module asg_sgm_rows_formal #(
       .err_run_reg    (inst.err_run_reg), \
       .read_en        (inst.read_en), \
       .bank_write     (inst.bank_write), \
-      .write_addr     (inst.write_addr), \
-      .target_x       (inst.target_x), \
-      .target_y       (inst.target_y), \
+      .write_addr     (inst.write_addr_reg), \
+      .write_ok_reg   (inst.write_ok_reg), \
+      .write_bank_reg (inst.write_bank_reg), \
+      .read_ok_reg    (inst.read_ok_reg), \
+      .read_bank_reg  (inst.read_bank_reg), \
+      .read_addr_reg  (inst.read_addr_reg), \
+      .target_x_reg   (inst.target_x_reg), \
+      .target_y_reg   (inst.target_y_reg), \
       .memory_0       (inst.g_bank[0].u_ram.u_array.memory), \
       .memory_1       (inst.g_bank[1].u_ram.u_array.memory), \
       .array_0        (inst.g_bank[0].u_ram.u_array.rdata), \

@@ -103,7 +103,7 @@ requirement. The bypass figures are given for comparison only.
 | cover points of the verification plan | all hit | 159 of 159 | `make coverage` |
 | mutants (deliberate test bugs on copies), 33 rows: 29 of the first draw of 30 (M09's line is gone) and 4 on the cache mode | killed or proved, at most 2 waived | 25 killed, 6 proved equivalent, 2 waived (M21, M23); M34's new proof was run alone | `make test-mutants` |
 | idle checker: deliberate RAM select and clock enable left on | fires | 3 of 3 caught | `make test-mutants` |
-| formal proofs at 16/8/4 | unbounded | unbounded: SGM horizontal path bound and minimum, left-right sums, job records and counters; bounded: SGM row paths at 30 cycles, write order at 14, short of one row | `make formal` |
+| formal proofs at 16/8/4 | unbounded | unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, cache set invariant; bounded: write order at 14, short of one row | `make formal` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack | +0.009 ns by the synthesis estimate, -3.56 ns by plain netlist timing (456,225 cells, 96 SRAM macros, 28.6 mm2) | `make synth` |
 | layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | all routed with no DRC; 13 of 14 meet timing (asg_cost_lines misses setup by 0.171 ns); 11 proved equal, 3 without an answer (details below) | `make pnr` |
 | synthesized netlist: one bit-exact job from X, control outputs known after reset | pass | pass (TOP-GLS-01) | `make netlist-test` |
@@ -144,9 +144,9 @@ points are:
   asg_rd splitter, the event counters, the census pass count and the cost
   line and window stages. Only a layout of the whole engine can settle the
   rest, and none has been run.
-- Formal (`make formal`, `dv/formal/README.rst`). The row paths of asg_sgm are
-  checked to 30 cycles and the write order of asg_wr to 14, short of the 41
-  and about 40 cycles that reach row 1 at the proof build.
+- Formal (`make formal`, `dv/formal/README.rst`). The write order of asg_wr
+  is checked to 14 cycles, short of the about 40 cycles that reach row 1 at
+  the proof build.
 - Power (`make power`) was measured with rectification bypassed, on the
   synthesized netlist without wires or clock tree. The rectified power cases
   pass on the RTL, but their gate-level power was not run.
