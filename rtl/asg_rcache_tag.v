@@ -93,7 +93,10 @@ module asg_rcache_tag #(
   integer k;
   integer w;
   integer t;
+  // The line index of the lookup is read in its low bits only.
+  /* verilator lint_off UNUSEDSIGNAL */
   integer l;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // OPERATIONS
   // Operations 0 to 3 are the demand lookups of the taps, 4 and 5 the right
