@@ -60,7 +60,7 @@ each failed on a mismatch, an assertion or the watchdog of its testbench.
 
 With six rows at a time on eight cores, the 26 test rows take about two
 minutes. The M35 proof takes about 15 seconds, M17 about two minutes, M04
-and M07 about five minutes each and M34 about six, so the proofs set the
+and M07 about five minutes each and M34 four to six, so the proofs set the
 length of the run. A
 test row and a proof are each stopped after 15 minutes. On a loaded machine
 the proofs can run past that: with a load average of about 40 on the eight
@@ -122,7 +122,8 @@ their inputs equal.
   each register and output equal for any matched state. The shifts that read
   line 16 are mapped to gates before ``setundef``, so the undefined bits they
   fill in are taken as 0, as a four-state simulator treats the condition,
-  and are not left free for the solver. The proof takes about six minutes.
+  and are not left free for the solver. The proof took 3.5 and 6 minutes
+  in two runs.
 
   The first runs of this proof failed on the original side. Yosys took the
   loop indices that the lookup shared with the later blocks of the stage as
