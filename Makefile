@@ -96,13 +96,19 @@ coverage:
 	$(PYTHON) dv/coverage.py -j $(JOBS) --out $(BUILD_DIR)/coverage
 
 # FORMAL PROOFS (proof build; four runs at a time, each with its own time-out)
-FORMAL_RUNS = sgm_bound:cover sgm_bound:rows regs_jobs:cover sgm_bound:left6 wr_once:cover \
+FORMAL_RUNS = sgm_bound:cover regs_jobs:cover sgm_bound:left6 wr_once:cover \
               select_lr:cover sgm_bound:left2 sgm_bound:left0 sgm_bound:left1 sgm_bound:left3 \
               sgm_bound:left4 sgm_bound:left5 wr_once:share4 wr_once:share5 wr_once:share2 \
               wr_once:share3 regs_jobs:prove select_lr:prove wr_once:share6 wr_once:share7 \
               wr_once:share8 wr_once:share9 wr_once:share10 wr_once:share11 wr_once:share12 \
               wr_once:share0 wr_once:share1 regs_jobs:order regs_count:inc1 regs_count:inc2 \
-              regs_count:inc5
+              regs_count:inc5 rcache_tag:prove \
+              sgm_rows:up_state0 sgm_rows:up_state1 sgm_rows:up_state2 sgm_rows:up_state3 \
+              sgm_rows:upleft_state0 sgm_rows:upleft_state1 sgm_rows:upleft_state2 \
+              sgm_rows:upleft_state3 sgm_rows:upright_state0 sgm_rows:upright_state1 \
+              sgm_rows:upright_state2 sgm_rows:upright_state3 sgm_rows:cover sgm_rows:up_update \
+              sgm_rows:upleft_update sgm_rows:upright_update sgm_rows:up_top sgm_rows:upleft_top \
+              sgm_rows:upright_top ram_code:row_bank secded:word32
 FORMAL_JOBS ?= 4
 
 formal:
