@@ -13,6 +13,11 @@ the file and line, the old text, the new text and the check that catches it.
 The table is not redrawn. A row leaves it only if it does not build or its
 line is gone, and later draws only add rows. M09 left the table when the
 event counters of asg_regs were rebuilt for timing and its line was gone.
+M08, M15 and M27 left it when the timing cuts of asg_sgm rewrote the lines of
+the row-path window and the neighbour terms. M36 to M38 were then drawn on
+``asg_sgm_hpath.v`` and ``asg_sgm_rpath.v`` with the seed ``asg-mutants-3``,
+and the table was committed before they were run. A row whose line has moved
+keeps its id with the line number of today's RTL.
 
 A file given to ``draw.py`` as ``file:first-last`` (spans separated by
 commas) is drawn from those lines only. The cache-mode draw used the seed
@@ -198,10 +203,6 @@ Results
      - cost
      - data
      - proved equivalent (``dv/mutants/eqy/M07.eqy``)
-   * - M08
-     - sgm
-     - control
-     - killed by the ``asg_sgm`` testbench
    * - M10
      - select
      - data
@@ -218,10 +219,6 @@ Results
      - rd
      - data
      - killed by the ``asg_rd`` testbench
-   * - M15
-     - sgm
-     - data
-     - killed by the ``asg_sgm`` testbench
    * - M16
      - warp
      - data
@@ -266,10 +263,6 @@ Results
      - sgm
      - control
      - proved equivalent (``dv/mutants/eqy/M26.eqy``)
-   * - M27
-     - sgm
-     - control
-     - killed by the ``asg_sgm`` testbench
    * - M28
      - rd
      - control
