@@ -296,6 +296,19 @@ Results
      - rcache
      - control
      - proved equivalent (``dv/mutants/eqy/M35.eqy``)
+   * - M36
+     - sgm
+     - control
+     - killed by the ``asg_sgm`` testbench
+   * - M37
+     - sgm
+     - data
+     - proved equivalent (``dv/mutants/eqy/M37.eqy``): the mutant sets the
+       default of ``cand_le`` entries that are never read
+   * - M38
+     - sgm
+     - data
+     - killed by the ``asg_sgm`` testbench
 
 Directed checker tests
 ----------------------
