@@ -4,8 +4,8 @@ Mutation check
 The mutation check measures whether the tests would notice a plausible
 one-line mistake in the RTL. Each mutant is a deliberate test bug: it is
 applied to a copy of the tree, never to the product, and the copy is thrown
-away after its run. The table ``dv/mutants/mutants.tsv`` holds 33 mutants.
-The first 30 were drawn once across the units by ``dv/mutants/draw.py``,
+away after its run. The table ``dv/mutants/mutants.tsv`` holds 33 mutants,
+26 of the first draw and seven of two later ones. The first 30 were drawn once across the units by ``dv/mutants/draw.py``,
 about half of them in control logic. M32 to M35 were drawn later on the lines
 of the cache mode of asg_rcache, two in control logic and two in the
 datapath, and the table was committed before they were run. Each row names
