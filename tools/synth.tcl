@@ -45,7 +45,7 @@ if {[dict exists $opt -stages]} {
 report_results > $out/results.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 20 -digits 3 > $out/paths.txt
-report_checks -path_count 1000 -format end -digits 3 > $out/endpoints.txt
+report_checks -path_count 20000 -format end -digits 3 > $out/endpoints.txt
 report_cell_usage -flat > $out/cells.txt
 report_memories > $out/memories.txt
 if {[dict get $opt -cell_paths]} {
