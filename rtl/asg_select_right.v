@@ -182,8 +182,10 @@ module asg_select_right #(
     end
   end
 
+  // A job reads at most num_disp - 1 entries. The last entry has the same
+  // write as the others, so that no entry is left without a driver.
   generate
-    for (k = 0; k < MAX_DISP - 1; k = k + 1) begin : g_flush
+    for (k = 0; k < MAX_DISP; k = k + 1) begin : g_flush
       always @(posedge clk) begin
         if (snapshot_reg && (k < num_disp - 1'b1)) begin
           flush_reg[k] <= rm_d_reg[k*D_W+:D_W];

@@ -126,6 +126,7 @@ module asg_select_right_sva #(
     input logic                            rb_valid_reg,
     input logic                            rb_outside_reg,
     input logic                            rb_use_flush_reg,
+    input logic [                 D_W-1:0] rb_flush_index_reg,
     input logic [                   D_W:0] rb_hist_index_reg,
     input logic [  $clog2(MAX_DISP+8)-1:0] lq_wr_reg,
     input logic [  $clog2(MAX_DISP+8)-1:0] lq_rd_reg
@@ -219,6 +220,11 @@ module asg_select_right_sva #(
   a_hist_partner :
   assert property (advance && rb_valid_reg && !rb_outside_reg && !rb_use_flush_reg |->
                    hist_tag[rb_hist_index_reg] == rb_xr[X_W:0]);
+
+  // a flush read takes an entry that the last row end wrote
+  a_flush_partner :
+  assert property (advance && rb_valid_reg && !rb_outside_reg && rb_use_flush_reg |->
+                   rb_flush_index_reg < num_disp - 1'b1);
 
   // pops still owed to the last flushed row
   always_ff @(posedge clk) begin
