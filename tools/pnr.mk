@@ -38,7 +38,7 @@ pnr_parameters = $(foreach p,$(SYNTH_PARAMETERS),$(if $(shell grep -lE '\<parame
 # fails the run while the list is not empty; the proof keeps golden_x: free.
 # $(1) run name, $(2) run folder
 define pnr_prove
-	@rm -f $(2)/eq/*.rc $(2)/eq/in/net.v $(2)/eq/in/routed.v $(2)/eq/x_reads.txt
+	@rm -rf $(2)/eq/*.rc $(2)/eq/method $(2)/eq/parts $(2)/eq/in/net.v $(2)/eq/in/routed.v $(2)/eq/x_reads.txt
 	@date +%s > $(2)/eq/start_time
 	@cp $(2)/synth/netlist.v $(2)/eq/in/net.v
 	@sed -nE 's/^warning ([^ ]+): this read of ([^ ]+) can pass the end of .*/\1 \2/p' \
@@ -56,13 +56,34 @@ define pnr_prove
 	  printf "reset: {rst_n: 0}\nreset_cycles: $(PNR_RESET_CYCLES)\n" >> $(2)/eq/netlist.yaml; \
 	fi; \
 	printf "input_paths:\n  - ['in/net.v']\n  - ['in/routed.v']\n$$common\nreport_json: 'layout.json'\n" > $(2)/eq/layout.yaml
-	@cd $(2)/eq && $(EQCHECK) --config netlist.yaml > netlist.log 2>&1; echo $$? > netlist.rc
+	@echo $(if $(filter $(1),$(PNR_BY_PARTS)),parts,whole) > $(2)/eq/method
+	@$(if $(filter $(1),$(PNR_BY_PARTS)),$(call pnr_prove_parts,$(1),$(2),$(2)/synth/netlist.v,$(2)/eq/parts,) > $(2)/eq/netlist.log 2>&1,(cd $(2)/eq && $(EQCHECK) --config netlist.yaml > netlist.log 2>&1)); echo $$? > $(2)/eq/netlist.rc
 	@if [ -f $(2)/flow/results/ihp-sg13g2/$(1)/base/6_final.v ]; then \
 	   cp $(2)/flow/results/ihp-sg13g2/$(1)/base/6_final.v $(2)/eq/in/routed.v; \
 	   cd $(2)/eq && $(EQCHECK) --config layout.yaml > layout.log 2>&1; echo $$? > layout.rc; \
 	 fi
 	@echo $$(( $$(date +%s) - $$(cat $(2)/eq/start_time) )) > $(2)/eq/run_time_s
 endef
+
+# PROOF BY PARTS
+# For the runs of PNR_BY_PARTS, synthesis keeps every module with the ports of
+# its text and optimises nothing over its borders (-keep_modules), and the first
+# step proves each module against its own RTL, with the same keys as the whole
+# proof and the modules below it as black boxes on both sides, paired by
+# instance (prove_parts.py). A module is held in reset only where its reset pin
+# is the reset of a parent that is held, and all its other inputs are free. The
+# top part gets the stages as hints. The second step takes the netlist whole.
+# $(1) run name, $(2) run folder, $(3) netlist, $(4) output folder, $(5) module
+# to prove alone (all if empty)
+PNR_PART_JOBS ?= 2
+pnr_prove_parts = $(PYTHON) tools/prove_parts.py --netlist $(3) --top $(call pnr_field,$(1),2) \
+	   $(call pnr_parameters,$(1)) --out $(abspath $(4)) --hints $(2)/eq/in/stages \
+	   --ref-option=-I --ref-option=rtl --ref-option=-f --ref-option=$(RTL_F) --ref-option=--ignore-assertions \
+	   $(addprefix --ref-option=--lib --ref-option=,$(SYNTH_CELL_LIB) $(SYNTH_SRAM_LIBS)) \
+	   $(addprefix --liberty ,$(SYNTH_CELL_LIB) $(SYNTH_SRAM_LIBS)) \
+	   --reset rst_n --reset-cycles $(PNR_RESET_CYCLES) --wall $(EQCHECK_WALL) --jobs $(PNR_PART_JOBS) \
+	   $(if $(filter $(1),$(PNR_CONTROL_RULE_OFF)),--control-rule-off) $(if $(5),--only $(5)) \
+	   --gatesyn $(SYNTH) --eqcheck $(EQCHECK)
 
 .PHONY: pnr pnr-unit pnr-unit-usage pnr-check-tools
 
@@ -91,6 +112,7 @@ pnr-run-%: pnr-check-tools
 	@date +%s > $(PNR_OUT)/$*/start_time
 	@$(SYNTH) tools/synth.tcl -top $(call pnr_field,$*,2) -out $(PNR_OUT)/$*/synth \
 	   -stages $(PNR_OUT)/$*/eq/in/stages $(call pnr_parameters,$*) $(SYNTH_WORDS) \
+	   $(if $(filter $*,$(PNR_BY_PARTS)),-keep_modules 1) \
 	   > $(PNR_OUT)/$*/synth/synth.log 2>&1 \
 	 || { echo "layout $*: synthesis failed, log in $(PNR_OUT)/$*/synth/synth.log"; exit 1; }
 	@$(SYNTH) ref --top $(call pnr_field,$*,2) $(call pnr_parameters,$*) -I rtl -f $(RTL_F) \
@@ -115,17 +137,22 @@ pnr-prove-%: pnr-check-tools
 
 # The first proof step on a copy of the synthesized netlist whose first
 # $(PNR_FAULT_CELL) is made a $(PNR_FAULT_INTO). It passes only if the proof
-# finds the two not equal, which shows that the step can fail.
+# finds the two not equal, which shows that the step can fail. In a run proved
+# by parts, the gate is changed in the module PNR_FAULT_PART (the top unless
+# set), and only that part is proved.
 pnr-fault-%: pnr-check-tools
 	@test -f $(PNR_OUT)/$*/eq/netlist.yaml || { echo "layout: run $* has not been proved"; exit 1; }
 	@rm -rf $(PNR_OUT)/$*/fault && mkdir -p $(PNR_OUT)/$*/fault/in
 	@cp -r $(PNR_OUT)/$*/eq/in/ref.v $(PNR_OUT)/$*/eq/in/ref.v.boxes $(PNR_OUT)/$*/eq/in/stages $(PNR_OUT)/$*/fault/in/
 	@cp $(PNR_OUT)/$*/eq/netlist.yaml $(PNR_OUT)/$*/fault/
-	@sed '0,/^  $(PNR_FAULT_CELL) /s//  $(PNR_FAULT_INTO) /' $(PNR_OUT)/$*/synth/netlist.v > $(PNR_OUT)/$*/fault/in/net.v
+	@awk -v part='$(or $(PNR_FAULT_PART),$(call pnr_field,$*,2))' -v parts='$(filter $*,$(PNR_BY_PARTS))' \
+	   '/^module /{ module = $$2; sub(/\(.*/, "", module) } \
+	    !done && (parts == "" || module == part) && sub(/^  $(PNR_FAULT_CELL) /, "  $(PNR_FAULT_INTO) ") { done = 1 } \
+	    { print }' $(PNR_OUT)/$*/synth/netlist.v > $(PNR_OUT)/$*/fault/in/net.v
 	@! cmp -s $(PNR_OUT)/$*/synth/netlist.v $(PNR_OUT)/$*/fault/in/net.v \
 	 || { echo "layout $*: no $(PNR_FAULT_CELL) in the netlist to change"; exit 1; }
 	@diff $(PNR_OUT)/$*/synth/netlist.v $(PNR_OUT)/$*/fault/in/net.v > $(PNR_OUT)/$*/fault/change.diff || true
-	@cd $(PNR_OUT)/$*/fault && $(EQCHECK) --config netlist.yaml > netlist.log 2>&1; echo $$? > netlist.rc
+	@$(if $(filter $*,$(PNR_BY_PARTS)),$(call pnr_prove_parts,$*,$(PNR_OUT)/$*,$(PNR_OUT)/$*/fault/in/net.v,$(PNR_OUT)/$*/fault/parts,$(or $(PNR_FAULT_PART),$(call pnr_field,$*,2))) > $(PNR_OUT)/$*/fault/netlist.log 2>&1,(cd $(PNR_OUT)/$*/fault && $(EQCHECK) --config netlist.yaml > netlist.log 2>&1)); echo $$? > $(PNR_OUT)/$*/fault/netlist.rc
 	@status=$$(cat $(PNR_OUT)/$*/fault/netlist.rc); \
 	 if [ "$$status" = 1 ]; then echo "layout $*: the changed netlist was found not equal"; \
 	 else echo "layout $*: the changed netlist gave exit $$status, not 1"; exit 1; fi

@@ -1,9 +1,9 @@
 # OPTIONS
-set opt [dict create -G {} -lib {} -dont_use {} -cell_paths 0]
+set opt [dict create -G {} -lib {} -dont_use {} -cell_paths 0 -keep_modules 0]
 foreach {key value} $argv {
   switch -- $key {
     -G - -lib - -dont_use {dict lappend opt $key $value}
-    -top - -out - -sdc - -f - -I - -threads - -lef - -cell_paths - -stages {dict set opt $key $value}
+    -top - -out - -sdc - -f - -I - -threads - -lef - -cell_paths - -keep_modules - -stages {dict set opt $key $value}
     default {error "synth.tcl: unknown word $key"}
   }
 }
@@ -24,6 +24,12 @@ set_design_rules -same_polarity
 # module borders, and the netlist stays flat.
 if {[dict get $opt -cell_paths]} {
   set_keep_hierarchy -all -across
+}
+
+# Every module keeps the ports of its text and nothing is optimised over its
+# borders, so that each one can be proved against its own RTL.
+if {[dict get $opt -keep_modules]} {
+  set_keep_hierarchy -all -in_place
 }
 
 set list_file [open [dict get $opt -f]]
