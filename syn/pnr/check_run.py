@@ -67,6 +67,29 @@ def check_timing(reports, corner, check, result, faults):
         )
 
 
+def check_parts(table_path, result, faults):
+    text = read(table_path)
+    if text is None:
+        faults.append("table of the proof by parts missing")
+        return
+    rows = [line.split("\t") for line in text.splitlines()[1:] if line.strip()]
+    parts = []
+    for row in rows:
+        if row[0] == "fault":
+            faults.append(f"proof by parts: {' '.join(row[1:])}")
+        elif len(row) < 5:
+            faults.append(f"proof by parts: unreadable line {' '.join(row)}")
+        else:
+            module, status, seconds = row[0], row[3], row[4]
+            parts.append(f"{module}:{status}:{seconds}")
+            if status != "0":
+                verdict = "not run" if status == "None" else f"exit {status}"
+                faults.append(f"equivalence of part {module}: {verdict}")
+    if not parts:
+        faults.append("proof by parts holds no part")
+    result["parts"] = " ".join(parts) if parts else "none"
+
+
 def check_run(run):
     name = run.name
     result = {"run": name}
@@ -146,6 +169,14 @@ def check_run(run):
         if status != 0:
             faults.append(f"equivalence of the {step}: {verdict}")
     result["equivalence"] = "equal" if verdicts == ["equal", "equal"] else "/".join(verdicts)
+
+    # A first step by parts passes only if every part was proved equal
+    method = (read(run / "eq" / "method") or "").strip()
+    result["first_step"] = method or "?"
+    if method == "parts":
+        check_parts(run / "eq" / "parts" / "parts.txt", result, faults)
+    elif method != "whole":
+        faults.append("method of the first proof step missing")
 
     # Array reads that can pass the end are RTL faults
     reads = read(run / "eq" / "x_reads.txt")

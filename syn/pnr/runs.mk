@@ -16,3 +16,7 @@ PNR_RUNS = \
   asg_rd:asg_rd:256:64:16 \
   asg_pwr:asg_pwr:256:64:16 \
   asg_cost_lines:asg_cost_lines:256:64:16
+
+# Runs whose first proof step goes module by module, because the whole unit had
+# no answer in 30 minutes and its modules each prove in minutes.
+PNR_BY_PARTS = asg_select
