@@ -216,7 +216,7 @@ def main():
         failed |= bool(faults)
         rows.append([result.get(column, "-") for column in columns])
         if not args.table:
-            for column in columns:
+            for column in columns + [key for key in result if key not in columns]:
                 print(f"{column:20s} {result.get(column, '-')}")
         for fault in faults:
             print(f"{run.name}: {fault}")
