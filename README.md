@@ -97,15 +97,16 @@ requirement. The bypass figures are given for comparison only.
 | radially distorted terrain 320x240, 8 bits, 5x5, rectified: within 1 px, density | 95%, 90% | 99.55%, 99.3% (TOP-ACC-03) | `make test-long` |
 | slanted plane 320x240, 5x5: subpixel RMS | at most 0.3 px | 0.111 px (TOP-ACC-04) | `make test-long` |
 | energy per frame, 128x64, D = 32 against D = 128, typical corner | at most 35% | 27.3% | `make power` |
-| power with the queue empty against active power, typical corner | at most 5% | 2.0% | `make power` |
-| SECDED single and double flips in every RAM class, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-ECC-01 to 19) | `make test` |
-| line and branch coverage of the RTL (Verilator points, 102 runs) | 90% | 100% lines (625/625), 99.9% branches (1035/1036) | `make coverage` |
-| cover points of the verification plan | all hit | 159 of 159 | `make coverage` |
-| mutants (deliberate test bugs on copies), 33 rows: 29 of the first draw of 30 (M09's line is gone) and 4 on the cache mode | killed or proved, at most 2 waived | 25 killed, 6 proved equivalent, 2 waived (M21, M23); M34's new proof was run alone | `make test-mutants` |
+| power with the queue empty against active power, typical corner | at most 5% | 2.2% | `make power` |
+| SECDED single and double flips in every RAM class and every RAM of the classes with several, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-ECC-01 to 27) | `make test` |
+| cycles per pixel, rectified 64x240 and 1024x480, D = 32, fixed 200-cycle latency (design review DR-05) | none (the test uses 2.3) | 2.627 (TOP-PRF-09, known issue), 2.194 (TOP-PRF-10) | `make test` |
+| line and branch coverage of the RTL (Verilator points, 115 runs) | 90% | 100% lines (690/690), 99.9% branches (1121/1122) | `make coverage` |
+| cover points of the verification plan | all hit | 169 of 169 | `make coverage` |
+| mutants (deliberate test bugs on copies), 33 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units | killed or proved, at most 2 waived | 24 killed, 7 proved equivalent, 2 waived (M21, M23) | `make test-mutants` |
 | idle checker: deliberate RAM select and clock enable left on | fires | 3 of 3 caught | `make test-mutants` |
-| formal proofs at 16/8/4 | unbounded | unbounded: SGM horizontal path bound and minimum, left-right sums, job records and counters, write order and pixel bytes; bounded: SGM row paths at 30 cycles, short of one row | `make formal` |
-| synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack | +0.009 ns by the synthesis estimate, -3.56 ns by plain netlist timing (456,225 cells, 96 SRAM macros, 28.6 mm2) | `make synth` |
-| layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | all routed with no DRC; 14 of 14 meet timing in their latest runs (asg_cost_lines +0.324 ns with registered SECDED counts, `make pnr-unit UNIT=asg_cost_lines`; asg_cost_256_8_2 not laid out again after its last RTL change); 11 proved equal, 3 without an answer (details below) | `make pnr` |
+| formal proofs at 16/8/4 | unbounded | all unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, write order and pixel bytes of asg_wr, cache set invariant (52 runs) | `make formal` |
+| synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack | +0.001 ns by the synthesis estimate, -2.964 ns by plain netlist timing (477,363 cells, 96 SRAM macros, 28.9 mm2), known issue | `make synth` |
+| layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | 14 of 14: routed with no DRC violation, worst setup +0.079 ns and hold +0.154 ns, every routed netlist proved equal to its RTL (asg_select module by module) | `make pnr` |
 | synthesized netlist: one bit-exact job from X, control outputs known after reset | pass | pass (TOP-GLS-01) | `make netlist-test` |
 
 The accuracy figures are those of the model's output, which the engine
@@ -115,36 +116,49 @@ from zero-delay gate-level activity on the synthesized netlist without a clock
 tree or wires, so they must be taken again on a routed netlist. Power is
 almost the same per cycle at both disparity ranges, so the energy ratio is met
 because a D = 32 frame is shorter. The flop-based census line stores take
-about 36% of active power, because they are clocked on every cycle of a job
-(`syn/README.rst`, Power).
+about a third of active power, because they are clocked on every cycle of a
+job (`syn/README.rst`, Power).
 
 ## Status and known issues
 
 This is not a release. Every unit of the plan is built and runs at the top
-level, rectified jobs included, but the release gates of layout and
-full-size timing are not all met. `dv/known_issues.txt` lists every test or
-check that fails today, with its reason, and CI passes with them. The open
-points are:
+level, rectified jobs included, the formal proofs are unbounded, and every
+layout run routes, meets timing at both corners and is proved equal to its
+RTL. The full-size timing gate still misses after two timing passes on the
+units it named, so the block is not called release 1.0.
+`dv/known_issues.txt` lists every test or check that fails today, with its
+reason, and CI passes with them. The open points are:
 
-- Layout (`make pnr`, `syn/pnr/README.rst`). Every unit is laid out at the
-  layout build, asg_census, asg_cost and asg_sgm at reduced sizes or in parts,
-  because the engine (543,000 cells) and those units exceed the 40,000-cell
-  size of one run. All 14 runs route with no DRC violation. The
-  RTL-to-netlist proofs of asg_cost (at 8 disparities and 2 lanes), asg_select
-  and asg_warp gave no answer in 30 minutes, while their synthesized-to-routed
-  proofs passed. The asg_pwr proof runs without the glitch check on gated
-  clocks. Nine runs were made with the earlier hold margin of 0.2 ns and not
-  again at 0.4 ns. The KLayout DRC and LVS decks were not run.
-- Full-size timing (`make synth`). The synthesis estimate meets 96 MHz by
-  0.009 ns, but plain timing with ideal clocks and whole-design wire loads
-  gives -3.56 ns, on the Q terms and lane updates of asg_sgm, the coordinate
-  queue of asg_warp and the address adders of asg_rcache. Two passes cut the
-  asg_rd splitter, the event counters, the census pass count and the cost
-  line and window stages. Only a layout of the whole engine can settle the
-  rest, and none has been run.
+- Full-size timing (`make synth`, `syn/README.rst`). The default build meets
+  96 MHz by the synthesis estimate only (+0.001 ns, before +0.009 ns). Plain
+  timing with ideal clocks and whole-design wire loads gives -2.964 ns (before
+  -3.564 ns). The groups that led it before are all better than -1.0 ns now
+  (the horizontal SGM path -0.184 ns, the streaming row address -0.325 ns, the
+  rest positive). What is left worse than -1.0 ns is the lookup loop of the
+  caches (-2.964 ns, whose cut needs a skid buffer between the tap and tag
+  stages), the cost sums and Hamming distances (-2.329 and -2.189 ns), the
+  census source pointer, the APB address decode, the job cycle counter and the
+  upper grid node of asg_warp. No layout of the whole engine has been run.
+- Throughput at a latency beyond the requirement (TOP-PRF-09). A rectified
+  64x240 job at D = 32 under a fixed 200-cycle latency takes 2.627 cycles per
+  pixel, against 2.208 at 100 cycles, because the cache stalls once the
+  latency nears an output row of 128 cycles. The requirement's figures are at
+  100 cycles and are met.
+- Layout (`make pnr`, `syn/pnr/README.rst`). asg_census, asg_cost and
+  asg_sgm are laid out at reduced sizes or in parts, because the engine
+  (543,000 cells) and those units exceed the 40,000-cell size of one run. The
+  asg_pwr proof runs without the glitch check on gated clocks. The KLayout DRC
+  and LVS decks and a gate-level run of a routed netlist were not run.
+- Formal (`make formal`, `dv/formal/README.rst`). The proofs hold at the
+  proof build. The row-path proof takes the slot sequence from the
+  horizontal-path runs and the decoders from two lemma runs, and does not
+  cover the restart on an uncorrectable word, which simulation checks.
 - Power (`make power`) was measured with rectification bypassed, on the
-  synthesized netlist without wires or clock tree. The rectified power cases
-  pass on the RTL, but their gate-level power was not run.
+  synthesized netlist without wires or clock tree, before the last one-entry
+  change to asg_select_right. The rectified power cases pass on the RTL, but
+  their gate-level power was not run. The cache address and lookup queue
+  registers of the third timing pass load in every cycle of a job and add
+  about 35 mW in bypass jobs.
 - The 1024-pixel 12-bit radial case of the design review (DR-08) needs 7.818
   cycles per pixel at D = 32, because the 16 KiB cache then refills each
   strip about 11 times. The requirements set no figure at this width.
