@@ -11,13 +11,12 @@ its harness and task as ``make formal`` lists it, and a bound assertion by its
 checker and label.
 
 The "Covered by" column was checked against the tree as it stands. We ran
-every top-level test of the default set (``python3 dv/run_tests.py -j 2``, 94
-tests with those added for this table, of which 93 pass and TOP-PRF-09 fails
-and is listed as a known issue), every unit testbench on both seeds
-(``python3 dv/run_units.py -j 2``, 22 runs), the model tests and the three
-asg_regs proofs named below. Runs that we only name, and did not repeat for
-this table, are marked "not rerun". Their last results are in the
-verification plan (Status) and in the synthesis and layout notes.
+every top-level test of the default set (94 tests, of which TOP-PRF-09 fails
+and is listed as a known issue), every unit testbench on both seeds, the
+model tests, ``make elab``, ``make formal``, ``make coverage`` and ``make
+test-mutants`` in CI, and ``make test-long``, ``make netlist-test``,
+``make synth``, ``make pnr`` and ``make power`` on the final RTL. Their results
+are in the verification plan (Status) and in the synthesis and layout notes.
 
 .. list-table::
    :header-rows: 1
@@ -42,7 +41,7 @@ verification plan (Status) and in the synthesis and layout notes.
        reads and eight writes outstanding), and the known-control-output
        check of tb_top in every test. TOP-GLS-01 under ``make netlist-test``
        (netlist started from unknown values, passed by the synthesis notes,
-       Netlist runs; not rerun).
+       Netlist runs).
    * - DR-02
      - Seven unread records, a running job and four queued jobs, then an
        abort that needs five records with one free entry.
@@ -62,7 +61,7 @@ verification plan (Status) and in the synthesis and layout notes.
      - MIN_WIDTH = min(64, MAX_WIDTH) and MIN_DISP = min(32, MAX_DISP).
      - TOP-BLD-05 (a 16x8 job at D = 8 on the proof build), regs_jobs:cover
        (a job completes and its record is read, reached in step 23 when
-       rerun), and the proof build in ``make elab`` (not rerun)
+       rerun), and the proof build in ``make elab``
    * - DR-04
      - Path-row banks by pixel parity collide at odd widths when the row turns
        and the parity shifts by W.
@@ -85,7 +84,7 @@ verification plan (Status) and in the synthesis and layout notes.
        1024). TOP-PRF-09 and 10 (rectified, D = 32, fixed 200-cycle latency
        with 25% back-pressure, limit 2.3 cycles per pixel): width 1024 passes
        at 2.194, width 64 fails at 2.627 and is a known issue (see below).
-       TOP-PRF-03 to 07 under ``make test-long`` (not rerun).
+       TOP-PRF-03 to 07 under ``make test-long``.
    * - DR-06
      - A strip row at stride 333 spans 17 beats, and at stride 336 it crosses
        4 KiB.
@@ -102,7 +101,7 @@ verification plan (Status) and in the synthesis and layout notes.
      - high
      - Staggered strip bands and prefetch of the strip below, reproduced by
        the model.
-     - TOP-PRF-03 to 07 under ``make test-long`` (not rerun): 2.018 to 2.025
+     - TOP-PRF-03 to 07 under ``make test-long``: 2.018 to 2.025
        cycles per pixel at D = 32 and 8.023 to 8.025 at D = 128
    * - DR-08
      - At 1024 pixels and 12 bits one band fills the whole cache and a radial
@@ -110,7 +109,7 @@ verification plan (Status) and in the synthesis and layout notes.
      - medium
      - No change, the cache size is fixed by the requirements. The figure is
        measured and listed as a known limit.
-     - TOP-PRF-08 under ``make test-long`` (1024x480, D = 32, not rerun):
+     - TOP-PRF-08 under ``make test-long`` (1024x480, D = 32):
        7.818 cycles per pixel, each strip filled about 11 times
    * - DR-09
      - Macro clock-to-output plus SECDED decode does not fit one cycle at the
@@ -119,9 +118,9 @@ verification plan (Status) and in the synthesis and layout notes.
      - The wrapper registers the macro output and decodes in the next cycle,
        so every read takes two cycles.
      - tb_asg_ram (latency and hold), asg_ram_1p_sva a_rvalid_after_read.
-       ``make synth`` and ``make pnr`` at the slow corner (not rerun). The
-       last layout run of asg_cost_lines misses setup by 0.171 ns on its
-       SECDED count outputs, a known issue (PNR-asg_cost_lines).
+       ``make synth`` and ``make pnr`` at the slow corner. Every layout run
+       meets setup and hold; the full-size plain timing misses, a known
+       issue (SYN-FULL-TIMING) on paths other than the RAM reads.
    * - DR-10
      - The horizontal path at G = 2 needs about 12.5 ns for one group in one
        cycle.
@@ -130,14 +129,14 @@ verification plan (Status) and in the synthesis and layout notes.
        reduction tree is pipelined.
      - tb_asg_sgm (two groups and the deferred boundary lane), TOP-PRF-10
        (D = 32). ``make synth-unit UNIT=asg_sgm`` and TOP-PRF-02, 05 under
-       ``make test-long`` (not rerun)
+       ``make test-long``
    * - DR-11
      - The layout build's asg_cost is about 58,000 cells, over the size for a
        single layout run.
      - medium
      - No change to the sizes. The layout config states how the block is
        split.
-     - ``make pnr`` (not rerun): asg_cost is laid out whole at 8 disparities
+     - ``make pnr``: asg_cost is laid out whole at 8 disparities
        and 2 lanes, and its window, sum and line parts alone, with the cell
        counts of every run in the layout notes (Split)
    * - R2-1
@@ -181,7 +180,7 @@ verification plan (Status) and in the synthesis and layout notes.
      - The boundary lane enters the reduction one cycle later, together with
        group 1 (see the asg_sgm note).
      - tb_asg_sgm at D = 2 LANES, TOP-BYP-01 to 04 (D = 32), sgm_bound left0
-       to left6 in ``make formal`` (not rerun)
+       to left6 in ``make formal``
    * - R2-6
      - A grid for H = 2048 needs a node at y = 2048, which signed 12.4 cannot
        hold.

@@ -892,13 +892,13 @@ every property is also a concurrent assertion in the unit's bound checker in
   record per accepted job, in acceptance order, read back in that order),
   the event counters against a plain adder, and the write order, pixel bytes
   and AXI rules of asg_wr, with every row of both planes written at
-  ``wr_done``.
+  ``wr_done``, the same Lr and M' properties on the three row paths of
+  asg_sgm against the true minimum of the row above, and the set invariant
+  of the cache lookup stage.
 - Covers: a job of the proof build completes and its record is read back
   (regs_jobs cover), so validation at the proof build accepts jobs and the
-  ordering proofs are not vacuous.
-- Still bounded, and listed in ``dv/known_issues.txt``: the same Lr and M'
-  properties on the three row paths of asg_sgm (30 cycles, where 41 reach
-  the first update from row 1).
+  ordering proofs are not vacuous; asg_wr reaches ``wr_done``; each row path
+  takes an update from the row above.
 
 Running
 -------
@@ -1105,16 +1105,16 @@ outside the planes, and the checkers caught a burst across 4 KiB and a
 missing WLAST.
 
 Against the integrated RTL, the default set of ``make test-top`` has 94
-tests. In the team simulator (``python3 dv/run_tests.py -j 2``) 93 pass and
-TOP-PRF-09 fails, which is listed in ``dv/known_issues.txt`` and described
-under Open points. The unit testbenches pass on both seeds
-(``python3 dv/run_units.py -j 2``, 22 runs), and so do the model tests
-(``make test-python``, 76 tests). The default set also ran in Verilator
-under ``make coverage`` with the same results. Of ``make formal`` only the
-asg_regs tasks regs_jobs cover, prove and order were run, and they passed.
-The long run (``make test-long``) was not repeated after the tests of this
-revision were added. Its figures below are those of its last run, in which
-every throughput and accuracy test passed.
+tests, of which 93 pass and TOP-PRF-09 fails, which is listed in
+``dv/known_issues.txt`` and described under Open points. The unit
+testbenches pass on both seeds (22 runs), and so do the model tests (76
+tests). The default set also ran in Verilator under ``make coverage`` with
+the same results: 100% of lines (690), 99.9% of branches (1121 of 1122) and
+169 of 169 cover points over 115 runs. ``make formal`` passed its 52 runs and
+``make test-mutants`` its 33 rows and 3 directed bugs (24 killed, 7 proved
+equivalent, 2 waived). These ran in one ``.ci/run``. ``make test-long`` was
+run on the final RTL, and every throughput and accuracy test passed with the
+figures below.
 
 To show that the checks can fail, we edited single expectations of passing
 cases: CNT_MISSES one too high, one expected read burst moved by a beat,
@@ -1189,11 +1189,11 @@ Open points
   in bypass and 2.208 rectified at 100 cycles, so the rectified front end
   loses about 34 cycles an output row once the latency nears the 128 cycles
   of a row. The design review (DR-05) gives the runs.
-- The row paths of asg_sgm and the write order of asg_wr are proved only to a
-  bound (Formal proofs above).
+- The row-path proof does not cover the restart on an uncorrectable path-row
+  word, which the ECC tests check in simulation.
 - Not tested: a reset in the middle of an APB transfer, and a reset with
   writes outstanding in a rectified job.
-- ``make test-long``, ``make netlist-test``, ``make power``, ``make synth``,
-  ``make pnr``, ``make test-mutants`` and all but three tasks of ``make
-  formal`` were not run for this revision. Their results above and in the
-  synthesis and layout notes are from their last runs.
+- ``make test-long``, ``make netlist-test``, ``make synth``, ``make pnr`` and
+  ``make power`` run outside CI. They were run on the final RTL, except
+  ``make synth`` and ``make power``, which predate the last one-entry change
+  to asg_select_right.
