@@ -74,8 +74,8 @@ make netlist-test  # a bit-exact job on the synthesized netlist, started from X
 
 The tools behind these targets, their versions and options are listed in
 `tools/README.rst`. `.ci/run` installs what the checks need and runs lint,
-elab, test (with the mutants), coverage and formal, which took 31 minutes on
-an 8-core machine. Layout, power and the netlist run are release gates outside
+elab, test (with the mutants), coverage and formal, which took 30 minutes on
+an 8-core machine shared with other jobs. Layout, power and the netlist run are release gates outside
 CI.
 
 ## Measured results
