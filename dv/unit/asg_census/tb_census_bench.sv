@@ -223,6 +223,14 @@ module tb_census_bench #(
     return ((row + 6 < height + 2) ? row + 6 : height + 2) - row;
   endfunction
 
+  task automatic start_frame();
+    @(posedge clk);
+    job_start <= 1'b1;
+    @(posedge clk);
+    job_start <= 1'b0;
+    running = 1'b1;
+  endtask
+
   // ONE FRAME
   task automatic run_frame(input int w, input int h, input int bits, input int thresh,
                            input int poison_count, input int flip_row, input int flip_word,
@@ -258,11 +266,7 @@ module tb_census_bench #(
     saw_eof     = 1'b0;
     corr_seen   = 0;
     uncorr_seen = 0;
-    @(posedge clk);
-    job_start <= 1'b1;
-    @(posedge clk);
-    job_start <= 1'b0;
-    running = 1'b1;
+    start_frame();
     start   = cycle;
     while (!saw_eof) begin
       @(posedge clk);
@@ -317,11 +321,7 @@ module tb_census_bench #(
     in_idx     = 0;
     out_idx    = 0;
     saw_eof    = 1'b0;
-    @(posedge clk);
-    job_start <= 1'b1;
-    @(posedge clk);
-    job_start <= 1'b0;
-    running = 1'b1;
+    start_frame();
     repeat (cut) @(posedge clk);
     running = 1'b0;
     if (by_reset) begin
@@ -374,11 +374,7 @@ module tb_census_bench #(
     uncorr_seen    = 0;
     decoded_corr   = 0;
     decoded_uncorr = 0;
-    @(posedge clk);
-    job_start <= 1'b1;
-    @(posedge clk);
-    job_start <= 1'b0;
-    running = 1'b1;
+    start_frame();
     start   = cycle;
     while (decoded_corr + decoded_uncorr == 0) begin
       @(negedge clk);

@@ -220,6 +220,24 @@ module tb_asg_cost #(
   endtask
 
   // DRIVERS
+  // JOB START
+  task automatic start_job();
+    par_width  <= 16'(width);
+    par_height <= 16'(height);
+    par_ndisp  <= 8'(ndisp);
+    par_window <= 3'(window);
+    job_start  <= 1'b1;
+    @(posedge clk);
+    job_start <= 1'b0;
+  endtask
+
+  task automatic random_ready();
+    forever begin
+      m_cost_ready <= ($urandom_range(99) >= 30);
+      @(posedge clk);
+    end
+  endtask
+
   task automatic drive_left();
     for (int y = 0; y < height; y++) begin
       for (int x = 0; x < width; x++) begin
@@ -432,15 +450,9 @@ module tb_asg_cost #(
     expect_corr   = 0;
     expect_uncorr = 0;
     if (inject != 0) inject_errors();
-    par_width  <= 16'(width);
-    par_height <= 16'(height);
-    par_ndisp  <= 8'(ndisp);
-    par_window <= 3'(window);
     base_corr   = seen_corr;
     base_uncorr = seen_uncorr;
-    job_start <= 1'b1;
-    @(posedge clk);
-    job_start <= 1'b0;
+    start_job();
     job_cycles = cycle;
     fork
       drive_left();
@@ -483,22 +495,13 @@ module tb_asg_cost #(
     left_gap  = 20;
     right_gap = 10;
     make_image($urandom_range(ndisp - 1), 8);
-    par_width  <= 16'(width);
-    par_height <= 16'(height);
-    par_ndisp  <= 8'(ndisp);
-    par_window <= 3'(window);
-    job_start  <= 1'b1;
-    @(posedge clk);
-    job_start <= 1'b0;
+    start_job();
     fork
       begin
         fork
           drive_left();
           drive_right();
-          forever begin
-            m_cost_ready <= ($urandom_range(99) >= 30);
-            @(posedge clk);
-          end
+          random_ready();
         join_none
         repeat (break_cycle) @(posedge clk);
         disable fork;
@@ -547,24 +550,15 @@ module tb_asg_cost #(
     row = $urandom_range(height - 1);
     g_inject.flip(right, row % 4, $urandom_range(width - 1), row / 4 + 1,
                   (double_flip != 0) ? DOUBLE_FLIP : SINGLE_FLIP);
-    par_width  <= 16'(width);
-    par_height <= 16'(height);
-    par_ndisp  <= 8'(ndisp);
-    par_window <= 3'(window);
     base_corr   = seen_corr;
     base_uncorr = seen_uncorr;
-    job_start <= 1'b1;
-    @(posedge clk);
-    job_start <= 1'b0;
+    start_job();
     fork
       begin
         fork
           drive_left();
           drive_right();
-          forever begin
-            m_cost_ready <= ($urandom_range(99) >= 30);
-            @(posedge clk);
-          end
+          random_ready();
         join_none
         while (decoded_corr + decoded_uncorr == 0) begin
           @(negedge clk);

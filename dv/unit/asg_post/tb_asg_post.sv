@@ -215,6 +215,26 @@ module tb_asg_post;
   end
 
   // JOB RUNNER
+  task automatic start_job(int job_w, int job_h);
+    par_width  <= 16'(job_w);
+    par_height <= 16'(job_h);
+    @(posedge clk);
+    job_start <= 1'b1;
+    @(posedge clk);
+    job_start <= 1'b0;
+  endtask
+
+  // one flipped bit, or two different ones
+  function automatic logic [LINE_CODE_W-1:0] flip_mask(bit two_bits);
+    int bit_a;
+    int bit_b;
+    flip_mask = '0;
+    bit_a = $urandom_range(LINE_CODE_W - 1);
+    bit_b = (bit_a + $urandom_range(1, LINE_CODE_W - 1)) % LINE_CODE_W;
+    flip_mask[bit_a] = 1'b1;
+    if (two_bits) flip_mask[bit_b] = 1'b1;
+  endfunction
+
   task automatic run_job(int w, int h, int vpct, int rpct, int fault, output longint cycles);
     longint start;
     job_w = w;
@@ -229,22 +249,9 @@ module tb_asg_post;
     model_job();
     corr_seen   = 0;
     uncorr_seen = 0;
-    par_width  <= 16'(w);
-    par_height <= 16'(h);
-    @(posedge clk);
-    job_start <= 1'b1;
-    @(posedge clk);
-    job_start <= 1'b0;
+    start_job(w, h);
     if (fault_armed) begin
-      int bit_a;
-      int bit_b;
-      logic [LINE_CODE_W-1:0] mask;
-      bit_a = $urandom_range(LINE_CODE_W - 1);
-      bit_b = (bit_a + $urandom_range(1, LINE_CODE_W - 1)) % LINE_CODE_W;
-      mask = '0;
-      mask[bit_a] = 1'b1;
-      if (fault_double) mask[bit_b] = 1'b1;
-      dut.u_lines.arm_flip(fault_x, fault_row + 1, mask);
+      dut.u_lines.arm_flip(fault_x, fault_row + 1, flip_mask(fault_double));
     end
     start = cycle;
     drive_job();
@@ -273,12 +280,7 @@ module tb_asg_post;
     make_plane();
     fault_armed = 0;
     model_job();
-    par_width  <= 16'(w);
-    par_height <= 16'(job_h);
-    @(posedge clk);
-    job_start <= 1'b1;
-    @(posedge clk);
-    job_start <= 1'b0;
+    start_job(w, job_h);
     drive_limit = $urandom_range(w, 4 * w);
     drive_job();
     drive_limit = -1;
@@ -303,9 +305,6 @@ module tb_asg_post;
   // Pixels that leave before the cut must match, and the event of the clear
   // cycle must still be counted, once.
   task automatic clear_at_event_job(int w, int fault);
-    int bit_a;
-    int bit_b;
-    logic [LINE_CODE_W-1:0] mask;
     job_w = w;
     job_h = 8;
     valid_pct = 90;
@@ -318,18 +317,8 @@ module tb_asg_post;
     model_job();
     corr_seen   = 0;
     uncorr_seen = 0;
-    par_width  <= 16'(w);
-    par_height <= 16'(job_h);
-    @(posedge clk);
-    job_start <= 1'b1;
-    @(posedge clk);
-    job_start <= 1'b0;
-    bit_a = $urandom_range(LINE_CODE_W - 1);
-    bit_b = (bit_a + $urandom_range(1, LINE_CODE_W - 1)) % LINE_CODE_W;
-    mask = '0;
-    mask[bit_a] = 1'b1;
-    if (fault_double) mask[bit_b] = 1'b1;
-    dut.u_lines.arm_flip(fault_x, fault_row + 1, mask);
+    start_job(w, job_h);
+    dut.u_lines.arm_flip(fault_x, fault_row + 1, flip_mask(fault_double));
     fork
       begin
         fork
