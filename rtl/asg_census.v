@@ -51,25 +51,22 @@ module asg_census #(
   // Pass p forms the columns of rows p-6 to p, clamped into the image, and
   // emits the output row p-3. Row r lives in line r mod 6 once written. Passes
   // H to H+2 replay the bottom row from its line, and pass H+3 only pushes the
-  // last four outputs out of the window.
+  // last four outputs out of the window. The height enters only through the
+  // distance H + 5 - p, so every compare is against a small constant.
   function [SRC_BUS_W-1:0] pass_sources;
     input [H_W-1:0] pass;
     input [2:0] pass_mod6;
-    input [H_W-1:0] height;
+    input [H_W:0] left;  // H + 5 - pass, or 0 past that
     integer k;
-    reg [H_W:0] top;
-    reg [H_W:0] bottom;
     reg [3:0] line;
     begin
       for (k = 0; k < ROWS; k = k + 1) begin
-        top    = {1'b0, pass} + k[H_W:0];
-        bottom = {1'b0, height} + 5;
-        if ({1'b0, pass} >= {1'b0, height} + 3) begin
+        if (left < 3) begin
           pass_sources[k*SRC_W+:SRC_W] = SRC_NONE;
-        end else if (top < 6) begin
+        end else if ({1'b0, pass} < LINES[H_W:0] - k[H_W:0]) begin
           pass_sources[k*SRC_W+:SRC_W] = (pass == {H_W{1'b0}}) ? SRC_INPUT : 3'd0;
-        end else if (top > bottom) begin
-          line = {1'b0, pass_mod6} + bottom[3:0] - pass[3:0];
+        end else if (left < k[H_W:0]) begin
+          line = {1'b0, pass_mod6} + left[3:0];
           line = (line >= 4'd6) ? line - 4'd6 : line;
           pass_sources[k*SRC_W+:SRC_W] = line[2:0];
         end else if (k == ROWS - 1) begin
@@ -103,6 +100,35 @@ module asg_census #(
   /* verilator lint_on UNUSEDSIGNAL */
   assign input_unused = (^par_width[`ASG_WIDTH_W-1:X_W]) ^ s_pix_eol ^ s_pix_eof;
 
+  // JOB PARAMETERS
+  // Copied at job_start, so that no path of a running job starts at the
+  // parameter ports. The copies are used from the cycle after job_start on.
+  wire [X_W-1:0] width_x = par_width[X_W-1:0];
+  wire [X_W-1:0] prefetch_back = (width_x[1:0] == 2'd2) ? EDGE_COLS : EDGE_COLS - 1'b1;
+  wire [H_W:0] height_tail = {1'b0, par_height} + 3;
+  wire [H_W:0] height_bottom = {1'b0, par_height} + 5;
+  reg [H_W-1:0] height_reg;
+  reg [H_W:0] tail_reg;  // H + 3
+  reg [X_W-1:0] last_x_reg;
+  reg [X_W-1:0] prefetch_x_reg;
+  reg [`ASG_THRESH_W-1:0] thresh_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      height_reg     <= {H_W{1'b0}};
+      tail_reg       <= {(H_W + 1) {1'b1}};  // never a pass count
+      last_x_reg     <= {X_W{1'b0}};
+      prefetch_x_reg <= {X_W{1'b0}};
+      thresh_reg     <= {`ASG_THRESH_W{1'b0}};
+    end else if (job_start) begin
+      height_reg     <= par_height;
+      tail_reg       <= height_tail;
+      last_x_reg     <= width_x - 1'b1;
+      prefetch_x_reg <= width_x - prefetch_back;
+      thresh_reg     <= par_thresh;
+    end
+  end
+
   // COLUMN FORMER STATE
   reg run_reg;
   reg [H_W-1:0] pass_reg;
@@ -112,10 +138,7 @@ module asg_census #(
   reg [SRC_BUS_W-1:0] src_next_reg;  // sources of the following pass
   reg input_pass_reg;  // the pass takes input pixels
 
-  wire [X_W-1:0] width_x = par_width[X_W-1:0];
-  wire [X_W-1:0] last_x = width_x - 1'b1;
-  wire [X_W-1:0] prefetch_back = (width_x[1:0] == 2'd2) ? EDGE_COLS : EDGE_COLS - 1'b1;
-  wire [X_W-1:0] prefetch_x = width_x - prefetch_back;
+  wire [X_W-1:0] last_x = last_x_reg;
   wire [X_W-3:0] last_word = last_x[X_W-1:2];
   reg [SRC_BUS_W-1:0] src_ahead_reg;  // sources of the pass after next
   wire [2:0] mod6_plus1 = (pass_mod6_reg == 3'd5) ? 3'd0 : pass_mod6_reg + 1'b1;
@@ -152,8 +175,8 @@ module asg_census #(
       pass_reg      <= {H_W{1'b0}};
       pass_mod6_reg <= 3'd0;
       col_reg       <= {X_W{1'b0}};
-      src_reg       <= pass_sources({H_W{1'b0}}, 3'd0, par_height);
-      src_next_reg  <= pass_sources({{(H_W - 1) {1'b0}}, 1'b1}, 3'd1, par_height);
+      src_reg       <= pass_sources({H_W{1'b0}}, 3'd0, height_bottom);
+      src_next_reg  <= pass_sources({{(H_W - 1) {1'b0}}, 1'b1}, 3'd1, height_bottom - 1'b1);
     end else if (step) begin
       if (col_last) begin
         col_reg       <= {X_W{1'b0}};
@@ -179,7 +202,7 @@ module asg_census #(
     end else if (job_start) begin
       input_pass_reg <= (par_height != {`ASG_HEIGHT_W{1'b0}});
     end else if (step && col_last) begin
-      input_pass_reg <= (pass_plus1_reg < par_height);
+      input_pass_reg <= (pass_plus1_reg < height_reg);
     end
   end
 
@@ -187,9 +210,26 @@ module asg_census #(
   // The next pass count, the sources of the pass after next and the tail flag
   // are registered from the pass count, which holds for a whole row. They lag
   // a new pass by one cycle, while the column count is 0 and col_last is low
-  // either way.
-  wire [H_W-1:0] pass_plus2 = pass_reg + {{(H_W - 2) {1'b0}}, 2'd2};
+  // either way. The pass after next and its distance to H + 5 are counted
+  // along with the pass count, so the sources start from counters of their own.
+  reg [H_W-1:0] ahead_pass_reg;  // pass count + 2
+  reg [H_W:0] ahead_left_reg;  // H + 3 - pass count, down to 0
   wire [2:0] mod6_plus2 = (pass_mod6_reg >= 3'd4) ? pass_mod6_reg - 3'd4 : pass_mod6_reg + 3'd2;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      ahead_pass_reg <= {{(H_W - 2) {1'b0}}, 2'd2};
+      ahead_left_reg <= {(H_W + 1) {1'b0}};
+    end else if (job_start) begin
+      ahead_pass_reg <= {{(H_W - 2) {1'b0}}, 2'd2};
+      ahead_left_reg <= height_tail;
+    end else if (step && col_last) begin
+      ahead_pass_reg <= ahead_pass_reg + 1'b1;
+      if (ahead_left_reg != {(H_W + 1) {1'b0}}) begin
+        ahead_left_reg <= ahead_left_reg - 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -198,8 +238,8 @@ module asg_census #(
       src_ahead_reg  <= {SRC_BUS_W{1'b1}};
     end else begin
       pass_plus1_reg <= pass_reg + 1'b1;
-      tail_pass_reg  <= ({1'b0, pass_reg} == {1'b0, par_height} + 3);
-      src_ahead_reg  <= pass_sources(pass_plus2, mod6_plus2, par_height);
+      tail_pass_reg  <= ({1'b0, pass_reg} == tail_reg);
+      src_ahead_reg  <= pass_sources(ahead_pass_reg, mod6_plus2, ahead_left_reg);
     end
   end
 
@@ -217,7 +257,7 @@ module asg_census #(
       .col_phase     (col_reg[1:0]),
       .col_word      (col_reg[WORD_AW+1:2]),
       .col_last      (col_last),
-      .col_prefetch  (col_reg == prefetch_x),
+      .col_prefetch  (col_reg == prefetch_x_reg),
       .col_has_next  (col_reg[X_W-1:2] < last_word),
       .need_cur      (lines_needed(src_reg)),
       .need_next     (lines_needed(src_next_reg)),
@@ -231,10 +271,10 @@ module asg_census #(
 
   // COLUMN VECTOR
   reg [ROWS*PIX_W-1:0] col_pixels;
-  reg [   SRC_W-1:0] src;
-  integer k;
 
-  always @(*) begin
+  always @(*) begin : column_select
+    integer k;
+    reg [SRC_W-1:0] src;
     for (k = 0; k < ROWS; k = k + 1) begin
       src = src_reg[k*SRC_W+:SRC_W];
       case (src)
@@ -253,7 +293,7 @@ module asg_census #(
   // OUTPUT POSITION
   // The item of column c emits output x = c - 4 of this pass, or for c < 4
   // output x = W - 4 + c of the previous pass.
-  wire       col_emit = (row_of_item >= 3) && ({1'b0, row_of_item} < {1'b0, par_height} + 3)
+  wire       col_emit = (row_of_item >= 3) && ({1'b0, row_of_item} < tail_reg)
                         && !(col_early && pass_reg == {H_W{1'b0}});
   wire [X_W-1:0] left_dist = col_reg - EDGE_COLS;
   wire [2:0] col_left = (!col_early && left_dist < EDGE_COLS) ? left_dist[2:0] : 3'd4;
@@ -275,7 +315,7 @@ module asg_census #(
       .clk       (clk),
       .rst_n     (rst_n),
       .job_clear (job_clear),
-      .par_thresh(par_thresh),
+      .par_thresh(thresh_reg),
       .step      (step),
       .col_pixels(col_pixels),
       .col_emit  (col_emit),

@@ -42,9 +42,9 @@ module asg_census_lines #(
   // word of a row is written whole without stale lanes.
   reg [PIX_W-1:0] asm_reg[0:LANES-2];
   reg [WORD_W-1:0] write_word;
-  integer lane;
 
-  always @(*) begin
+  always @(*) begin : write_lanes
+    integer lane;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (lane < LANES - 1 && lane < col_phase) begin
         write_word[lane*PIX_W+:PIX_W] = asm_reg[lane];

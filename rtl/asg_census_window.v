@@ -38,9 +38,9 @@ module asg_census_window #(
   // Slot 8 holds the newest column. Columns of the previous and the next
   // pass share the register, and replication picks the edge column instead.
   reg [COL_W-1:0] shift_reg[0:COLS-1];
-  integer j;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : column_shift
+    integer j;
     if (step) begin
       for (j = 0; j < COLS - 1; j = j + 1) begin
         shift_reg[j] <= shift_reg[j+1];
@@ -85,7 +85,8 @@ module asg_census_window #(
   wire [      3:0] left_mask = 4'b1111 >> s1_left_reg;
   wire [      3:0] right_mask = 4'b1111 << s1_right_reg;
 
-  always @(*) begin
+  always @(*) begin : edge_replicate
+    integer j;
     for (j = 0; j < COLS; j = j + 1) begin
       window_next[j] = shift_reg[j];
     end
@@ -113,7 +114,8 @@ module asg_census_window #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : window_load
+    integer j;
     if (s1_valid_reg) begin
       for (j = 0; j < COLS; j = j + 1) begin
         window_reg[j] <= window_next[j];
@@ -126,15 +128,16 @@ module asg_census_window #(
   // CENSUS BITS
   // Bit k runs over rows from the top and columns from the left, skipping
   // the centre.
-  reg     [`ASG_CENSUS_W-1:0] census;
-  reg                         poison;
-  reg     [        PIX_W-1:0] pix;
-  wire    [   `ASG_PIX_W-1:0] centre = window_reg[CENTRE_COL][CENTRE_ROW*PIX_W+:`ASG_PIX_W];
-  wire    [        SUM_W-1:0] bound = {1'b0, centre} + {1'b0, par_thresh};
-  integer                     r;
-  integer                     k;
+  reg  [`ASG_CENSUS_W-1:0] census;
+  reg                      poison;
+  wire [   `ASG_PIX_W-1:0] centre = window_reg[CENTRE_COL][CENTRE_ROW*PIX_W+:`ASG_PIX_W];
+  wire [        SUM_W-1:0] bound = {1'b0, centre} + {1'b0, par_thresh};
 
-  always @(*) begin
+  always @(*) begin : census_bits
+    integer r;
+    integer j;
+    integer k;
+    reg [PIX_W-1:0] pix;
     k      = 0;
     poison = 1'b0;
     census = {`ASG_CENSUS_W{1'b0}};

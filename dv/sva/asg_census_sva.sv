@@ -29,7 +29,12 @@ module asg_census_sva #(
     input logic [  `ASG_HEIGHT_W-1:0] pass_reg,
     input logic [                2:0] pass_mod6_reg,
     input logic [$clog2(MAX_WIDTH):0] col_reg,
-    input logic                       input_pass_reg
+    input logic                       input_pass_reg,
+    input logic [  `ASG_HEIGHT_W-1:0] height_reg,
+    input logic [    `ASG_HEIGHT_W:0] tail_reg,
+    input logic [$clog2(MAX_WIDTH):0] last_x_reg,
+    input logic [  `ASG_HEIGHT_W-1:0] ahead_pass_reg,
+    input logic [    `ASG_HEIGHT_W:0] ahead_left_reg
 );
 
   localparam int OUT_DEPTH = 4;
@@ -49,6 +54,17 @@ module asg_census_sva #(
   // The registered input flag follows the pass count.
   a_input_pass :
   assert property (run_reg |-> input_pass_reg == (pass_reg < par_height));
+
+  // The job copies of the parameters, and the pass after next with its
+  // distance to H + 5, which the row sources are formed from.
+  a_param_copies :
+  assert property (run_reg |-> int'(height_reg) == int'(par_height) &&
+                   int'(tail_reg) == int'(par_height) + 3 &&
+                   int'(last_x_reg) == (int'(par_width) - 1) % (2 * MAX_WIDTH));
+  a_ahead_counts :
+  assert property (run_reg |-> int'(ahead_pass_reg) == int'(pass_reg) + 2 &&
+                   int'(ahead_left_reg) == ((int'(pass_reg) <= int'(par_height) + 3) ?
+                                            int'(par_height) + 3 - int'(pass_reg) : 0));
 
   // HANDSHAKES
   a_desc_hold :
