@@ -58,11 +58,10 @@ module asg_warp #(
   localparam BYTES_W = `ASG_REQ_BYTES_W;
   localparam COL_DEPTH = 4;
   localparam [FRAC_W-1:0] ROUND_HALF = 4'd8;  // the 128 of the horizontal step, over 16
-  localparam [COL_W-1:0] ROUND_COL = 20'd8;
-  localparam [FRAC_W:0] WEIGHT_SUM = 5'd16;
+  localparam DIFF_W = FIELD_W + 1;  // lower minus upper node
+  localparam DIFFS_W = FIELDS * DIFF_W;
   localparam COMMIT_W = $clog2(COL_DEPTH + 1);
-  localparam WEIGHT_W = FRAC_W + 1;  // 16 - fy, 1 to 16
-  localparam TAG_W = WEIGHT_W + FRAC_W + 3;
+  localparam TAG_W = FRAC_W + 3;
   localparam LAST_BASE = (RING_ROWS - 1) * MAX_NX;
   localparam [RAM_AW-1:0] SLOT_STEP = MAX_NX[RAM_AW-1:0];
   localparam [RAM_AW-1:0] SLOT_LAST = LAST_BASE[RAM_AW-1:0];
@@ -339,19 +338,16 @@ module asg_warp #(
   assign ecc_uncorr_cnt = {{(`ASG_ECC_CNT_W - 1) {1'b0}}, ecc_uncorr_reg};
 
   // READ TAGS
-  // {column end, bottom node, last column, 16 - fy, fy}, two cycles to the
-  // read data. The tags own the valid, so a read still in flight at
+  // {column end, bottom node, last column, fy}, two cycles to the read data. The tags own the valid, so a read still in flight at
   // job_clear lands nowhere.
-  reg                 tag_pending_reg;
-  reg                 tag_valid_reg;
-  reg  [   TAG_W-1:0] tag_pending_data_reg;
-  reg  [   TAG_W-1:0] tag_data_reg;
-  wire                tag_col_end;
-  wire                tag_bottom;
-  wire                tag_last;
-  wire [  FRAC_W-1:0] tag_fy;
-  wire [WEIGHT_W-1:0] tag_weight;  // 16 - fy of the upper node
-  wire [WEIGHT_W-1:0] rd_weight;
+  reg               tag_pending_reg;
+  reg               tag_valid_reg;
+  reg  [ TAG_W-1:0] tag_pending_data_reg;
+  reg  [ TAG_W-1:0] tag_data_reg;
+  wire              tag_col_end;
+  wire              tag_bottom;
+  wire              tag_last;
+  wire [FRAC_W-1:0] tag_fy;
 
   always @(posedge clk) begin
     if (!rst_n || job_clear || job_start) begin
@@ -363,41 +359,44 @@ module asg_warp #(
     end
   end
 
-  assign rd_weight = WEIGHT_SUM - {1'b0, rd_fy};
-
   always @(posedge clk) begin
     if (rd_go) begin
-      tag_pending_data_reg <= {rd_col_end, rd_bottom_reg, rd_last_col, rd_weight, rd_fy};
+      tag_pending_data_reg <= {rd_col_end, rd_bottom_reg, rd_last_col, rd_fy};
     end
     if (tag_pending_reg) begin
       tag_data_reg <= tag_pending_data_reg;
     end
   end
 
-  assign {tag_col_end, tag_bottom, tag_last, tag_weight, tag_fy} = tag_data_reg;
+  assign {tag_col_end, tag_bottom, tag_last, tag_fy} = tag_data_reg;
 
   // VERTICAL STEP
   // An uncorrectable node reads as zero and poisons its column. The sum is
-  // taken as N(i, j) (16 - fy) + 8 + N(i, j + 1) fy. The first term comes
-  // from the held upper node, or is 16 N + 8 when fy is 0, and is registered
-  // with the lower node, so the decoder only feeds a multiplexer and the
-  // queue is written through one product by fy and one adder. A register
-  // after the product would cost a cycle at every band change that waits for
-  // its grid row.
-  reg               top_poison_reg;
-  reg  [NODE_W-1:0] top_data_reg;
-  reg               vs_valid_reg;
-  reg  [COLS_W-1:0] vs_upper_reg;  // upper node times 16 - fy, plus 8
-  reg  [NODE_W-1:0] vs_lower_reg;
-  reg  [FRAC_W-1:0] vs_fy_reg;
-  reg               vs_poison_reg;
-  reg               vs_last_reg;
-  wire [NODE_W-1:0] node;
-  wire [COLS_W-1:0] held_weighted;  // held upper node times 16 - fy, plus 8
-  wire [COLS_W-1:0] node_weighted;  // 16 node + 8
-  wire              node_top;
-  wire              node_take;
-  wire [COLS_W-1:0] col_sum;
+  // taken as 16 N(i, j) + 8 + (N(i, j + 1) - N(i, j)) fy in three stages:
+  // the two nodes are registered as they leave the decoder, then their
+  // difference, then the product by fy and one adder write the queue. No
+  // stage holds more than one multiplier or adder, at one cycle more of read
+  // latency, which the column queue hides. With fy = 0 the lower node is the
+  // upper one and its weight is 0.
+  reg                top_poison_reg;
+  reg  [ NODE_W-1:0] top_data_reg;
+  reg                vs_valid_reg;
+  reg  [ NODE_W-1:0] vs_upper_reg;
+  reg  [ NODE_W-1:0] vs_lower_reg;
+  reg  [ FRAC_W-1:0] vs_fy_reg;
+  reg                vs_poison_reg;
+  reg                vs_last_reg;
+  reg                sum_valid_reg;
+  reg  [ NODE_W-1:0] sum_upper_reg;
+  reg  [DIFFS_W-1:0] sum_diff_reg;  // lower node minus upper node
+  reg  [ FRAC_W-1:0] sum_fy_reg;
+  reg                sum_poison_reg;
+  reg                sum_last_reg;
+  wire [ NODE_W-1:0] node;
+  wire               node_top;
+  wire               node_take;
+  wire [DIFFS_W-1:0] node_diff;
+  wire [ COLS_W-1:0] col_sum;
 
   assign node      = ram_uncorr ? {NODE_W{1'b0}} : ram_rdata;
   assign node_top  = tag_valid_reg & ~tag_bottom;
@@ -407,8 +406,10 @@ module asg_warp #(
     if (!rst_n || job_clear || job_start) begin
       top_poison_reg <= 1'b0;
       vs_valid_reg   <= 1'b0;
+      sum_valid_reg  <= 1'b0;
     end else begin
-      vs_valid_reg <= node_take;
+      vs_valid_reg  <= node_take;
+      sum_valid_reg <= vs_valid_reg;
       if (node_top) begin
         top_poison_reg <= ram_uncorr;
       end
@@ -420,32 +421,37 @@ module asg_warp #(
       top_data_reg <= node;
     end
     if (node_take) begin
-      vs_upper_reg  <= tag_bottom ? held_weighted : node_weighted;
+      vs_upper_reg  <= tag_bottom ? top_data_reg : node;
       vs_lower_reg  <= node;
       vs_fy_reg     <= tag_fy;
       vs_poison_reg <= ram_uncorr | (tag_bottom & top_poison_reg);
       vs_last_reg   <= tag_last;
+    end
+    if (vs_valid_reg) begin
+      sum_upper_reg  <= vs_upper_reg;
+      sum_diff_reg   <= node_diff;
+      sum_fy_reg     <= vs_fy_reg;
+      sum_poison_reg <= vs_poison_reg;
+      sum_last_reg   <= vs_last_reg;
     end
   end
 
   // Arithmetic modulo 2^20 is exact because the weighted sum of two signed
   // 16-bit nodes with weights adding to 16 always fits 20 signed bits. The
   // queue holds V + 8, which puts the rounding constant of the horizontal
-  // step into its sum at no cost, because 16 (V + 8) = 16 V + 128. With fy =
-  // 0 the lower node is the upper one and its weight is 0.
+  // step into its sum at no cost, because 16 (V + 8) = 16 V + 128.
   genvar f;
   generate
     for (f = 0; f < FIELDS; f = f + 1) begin : g_vertical
-      wire [FIELD_W-1:0] held = top_data_reg[f*FIELD_W+:FIELD_W];
-      wire [FIELD_W-1:0] current = node[f*FIELD_W+:FIELD_W];
+      wire [FIELD_W-1:0] upper = vs_upper_reg[f*FIELD_W+:FIELD_W];
       wire [FIELD_W-1:0] lower = vs_lower_reg[f*FIELD_W+:FIELD_W];
-      wire [  COL_W-1:0] held_wide = {{(COL_W - FIELD_W) {held[FIELD_W-1]}}, held};
-      wire [  COL_W-1:0] lower_wide = {{(COL_W - FIELD_W) {lower[FIELD_W-1]}}, lower};
-      wire [  COL_W-1:0] upper_weight = {{(COL_W - WEIGHT_W) {1'b0}}, tag_weight};
-      wire [  COL_W-1:0] lower_weight = {{(COL_W - FRAC_W) {1'b0}}, vs_fy_reg};
-      assign held_weighted[f*COL_W+:COL_W] = held_wide * upper_weight + ROUND_COL;
-      assign node_weighted[f*COL_W+:COL_W] = {current, ROUND_HALF};
-      assign col_sum[f*COL_W+:COL_W] = vs_upper_reg[f*COL_W+:COL_W] + lower_wide * lower_weight;
+      wire [FIELD_W-1:0] base = sum_upper_reg[f*FIELD_W+:FIELD_W];
+      wire [ DIFF_W-1:0] diff = sum_diff_reg[f*DIFF_W+:DIFF_W];
+      wire [  COL_W-1:0] base_weighted = {base, ROUND_HALF};  // 16 upper + 8
+      wire [  COL_W-1:0] diff_wide = {{(COL_W - DIFF_W) {diff[DIFF_W-1]}}, diff};
+      wire [  COL_W-1:0] diff_weight = {{(COL_W - FRAC_W) {1'b0}}, sum_fy_reg};
+      assign node_diff[f*DIFF_W+:DIFF_W] = {lower[FIELD_W-1], lower} - {upper[FIELD_W-1], upper};
+      assign col_sum[f*COL_W+:COL_W] = base_weighted + diff_wide * diff_weight;
     end
   endgenerate
 
@@ -466,8 +472,8 @@ module asg_warp #(
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (job_clear | job_start),
-      .push     (vs_valid_reg),
-      .push_data({vs_last_reg, vs_poison_reg, col_sum}),
+      .push     (sum_valid_reg),
+      .push_data({sum_last_reg, sum_poison_reg, col_sum}),
       .pop      (col_pop),
       .head_data(col_head),
       .empty    (col_empty),

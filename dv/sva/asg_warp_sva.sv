@@ -48,7 +48,7 @@ module asg_warp_sva #(
     input logic                        rd_done_reg,
     input logic                        tag_valid_reg,
     input logic                        ram_rvalid,
-    input logic                        vs_valid_reg,
+    input logic                        sum_valid_reg,
     input logic                        col_full
 );
 
@@ -125,7 +125,7 @@ module asg_warp_sva #(
   a_commit_bound :
   assert property (int'(committed_reg) <= COL_DEPTH);
   a_queue_room :
-  assert property (vs_valid_reg |-> !col_full);
+  assert property (sum_valid_reg |-> !col_full);
   a_ecc_counts :
   assert property (ecc_corr_cnt <= 1 && ecc_uncorr_cnt <= 1 && !(ecc_corr_cnt != 0 && ecc_uncorr_cnt
                                                                  != 0));
