@@ -83,12 +83,23 @@ Rows above the image are taken from row 0, and rows below it from row H - 1.
 Pass 0 takes every row from the input. The three flush passes run as soon as
 the last input row is in, without waiting for more input.
 
+The width, the height and the threshold are copied at ``job_start``, with
+W - 1, the prefetch column and H + 3, and the running job uses only the
+copies, so no path of a job starts at the parameter ports. The copies are
+used from the cycle after ``job_start``, before any column step can end a
+pass.
+
 The next pass number, the flag of the last pass (H + 3) and the row sources
 of the pass after next are registered from the pass number during the pass,
 so the step that ends a pass only selects them. They lag a new pass by one
-cycle, in which the column count is 0 and cannot end the pass. The bound
-checker holds that the pass number, its line and H have not changed since
-the previous cycle whenever a column other than the first is formed.
+cycle, in which the column count is 0 and cannot end the pass. The sources
+of pass p + 2 are formed from two counters that step with the pass number:
+p + 2 itself and the distance H + 3 - p, which stops at 0. Every rule of the
+table above is then a compare of one of them with a constant of at most 6.
+The bound checker holds that the pass number, its line and H have not
+changed since the previous cycle whenever a column other than the first is
+formed, that the copies equal the parameters, and that both counters follow
+the pass number while the unit runs.
 
 The flag of an input pass (p < H) is a register, loaded at job_start and at
 the step that ends a pass from the next pass number, so ``s_pix_ready`` and
@@ -185,3 +196,14 @@ handshake, the input and output markers against their own counts, that a
 poisoned descriptor is zero, the output space bound, that the flush passes
 step without input, and that no line RAM gets a read and a write, or two
 reads, in one cycle.
+
+Synthesis
+---------
+
+A unit synthesis of the default build at the slow corner (``make synth-unit
+UNIT=asg_census``) gives 21,703 cells including 4,056 flops, 0.100 ns by the
+estimate and 0.521 ns with ideal clocks, on the input handshake into the
+column shift register. The sources of the pass after next (``src_ahead_reg``)
+have 3.94 ns with ideal clocks. Before the parameter copies the same run gave
+21,547 cells, 0.002 ns by the estimate and -1.067 ns with ideal clocks on
+``src_ahead_reg``, from the height input through the pass compares.

@@ -131,15 +131,21 @@ vertical sums of the four fields
 
 which equals N(i, j) (16 - fy) + N(i, j+1) fy and fits 20 signed bits.
 With fy = 0, node (i, j + 1) is not read and its term is zero. The sum is
-formed as N(i, j) (16 - fy) + N(i, j+1) fy. When the lower node arrives, the
-held upper node times 16 - fy is registered with it (16 N(i, j) when fy is
-0), so the decoder of the ring only feeds a multiplexer. The weight 16 - fy
-travels with the read tag. The next cycle
-multiplies the lower node by fy, adds the two and writes the sum to a
-four-entry column queue. The product is not registered, because a register
-after it delays every band change that waits for its grid row by a cycle,
-which cost 518 cycles in TOP-RCT-06. A column takes its queue entry with its
-first read, so the queue never overflows. The queue holds V(i) + 8 rather
+formed in three stages, each with at most one adder or one multiplier:
+
+- when the lower node leaves the decoder, it is registered together with
+  the held upper node (``vs_upper_reg``, ``vs_lower_reg``); with fy = 0 the
+  single node read is registered as both;
+- the next cycle registers the difference N(i, j+1) - N(i, j) in 17 bits;
+- the cycle after multiplies the difference by fy, adds 16 N(i, j) + 8 and
+  writes the sum to a four-entry column queue.
+
+A column takes its queue entry with its first read, so the queue never
+overflows. The third stage costs one cycle of read latency wherever the
+queue runs empty, which in TOP-RCT-06 made the job 518 cycles longer
+(226,217 against 225,699). A fifth queue entry more than wins this back
+(225,397 cycles), but its read multiplexer lengthens the path from the queue
+head into the horizontal step by about 0.7 ns, so the queue keeps four. The queue holds V(i) + 8 rather
 than V(i), because 16 (V(i) + 8) = 16 V(i) + 128 puts the rounding constant
 of the horizontal step into the column at no cost.
 
@@ -264,6 +270,17 @@ changed and moved with the mapping of the rest of the unit. Before the cuts
 the estimate was 0.113 ns, and the ideal clock figures were -1.293 ns for
 the read position (from the height input), -1.242 ns for the coordinate
 queues and -1.053 ns for the row address.
+
+With the vertical step in three stages, the same run gives 11,022 cells
+including 1,725 flops and 0.108 ns by the estimate. The upper node
+(``vs_upper_reg``) now has 4.64 ns of slack with ideal clocks, from the
+decoder of the ring, against 0.754 ns through the weighted product before.
+The difference stage has 4.40 ns, and the product into the column queue
+0.903 ns (0.963 ns before). The worst ideal clock path is now the output
+row count (``rd_y_reg``, -0.445 ns), where synthesis folds ``job_start``,
+with its input delay, into the carry chain of the incrementer. The same
+register had 0.483 ns in the run before from its own low bits, and its
+logic was not changed.
 
 In one whole-engine run at the default build (``make synth``, whose ideal
 clock figures vary by about 1 ns between runs), the horizontal step reached
