@@ -338,7 +338,8 @@ module asg_warp #(
   assign ecc_uncorr_cnt = {{(`ASG_ECC_CNT_W - 1) {1'b0}}, ecc_uncorr_reg};
 
   // READ TAGS
-  // {column end, bottom node, last column, fy}, two cycles to the read data. The tags own the valid, so a read still in flight at
+  // {column end, bottom node, last column, fy}, two cycles to the read
+  // data. The tags own the valid, so a read still in flight at
   // job_clear lands nowhere.
   reg               tag_pending_reg;
   reg               tag_valid_reg;
