@@ -121,6 +121,8 @@ module asg_rcache #(
   wire                             cache_pix_poison;
   wire                             cache_pix_eol;
   wire                             cache_pix_eof;
+  wire                             miss_event;
+  reg                              cache_miss_reg;
 
   // DATA RAM SIDE
   wire                             fill_write;
@@ -260,8 +262,21 @@ module asg_rcache #(
       .release_valid    (release_valid),
       .release_lines    (release_lines),
       .line_pending     (line_pending),
-      .cache_miss       (cache_miss)
+      .cache_miss       (miss_event)
   );
+
+  // MISS EVENT
+  // Registered, so that the event counter of the register block starts from a
+  // flop. The clear leaves it low, because the unit clock may stop after it.
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      cache_miss_reg <= 1'b0;
+    end else begin
+      cache_miss_reg <= miss_event;
+    end
+  end
+
+  assign cache_miss = cache_miss_reg;
 
   // FILL STAGE
   asg_rcache_fill #(

@@ -76,6 +76,12 @@ module asg_rcache_sva (
   a_no_miss :
   assert property (!par_rectify |-> !cache_miss);
 
+  // MISS EVENT
+  // The unit clock may stop after a clear, and the counter would then take a
+  // held miss in every cycle.
+  a_miss_cleared :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n || job_clear |=> !cache_miss);
+
   // CREDIT
   // Words held by the unit are those received and not yet credited back.
   int held_words;
