@@ -86,7 +86,6 @@ module asg_rcache_data #(
   wire [BANKS-1:0] bank_uncorr;
   reg [EVENT_W-1:0] corr_sum;
   reg [EVENT_W-1:0] uncorr_sum;
-  integer k;
 
   // ARBITRATION
   // Landed words take a bank whenever no read wants it, and take it
@@ -122,7 +121,8 @@ module asg_rcache_data #(
   );
 
   // BANK SELECTS
-  always @(*) begin
+  always @(*) begin : bank_selects
+    integer k;
     for (k = 0; k < BANKS; k = k + 1) begin
       bank_we[k] = wr_go & (fill_bank == k[BANK_W-1:0]);
       bank_en[k] = bank_we[k] | (rd_go & (s_rd_bank == k[BANK_W-1:0]))
@@ -205,7 +205,8 @@ module asg_rcache_data #(
   // BANK OUTPUTS
   // A streaming read uses one bank, so its word is the OR of the banks that
   // return one.
-  always @(*) begin
+  always @(*) begin : bank_outputs
+    integer k;
     stream_data   = {DATA_W{1'b0}};
     stream_uncorr = 1'b0;
     corr_sum      = {EVENT_W{1'b0}};

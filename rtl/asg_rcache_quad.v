@@ -105,8 +105,6 @@ module asg_rcache_quad #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PIX_W-1:0] pix_value;
   wire [OUT_CNT_W-1:0] in_flight;
-  integer t;
-  integer b;
 
   // OUTPUT QUEUE
   wire [OUT_W-1:0] out_head;
@@ -159,7 +157,8 @@ module asg_rcache_quad #(
 
   // QUAD OF THE HEAD
   // Taps that share a bank share the word, so every bank is read at most once.
-  always @(*) begin
+  always @(*) begin : head_quad
+    integer t;
     head_used   = {head_fx != 4'd0 && head_fy != 4'd0, head_fy != 4'd0, head_fx != 4'd0, 1'b1};
     head_bank   = 8'd0;
     head_lane   = 12'd0;
@@ -203,7 +202,8 @@ module asg_rcache_quad #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : read_stages
+    integer t;
     bank_reg     <= head_bank;
     lane_reg     <= head_lane;
     used_reg     <= head_used;
@@ -226,7 +226,9 @@ module asg_rcache_quad #(
   // A tap of zero weight was not read and a tap from an uncorrectable word
   // counts as 0, so both are forced to 0 before the sum. The selects are
   // one-hot, so the bank and lane muxes are AND-OR trees behind the decoder.
-  always @(*) begin
+  always @(*) begin : tap_values
+    integer t;
+    integer b;
     tap_value = {(4 * PIX_W) {1'b0}};
     bad       = 4'd0;
     tap_data  = {(DATA_W + HALF_W) {1'b0}};

@@ -90,18 +90,17 @@ module asg_rcache_tag #(
   reg [4*TAP_W-1:0] entry_taps;
   reg [LINES-1:0] use_lines;
   reg [3:0] tap_line;
-  integer k;
-  integer w;
-  integer t;
-  // The line index of the lookup is read in its low bits only.
-  /* verilator lint_off UNUSEDSIGNAL */
-  integer l;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // OPERATIONS
   // Operations 0 to 3 are the demand lookups of the taps, 4 and 5 the right
   // and the lower prefetch, in the order in which they may allocate.
-  always @(*) begin
+  always @(*) begin : operations
+    integer k;
+    integer w;
+    // The line index is read in its low bits only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer l;
+    /* verilator lint_on UNUSEDSIGNAL */
     op_key    = {s_prefetch_key, s_tap_key};
     op_set    = {s_prefetch_set, s_tap_set};
     op_enable = {s_prefetch_enable, s_tap_demand};
@@ -122,17 +121,12 @@ module asg_rcache_tag #(
 
   assign op_miss = op_enable & ~op_hit;
 
-  // LOOP INDICES OF THE LATER BLOCKS
-  // The lookup loop keeps its own indices. Yosys, which reads the RTL for the
-  // proofs, takes an index shared by several processes as multiply driven and
-  // resolves it to a constant, which breaks the lookup.
-  integer m;
-  integer v;
-  integer j;
-
   // VICTIMS
   // The oldest way of every set, and whether it may be given away now.
-  always @(*) begin
+  always @(*) begin : victims
+    integer m;
+    integer j;
+    integer v;
     for (m = 0; m < LINES; m = m + 1) begin
       referenced[m] = (ref_reg[m] != {REF_W{1'b0}}) | ref_add_reg[m];
       busy[m] = pending_reg[m] | referenced[m];
@@ -151,7 +145,8 @@ module asg_rcache_tag #(
 
   // ALLOCATION
   // One line per cycle, for the first operation that misses.
-  always @(*) begin
+  always @(*) begin : allocation
+    integer j;
     candidate = 3'd0;
     for (j = OPS - 1; j >= 0; j = j - 1) begin
       if (op_miss[j]) begin
@@ -176,7 +171,8 @@ module asg_rcache_tag #(
   // QUEUE ENTRY
   // A tap that misses in the pushing cycle belongs to the strip allocated in
   // the same cycle.
-  always @(*) begin
+  always @(*) begin : queue_entry
+    integer j;
     entry_taps = {(4 * TAP_W) {1'b0}};
     use_lines  = {LINES{1'b0}};
     tap_line   = 4'd0;
@@ -199,7 +195,11 @@ module asg_rcache_tag #(
   // the pushing one. Repeating it changes nothing, and the coordinate allocates
   // only in other sets, so the order ends as if it were done once. The age
   // comparisons come from the state alone, so the hit only selects them.
-  always @(*) begin
+  always @(*) begin : age_touch
+    integer m;
+    integer v;
+    integer j;
+    integer t;
     newer      = {(LINES * WAYS) {1'b0}};
     victim_hit = {(SETS * WAYS) {1'b0}};
     for (m = 0; m < LINES; m = m + 1) begin
@@ -221,7 +221,8 @@ module asg_rcache_tag #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : age_update
+    integer m;
     if (!rst_n || job_clear || job_start) begin
       for (m = 0; m < LINES; m = m + 1) begin
         age_reg[m] <= m[1:0];
@@ -264,7 +265,8 @@ module asg_rcache_tag #(
   // REFERENCES
   // The lines of a push are counted one cycle late to keep the adders off the
   // lookup path, and count as referenced meanwhile.
-  always @(posedge clk) begin
+  always @(posedge clk) begin : references
+    integer m;
     if (!rst_n || job_clear || job_start) begin
       ref_add_reg <= {LINES{1'b0}};
       for (m = 0; m < LINES; m = m + 1) begin

@@ -135,8 +135,6 @@ module asg_rcache_tap #(
   reg         [      WIDE_W-1:0] below_limit;
   wire        [      WIDE_W-1:0] row_bytes;
   wire        [      WIDE_W-1:0] height_wide;
-  integer                        t;
-  integer                        s;
 
   // COORDINATE FIFO
   // Two entries keep the ready of the coordinate port off the lookup logic.
@@ -240,7 +238,9 @@ module asg_rcache_tap #(
                                : {{(WIDE_W - `ASG_WIDTH_W) {1'b0}}, par_width};
   assign height_wide = {{(WIDE_W - `ASG_HEIGHT_W) {1'b0}}, par_height};
 
-  always @(*) begin
+  always @(*) begin : tap_strips
+    integer t;
+    integer s;
     key    = {(4 * KEY_W) {1'b0}};
     set    = {(4 * 2) {1'b0}};
     row    = {(4 * 3) {1'b0}};
@@ -285,7 +285,8 @@ module asg_rcache_tap #(
   // PREFETCH TARGETS
   // A prefetch of a strip that a tap uses never allocates, because the demand
   // step holds it already, so it is dropped here.
-  always @(*) begin
+  always @(*) begin : prefetch_targets
+    integer t;
     first_byte = par_pix12 ? ({{(WIDE_W - X_W) {1'b0}}, clamp_x0_reg} << 1)
                            : {{(WIDE_W - X_W) {1'b0}}, clamp_x0_reg};
     first_col = first_byte >> STRIP_BYTES_LOG;

@@ -19,8 +19,6 @@ module asg_rcache_tag_formal #(
   localparam KEY_W = COL_W + BAND_W;
 
   reg first_cycle = 1'b1;
-  integer t;
-  integer l;
 
   always @(posedge clk) first_cycle <= 1'b0;
 
@@ -33,7 +31,8 @@ module asg_rcache_tag_formal #(
   endfunction
 
   // ENVIRONMENT
-  always @* begin
+  always @* begin : environment
+    integer t;
     if (first_cycle) assume (!rst_n);
     for (t = 0; t < 4; t = t + 1) begin
       if (s_tap_demand[t]) assume (s_tap_set[t*2+:2] == key_set(s_tap_key[t*KEY_W+:KEY_W]));
@@ -46,7 +45,8 @@ module asg_rcache_tag_formal #(
   end
 
   // LINES IN THEIR SETS
-  always @* begin
+  always @* begin : lines_in_sets
+    integer l;
     if (!first_cycle) begin
       for (l = 0; l < 16; l = l + 1) begin
         if (valid_reg[l]) assert (key_set(key_reg[l]) == l[3:2]);

@@ -43,8 +43,6 @@ module M34_tag #(
   reg [4*2-1:0] tap_set;
   reg [2*2-1:0] prefetch_set;
   reg lines_in_set;
-  integer t;
-  integer l;
 
   // OUTPUTS
   wire s_tap_ready_next;
@@ -59,7 +57,8 @@ module M34_tag #(
   // SETS OF THE KEYS
   // Strip (c, b) lies in set (c + 2 b) mod 4, so the set is the sum of the
   // column bits 1:0 and twice the band bit 0.
-  always @(*) begin
+  always @(*) begin : key_sets
+    integer t;
     for (t = 0; t < 4; t = t + 1) begin
       tap_set[t*2+:2] = s_tap_key[t*KEY_W+BAND_W+:2] + {s_tap_key[t*KEY_W], 1'b0};
     end
@@ -73,7 +72,8 @@ module M34_tag #(
   // run proves on the lookup stage from reset. Where it fails, the stage is
   // held and its outputs read 0. Those states are unreachable, so both sides
   // keep their behaviour, and eqy can compare them register by register.
-  always @(*) begin
+  always @(*) begin : set_invariant
+    integer l;
     lines_in_set = 1'b1;
     for (l = 0; l < 16; l = l + 1) begin
       if (u_tag.valid_reg[l]
