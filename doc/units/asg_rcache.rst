@@ -66,7 +66,8 @@ Ports
    * - cache_miss
      - out
      - 1
-     - one strip allocated this cycle, low in streaming mode
+     - one strip allocated in the cycle before (registered), low in streaming
+       mode
    * - ecc_corr_cnt, ecc_uncorr_cnt
      - out
      - 4, 4
@@ -249,7 +250,7 @@ allocation order.
   the first.
 - The first operation that misses allocates the oldest way of its set, makes
   it the newest, marks it outstanding and hands (line, c, b) to the fill
-  stage. ``cache_miss`` is high in that cycle.
+  stage. ``cache_miss`` is high in the next cycle.
 - The coordinate is pushed into the lookup queue in the cycle with no miss, or
   in the cycle of its last allocation. A hit therefore takes one cycle and a
   coordinate with k allocations takes k cycles.
@@ -390,6 +391,14 @@ the state alone, next to the compare, and the hit of each way selects among
 them one-hot. The fill address products have a cycle of their own, the tap
 selects of the data stage are registered one-hot, and the bilinear sum is
 split over two cycles.
+
+The allocation also leaves the unit as ``cache_miss``, which goes to the
+event counter of asg_regs. It is taken from a register, so the loop ends at
+the unit border and the counter add starts from a flop. A miss is counted one
+cycle late, which keeps it within its job, because a job ends only at its last
+B response. The register is cleared by ``job_clear``, since the unit clock may
+stop after it, so an allocation in the clear cycle itself is not counted. Its
+fill is never requested either.
 
 The push that ends this loop reaches only the pointer and the count of the
 lookup queue. The free entry at the write pointer takes the lookup result in
@@ -611,9 +620,10 @@ The bound checkers (``dv/sva/asg_rcache_sva.sv``) check the request, response,
 coordinate and pixel handshakes, the credit balance, the response last marker
 against the length of each request, the pixel markers against their own
 count, that every cache-mode pixel has an accepted coordinate, the
-streaming-mode outputs, the landing buffer bound and one access per bank and
-cycle. In the cache stages they check that no allocation takes an outstanding
-or used victim or a fifth fill, that a count never falls below zero and only
+streaming-mode outputs, a miss output that is low after reset and
+``job_clear``, the landing buffer bound and one access per bank and cycle. In
+the cache stages they check that no allocation takes an outstanding or used
+victim or a fifth fill, that a count never falls below zero and only
 for a filled line, that the ages of each set are a permutation and no set
 holds a strip twice, that at most four fills are outstanding and words land
 only for one of them, and that the lookup and output queues never overflow.
@@ -664,3 +674,15 @@ queue count at -1.74 ns and its entries at -1.63 ns, where the run before
 gave -2.09, -2.32, -2.64 and -2.62 ns. The tap registers now show the same
 loop through the ready of the tap stage (-1.88 ns). No layout of the unit was
 run.
+
+With ``cache_miss`` registered and the loop indices of each block made its
+own, the same unit run (``make synth-unit UNIT=asg_rcache``, default build)
+gives 26,110 cells including 4,198 flops and 0.093 ns by the estimate, on a
+path from the mode input to the request address. The lookup loop is the worst
+path between registers by the estimate, from the tap set through the tag
+compare to the fill flags of the tags (0.158 ns), and it no longer reaches an
+output. With ideal clocks the loop has 0.403 ns of slack into the tag keys,
+0.824 ns into the lookup queue count and 1.147 ns into the fill queue. The
+worst ideal clock paths of the unit come from parameter inputs, into the
+streaming ring count (-0.818 ns) and the prefetch flags of the tap stage
+(-0.791 ns).
