@@ -75,6 +75,28 @@ module asg_regs #(
   localparam [11:0] ECC_CORR_BASE = `ASG_REG_ECC_CORR;
   localparam [11:0] ECC_UNCORR_BASE = `ASG_REG_ECC_UNCORR;
 
+  // Write targets, one-hot
+  localparam SEL_CMD = 0;
+  localparam SEL_REFUSE = 1;
+  localparam SEL_IRQ_STATUS = 2;
+  localparam SEL_IRQ_ENABLE = 3;
+  localparam SEL_LEFT_ADDR = 4;
+  localparam SEL_RIGHT_ADDR = 5;
+  localparam SEL_GRID_ADDR = 6;
+  localparam SEL_DISP_ADDR = 7;
+  localparam SEL_CONF_ADDR = 8;
+  localparam SEL_LEFT_STRIDE = 9;
+  localparam SEL_RIGHT_STRIDE = 10;
+  localparam SEL_GRID_STRIDE = 11;
+  localparam SEL_DISP_STRIDE = 12;
+  localparam SEL_CONF_STRIDE = 13;
+  localparam SEL_SIZE = 14;
+  localparam SEL_DISPARITY = 15;
+  localparam SEL_PENALTY = 16;
+  localparam SEL_MATCH = 17;
+  localparam SEL_MODE = 18;
+  localparam SELECTS = 19;
+
   // The protection attributes carry no meaning for this block
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2:0] unused_pprot = s_apb_pprot;
@@ -92,9 +114,8 @@ module asg_regs #(
     end
   end
 
+  wire setup = s_apb_psel && !s_apb_penable;
   wire access = s_apb_psel && s_apb_penable && pready_reg;
-  wire write_access = access && s_apb_pwrite;
-  wire read_access = access && !s_apb_pwrite;
   wire [11:0] addr = s_apb_paddr;
   wire [31:0] byte_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
@@ -174,15 +195,15 @@ module asg_regs #(
   // The same view feeds prdata and the byte-strobe merge of writes
   reg [31:0] view;
   reg mapped;
-  reg read_only;
+  reg [SELECTS-1:0] target;
   wire [2:0] class_index = addr[4:2];
   wire class_word = (addr[1:0] == 2'b00) && (class_index < CLASSES);
   reg [31:0] ecc_corr_view;
   reg [31:0] ecc_uncorr_view;
-  integer view_class;
 
   // ECC counter of the addressed class, zero past the last class
-  always @(*) begin
+  always @(*) begin : ecc_view
+    integer view_class;
     ecc_corr_view   = 32'd0;
     ecc_uncorr_view = 32'd0;
     for (view_class = 0; view_class < CLASSES; view_class = view_class + 1) begin
@@ -194,89 +215,89 @@ module asg_regs #(
   end
 
   always @(*) begin
-    view      = 32'd0;
-    mapped    = 1'b1;
-    read_only = 1'b1;
+    view   = 32'd0;
+    mapped = 1'b1;
+    target = {SELECTS{1'b0}};
     case (addr)
       `ASG_REG_ID: view = `ASG_ID_VALUE;
       `ASG_REG_VERSION: view = `ASG_VERSION_VALUE;
       `ASG_REG_BUILD: view = {2'b00, BUILD_LANES, BUILD_DISP, BUILD_WIDTH};
-      `ASG_REG_CMD: read_only = 1'b0;
+      `ASG_REG_CMD: target[SEL_CMD] = 1'b1;
       `ASG_REG_SUBMIT_TAG: view = {23'd0, submit_ok_reg, submit_tag_reg};
       `ASG_REG_STATUS:
       view = {20'd0, compl_count, 1'b0, queue_count, 1'b0, halted, aborting, running};
       `ASG_REG_REFUSE: begin
-        view      = {9'd0, refuse_field_reg, 11'd0, refuse_reg};
-        read_only = 1'b0;
+        view = {9'd0, refuse_field_reg, 11'd0, refuse_reg};
+        target[SEL_REFUSE] = 1'b1;
       end
       `ASG_REG_COMPLETION: view = compl_empty ? 32'd0 : {1'b1, 18'd0, record_head};
       `ASG_REG_IRQ_STATUS: begin
-        view      = {27'd0, irq_status_reg};
-        read_only = 1'b0;
+        view = {27'd0, irq_status_reg};
+        target[SEL_IRQ_STATUS] = 1'b1;
       end
       `ASG_REG_IRQ_ENABLE: begin
-        view      = {27'd0, irq_enable_reg};
-        read_only = 1'b0;
+        view = {27'd0, irq_enable_reg};
+        target[SEL_IRQ_ENABLE] = 1'b1;
       end
       `ASG_REG_LEFT_ADDR: begin
-        view      = left_addr_reg;
-        read_only = 1'b0;
+        view = left_addr_reg;
+        target[SEL_LEFT_ADDR] = 1'b1;
       end
       `ASG_REG_RIGHT_ADDR: begin
-        view      = right_addr_reg;
-        read_only = 1'b0;
+        view = right_addr_reg;
+        target[SEL_RIGHT_ADDR] = 1'b1;
       end
       `ASG_REG_GRID_ADDR: begin
-        view      = grid_addr_reg;
-        read_only = 1'b0;
+        view = grid_addr_reg;
+        target[SEL_GRID_ADDR] = 1'b1;
       end
       `ASG_REG_DISP_ADDR: begin
-        view      = disp_addr_reg;
-        read_only = 1'b0;
+        view = disp_addr_reg;
+        target[SEL_DISP_ADDR] = 1'b1;
       end
       `ASG_REG_CONF_ADDR: begin
-        view      = conf_addr_reg;
-        read_only = 1'b0;
+        view = conf_addr_reg;
+        target[SEL_CONF_ADDR] = 1'b1;
       end
       `ASG_REG_LEFT_STRIDE: begin
-        view      = {16'd0, left_stride_reg};
-        read_only = 1'b0;
+        view = {16'd0, left_stride_reg};
+        target[SEL_LEFT_STRIDE] = 1'b1;
       end
       `ASG_REG_RIGHT_STRIDE: begin
-        view      = {16'd0, right_stride_reg};
-        read_only = 1'b0;
+        view = {16'd0, right_stride_reg};
+        target[SEL_RIGHT_STRIDE] = 1'b1;
       end
       `ASG_REG_GRID_STRIDE: begin
-        view      = {16'd0, grid_stride_reg};
-        read_only = 1'b0;
+        view = {16'd0, grid_stride_reg};
+        target[SEL_GRID_STRIDE] = 1'b1;
       end
       `ASG_REG_DISP_STRIDE: begin
-        view      = {16'd0, disp_stride_reg};
-        read_only = 1'b0;
+        view = {16'd0, disp_stride_reg};
+        target[SEL_DISP_STRIDE] = 1'b1;
       end
       `ASG_REG_CONF_STRIDE: begin
-        view      = {16'd0, conf_stride_reg};
-        read_only = 1'b0;
+        view = {16'd0, conf_stride_reg};
+        target[SEL_CONF_STRIDE] = 1'b1;
       end
       `ASG_REG_SIZE: begin
-        view      = {height_reg, width_reg};
-        read_only = 1'b0;
+        view = {height_reg, width_reg};
+        target[SEL_SIZE] = 1'b1;
       end
       `ASG_REG_DISPARITY: begin
-        view      = {24'd0, ndisp_reg};
-        read_only = 1'b0;
+        view = {24'd0, ndisp_reg};
+        target[SEL_DISPARITY] = 1'b1;
       end
       `ASG_REG_PENALTY: begin
-        view      = {12'd0, shift_reg, p2_reg, p1_reg};
-        read_only = 1'b0;
+        view = {12'd0, shift_reg, p2_reg, p1_reg};
+        target[SEL_PENALTY] = 1'b1;
       end
       `ASG_REG_MATCH: begin
-        view      = {ratio_reg, 4'd0, thresh_reg, 5'd0, window_reg};
-        read_only = 1'b0;
+        view = {ratio_reg, 4'd0, thresh_reg, 5'd0, window_reg};
+        target[SEL_MATCH] = 1'b1;
       end
       `ASG_REG_MODE: begin
-        view      = {30'd0, rectify_reg, pix12_reg};
-        read_only = 1'b0;
+        view = {30'd0, rectify_reg, pix12_reg};
+        target[SEL_MODE] = 1'b1;
       end
       `ASG_REG_CNT_DONE: view = cnt_done_reg;
       `ASG_REG_CNT_ABORTED: view = cnt_aborted_reg;
@@ -296,38 +317,49 @@ module asg_regs #(
     endcase
   end
 
-  wire [31:0] write_value = (view & ~byte_mask) | (s_apb_pwdata & byte_mask);
-
-  // The view is taken in the setup phase, so the address decode and the read
-  // multiplexer stay off the port-to-port path. It then shows each register
-  // as it stands at the start of the access phase.
-  wire        setup = s_apb_psel && !s_apb_penable;
-  reg  [31:0] view_reg;
-  reg         mapped_reg;
-  reg         read_only_reg;
+  // SETUP DECODE
+  // The address is decoded in the setup phase, and the access phase starts
+  // from these registers. The view shows each register as it stands at the
+  // start of the access phase. Reset leaves an error pending, so a transfer
+  // begun in reset ends with pslverr once pready rises.
+  wire               decode_error = !mapped || (s_apb_pwrite && (target == {SELECTS{1'b0}}));
+  reg  [       31:0] view_reg;
+  reg  [SELECTS-1:0] select_reg;
+  reg                read_reg;
+  reg                error_reg;
+  reg                pop_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      view_reg      <= 32'd0;
-      mapped_reg    <= 1'b0;
-      read_only_reg <= 1'b1;
+      view_reg   <= 32'd0;
+      select_reg <= {SELECTS{1'b0}};
+      read_reg   <= 1'b0;
+      error_reg  <= 1'b1;
+      pop_reg    <= 1'b0;
     end else if (setup) begin
-      view_reg      <= view;
-      mapped_reg    <= mapped;
-      read_only_reg <= read_only;
+      view_reg   <= view;
+      select_reg <= s_apb_pwrite ? target : {SELECTS{1'b0}};
+      read_reg   <= !s_apb_pwrite;
+      error_reg  <= decode_error;
+      pop_reg    <= !s_apb_pwrite && (addr == `ASG_REG_COMPLETION) && !compl_empty;
+    end else if (access || !s_apb_psel) begin
+      read_reg  <= 1'b0;
+      error_reg <= 1'b0;
     end
   end
 
-  // The address is held from setup to access, so the decode taken in the
-  // setup phase also qualifies the write.
-  wire        write_ok = write_access && mapped_reg && !read_only_reg;
-
   assign s_apb_pready  = pready_reg;
-  assign s_apb_pslverr = access && (!mapped_reg || (s_apb_pwrite && read_only_reg));
-  assign s_apb_prdata  = read_access ? view_reg : 32'd0;
+  assign s_apb_pslverr = error_reg && pready_reg;
+  assign s_apb_prdata  = read_reg ? view_reg : 32'd0;
+
+  // ACCESS PHASE
+  // Only APB writes change the registers that take a strobed value, so the
+  // view taken in the setup phase still holds the written register.
+  wire [SELECTS-1:0] write_select = access ? select_reg : {SELECTS{1'b0}};
+  wire [       31:0] write_value = (view_reg & ~byte_mask) | (s_apb_pwdata & byte_mask);
 
   // COMMANDS
-  wire cmd_write = write_access && (addr == `ASG_REG_CMD) && s_apb_pstrb[0];
+  wire cmd_write = write_select[SEL_CMD] && s_apb_pstrb[0];
   wire cmd_submit = cmd_write && s_apb_pwdata[`ASG_CMD_SUBMIT];
   wire cmd_abort = cmd_write && s_apb_pwdata[`ASG_CMD_ABORT];
   wire cmd_clear_counters = cmd_write && s_apb_pwdata[`ASG_CMD_CLEAR_CNT];
@@ -505,8 +537,7 @@ module asg_regs #(
   wire [RECORD_W-1:0] record = {record_memerr, record_status, record_tag};
   // A record pushed during the setup phase is left for the next read, because
   // the value returned was taken before it arrived.
-  wire                compl_pop = read_access && (addr == `ASG_REG_COMPLETION) &&
-                                  view_reg[`ASG_COMPL_VALID];
+  wire                compl_pop = access && pop_reg;
 
   asg_regs_queue #(
       .WIDTH(RECORD_W),
@@ -548,45 +579,42 @@ module asg_regs #(
       pix12_reg        <= 1'b0;
       rectify_reg      <= 1'b0;
       irq_enable_reg   <= {`ASG_IRQ_W{1'b0}};
-    end else if (write_ok) begin
-      case (addr)
-        `ASG_REG_LEFT_ADDR:    left_addr_reg <= write_value;
-        `ASG_REG_RIGHT_ADDR:   right_addr_reg <= write_value;
-        `ASG_REG_GRID_ADDR:    grid_addr_reg <= write_value;
-        `ASG_REG_DISP_ADDR:    disp_addr_reg <= write_value;
-        `ASG_REG_CONF_ADDR:    conf_addr_reg <= write_value;
-        `ASG_REG_LEFT_STRIDE:  left_stride_reg <= write_value[15:0];
-        `ASG_REG_RIGHT_STRIDE: right_stride_reg <= write_value[15:0];
-        `ASG_REG_GRID_STRIDE:  grid_stride_reg <= write_value[15:0];
-        `ASG_REG_DISP_STRIDE:  disp_stride_reg <= write_value[15:0];
-        `ASG_REG_CONF_STRIDE:  conf_stride_reg <= write_value[15:0];
-        `ASG_REG_SIZE: begin
-          width_reg  <= write_value[15:0];
-          height_reg <= write_value[31:16];
-        end
-        `ASG_REG_DISPARITY:    ndisp_reg <= write_value[7:0];
-        `ASG_REG_PENALTY: begin
-          p1_reg    <= write_value[7:0];
-          p2_reg    <= write_value[15:8];
-          shift_reg <= write_value[19:16];
-        end
-        `ASG_REG_MATCH: begin
-          window_reg <= write_value[2:0];
-          thresh_reg <= write_value[19:8];
-          ratio_reg  <= write_value[31:24];
-        end
-        `ASG_REG_MODE: begin
-          pix12_reg   <= write_value[0];
-          rectify_reg <= write_value[1];
-        end
-        `ASG_REG_IRQ_ENABLE:   irq_enable_reg <= write_value[`ASG_IRQ_W-1:0];
-        default:               ;
-      endcase
+    end else begin
+      if (write_select[SEL_LEFT_ADDR]) left_addr_reg <= write_value;
+      if (write_select[SEL_RIGHT_ADDR]) right_addr_reg <= write_value;
+      if (write_select[SEL_GRID_ADDR]) grid_addr_reg <= write_value;
+      if (write_select[SEL_DISP_ADDR]) disp_addr_reg <= write_value;
+      if (write_select[SEL_CONF_ADDR]) conf_addr_reg <= write_value;
+      if (write_select[SEL_LEFT_STRIDE]) left_stride_reg <= write_value[15:0];
+      if (write_select[SEL_RIGHT_STRIDE]) right_stride_reg <= write_value[15:0];
+      if (write_select[SEL_GRID_STRIDE]) grid_stride_reg <= write_value[15:0];
+      if (write_select[SEL_DISP_STRIDE]) disp_stride_reg <= write_value[15:0];
+      if (write_select[SEL_CONF_STRIDE]) conf_stride_reg <= write_value[15:0];
+      if (write_select[SEL_SIZE]) begin
+        width_reg  <= write_value[15:0];
+        height_reg <= write_value[31:16];
+      end
+      if (write_select[SEL_DISPARITY]) ndisp_reg <= write_value[7:0];
+      if (write_select[SEL_PENALTY]) begin
+        p1_reg    <= write_value[7:0];
+        p2_reg    <= write_value[15:8];
+        shift_reg <= write_value[19:16];
+      end
+      if (write_select[SEL_MATCH]) begin
+        window_reg <= write_value[2:0];
+        thresh_reg <= write_value[19:8];
+        ratio_reg  <= write_value[31:24];
+      end
+      if (write_select[SEL_MODE]) begin
+        pix12_reg   <= write_value[0];
+        rectify_reg <= write_value[1];
+      end
+      if (write_select[SEL_IRQ_ENABLE]) irq_enable_reg <= write_value[`ASG_IRQ_W-1:0];
     end
   end
 
   // REFUSE AND SUBMIT_TAG
-  wire refuse_clear = write_ok && (addr == `ASG_REG_REFUSE);
+  wire refuse_clear = write_select[SEL_REFUSE];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -616,7 +644,7 @@ module asg_regs #(
   // INTERRUPT
   // Events win over a write-one-to-clear in the same cycle
   wire [`ASG_IRQ_W-1:0] irq_events;
-  wire irq_clear = write_ok && (addr == `ASG_REG_IRQ_STATUS);
+  wire irq_clear = write_select[SEL_IRQ_STATUS];
   wire [`ASG_IRQ_W-1:0] irq_clear_bits = irq_clear ?
       (s_apb_pwdata[`ASG_IRQ_W-1:0] & {`ASG_IRQ_W{s_apb_pstrb[0]}}) : {`ASG_IRQ_W{1'b0}};
 
@@ -640,19 +668,18 @@ module asg_regs #(
 
   // EVENT COUNTERS
   // CLEAR_COUNTERS wins, an increment in the same cycle is lost
-  wire    [           1:0] bus_errors = {1'b0, rd_bus_err} + {1'b0, wr_bus_err};
-  wire    [           1:0] prot_errors = {1'b0, rd_prot_err} + {1'b0, wr_prot_err};
-  wire    [           1:0] misses = {1'b0, cache_miss_l} + {1'b0, cache_miss_r};
-  wire                     record_done = record_push && (record_status == `ASG_JOB_DONE);
-  wire                     record_aborted = record_push && (record_status == `ASG_JOB_ABORTED);
-  wire    [          31:0] cnt_done_next;
-  wire    [          31:0] cnt_aborted_next;
-  wire    [          31:0] cnt_bus_err_next;
-  wire    [          31:0] cnt_prot_err_next;
-  wire    [          31:0] cnt_misses_next;
-  wire    [CLASSES*32-1:0] ecc_corr_next;
-  wire    [CLASSES*32-1:0] ecc_uncorr_next;
-  integer                  class_number;
+  wire [           1:0] bus_errors = {1'b0, rd_bus_err} + {1'b0, wr_bus_err};
+  wire [           1:0] prot_errors = {1'b0, rd_prot_err} + {1'b0, wr_prot_err};
+  wire [           1:0] misses = {1'b0, cache_miss_l} + {1'b0, cache_miss_r};
+  wire                  record_done = record_push && (record_status == `ASG_JOB_DONE);
+  wire                  record_aborted = record_push && (record_status == `ASG_JOB_ABORTED);
+  wire [          31:0] cnt_done_next;
+  wire [          31:0] cnt_aborted_next;
+  wire [          31:0] cnt_bus_err_next;
+  wire [          31:0] cnt_prot_err_next;
+  wire [          31:0] cnt_misses_next;
+  wire [CLASSES*32-1:0] ecc_corr_next;
+  wire [CLASSES*32-1:0] ecc_uncorr_next;
 
   asg_regs_count #(
       .INC_W(1)
@@ -729,7 +756,8 @@ module asg_regs #(
     end
   endgenerate
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : counters
+    integer class_number;
     if (!rst_n || cmd_clear_counters) begin
       cnt_done_reg     <= 32'd0;
       cnt_aborted_reg  <= 32'd0;

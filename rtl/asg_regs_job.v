@@ -193,6 +193,19 @@ module asg_regs_job (
   end
 
   // MEMORY ERROR AND CYCLE COUNT OF THE RUNNING JOB
+  wire        job_cycle = (state_reg == RUN) || (state_reg == DRAIN);
+  wire [31:0] job_cycles_next;
+
+  asg_regs_count #(
+      .INC_W(1)
+  ) u_count_cycles (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .count     (job_cycles_reg),
+      .increment (job_cycle),
+      .count_next(job_cycles_next)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
       memerr_reg     <= 1'b0;
@@ -201,10 +214,8 @@ module asg_regs_job (
       memerr_reg     <= 1'b0;
       job_cycles_reg <= 32'd0;
     end else begin
-      memerr_reg <= memerr_reg || memerr_event;
-      if ((state_reg == RUN) || (state_reg == DRAIN)) begin
-        job_cycles_reg <= job_cycles_reg + 32'd1;
-      end
+      memerr_reg     <= memerr_reg || memerr_event;
+      job_cycles_reg <= job_cycles_next;
     end
   end
 

@@ -10,7 +10,7 @@ and the event counters. It runs on the free clock.
 The unit is split into ``asg_regs`` (APB decode, registers, submit,
 interrupt, counters), ``asg_regs_check`` (descriptor rules),
 ``asg_regs_queue`` (register FIFO used for the job queue and for the
-completion records), ``asg_regs_count`` (next value of an event counter) and
+completion records), ``asg_regs_count`` (next value of a 32-bit counter) and
 ``asg_regs_job`` (job sequencer, abort, drain timeout and halt).
 
 APB access
@@ -19,14 +19,47 @@ APB access
 Every access completes in its access phase. ``s_apb_pready`` is a register
 that is low after a reset edge and high from the first edge with ``rst_n``
 high, so an access whose setup phase is sampled at that first edge completes
-normally. Reads return the register value as held during the access phase,
-from a combinational multiplexer, and ``s_apb_prdata`` is zero outside read
-accesses. ``s_apb_pslverr`` is high in the access phase of an access to an
-address outside the map (including addresses that are not word aligned)
-and of a write to a read-only register. CMD is write-only and reads 0 without
-an error. Writes merge ``s_apb_pwdata`` into the current register value byte
-by byte under ``s_apb_pstrb``, and a CMD write acts only when byte 0 is
-strobed.
+normally.
+
+The address is decoded in the setup phase into registers, and the access
+phase starts from them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Taken in the setup phase
+   * - ``view_reg``
+     - the addressed register as it stands in the setup phase, 0 outside the map
+   * - ``select_reg``
+     - one-hot write target, 0 for reads, read-only and unmapped addresses
+   * - ``read_reg``
+     - a read, cleared by the access phase
+   * - ``error_reg``
+     - pslverr of the transfer, cleared by the access phase
+   * - ``pop_reg``
+     - a COMPLETION read with the FIFO not empty
+
+``s_apb_prdata`` is ``view_reg`` gated by ``read_reg`` and ``s_apb_pslverr``
+is ``error_reg`` gated by ``s_apb_pready``, so both outputs come from
+registers and are zero outside read accesses and outside error accesses.
+``s_apb_pslverr`` is high in the access phase of an access to an address
+outside the map (including addresses that are not word aligned) and of a
+write to a read-only register. CMD is write-only and reads 0 without an
+error. In the access phase only ``psel``, ``penable``, ``pwdata`` and
+``pstrb`` come from the port.
+
+Writes merge ``s_apb_pwdata`` into ``view_reg`` byte by byte under
+``s_apb_pstrb``. The view still holds the written register in the access
+phase, because only APB writes change the registers that take a merged value
+and the access phase directly follows its setup phase. A CMD write acts only
+when byte 0 is strobed. Back-to-back transfers need no care: an access phase
+writes at its closing edge, which is the edge that opens the next setup
+phase, so the next view already shows the write.
+
+Reset leaves ``error_reg`` set. A transfer whose setup phase falls in reset
+therefore waits one cycle for pready and then ends with pslverr and no
+effect, and any transfer sampled after reset reloads the flag.
 
 Submit
 ------
@@ -125,8 +158,14 @@ Records and interrupt
 Records are 13 bits (tag, status, MEMERR) in an 8-entry FIFO. A COMPLETION
 read with the FIFO not empty returns the head with bit 31 set and pops it.
 MEMERR is set when an uncorrectable increment arrives from asg_pwr between
-LOAD and CLEAR. The increments are registered in asg_pwr, so a read
-completing in the CLEAR cycle itself is counted but does not mark the record.
+LOAD and CLEAR. asg_pwr registers every increment, so a read reaches
+asg_regs one cycle after it completes in rcache, sgm and warp and two cycles
+after in census, cost and post, whose counts are registered in the unit as
+well. A done job still marks every read: each read feeds a pixel that must be
+written, and CLEAR comes at least two cycles after the last B response
+(``wr_done``, then DRAIN). A job that ends by an abort, an error or the
+timeout can have reads in its last cycles that are counted but do not mark
+its record.
 
 IRQ_STATUS bits are set by a record push (COMPLETE), the abort acknowledge
 (ABORT_DONE), the first error of a job (ERROR), any uncorrectable increment
@@ -153,7 +192,12 @@ Counters
      - 5-bit increment of class k from asg_pwr
 
 CNT_CYCLES therefore counts from the ``job_start`` cycle to the cycle before
-``job_clear``, and a job aborted in LOAD records 0. CLEAR_COUNTERS zeroes
+``job_clear``, and a job aborted in LOAD records 0. The job count behind it
+is held in ``asg_regs_job`` and cleared in IDLE. It uses the same
+``asg_regs_count`` next-value logic as the event counters, with a 1-bit
+increment, so it also has no carry chain past the low byte. CNT_CYCLES
+changes only by the load in CLEAR, so every read returns the exact count of
+the last job. CLEAR_COUNTERS zeroes
 every counter, and an increment or load in the same cycle is lost.
 
 A counter shows every increment from the next cycle, as a plain adder would.
@@ -164,7 +208,8 @@ low byte only selects them. A stale copy is never selected, because an
 increment narrower than a byte cannot make the low byte carry in two cycles
 in a row. The formal harness ``dv/formal/regs_count.sv`` proves the counter
 equal to a plain 32-bit adder for each increment width used (1, 2 and 5
-bits), across resets and clears.
+bits), across resets and clears. The 1-bit run covers the job cycle count,
+whose clear is the IDLE state.
 
 Assertions
 ----------
@@ -176,7 +221,9 @@ never overflow or underflow, that reserved entries never exceed eight, that
 ``job_start`` never comes while a job is active, that ``job_clear`` is a
 one-cycle pulse inside ``job_stop``, that no job is loaded while aborting or
 halted, and that the accepted jobs not yet recorded are exactly the queued and
-the running ones, with records pushed in tag order.
+the running ones, with records pushed in tag order. It also compares the
+job cycle count loaded into CNT_CYCLES at ``job_clear`` with its own count of
+``job_active`` cycles.
 
 Verification
 ------------
@@ -184,8 +231,12 @@ Verification
 ``dv/unit/asg_regs`` drives the APB port and the unit reports directly, and
 checks against expectations written in the testbench:
 
-- accesses in the first cycle after reset (an ID read and a SUBMIT) and a
-  valid job right after reset;
+- accesses in the first cycle after reset (an ID read and a SUBMIT), a
+  valid job right after reset, and a write begun in reset;
+- back-to-back transfers: a read right after a write to the same register,
+  strobed writes merged across consecutive accesses, errors between good
+  transfers, two SUBMITs and a SUBMIT_TAG read, COMPLETION reads that pop
+  in turn and an IRQ_STATUS clear between two reads;
 - reset values of every register, pslverr and zero data for 16 unmapped or
   unaligned addresses, pslverr and no effect for writes to every read-only
   register, field masks of every read-write register, byte strobes and

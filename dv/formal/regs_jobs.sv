@@ -113,9 +113,9 @@ module asg_regs_formal #(
   // The next tag is the count of accepted jobs, and the queued tags and the
   // records follow on from the running job and the last record read.
   wire [7:0] queue_base = recorded[7:0] + {7'd0, running};
-  integer i;
 
-  always @* begin
+  always @* begin : held_tags
+    integer i;
     if (rst_n && !first_cycle) begin
       assert (u_job.state_reg <= 3'd4);
       assert (tag_reg == accepted[7:0]);

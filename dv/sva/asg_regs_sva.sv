@@ -38,7 +38,8 @@ module asg_regs_sva (
     input wire [15:0] par_width,
     input wire [15:0] par_height,
     input wire [ 7:0] par_ndisp,
-    input wire [ 7:0] par_p2
+    input wire [ 7:0] par_p2,
+    input wire [31:0] cycles_value
 );
 
   default clocking cb @(posedge clk);
@@ -101,6 +102,18 @@ module asg_regs_sva (
   assert property (disable iff (!rst_n) job_active |=> job_start || $stable(
       {par_disp_addr, par_width, par_height, par_ndisp, par_p2}
   ));
+
+  // JOB CYCLE COUNT
+  // The count loaded into CNT_CYCLES is every job_active cycle before job_clear
+  int unsigned active_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) active_cycles <= 0;
+    else if (job_active) active_cycles <= active_cycles + 1;
+  end
+
+  a_cycles_exact :
+  assert property (disable iff (!rst_n) job_clear |-> cycles_value == active_cycles);
 
   // ABORT PROGRESS
   // Once both units report idle, the abort is acknowledged within 8 cycles.

@@ -220,6 +220,47 @@ module tb_asg_regs;
     penable = 1'b0;
   endtask
 
+  // Transfers issued back to back: each setup phase follows the previous
+  // access phase directly. A request is {addr, write, data, strb} and a
+  // result {pslverr, prdata}.
+  reg [48:0] chain_requests[$];
+  reg [32:0] chain_results[$];
+
+  task automatic chain_add(input [11:0] addr, input write, input [31:0] data = 32'd0,
+                           input [3:0] strb = 4'hF);
+    chain_requests.push_back({addr, write, data, write ? strb : 4'h0});
+  endtask
+
+  task automatic chain_run();
+    reg [48:0] request;
+    chain_results.delete();
+    @(posedge clk);
+    #1;
+    while (chain_requests.size() > 0) begin
+      request = chain_requests.pop_front();
+      {paddr, pwrite, pwdata, pstrb} = request;
+      psel    = 1'b1;
+      penable = 1'b0;
+      @(posedge clk);
+      #1;
+      penable = 1'b1;
+      @(negedge clk);
+      check(pready === 1'b1, $sformatf("pready low in a chained access at %03h", paddr));
+      chain_results.push_back({pslverr, prdata});
+      @(posedge clk);
+      #1;
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic chain_expect(input [31:0] data, input err, input string what);
+    reg [32:0] result;
+    result = chain_results.pop_front();
+    check(result === {err, data}, $sformatf(
+          "%s: pslverr %b data %08h, expected %b %08h", what, result[32], result[31:0], err, data));
+  endtask
+
   task automatic wr(input [11:0] addr, input [31:0] data, input [3:0] strb = 4'hF,
                     input expect_err = 1'b0);
     reg [31:0] unused;
@@ -442,6 +483,105 @@ module tb_asg_regs;
     expect_record(0, DONE);
     wait_engine_idle("first job");
     read_records("first job");
+  endtask
+
+  // A transfer whose setup phase falls in reset waits for pready and ends
+  // with pslverr, without effect
+  task automatic test_reset_transfer();
+    apply_reset();
+    @(negedge clk);
+    paddr   = `ASG_REG_LEFT_ADDR;
+    pwrite  = 1'b1;
+    pwdata  = 32'hDEAD_BEEF;
+    pstrb   = 4'hF;
+    psel    = 1'b1;
+    penable = 1'b0;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    rst_n   = 1'b1;
+    @(negedge clk);
+    check(pready === 1'b0 && pslverr === 1'b0, "transfer begun in reset: no wait state");
+    @(posedge clk);
+    @(negedge clk);
+    check(pready === 1'b1 && pslverr === 1'b1 && prdata === 32'd0, $sformatf(
+          "transfer begun in reset: pready %b pslverr %b", pready, pslverr));
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(negedge clk);
+    check(pslverr === 1'b0, "pslverr left high after the transfer begun in reset");
+    expect_reg(`ASG_REG_LEFT_ADDR, 32'd0, "write begun in reset");
+  endtask
+
+  // Setup phases that follow an access phase directly
+  task automatic test_back_to_back();
+    apply_reset();
+    release_reset();
+
+    // Writes, strobes and errors next to each other
+    chain_add(`ASG_REG_LEFT_ADDR, 1'b1, 32'h1234_5678);
+    chain_add(`ASG_REG_LEFT_ADDR, 1'b0);
+    chain_add(`ASG_REG_RIGHT_ADDR, 1'b1, 32'hAAAA_AA11, 4'h1);
+    chain_add(`ASG_REG_RIGHT_ADDR, 1'b1, 32'hBBBB_22BB, 4'h2);
+    chain_add(`ASG_REG_RIGHT_ADDR, 1'b1, 32'h3300_0000, 4'h8);
+    chain_add(`ASG_REG_RIGHT_ADDR, 1'b0);
+    chain_add(12'h0FC, 1'b0);
+    chain_add(`ASG_REG_ID, 1'b1, 32'h0);
+    chain_add(`ASG_REG_ID, 1'b0);
+    chain_add(12'h042, 1'b1, 32'hFFFF_FFFF);
+    chain_add(`ASG_REG_PENALTY, 1'b1, 32'h000F_7F7F);
+    chain_add(`ASG_REG_SIZE, 1'b1, 32'h0008_0040, 4'h3);
+    chain_add(`ASG_REG_PENALTY, 1'b0);
+    chain_add(`ASG_REG_SIZE, 1'b0);
+    chain_add(`ASG_REG_LEFT_ADDR, 1'b0);
+    chain_run();
+    chain_expect(32'd0, 1'b0, "chained write");
+    chain_expect(32'h1234_5678, 1'b0, "read after a write");
+    chain_expect(32'd0, 1'b0, "chained strobed write 0");
+    chain_expect(32'd0, 1'b0, "chained strobed write 1");
+    chain_expect(32'd0, 1'b0, "chained strobed write 3");
+    chain_expect(32'h3300_2211, 1'b0, "chained strobed writes merged");
+    chain_expect(32'd0, 1'b1, "chained unmapped read");
+    chain_expect(32'd0, 1'b1, "chained read-only write");
+    chain_expect(`ASG_ID_VALUE, 1'b0, "read after an error");
+    chain_expect(32'd0, 1'b1, "chained unaligned write");
+    chain_expect(32'd0, 1'b0, "write after an error");
+    chain_expect(32'd0, 1'b0, "chained SIZE write");
+    chain_expect(32'h000F_7F7F, 1'b0, "PENALTY after chained writes");
+    chain_expect(32'h0000_0040, 1'b0, "SIZE after a chained strobed write");
+    chain_expect(32'h1234_5678, 1'b0, "LEFT_ADDR kept by errors");
+
+    // SUBMIT, SUBMIT_TAG, COMPLETION and IRQ_STATUS
+    program_valid();
+    chain_add(`ASG_REG_CMD, 1'b1, 32'h1);
+    chain_add(`ASG_REG_CMD, 1'b1, 32'h1);
+    chain_add(`ASG_REG_SUBMIT_TAG, 1'b0);
+    chain_add(`ASG_REG_REFUSE, 1'b0);
+    chain_run();
+    chain_expect(32'd0, 1'b0, "chained SUBMIT 0");
+    chain_expect(32'd0, 1'b0, "chained SUBMIT 1");
+    chain_expect({23'd0, 1'b1, 8'd1}, 1'b0, "SUBMIT_TAG after chained SUBMITs");
+    chain_expect(32'd0, 1'b0, "REFUSE after chained SUBMITs");
+    next_tag = 2;
+    wait_engine_idle("chained SUBMITs");
+
+    chain_add(`ASG_REG_COMPLETION, 1'b0);
+    chain_add(`ASG_REG_COMPLETION, 1'b0);
+    chain_add(`ASG_REG_COMPLETION, 1'b0);
+    chain_add(`ASG_REG_STATUS, 1'b0);
+    chain_add(`ASG_REG_IRQ_STATUS, 1'b0);
+    chain_add(`ASG_REG_IRQ_STATUS, 1'b1, 32'h1);
+    chain_add(`ASG_REG_IRQ_STATUS, 1'b0);
+    chain_run();
+    chain_expect({1'b1, 18'd0, 1'b0, DONE, 8'd0}, 1'b0, "first chained COMPLETION read");
+    chain_expect({1'b1, 18'd0, 1'b0, DONE, 8'd1}, 1'b0, "second chained COMPLETION read");
+    chain_expect(32'd0, 1'b0, "chained COMPLETION read of the empty FIFO");
+    chain_expect(32'd0, 1'b0, "STATUS after chained COMPLETION reads");
+    chain_expect(32'h1, 1'b0, "IRQ_STATUS after the jobs");
+    chain_expect(32'd0, 1'b0, "chained IRQ_STATUS clear");
+    chain_expect(32'd0, 1'b0, "IRQ_STATUS after a chained clear");
   endtask
 
   task automatic test_reset_values();
@@ -1147,6 +1287,8 @@ module tb_asg_regs;
     errors = 0;
     rst_n  = 1'b0;
     test_first_cycle();
+    test_reset_transfer();
+    test_back_to_back();
     test_reset_values();
     test_access_types();
     test_refusals();
