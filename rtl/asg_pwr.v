@@ -147,8 +147,7 @@ module asg_pwr (
 
   // Census, cost and post register their counts on their own clock. Those
   // registers are taken while the enable of the previous cycle shows that
-  // they were loaded, and bypass the event register below, so every class
-  // reaches the counters in the same cycle as before.
+  // they were loaded.
   reg loaded_census_reg;
   reg loaded_cost_reg;
   reg loaded_post_reg;
@@ -170,67 +169,58 @@ module asg_pwr (
   ) + gated(
       rcache_r_corr_cnt, enable_rcache
   );
+  wire [INC_W-1:0] pixline_corr_sum = gated(
+      census_l_corr_cnt, loaded_census_reg
+  ) + gated(
+      census_r_corr_cnt, loaded_census_reg
+  );
+  wire [INC_W-1:0] desc_corr_sum = gated(cost_corr_cnt, loaded_cost_reg);
   wire [INC_W-1:0] path_corr_sum = gated(sgm_corr_cnt, enable_sgm);
   wire [INC_W-1:0] grid_corr_sum = gated(warp_corr_cnt, enable_warp);
+  wire [INC_W-1:0] median_corr_sum = gated(post_corr_cnt, loaded_post_reg);
 
   wire [INC_W-1:0] cache_uncorr_sum = gated(
       rcache_l_uncorr_cnt, enable_rcache
   ) + gated(
       rcache_r_uncorr_cnt, enable_rcache
   );
-  wire [INC_W-1:0] path_uncorr_sum = gated(sgm_uncorr_cnt, enable_sgm);
-  wire [INC_W-1:0] grid_uncorr_sum = gated(warp_uncorr_cnt, enable_warp);
-
-  // Registered to keep the decoder, the unit count and the 32-bit counter
-  // add out of one cycle
-  reg [INC_W-1:0] cache_corr_reg;
-  reg [INC_W-1:0] path_corr_reg;
-  reg [INC_W-1:0] grid_corr_reg;
-  reg [INC_W-1:0] cache_uncorr_reg;
-  reg [INC_W-1:0] path_uncorr_reg;
-  reg [INC_W-1:0] grid_uncorr_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cache_corr_reg   <= {INC_W{1'b0}};
-      path_corr_reg    <= {INC_W{1'b0}};
-      grid_corr_reg    <= {INC_W{1'b0}};
-      cache_uncorr_reg <= {INC_W{1'b0}};
-      path_uncorr_reg  <= {INC_W{1'b0}};
-      grid_uncorr_reg  <= {INC_W{1'b0}};
-    end else begin
-      cache_corr_reg   <= cache_corr_sum;
-      path_corr_reg    <= path_corr_sum;
-      grid_corr_reg    <= grid_corr_sum;
-      cache_uncorr_reg <= cache_uncorr_sum;
-      path_uncorr_reg  <= path_uncorr_sum;
-      grid_uncorr_reg  <= grid_uncorr_sum;
-    end
-  end
-
-  // SECDED EVENT OUTPUTS
-  assign ecc_corr_inc[`ASG_RAM_CLASS_CACHE*INC_W+:INC_W] = cache_corr_reg;
-  assign ecc_corr_inc[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] = gated(
-      census_l_corr_cnt, loaded_census_reg
-  ) + gated(
-      census_r_corr_cnt, loaded_census_reg
-  );
-  assign ecc_corr_inc[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] = gated(cost_corr_cnt, loaded_cost_reg);
-  assign ecc_corr_inc[`ASG_RAM_CLASS_PATH*INC_W+:INC_W] = path_corr_reg;
-  assign ecc_corr_inc[`ASG_RAM_CLASS_GRID*INC_W+:INC_W] = grid_corr_reg;
-  assign ecc_corr_inc[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] = gated(post_corr_cnt, loaded_post_reg);
-
-  assign ecc_uncorr_inc[`ASG_RAM_CLASS_CACHE*INC_W+:INC_W] = cache_uncorr_reg;
-  assign ecc_uncorr_inc[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] = gated(
+  wire [INC_W-1:0] pixline_uncorr_sum = gated(
       census_l_uncorr_cnt, loaded_census_reg
   ) + gated(
       census_r_uncorr_cnt, loaded_census_reg
   );
-  assign ecc_uncorr_inc[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] = gated(cost_uncorr_cnt, loaded_cost_reg);
-  assign ecc_uncorr_inc[`ASG_RAM_CLASS_PATH*INC_W+:INC_W] = path_uncorr_reg;
-  assign ecc_uncorr_inc[`ASG_RAM_CLASS_GRID*INC_W+:INC_W] = grid_uncorr_reg;
-  assign ecc_uncorr_inc[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] = gated(
-      post_uncorr_cnt, loaded_post_reg
-  );
+  wire [INC_W-1:0] desc_uncorr_sum = gated(cost_uncorr_cnt, loaded_cost_reg);
+  wire [INC_W-1:0] path_uncorr_sum = gated(sgm_uncorr_cnt, enable_sgm);
+  wire [INC_W-1:0] grid_uncorr_sum = gated(warp_uncorr_cnt, enable_warp);
+  wire [INC_W-1:0] median_uncorr_sum = gated(post_uncorr_cnt, loaded_post_reg);
+
+  // SECDED EVENT OUTPUTS
+  // Registered, so that no unit count reaches the counter adds of asg_regs
+  // in the cycle it leaves its unit
+  reg [`ASG_RAM_CLASSES*INC_W-1:0] corr_inc_reg;
+  reg [`ASG_RAM_CLASSES*INC_W-1:0] uncorr_inc_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      corr_inc_reg   <= {(`ASG_RAM_CLASSES * INC_W) {1'b0}};
+      uncorr_inc_reg <= {(`ASG_RAM_CLASSES * INC_W) {1'b0}};
+    end else begin
+      corr_inc_reg[`ASG_RAM_CLASS_CACHE*INC_W+:INC_W]     <= cache_corr_sum;
+      corr_inc_reg[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W]   <= pixline_corr_sum;
+      corr_inc_reg[`ASG_RAM_CLASS_DESC*INC_W+:INC_W]      <= desc_corr_sum;
+      corr_inc_reg[`ASG_RAM_CLASS_PATH*INC_W+:INC_W]      <= path_corr_sum;
+      corr_inc_reg[`ASG_RAM_CLASS_GRID*INC_W+:INC_W]      <= grid_corr_sum;
+      corr_inc_reg[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W]    <= median_corr_sum;
+      uncorr_inc_reg[`ASG_RAM_CLASS_CACHE*INC_W+:INC_W]   <= cache_uncorr_sum;
+      uncorr_inc_reg[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] <= pixline_uncorr_sum;
+      uncorr_inc_reg[`ASG_RAM_CLASS_DESC*INC_W+:INC_W]    <= desc_uncorr_sum;
+      uncorr_inc_reg[`ASG_RAM_CLASS_PATH*INC_W+:INC_W]    <= path_uncorr_sum;
+      uncorr_inc_reg[`ASG_RAM_CLASS_GRID*INC_W+:INC_W]    <= grid_uncorr_sum;
+      uncorr_inc_reg[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W]  <= median_uncorr_sum;
+    end
+  end
+
+  assign ecc_corr_inc   = corr_inc_reg;
+  assign ecc_uncorr_inc = uncorr_inc_reg;
 
 endmodule

@@ -78,8 +78,11 @@ response on the bus, every unit clock is off.
 
 The enables are combinational from ``rst_n``, the job control registers of
 asg_regs and the two AXI valids, and the latch holds them through the high
-phase. The AXI valids therefore need an input delay that leaves the latch
-setup time before the falling edge.
+phase. ``m_axi_rvalid`` and ``m_axi_bvalid`` each pass only the OR of their
+enable on the way to the latch, and drive nothing else here. An enable must
+settle before the rising edge that closes the latch. One that arrives after
+the falling edge, as the port inputs with their 40% input delay can, borrows
+from the low phase, and timing reports such a path with zero slack.
 
 Every unit runs on a gated clock while asg_regs runs on the free one, so
 flops on both sides of one edge exchange data. We checked in Verilator 5.052,
@@ -111,22 +114,21 @@ ECC event sums
 
 A unit's count is taken only in a cycle whose edge reaches the unit (its
 enable is high). A stopped unit keeps its RAM outputs, and its ``rvalid``
-would otherwise be counted every cycle. The sums of rcache, sgm and warp are
-registered here, so the ECC counters and the MEMERR flag in asg_regs follow
-the read by one cycle. The decoder, the unit's count and the 32-bit counter
-add would not fit one cycle together.
+would otherwise be counted every cycle. Every class sum is registered here
+before it leaves for asg_regs, so no unit count reaches the 32-bit counter
+adds in the cycle it leaves its unit. The ECC counters and the MEMERR flag
+therefore follow a read of rcache, sgm or warp by one cycle.
 
 Census, cost and post register their counts themselves, on their own clock,
-and load them on every edge, the ``job_clear`` cycle included. Their classes
-skip the register here and are gated by a copy of the unit enable from the
-previous cycle instead (``loaded_census_reg``, ``loaded_cost_reg``,
-``loaded_post_reg``), which is high exactly when the unit registers were
-loaded by the last edge. Every class therefore reaches the counters one cycle
-after the read, as before, and a read that completes in the ``job_clear``
-cycle is counted once. The copies reset to 0, so the unit registers, which
-have no reset, are never taken in the first cycle after reset.
-``dv/sva/asg_ecc_sva.sv`` checks each of these increments against the decoded
-events of the cycle before.
+and load them on every edge, the ``job_clear`` cycle included. Their counts
+are gated by a copy of the unit enable from the previous cycle
+(``loaded_census_reg``, ``loaded_cost_reg``, ``loaded_post_reg``), which is
+high exactly when the unit registers were loaded by the last edge, and then
+registered like the other classes. They reach the counters two cycles after
+the read, and a read that completes in the ``job_clear`` cycle is counted
+once. The copies reset to 0, so the unit registers, which have no reset, are
+never taken in the first cycle after reset. ``dv/sva/asg_ecc_sva.sv`` checks
+each of these increments against the decoded events two cycles before.
 
 Assertions
 ----------
