@@ -44,8 +44,11 @@ module asg_regs_queue #(
   end
 
   // STORAGE
+  // The free entry at the write pointer follows push_data whenever the FIFO
+  // is not full, so a push only moves the pointer. This keeps the push, which
+  // comes from the APB port, off the enables of the whole storage.
   always @(posedge clk) begin
-    if (push) begin
+    if (!full) begin
       entry[write_ptr_reg] <= push_data;
     end
   end

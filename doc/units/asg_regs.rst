@@ -82,6 +82,12 @@ The running job holds the engine from LOAD to CLEAR, and its completion entry
 is reserved from acceptance, so an abort always finds room for every record
 it must push.
 
+In both FIFOs the free entry at the write pointer takes the push data in
+every cycle that the FIFO is not full, and a push only moves the pointer. The
+SUBMIT write therefore reaches the queue pointers but not the enables of the
+stored descriptors. Neither FIFO is ever pushed while full, which the
+checker and the proof both assert.
+
 Job sequence
 ------------
 

@@ -101,7 +101,7 @@ module asg_regs_formal #(
       assert (!(accept && queue_full));
       assert (!((load || flush) && (queue_count == 3'd0)));
       assert (!(load && flush));
-      assert (!(record_push && compl_full && !compl_pop));
+      assert (!(record_push && compl_full));
       assert ({1'b0, compl_count} + {2'b00, queue_count} + {4'd0, running} <= 5'd8);
       assert (queue_count <= 3'd4);
       assert (compl_count <= 4'd8);
