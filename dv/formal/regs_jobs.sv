@@ -101,7 +101,7 @@ module asg_regs_formal #(
       assert (!(accept && queue_full));
       assert (!((load || flush) && (queue_count == 3'd0)));
       assert (!(load && flush));
-      assert (!(record_push && compl_full && !compl_pop));
+      assert (!(record_push && compl_full));
       assert ({1'b0, compl_count} + {2'b00, queue_count} + {4'd0, running} <= 5'd8);
       assert (queue_count <= 3'd4);
       assert (compl_count <= 4'd8);
@@ -113,9 +113,9 @@ module asg_regs_formal #(
   // The next tag is the count of accepted jobs, and the queued tags and the
   // records follow on from the running job and the last record read.
   wire [7:0] queue_base = recorded[7:0] + {7'd0, running};
-  integer i;
 
-  always @* begin
+  always @* begin : held_tags
+    integer i;
     if (rst_n && !first_cycle) begin
       assert (u_job.state_reg <= 3'd4);
       assert (tag_reg == accepted[7:0]);
