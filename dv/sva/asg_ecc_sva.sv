@@ -26,10 +26,11 @@ module asg_ecc_sva (
   default disable iff (!rst_n);
 
   // DECODED EVENTS
-  // Census, cost and post register their counts on their own clock. A read
-  // decoded in a cycle whose edge reaches the unit must reach the increment
-  // exactly once, in the next cycle, whether the job goes on, ends, is
-  // cleared or is aborted, and a stopped unit must add nothing.
+  // Census, cost and post register their counts on their own clock, and
+  // asg_pwr registers the increments once more. A read decoded in a cycle
+  // whose edge reaches the unit must reach the increment exactly once, two
+  // cycles later, whether the job goes on, ends, is cleared or is aborted,
+  // and a stopped unit must add nothing.
   wire  [INC_W-1:0] pixline_corr = INC_W'(census_l_corr) + INC_W'(census_r_corr);
   wire  [INC_W-1:0] pixline_uncorr = INC_W'(census_l_uncorr) + INC_W'(census_r_uncorr);
   logic [INC_W-1:0] pixline_corr_q;
@@ -49,17 +50,17 @@ module asg_ecc_sva (
   end
 
   a_pixline_corr :
-  assert property (##1 ecc_corr_inc[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] == pixline_corr_q);
+  assert property (##2 ecc_corr_inc[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] == $past(pixline_corr_q));
   a_pixline_uncorr :
-  assert property (##1 ecc_uncorr_inc[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] == pixline_uncorr_q);
+  assert property (##2 ecc_uncorr_inc[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] == $past(pixline_uncorr_q));
   a_desc_corr :
-  assert property (##1 ecc_corr_inc[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] == desc_corr_q);
+  assert property (##2 ecc_corr_inc[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] == $past(desc_corr_q));
   a_desc_uncorr :
-  assert property (##1 ecc_uncorr_inc[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] == desc_uncorr_q);
+  assert property (##2 ecc_uncorr_inc[`ASG_RAM_CLASS_DESC*INC_W+:INC_W] == $past(desc_uncorr_q));
   a_median_corr :
-  assert property (##1 ecc_corr_inc[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] == median_corr_q);
+  assert property (##2 ecc_corr_inc[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] == $past(median_corr_q));
   a_median_uncorr :
-  assert property (##1 ecc_uncorr_inc[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] == median_uncorr_q);
+  assert property (##2 ecc_uncorr_inc[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W] == $past(median_uncorr_q));
 
 endmodule
 
