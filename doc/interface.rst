@@ -402,7 +402,10 @@ queue, so writes after a SUBMIT never change a queued or running job.
 
 Completion status codes are 1 done, 2 aborted, 3 bus error and 4 protocol
 error. MEMERR is set when at least one uncorrectable SECDED error was counted
-during the job.
+during the job. Counts reach the counters one or two cycles after the read, so
+in a job that ends by an abort, an error or the drain timeout a read in the
+last two cycles before the job is cleared is counted but need not set MEMERR.
+A done job always has MEMERR for every counted uncorrectable read.
 
 A read of COMPLETION with the FIFO not empty returns the oldest record with
 VALID set and removes it. A read of an empty FIFO returns 0 and changes
