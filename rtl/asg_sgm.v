@@ -607,9 +607,9 @@ module asg_sgm #(
 
   // PATH SUMS
   reg [SUM_W*LANES-1:0] sum_next;
-  integer l;
 
-  always @* begin
+  always @* begin : path_sums
+    integer l;
     for (l = 0; l < LANES; l = l + 1) begin
       sum_next[l*SUM_W+:SUM_W] = {2'b00, lr_left[l*LR_W+:LR_W]} + {2'b00, lr_up[l*LR_W+:LR_W]}
           + {2'b00, lr_upleft[l*LR_W+:LR_W]} + {2'b00, lr_upright[l*LR_W+:LR_W]};

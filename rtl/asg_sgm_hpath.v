@@ -70,9 +70,9 @@ module asg_sgm_hpath #(
   wire [ WORD_W-1:0] s2_stored = prev_word_reg[s2_index];
   wire [ WORD_W-1:0] s2_prev = prev_bypass ? lr_next : s2_stored;
   reg  [ SUMS_W-1:0] s2_stored_p1;
-  integer            i;
 
-  always @* begin
+  always @* begin : stored_p1
+    integer i;
     for (i = 0; i < LANES; i = i + 1) begin
       s2_stored_p1[i*SUM_W+:SUM_W] = {1'b0, s2_stored[i*LR_W+:LR_W]} + {1'b0, par_p1};
     end
@@ -97,7 +97,6 @@ module asg_sgm_hpath #(
   reg     [  LANES*TERM_W-1:0] near_next;
   reg     [  LANES*TERM_W-1:0] near_cost_next;
   reg     [Q_TERMS*TERM_W-1:0] q_terms;
-  integer                      l;
 
   // A = min(Lr', Lr'(d-1) + P1, Lr'(d+1) + P1) and C + A, from the stored
   // sums. The three compares are made side by side, and C is added to every
@@ -133,7 +132,8 @@ module asg_sgm_hpath #(
   // previous pixel writes only one cycle earlier at two groups, so that lane
   // joins the reduction of the next group, and its neighbour term leaves out
   // the upper neighbour until stage 4.
-  always @* begin
+  always @* begin : terms
+    integer l;
     for (l = 0; l < LANES; l = l + 1) begin
       same_lane = s3_prev_reg[l*LR_W+:LR_W];
       lane_cost = s3_cost[l*COST_W+:COST_W];
@@ -193,7 +193,8 @@ module asg_sgm_hpath #(
   reg [      SUMS_W-1:0] cost_p1_reg;  // C + P1 of every lane
   reg [      SUMS_W-1:0] cost_p1_next;
 
-  always @* begin
+  always @* begin : lane_cost_p1
+    integer i;
     for (i = 0; i < LANES; i = i + 1) begin
       cost_p1_next[i*SUM_W+:SUM_W] = {2'b00, s3_cost[i*COST_W+:COST_W]} + {1'b0, par_p1};
     end
@@ -241,43 +242,33 @@ module asg_sgm_hpath #(
   // candidates: the tree entries, then the running Q from group 1 up
   wire    [CANDS*TERM_W-1:0] cand_values = {q_run_reg, q1_reg};
   wire    [       CANDS-1:0] cand_used = {!first_group, {Q1_OUT{1'b1}}};
-  reg     [ CANDS*CANDS-1:0] cand_le;  // entry a*CANDS+b: candidate a at most b, for a < b
-  reg     [       CANDS-1:0] cand_wins;
-  reg     [      TERM_W-1:0] cand;
-  reg     [      TERM_W-1:0] q_all;
+  wire    [       CANDS-1:0] cand_wins;
+  wire    [      TERM_W-1:0] q_pick;
   reg     [      TERM_W-1:0] q_rise;
-  reg     [      TERM_W-1:0] cand_rise;
   reg                        rise_below;
-  integer                    a;
-  integer                    b;
 
-  // The lowest candidate wins, the first of equal ones.
-  always @* begin
-    cand_le = {(CANDS * CANDS) {1'b0}};
-    for (a = 0; a < CANDS; a = a + 1) begin
-      for (b = a + 1; b < CANDS; b = b + 1) begin
-        cand_le[a*CANDS+b] = (cand_values[a*TERM_W+:TERM_W] <= cand_values[b*TERM_W+:TERM_W]);
-      end
-    end
-    for (a = 0; a < CANDS; a = a + 1) begin
-      cand_wins[a] = cand_used[a];
-      for (b = 0; b < CANDS; b = b + 1) begin
-        if (b < a) begin
-          cand_wins[a] = cand_wins[a] && (!cand_used[b] || !cand_le[b*CANDS+a]);
-        end else if (b > a) begin
-          cand_wins[a] = cand_wins[a] && (!cand_used[b] || cand_le[a*CANDS+b]);
-        end
-      end
-    end
+  asg_sgm_pick #(
+      .CANDS(CANDS),
+      .W    (TERM_W)
+  ) u_q_pick (
+      .cand_values(cand_values),
+      .cand_used  (cand_used),
+      .wins       (cand_wins),
+      .min_value  (q_pick)
+  );
 
-    q_all      = {TERM_W{1'b0}};
+  // Q - M' of every candidate is formed beside the compares and taken by the
+  // same one-hot pick.
+  always @* begin : rise
+    integer a;
+    reg [TERM_W-1:0] cand;
+    reg [TERM_W-1:0] cand_rise;
     q_rise     = {TERM_W{1'b0}};
     rise_below = 1'b0;
     for (a = 0; a < CANDS; a = a + 1) begin
       cand = cand_values[a*TERM_W+:TERM_W];
       cand_rise = cand - {2'b00, path_min_reg};
       if (cand_wins[a]) begin
-        q_all      = q_all | cand;
         q_rise     = q_rise | cand_rise;
         rise_below = rise_below || ((cand >= {2'b00, path_min_reg}) && (cand_rise < jump_min));
       end
@@ -296,7 +287,7 @@ module asg_sgm_hpath #(
       cost_min_run_reg <= {COST_W{1'b0}};
       path_min_reg     <= {LR_W{1'b0}};
     end else if (advance && s4_real) begin
-      q_run_reg        <= q_all;
+      q_run_reg        <= q_pick;
       cost_min_run_reg <= cost_min_all;
       if (s4_group == last_group) begin
         path_min_reg <= min_next[LR_W-1:0];

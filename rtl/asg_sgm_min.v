@@ -12,88 +12,94 @@ module asg_sgm_min #(
   // Two levels are taken at once as a minimum of four by all-pairs compares,
   // which is about half as deep as two compare-and-select levels. An odd last
   // level is a plain pair.
-  function [W-1:0] min_of_four;
-    input [4*W-1:0] values;
-    input [3:0] present;
-    reg [15:0] low_first;  // entry 4a+b: value a at most value b, for a < b
-    reg [3:0] wins;
-    reg [W-1:0] result;
-    integer a;
-    integer b;
+  localparam STEPS = LEVELS / 2;
+  localparam ROW_W = N * W;
+
+  // entries left after a number of four-way steps
+  function integer count_after;
+    input integer steps;
+    integer step;
     begin
-      low_first = 16'd0;
-      for (a = 0; a < 4; a = a + 1) begin
-        for (b = a + 1; b < 4; b = b + 1) begin
-          low_first[4*a+b] = (values[a*W+:W] <= values[b*W+:W]);
-        end
+      count_after = N;
+      for (step = 0; step < steps; step = step + 1) begin
+        count_after = (count_after + 3) / 4;
       end
-
-      // the lowest value wins, the first of equal ones
-      for (a = 0; a < 4; a = a + 1) begin
-        wins[a] = present[a];
-        for (b = 0; b < 4; b = b + 1) begin
-          if ((b < a) && present[b]) begin
-            wins[a] = wins[a] && !low_first[4*b+a];
-          end else if ((b > a) && present[b]) begin
-            wins[a] = wins[a] && low_first[4*a+b];
-          end
-        end
-      end
-
-      result = {W{1'b0}};
-      for (a = 0; a < 4; a = a + 1) begin
-        if (wins[a]) begin
-          result = result | values[a*W+:W];
-        end
-      end
-      min_of_four = result;
     end
   endfunction
 
-  reg     [N*W-1:0] level_values;
-  reg     [4*W-1:0] four;
-  reg     [    3:0] present;
-  integer           count;
-  integer           level;
-  integer           i;
-  integer           k;
+  localparam PAIR_COUNT = count_after(STEPS);
 
-  always @* begin
-    level_values = in_values;
-    count = N;
-    four = {(4 * W) {1'b0}};
-    present = 4'b0000;
+  // row s holds the entries left after s four-way steps
+  wire [(STEPS+1)*ROW_W-1:0] step_values;
+  wire [        N_OUT*W-1:0] pair_values;
 
-    // FOUR-WAY STEPS
-    for (level = 0; level + 1 < LEVELS; level = level + 2) begin
-      for (i = 0; i < N; i = i + 1) begin
-        if (i < (count + 3) / 4) begin
-          for (k = 0; k < 4; k = k + 1) begin
-            present[k]   = (4 * i + k < count);
-            four[k*W+:W] = present[k] ? level_values[(4*i+k)*W+:W] : {W{1'b0}};
+  assign step_values[ROW_W-1:0] = in_values;
+
+  // FOUR-WAY STEPS
+  genvar s;
+  genvar i;
+  genvar k;
+  generate
+    for (s = 0; s < STEPS; s = s + 1) begin : g_step
+      localparam IN_COUNT = count_after(s);
+      localparam OUT_COUNT = count_after(s + 1);
+
+      for (i = 0; i < N; i = i + 1) begin : g_entry
+        if (i < OUT_COUNT) begin : g_four
+          wire [4*W-1:0] four;
+          wire [    3:0] present;
+
+          for (k = 0; k < 4; k = k + 1) begin : g_in
+            if (4 * i + k < IN_COUNT) begin : g_used
+              assign present[k]   = 1'b1;
+              assign four[k*W+:W] = step_values[s*ROW_W+(4*i+k)*W+:W];
+            end else begin : g_absent
+              assign present[k]   = 1'b0;
+              assign four[k*W+:W] = {W{1'b0}};
+            end
           end
-          level_values[i*W+:W] = min_of_four(four, present);
+
+          // Only the value of the pick is needed here.
+          /* verilator lint_off PINCONNECTEMPTY */
+          asg_sgm_pick #(
+              .CANDS(4),
+              .W    (W)
+          ) u_pick (
+              .cand_values(four),
+              .cand_used  (present),
+              .wins       (),
+              .min_value  (step_values[(s+1)*ROW_W+i*W+:W])
+          );
+          /* verilator lint_on PINCONNECTEMPTY */
+        end else begin : g_unused
+          assign step_values[(s+1)*ROW_W+i*W+:W] = {W{1'b0}};
         end
       end
-      count = (count + 3) / 4;
     end
+  endgenerate
 
-    // LAST PAIR LEVEL
-    if (LEVELS % 2 == 1) begin
-      for (i = 0; i < N; i = i + 1) begin
-        if (i < count / 2) begin
-          if (level_values[(2*i+1)*W+:W] < level_values[2*i*W+:W]) begin
-            level_values[i*W+:W] = level_values[(2*i+1)*W+:W];
-          end else begin
-            level_values[i*W+:W] = level_values[2*i*W+:W];
-          end
-        end else if ((i == count / 2) && (count % 2 == 1)) begin
-          level_values[i*W+:W] = level_values[(count-1)*W+:W];
-        end
+  // LAST PAIR LEVEL
+  // The entries past the count left by the four-way steps are never read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ROW_W-1:0] pair_in = step_values[STEPS*ROW_W+:ROW_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (i = 0; i < N_OUT; i = i + 1) begin : g_pair
+      if (LEVELS % 2 == 0) begin : g_none
+        assign pair_values[i*W+:W] = pair_in[i*W+:W];
+      end else if (i < PAIR_COUNT / 2) begin : g_two
+        wire [W-1:0] low = pair_in[2*i*W+:W];
+        wire [W-1:0] high = pair_in[(2*i+1)*W+:W];
+        assign pair_values[i*W+:W] = (high < low) ? high : low;
+      end else if ((i == PAIR_COUNT / 2) && (PAIR_COUNT % 2 == 1)) begin : g_odd
+        assign pair_values[i*W+:W] = pair_in[(PAIR_COUNT-1)*W+:W];
+      end else begin : g_unused
+        assign pair_values[i*W+:W] = {W{1'b0}};
       end
     end
-  end
+  endgenerate
 
-  assign out_values = level_values[N_OUT*W-1:0];
+  assign out_values = pair_values;
 
 endmodule

@@ -402,38 +402,20 @@ module asg_sgm_rpath #(
   // candidates: the four parts, then the running minimum after the first word
   wire    [CANDS*LR_W-1:0] cand_values = {min_run_reg, word_parts};
   wire    [     CANDS-1:0] cand_used = {!last_first_reg, {PARTS{1'b1}}};
-  reg     [ CANDS*CANDS-1:0] cand_le;  // entry a*CANDS+b: candidate a at most b, for a < b
-  reg     [     CANDS-1:0] cand_wins;
-  reg     [      LR_W-1:0] min_all;
-  integer                  a;
-  integer                  c;
+  wire    [      LR_W-1:0] min_all;
 
-  // The lowest candidate wins, the first of equal ones.
-  always @* begin
-    cand_le = {(CANDS * CANDS) {1'b0}};
-    for (a = 0; a < CANDS; a = a + 1) begin
-      for (c = a + 1; c < CANDS; c = c + 1) begin
-        cand_le[a*CANDS+c] = (cand_values[a*LR_W+:LR_W] <= cand_values[c*LR_W+:LR_W]);
-      end
-    end
-    for (a = 0; a < CANDS; a = a + 1) begin
-      cand_wins[a] = cand_used[a];
-      for (c = 0; c < CANDS; c = c + 1) begin
-        if (c < a) begin
-          cand_wins[a] = cand_wins[a] && (!cand_used[c] || !cand_le[c*CANDS+a]);
-        end else if (c > a) begin
-          cand_wins[a] = cand_wins[a] && (!cand_used[c] || cand_le[a*CANDS+c]);
-        end
-      end
-    end
-
-    min_all = {LR_W{1'b0}};
-    for (a = 0; a < CANDS; a = a + 1) begin
-      if (cand_wins[a]) begin
-        min_all = min_all | cand_values[a*LR_W+:LR_W];
-      end
-    end
-  end
+  // Only the value of the pick is needed here.
+  /* verilator lint_off PINCONNECTEMPTY */
+  asg_sgm_pick #(
+      .CANDS(CANDS),
+      .W    (LR_W)
+  ) u_min_pick (
+      .cand_values(cand_values),
+      .cand_used  (cand_used),
+      .wins       (),
+      .min_value  (min_all)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   wire err_all = last_err_reg || (!last_first_reg && err_run_reg);
 

@@ -25,15 +25,15 @@ rows: abc bmc3
 cover: smtbmc yices
 
 [script]
-left0: read_slang -D ASG_FORMAL_LAYER=0 -D ASG_FORMAL_PART=0 -D ASG_FORMAL_PARTS=4 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
-left1: read_slang -D ASG_FORMAL_LAYER=0 -D ASG_FORMAL_PART=1 -D ASG_FORMAL_PARTS=4 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
-left2: read_slang -D ASG_FORMAL_LAYER=0 -D ASG_FORMAL_PART=2 -D ASG_FORMAL_PARTS=4 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
-left3: read_slang -D ASG_FORMAL_LAYER=0 -D ASG_FORMAL_PART=3 -D ASG_FORMAL_PARTS=4 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
-left4: read_slang -D ASG_FORMAL_LAYER=1 -D ASG_FORMAL_PART=0 -D ASG_FORMAL_PARTS=1 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
-left5: read_slang -D ASG_FORMAL_LAYER=2 -D ASG_FORMAL_PART=0 -D ASG_FORMAL_PARTS=1 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
-left6: read_slang -D ASG_FORMAL_LAYER=3 -D ASG_FORMAL_PART=0 -D ASG_FORMAL_PARTS=1 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
-rows: read_slang -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_ROWS -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
-cover: read_slang -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
+left0: read_slang -D ASG_FORMAL_LAYER=0 -D ASG_FORMAL_PART=0 -D ASG_FORMAL_PARTS=4 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
+left1: read_slang -D ASG_FORMAL_LAYER=0 -D ASG_FORMAL_PART=1 -D ASG_FORMAL_PARTS=4 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
+left2: read_slang -D ASG_FORMAL_LAYER=0 -D ASG_FORMAL_PART=2 -D ASG_FORMAL_PARTS=4 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
+left3: read_slang -D ASG_FORMAL_LAYER=0 -D ASG_FORMAL_PART=3 -D ASG_FORMAL_PARTS=4 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
+left4: read_slang -D ASG_FORMAL_LAYER=1 -D ASG_FORMAL_PART=0 -D ASG_FORMAL_PARTS=1 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
+left5: read_slang -D ASG_FORMAL_LAYER=2 -D ASG_FORMAL_PART=0 -D ASG_FORMAL_PARTS=1 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
+left6: read_slang -D ASG_FORMAL_LAYER=3 -D ASG_FORMAL_PART=0 -D ASG_FORMAL_PARTS=1 -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_LEFT -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
+rows: read_slang -D ASG_BEHAVIOURAL_RAM -D ASG_FORMAL_ROWS -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
+cover: read_slang -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv
 prep -top asg_sgm
 # Logic outside the cone of the checks (the row paths in the left runs) is removed.
 opt_clean
@@ -49,6 +49,7 @@ rtl/asg_secded_dec.v
 rtl/asg_ram_array.v
 rtl/asg_ram_read.v
 rtl/asg_ram_1p.v
+rtl/asg_sgm_pick.v
 rtl/asg_sgm_min.v
 rtl/asg_sgm_lr.v
 rtl/asg_sgm_p2.v

@@ -32,25 +32,25 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-up_top: read_slang -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=0 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-up_state0: read_slang -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-up_state1: read_slang -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=1 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-up_state2: read_slang -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=2 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-up_state3: read_slang -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=3 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-up_update: read_slang -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=2 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-upleft_top: read_slang -D ASG_ROWS_PATH_INDEX=1 -D ASG_ROWS_LAYER=0 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-upleft_state0: read_slang -D ASG_ROWS_PATH_INDEX=1 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-upleft_state1: read_slang -D ASG_ROWS_PATH_INDEX=1 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=1 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-upleft_state2: read_slang -D ASG_ROWS_PATH_INDEX=1 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=2 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-upleft_state3: read_slang -D ASG_ROWS_PATH_INDEX=1 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=3 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-upleft_update: read_slang -D ASG_ROWS_PATH_INDEX=1 -D ASG_ROWS_LAYER=2 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-upright_top: read_slang -D ASG_ROWS_PATH_INDEX=2 -D ASG_ROWS_LAYER=0 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-upright_state0: read_slang -D ASG_ROWS_PATH_INDEX=2 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-upright_state1: read_slang -D ASG_ROWS_PATH_INDEX=2 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=1 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-upright_state2: read_slang -D ASG_ROWS_PATH_INDEX=2 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=2 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-upright_state3: read_slang -D ASG_ROWS_PATH_INDEX=2 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=3 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-upright_update: read_slang -D ASG_ROWS_PATH_INDEX=2 -D ASG_ROWS_LAYER=2 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
-cover: read_slang -D ASG_ROWS_COVER -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=0 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+up_top: read_slang -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=0 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+up_state0: read_slang -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+up_state1: read_slang -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=1 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+up_state2: read_slang -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=2 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+up_state3: read_slang -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=3 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+up_update: read_slang -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=2 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+upleft_top: read_slang -D ASG_ROWS_PATH_INDEX=1 -D ASG_ROWS_LAYER=0 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+upleft_state0: read_slang -D ASG_ROWS_PATH_INDEX=1 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+upleft_state1: read_slang -D ASG_ROWS_PATH_INDEX=1 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=1 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+upleft_state2: read_slang -D ASG_ROWS_PATH_INDEX=1 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=2 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+upleft_state3: read_slang -D ASG_ROWS_PATH_INDEX=1 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=3 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+upleft_update: read_slang -D ASG_ROWS_PATH_INDEX=1 -D ASG_ROWS_LAYER=2 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+upright_top: read_slang -D ASG_ROWS_PATH_INDEX=2 -D ASG_ROWS_LAYER=0 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+upright_state0: read_slang -D ASG_ROWS_PATH_INDEX=2 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+upright_state1: read_slang -D ASG_ROWS_PATH_INDEX=2 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=1 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+upright_state2: read_slang -D ASG_ROWS_PATH_INDEX=2 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=2 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+upright_state3: read_slang -D ASG_ROWS_PATH_INDEX=2 -D ASG_ROWS_LAYER=1 -D ASG_ROWS_PART=3 -D ASG_ROWS_PARTS=4 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+upright_update: read_slang -D ASG_ROWS_PATH_INDEX=2 -D ASG_ROWS_LAYER=2 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
+cover: read_slang -D ASG_ROWS_COVER -D ASG_ROWS_PATH_INDEX=0 -D ASG_ROWS_LAYER=0 -D ASG_ROWS_PART=0 -D ASG_ROWS_PARTS=1 -D ASG_BEHAVIOURAL_RAM -I rtl --top asg_sgm -G MAX_WIDTH=16 -G MAX_DISP=8 -G LANES=4 asg_secded_enc.v asg_secded_dec.v asg_ram_array.v asg_ram_read.v asg_ram_1p.v asg_sgm_pick.v asg_sgm_min.v asg_sgm_lr.v asg_sgm_p2.v asg_sgm_hpath.v asg_sgm_rpath.v asg_sgm.v sgm_bound.sv sgm_rows.sv
 prep -top asg_sgm
 prove: chformal -cover -remove
 cover: chformal -cover -remove a:src=*sgm_bound*
@@ -74,6 +74,7 @@ rtl/asg_secded_dec.v
 rtl/asg_ram_array.v
 rtl/asg_ram_read.v
 rtl/asg_ram_1p.v
+rtl/asg_sgm_pick.v
 rtl/asg_sgm_min.v
 rtl/asg_sgm_lr.v
 rtl/asg_sgm_p2.v
