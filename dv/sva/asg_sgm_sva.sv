@@ -238,7 +238,12 @@ module asg_sgm_rpath_sva #(
     input wire [                1:0] bank_write,
     input wire                       return_valid,
     input wire                       last_valid_reg,
-    input wire                       last_final_reg
+    input wire                       last_final_reg,
+    input wire                       min_push,
+    input wire [      `ASG_LR_W-1:0] min_all,
+    input wire                       err_all,
+    input wire [                2:0] min_wr_ptr_reg,
+    input wire [                2:0] min_rd_ptr_reg
 );
 
   localparam LR_W = `ASG_LR_W;
@@ -283,6 +288,24 @@ module asg_sgm_rpath_sva #(
       + ((s2_group == last_group) ? 1 : 2));
   a_min_in_time :
   assert property (s4_real && uses_row_reg |-> minima > 0);
+
+  // MINIMUM FIFO HEAD
+  // The head register holds the oldest minimum whenever the FIFO holds one.
+  // It follows the read pointer of the cycle before, so in the first cycle
+  // after a clear, with the FIFO empty, it still holds the old job's head.
+  reg [LR_W-1:0] fifo_min[0:MIN_DEPTH-1];
+  reg fifo_err[0:MIN_DEPTH-1];
+
+  always @(posedge clk) begin
+    if (min_push) begin
+      fifo_min[min_wr_ptr_reg] <= min_all;
+      fifo_err[min_wr_ptr_reg] <= err_all;
+    end
+  end
+
+  a_head_is_oldest :
+  assert property (minima > 0 |-> (head_min_reg == fifo_min[min_rd_ptr_reg])
+      && (head_err_reg == fifo_err[min_rd_ptr_reg]));
 
   // WINDOW INDEX
   // Both words are read at their offset from the oldest word held, below the
