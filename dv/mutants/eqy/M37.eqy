@@ -1,19 +1,16 @@
 [gold]
-# Submodules are the same on both sides, so they stay boxed and eqy compares their inputs.
-read_slang -D ASG_BEHAVIOURAL_RAM -I gold/rtl --dir-prefix gold/ -f gold/rtl/asg.f --top asg_sgm_rpath --keep-hierarchy
-hierarchy -top asg_sgm_rpath
-blackbox *$*
-prep -top asg_sgm_rpath
+# The pick is proved at its largest size in the default build, the Q pick of
+# the horizontal path (six candidates of 10 bits).
+read_slang -I gold/rtl --top asg_sgm_pick -G CANDS=6 -G W=10 gold/rtl/asg_sgm_pick.v
+prep -top asg_sgm_pick
 
 [gate]
-read_slang -D ASG_BEHAVIOURAL_RAM -I gate/rtl --dir-prefix gate/ -f gate/rtl/asg.f --top asg_sgm_rpath --keep-hierarchy
-hierarchy -top asg_sgm_rpath
-blackbox *$*
-prep -top asg_sgm_rpath
+read_slang -I gate/rtl --top asg_sgm_pick -G CANDS=6 -G W=10 gate/rtl/asg_sgm_pick.v
+prep -top asg_sgm_pick
 
-# Only the entries a*CANDS+c of cand_le with a below c are read, so the other
+# Only the entries a*CANDS+b of cand_le with a below b are read, so the other
 # entries take part in no match.
-[match asg_sgm_rpath]
+[match asg_sgm_pick]
 gold-nomatch cand_le
 gate-nomatch cand_le
 
