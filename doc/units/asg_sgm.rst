@@ -13,11 +13,14 @@ The unit is split into ``asg_sgm`` (slot sequence, pipeline registers, cost
 minimum, sums, output register), ``asg_sgm_hpath`` (horizontal path and its
 minimum), ``asg_sgm_rpath`` (one RAM path, three instances), ``asg_sgm_p2``
 (adaptive P2, four instances), ``asg_sgm_lr`` (the lane update shared by all
-paths) and ``asg_sgm_min`` (a minimum tree of a given number of levels).
+paths), ``asg_sgm_min`` (a minimum tree of a given number of levels) and
+``asg_sgm_pick`` (the smallest of a few values by one level of all-pairs
+compares, the first of equal ones winning).
 
-A minimum tree takes two levels at once as a minimum of four values by
-all-pairs compares, which is about half as deep as two levels of compare and
-select. The lane update is split over two stages. Stage 3 takes the smallest
+Every all-pairs minimum of the unit is an ``asg_sgm_pick``: the four-way steps
+of the trees, the last Q level of the horizontal path and the pixel minimum of
+each RAM path. A minimum tree takes two levels at once as a minimum of four
+values, which is about half as deep as two levels of compare and select. The lane update is split over two stages. Stage 3 takes the smallest
 of the three neighbour terms A (Lr', Lr'(d-1) + P1, Lr'(d+1) + P1) by three
 compares side by side, adds C to every term beside them, and registers A and
 C + A. Because C + min(A, M' + P2') - M' is C + P2' wherever M' + P2' wins,
@@ -271,7 +274,11 @@ The bound checkers hold the output handshake, the input markers, Lr at most
 each RAM path's M' against the minimum of the previous row's Lr, one access
 per bank and cycle, reads only on advancing cycles, and the read-ahead
 buffers neither overrunning nor being read before the data has returned,
-with the window index of each read inside the words held.
+with the window index of each read inside the words held. The head register
+of each minimum queue must equal the oldest queued minimum and error bit
+whenever the queue holds one. It is loaded from the read pointer of the
+cycle before, so in the first cycle after a job clear, with the queue empty,
+it still holds the old job's head. No update reads it then.
 
 .. list-table::
    :header-rows: 1
