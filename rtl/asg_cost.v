@@ -177,7 +177,6 @@ module asg_cost #(
   reg  [        X_W-1:0] g0_x_reg;
   reg  [        X_W-1:0] g0_col_reg;
   reg  [        X_W-1:0] g0_flag_lo_reg;
-  reg  [        G_W-1:0] g0_krow_reg;
   reg  [           14:0] g0_taps_reg;
   reg  [            1:0] g0_hi_idx_reg;
 
@@ -218,7 +217,6 @@ module asg_cost #(
       g0_x_reg             <= slot_x;
       g0_col_reg           <= slot_col;
       g0_flag_lo_reg       <= slot_flag_lo;
-      g0_krow_reg          <= slot_krow;
       g0_taps_reg          <= slot_taps;
       g0_hi_idx_reg        <= slot_hi_idx;
       left_poison_hist_reg <= {left_poison_hist_reg[3:0], slot_left_poison};
@@ -231,13 +229,14 @@ module asg_cost #(
   // memory-error flag of the emitted pixel
   // The tap and high indices pick their history entry by compare, so an index
   // past the last entry reads as no error rather than an unknown value.
-  reg               flag_left;
-  reg               flag_right;
-  reg               right_seen;
-  reg     [X_W-1:0] right_last;
-  integer           u;
-  integer           e;
-  always @(*) begin
+  reg           flag_left;
+  reg           flag_right;
+  reg           right_seen;
+  reg [X_W-1:0] right_last;
+
+  always @(*) begin : flag
+    integer u;
+    integer e;
     flag_left = 1'b0;
     for (u = 0; u < 5; u = u + 1) begin
       if (((u >= 2) ? (u - 2) : (2 - u)) <= radius_reg) begin
@@ -259,22 +258,21 @@ module asg_cost #(
     flag_right = right_seen && (right_last >= g0_flag_lo_reg);
   end
 
-  // window addressing of the current group
+  // window addressing of the next group
   // The bank rows krow - g and krow - g - 1 (mod G) step down with the group
-  // number, so they are kept in registers beside it rather than subtracted.
-  reg  [G_W-1:0] krow_a_reg;
-  reg  [G_W-1:0] krow_b_reg;
-  wire [G_W-1:0] krow_load = slot_pop ? slot_krow : g0_krow_reg;
+  // number, so the lower one is kept in a register rather than subtracted. The
+  // window decodes both into its read select as the next group loads. Only the
+  // load waits for the output handshake, the bank rows do not.
+  reg [G_W-1:0] krow_b_reg;
+  wire [G_W-1:0] krow_a_next = g0_done ? slot_krow : krow_b_reg;
+  wire [G_W-1:0] krow_b_next = (krow_a_next == {G_W{1'b0}}) ? groups_m1_reg : (krow_a_next - 1'b1);
+  wire [LANES_LOG2-1:0] split_next = g0_done ? slot_col[LANES_LOG2-1:0] :
+      g0_col_reg[LANES_LOG2-1:0];
+  wire group_next = slot_pop || (adv && !g0_done);
 
   always @(posedge clk) begin
-    if (adv) begin
-      if (g0_done) begin
-        krow_a_reg <= krow_load;
-        krow_b_reg <= (krow_load == {G_W{1'b0}}) ? groups_m1_reg : (krow_load - 1'b1);
-      end else begin
-        krow_a_reg <= krow_b_reg;
-        krow_b_reg <= (krow_b_reg == {G_W{1'b0}}) ? groups_m1_reg : (krow_b_reg - 1'b1);
-      end
+    if (group_next) begin
+      krow_b_reg <= krow_b_next;
     end
   end
 
@@ -293,8 +291,9 @@ module asg_cost #(
   );
   reg [LANES-1:0] mask_col;
   reg [LANES-1:0] mask_x;
-  integer l;
-  always @(*) begin
+
+  always @(*) begin : lane_masks
+    integer l;
     for (l = 0; l < LANES; l = l + 1) begin
       mask_col[l] = (col_reach >= $signed({1'b0, l[X_W-1:0]}));
       mask_x[l]   = (x_reach >= $signed({1'b0, l[X_W-1:0]}));
@@ -302,8 +301,9 @@ module asg_cost #(
   end
 
   reg [ROWS-1:0] row_en;
-  integer r;
-  always @(*) begin
+
+  always @(*) begin : rows_in_window
+    integer r;
     for (r = 0; r < ROWS; r = r + 1) begin
       row_en[r] = ((r >= 2) ? (r - 2) : (2 - r)) <= radius_reg;
     end
@@ -320,20 +320,21 @@ module asg_cost #(
       .ROWS      (ROWS),
       .HAM_W     (HAM_W)
   ) u_window (
-      .clk      (clk),
-      .adv      (adv),
-      .wr_en    (slot_pop && slot_compute),
-      .wr_krow  (slot_krow),
-      .wr_bank  (slot_col[LANES_LOG2-1:0]),
-      .wr_row_en(row_en),
-      .wr_data  (slot_right),
-      .rd_valid (g0_valid_reg),
-      .rd_krow_a(krow_a_reg),
-      .rd_krow_b(krow_b_reg),
-      .rd_split (split),
-      .rd_row_en(row_en),
-      .rd_left  (g0_left_reg),
-      .ham_reg  (ham)
+      .clk       (clk),
+      .adv       (adv),
+      .wr_en     (slot_pop && slot_compute),
+      .wr_krow   (slot_krow),
+      .wr_bank   (slot_col[LANES_LOG2-1:0]),
+      .wr_row_en (row_en),
+      .wr_data   (slot_right),
+      .sel_load  (group_next),
+      .sel_krow_a(krow_a_next),
+      .sel_krow_b(krow_b_next),
+      .sel_split (split_next),
+      .rd_valid  (g0_valid_reg),
+      .rd_row_en (row_en),
+      .rd_left   (g0_left_reg),
+      .ham_reg   (ham)
   );
 
   // BOX SUMS AND OUTPUT

@@ -143,8 +143,8 @@ module asg_cost_lines #(
     end
   endgenerate
 
-  integer w;
-  always @(*) begin
+  always @(*) begin : line_reads
+    integer w;
     read_line = {LINES{1'b0}};
     for (w = 0; w < ROWS; w = w + 1) begin
       if (compute && read_window_reg[w] && !live_row[w]) begin
@@ -435,8 +435,9 @@ module asg_cost_lines #(
   // SECDED EVENTS
   reg [`ASG_ECC_CNT_W-1:0] corr_sum;
   reg [`ASG_ECC_CNT_W-1:0] uncorr_sum;
-  integer n;
-  always @(*) begin
+
+  always @(*) begin : ecc_events
+    integer n;
     corr_sum   = {`ASG_ECC_CNT_W{1'b0}};
     uncorr_sum = {`ASG_ECC_CNT_W{1'b0}};
     for (n = 0; n < LINES; n = n + 1) begin
@@ -463,16 +464,17 @@ module asg_cost_lines #(
   // SLOT ASSEMBLY
   // An uncorrectable line read gives an all-zero descriptor with its poison
   // set, so the flag logic treats it like a poisoned census descriptor.
-  reg     [ROWS*DESC_W-1:0] left_rows;
-  reg     [ROWS*DESC_W-1:0] right_rows;
-  reg     [    GRADS_W-1:0] centre_grads;
-  reg                       left_poison;
-  reg                       right_poison;
-  reg     [     LEFT_W-1:0] left_word;
-  reg     [    RIGHT_W-1:0] right_word;
-  reg     [            1:0] src;
-  integer                   r;
-  always @(*) begin
+  reg [ROWS*DESC_W-1:0] left_rows;
+  reg [ROWS*DESC_W-1:0] right_rows;
+  reg [    GRADS_W-1:0] centre_grads;
+  reg                   left_poison;
+  reg                   right_poison;
+  reg [     LEFT_W-1:0] left_word;
+  reg [    RIGHT_W-1:0] right_word;
+  reg [            1:0] src;
+
+  always @(*) begin : slot_rows
+    integer r;
     left_poison  = 1'b0;
     right_poison = 1'b0;
     centre_grads = {GRADS_W{1'b0}};

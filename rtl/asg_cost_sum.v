@@ -52,6 +52,8 @@ module asg_cost_sum #(
   localparam GRADS_W = `ASG_GRADS_W;
   localparam MAX_G = MAX_DISP / LANES;
   localparam HIST = 4;  // earlier columns kept per group
+  localparam TAPS = 5;
+  localparam PAIR_W = VSUM_W + 1;
   localparam BOX_W = VSUM_W + 3;
   localparam CTRL_W = 6;
 
@@ -85,13 +87,14 @@ module asg_cost_sum #(
     end
   end
 
-  reg     [LANES*VSUM_W-1:0] bank_sum;
-  reg     [LANES*VSUM_W-1:0] lane_sum;
-  reg     [  LANES_LOG2-1:0] bank;
-  integer                    b;
-  integer                    r;
-  integer                    l;
-  always @(*) begin
+  reg [LANES*VSUM_W-1:0] lane_sum;
+
+  always @(*) begin : vertical
+    reg     [LANES*VSUM_W-1:0] bank_sum;
+    reg     [  LANES_LOG2-1:0] bank;
+    integer                    b;
+    integer                    r;
+    integer                    l;
     for (b = 0; b < LANES; b = b + 1) begin
       bank_sum[b*VSUM_W+:VSUM_W] = {VSUM_W{1'b0}};
       for (r = 0; r < ROWS; r = r + 1) begin
@@ -106,7 +109,7 @@ module asg_cost_sum #(
     end
   end
 
-  // STAGE 2: HORIZONTAL SUMS
+  // STAGE 2: HORIZONTAL TAPS
   reg                    g2_valid_reg;
   reg [         G_W-1:0] g2_group_reg;
   reg [      CTRL_W-1:0] g2_ctrl_reg;
@@ -175,16 +178,21 @@ module asg_cost_sum #(
     end
   endgenerate
 
-  reg     [HIST*LANES*VSUM_W-1:0] group_hist;
-  reg     [            BOX_W-1:0] box;
-  reg     [            BOX_W-1:0] scaled;
-  reg     [           VSUM_W-1:0] tap;
-  reg     [                  2:0] tap_index;
-  reg     [                  1:0] tap_slot;
-  reg     [     LANES*COST_W-1:0] cost;
-  integer                         k;
-  integer                         u;
-  always @(*) begin
+  // Tap u of the box lies u - 2 columns off the centre. The taps are added in
+  // pairs of equal distance here, and the pairs outside the window are left
+  // out in the next stage.
+  reg [LANES*VSUM_W-1:0] centre_tap;
+  reg [LANES*PAIR_W-1:0] inner_pair;
+  reg [LANES*PAIR_W-1:0] outer_pair;
+
+  always @(*) begin : taps
+    reg     [HIST*LANES*VSUM_W-1:0] group_hist;
+    reg     [      TAPS*VSUM_W-1:0] tap;
+    reg     [                  2:0] tap_index;
+    reg     [                  1:0] tap_slot;
+    integer                         k;
+    integer                         l;
+    integer                         u;
     group_hist = {HIST * LANES * VSUM_W{1'b0}};
     for (k = 0; k < MAX_G; k = k + 1) begin
       if (g2_group_reg == k[G_W-1:0]) begin
@@ -192,21 +200,79 @@ module asg_cost_sum #(
       end
     end
     for (l = 0; l < LANES; l = l + 1) begin
-      box = {BOX_W{1'b0}};
-      for (u = 0; u < 5; u = u + 1) begin
+      for (u = 0; u < TAPS; u = u + 1) begin
         tap_index = g2_taps_reg[3*u+:3];
         tap_slot  = tap_index[1:0] - 2'd1;
         if (tap_index == 3'd0) begin
-          tap = g2_vsum_reg[l*VSUM_W+:VSUM_W];
+          tap[u*VSUM_W+:VSUM_W] = g2_vsum_reg[l*VSUM_W+:VSUM_W];
         end else begin
-          tap = group_hist[(tap_slot*LANES+l)*VSUM_W+:VSUM_W];
-        end
-        if (((u >= 2) ? (u - 2) : (2 - u)) <= radius) begin
-          box = box + {{(BOX_W - VSUM_W) {1'b0}}, tap};
+          tap[u*VSUM_W+:VSUM_W] = group_hist[(tap_slot*LANES+l)*VSUM_W+:VSUM_W];
         end
       end
+      centre_tap[l*VSUM_W+:VSUM_W] = tap[2*VSUM_W+:VSUM_W];
+      inner_pair[l*PAIR_W+:PAIR_W] = {1'b0, tap[VSUM_W+:VSUM_W]} + {1'b0, tap[3*VSUM_W+:VSUM_W]};
+      outer_pair[l*PAIR_W+:PAIR_W] = {1'b0, tap[0+:VSUM_W]} + {1'b0, tap[4*VSUM_W+:VSUM_W]};
+    end
+  end
+
+  // STAGE 3: BOX SUMS
+  // Only groups of emitted pixels enter, and a pair register outside the
+  // window holds its value.
+  wire                    g2_take = adv && g2_valid_reg && g2_ctrl_reg[3];
+  wire                    inner_on = (radius >= 2'd1);
+  wire                    outer_on = (radius >= 2'd2);
+
+  reg                     g3_valid_reg;
+  reg  [      CTRL_W-2:0] g3_ctrl_reg;  // first, last, eol, eof, flag
+  reg  [             1:0] g3_pair_on_reg;  // inner, outer
+  reg  [       LANES-1:0] g3_mask_x_reg;
+  reg  [     GRADS_W-1:0] g3_grads_reg;
+  reg  [LANES*VSUM_W-1:0] g3_centre_reg;
+  reg  [LANES*PAIR_W-1:0] g3_inner_reg;
+  reg  [LANES*PAIR_W-1:0] g3_outer_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      g3_valid_reg <= 1'b0;
+    end else if (adv) begin
+      g3_valid_reg <= g2_valid_reg && g2_ctrl_reg[3];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (g2_take) begin
+      g3_ctrl_reg <= {g2_ctrl_reg[5:4], g2_ctrl_reg[2:0]};
+      g3_mask_x_reg <= g2_mask_x_reg;
+      g3_grads_reg <= g2_grads_reg;
+      g3_centre_reg <= centre_tap;
+      g3_pair_on_reg <= {inner_on, outer_on};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (g2_take && inner_on) begin
+      g3_inner_reg <= inner_pair;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (g2_take && outer_on) begin
+      g3_outer_reg <= outer_pair;
+    end
+  end
+
+  reg [LANES*COST_W-1:0] cost;
+
+  always @(*) begin : box_sum
+    reg     [BOX_W-1:0] box;
+    reg     [BOX_W-1:0] scaled;
+    integer             l;
+    for (l = 0; l < LANES; l = l + 1) begin
+      box = {{(BOX_W - VSUM_W) {1'b0}}, g3_centre_reg[l*VSUM_W+:VSUM_W]} +
+          {{(BOX_W - PAIR_W) {1'b0}}, g3_inner_reg[l*PAIR_W+:PAIR_W] & {PAIR_W{g3_pair_on_reg[1]}}} +
+          {{(BOX_W - PAIR_W) {1'b0}}, g3_outer_reg[l*PAIR_W+:PAIR_W] & {PAIR_W{g3_pair_on_reg[0]}}};
       scaled = box >> shift;
-      if (!g2_mask_x_reg[l] || (scaled > {{(BOX_W - COST_W) {1'b0}}, `ASG_COST_MAX})) begin
+      if (!g3_mask_x_reg[l] || (scaled > {{(BOX_W - COST_W) {1'b0}}, `ASG_COST_MAX})) begin
         cost[l*COST_W+:COST_W] = `ASG_COST_MAX;
       end else begin
         cost[l*COST_W+:COST_W] = scaled[COST_W-1:0];
@@ -219,19 +285,19 @@ module asg_cost_sum #(
     if (!rst_n || job_clear) begin
       m_cost_valid <= 1'b0;
     end else if (adv) begin
-      m_cost_valid <= g2_valid_reg && g2_ctrl_reg[3];
+      m_cost_valid <= g3_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (adv && g2_valid_reg && g2_ctrl_reg[3]) begin
+    if (adv && g3_valid_reg) begin
       m_cost_data  <= cost;
-      m_cost_grads <= g2_grads_reg;
-      m_cost_first <= g2_ctrl_reg[5];
-      m_cost_last  <= g2_ctrl_reg[4];
-      m_cost_eol   <= g2_ctrl_reg[2];
-      m_cost_eof   <= g2_ctrl_reg[1];
-      m_cost_flag  <= g2_ctrl_reg[0];
+      m_cost_grads <= g3_grads_reg;
+      m_cost_first <= g3_ctrl_reg[4];
+      m_cost_last  <= g3_ctrl_reg[3];
+      m_cost_eol   <= g3_ctrl_reg[2];
+      m_cost_eof   <= g3_ctrl_reg[1];
+      m_cost_flag  <= g3_ctrl_reg[0];
     end
   end
 

@@ -19,12 +19,17 @@ module asg_cost_window #(
     input wire [              ROWS-1:0] wr_row_en,
     input wire [ROWS*`ASG_CENSUS_W-1:0] wr_data,
 
+    // bank rows of the next group, loaded with it
+    input wire                  sel_load,
+    input wire [       G_W-1:0] sel_krow_a,
+    input wire [       G_W-1:0] sel_krow_b,
+    input wire [LANES_LOG2-1:0] sel_split,
+
+    // rows of the job's window
+    input wire [ROWS-1:0] rd_row_en,
+
     // group read
     input wire                          rd_valid,
-    input wire [               G_W-1:0] rd_krow_a,
-    input wire [               G_W-1:0] rd_krow_b,
-    input wire [        LANES_LOG2-1:0] rd_split,
-    input wire [              ROWS-1:0] rd_row_en,
     input wire [ROWS*`ASG_CENSUS_W-1:0] rd_left,
 
     // Hamming distances in bank order, one stage later
@@ -95,28 +100,48 @@ module asg_cost_window #(
     end
   endgenerate
 
-  // GROUP READ
+  // READ SELECT
   // Lane l of group g needs column c - g LANES - l, which is bank
-  // (c - l) mod LANES. Banks up to c mod LANES lie in bank row
-  // krow - g, the others one bank row earlier, so every bank selects from
-  // two bank rows and the rotation to lanes waits for the sums.
-  reg     [LANES*ROWS*HAM_W-1:0] ham_next;
-  reg     [             G_W-1:0] bank_row;
-  reg     [          DESC_W-1:0] right_desc;
-  integer                        b;
-  integer                        r;
-  integer                        k;
-  always @(*) begin
+  // (c - l) mod LANES. Banks up to c mod LANES lie in bank row krow - g, the
+  // others one bank row earlier, so every bank selects from two bank rows and
+  // the rotation to lanes waits for the sums. The choice is decoded into a
+  // one-hot select as the group loads, and the row enables are copied per bank
+  // beside it, so that the read and the isolation of rows outside the window
+  // start from registers of small fan-out.
+  reg [LANES*MAX_G-1:0] bank_sel_reg;
+  reg [ LANES*ROWS-1:0] bank_row_en_reg;
+
+  always @(posedge clk) begin : sel_decode
+    reg     [G_W-1:0] sel_row;
+    integer           i;
+    integer           k;
+    if (sel_load) begin
+      for (i = 0; i < LANES; i = i + 1) begin
+        sel_row = (i[LANES_LOG2-1:0] <= sel_split) ? sel_krow_a : sel_krow_b;
+        for (k = 0; k < MAX_G; k = k + 1) begin
+          bank_sel_reg[i*MAX_G+k] <= (sel_row == k[G_W-1:0]);
+        end
+        bank_row_en_reg[i*ROWS+:ROWS] <= rd_row_en;
+      end
+    end
+  end
+
+  // GROUP READ
+  reg [LANES*ROWS*HAM_W-1:0] ham_next;
+
+  always @(*) begin : read_mux
+    reg     [DESC_W-1:0] right_desc;
+    integer              b;
+    integer              r;
+    integer              k;
     for (b = 0; b < LANES; b = b + 1) begin
-      bank_row = (b[LANES_LOG2-1:0] <= rd_split) ? rd_krow_a : rd_krow_b;
       for (r = 0; r < ROWS; r = r + 1) begin
         right_desc = {DESC_W{1'b0}};
         for (k = 0; k < MAX_G; k = k + 1) begin
-          if (bank_row == k[G_W-1:0]) begin
-            right_desc = entries_flat[((k*LANES+b)*ROWS+r)*DESC_W+:DESC_W];
-          end
+          right_desc = right_desc | (entries_flat[((k*LANES+b)*ROWS+r)*DESC_W+:DESC_W] &
+              {DESC_W{bank_sel_reg[b*MAX_G+k]}});
         end
-        right_desc = right_desc & {DESC_W{rd_row_en[r]}};
+        right_desc = right_desc & {DESC_W{bank_row_en_reg[b*ROWS+r]}};
         ham_next[(b*ROWS+r)*HAM_W+:HAM_W] = popcount(right_desc ^ rd_left[r*DESC_W+:DESC_W]);
       end
     end

@@ -5,7 +5,8 @@ module asg_cost_sva #(
     parameter MAX_WIDTH = 1024,
     parameter MAX_DISP  = 128,
     parameter LANES     = 16,
-    parameter G_W       = (MAX_DISP / LANES > 1) ? $clog2(MAX_DISP / LANES) : 1
+    parameter G_W       = (MAX_DISP / LANES > 1) ? $clog2(MAX_DISP / LANES) : 1,
+    parameter X_W       = $clog2(MAX_WIDTH) + 1
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -41,15 +42,18 @@ module asg_cost_sva #(
     input logic [   `ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt,
     input logic                         g0_valid_reg,
     input logic [              G_W-1:0] g0_group_reg,
-    input logic [              G_W-1:0] g0_krow_reg,
+    input logic                         slot_pop,
+    input logic [              G_W-1:0] slot_krow,
     input logic [              G_W-1:0] groups_m1_reg,
-    input logic [              G_W-1:0] krow_a_reg,
     input logic [              G_W-1:0] krow_b_reg,
+    input logic [         MAX_DISP-1:0] bank_sel_reg,
+    input logic [              X_W-1:0] g0_col_reg,
     input logic [                 14:0] g0_taps_reg,
     input logic [                  1:0] g0_hi_idx_reg
 );
 
   localparam LANES_LOG2 = $clog2(LANES);
+  localparam MAX_G = MAX_DISP / LANES;
 
   default clocking @(posedge clk);
   endclocking
@@ -167,13 +171,32 @@ module asg_cost_sva #(
       m_cost_grads == pixel_grads && m_cost_flag == pixel_flag);
 
   // WINDOW ROWS
-  // The stepped bank rows equal krow - g and krow - g - 1, modulo G.
+  // The stepped bank rows equal krow - g and krow - g - 1, modulo G, and the
+  // window's read select of bank b names the first for b <= c mod LANES and
+  // the second for the other banks.
+  logic [G_W-1:0] g0_krow_reg;
+  always_ff @(posedge clk) begin
+    if (slot_pop) begin
+      g0_krow_reg <= slot_krow;
+    end
+  end
+
   wire [G_W:0] rows = {1'b0, groups_m1_reg} + 1'b1;
   wire [G_W:0] row_a = ({1'b0, g0_krow_reg} + rows - {1'b0, g0_group_reg}) % rows;
   wire [G_W:0] row_b = ({1'b0, g0_krow_reg} + rows + rows - {1'b0, g0_group_reg} - 1'b1) % rows;
 
+  logic [MAX_DISP-1:0] bank_sel_ref;
+  always_comb begin
+    bank_sel_ref = '0;
+    for (int b = 0; b < LANES; b++) begin
+      int row;
+      row = (b <= int'(g0_col_reg[LANES_LOG2-1:0])) ? int'(row_a) : int'(row_b);
+      bank_sel_ref[b*MAX_G+row] = 1'b1;
+    end
+  end
+
   a_window_rows :
-  assert property (g0_valid_reg |-> {1'b0, krow_a_reg} == row_a && {1'b0, krow_b_reg} == row_b);
+  assert property (g0_valid_reg |-> {1'b0, krow_b_reg} == row_b && bank_sel_reg == bank_sel_ref);
 
   // FLAG HISTORY
   // Each tap names one of the five left poison entries and the high index one
@@ -195,4 +218,7 @@ bind asg_cost asg_cost_sva #(
     .MAX_WIDTH(MAX_WIDTH),
     .MAX_DISP (MAX_DISP),
     .LANES    (LANES)
-) u_sva (.*);
+) u_sva (
+    .*,
+    .bank_sel_reg(u_window.bank_sel_reg)
+);
