@@ -268,7 +268,7 @@ module asg_cost #(
   wire [G_W-1:0] krow_b_next = (krow_a_next == {G_W{1'b0}}) ? groups_m1_reg : (krow_a_next - 1'b1);
   wire [LANES_LOG2-1:0] split_next = g0_done ? slot_col[LANES_LOG2-1:0] :
       g0_col_reg[LANES_LOG2-1:0];
-  wire group_next = slot_pop || (adv && !g0_done);
+  wire group_next = adv && (slot_valid || !g0_done);
 
   always @(posedge clk) begin
     if (group_next) begin

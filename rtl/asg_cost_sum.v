@@ -110,6 +110,17 @@ module asg_cost_sum #(
   end
 
   // STAGE 2: HORIZONTAL TAPS
+  // The group history is read through a one-hot group select, copied per lane
+  // so that the read does not wait for a decode and a wide tree.
+  reg [MAX_G-1:0] group_sel;
+
+  always @(*) begin : group_decode
+    integer k;
+    for (k = 0; k < MAX_G; k = k + 1) begin
+      group_sel[k] = (g1_group_reg == k[G_W-1:0]);
+    end
+  end
+
   reg                    g2_valid_reg;
   reg [         G_W-1:0] g2_group_reg;
   reg [      CTRL_W-1:0] g2_ctrl_reg;
@@ -117,6 +128,7 @@ module asg_cost_sum #(
   reg [            14:0] g2_taps_reg;
   reg [     GRADS_W-1:0] g2_grads_reg;
   reg [LANES*VSUM_W-1:0] g2_vsum_reg;
+  reg [ LANES*MAX_G-1:0] g2_group_sel_reg;  // one-hot group, per lane
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
@@ -128,12 +140,13 @@ module asg_cost_sum #(
 
   always @(posedge clk) begin
     if (adv && g1_valid_reg) begin
-      g2_group_reg  <= g1_group_reg;
-      g2_ctrl_reg   <= g1_ctrl_reg;
+      g2_group_reg <= g1_group_reg;
+      g2_ctrl_reg <= g1_ctrl_reg;
       g2_mask_x_reg <= g1_mask_x_reg;
-      g2_taps_reg   <= g1_taps_reg;
-      g2_grads_reg  <= g1_grads_reg;
-      g2_vsum_reg   <= lane_sum;
+      g2_taps_reg <= g1_taps_reg;
+      g2_grads_reg <= g1_grads_reg;
+      g2_vsum_reg <= lane_sum;
+      g2_group_sel_reg <= {LANES{group_sel}};
     end
   end
 
@@ -186,27 +199,30 @@ module asg_cost_sum #(
   reg [LANES*PAIR_W-1:0] outer_pair;
 
   always @(*) begin : taps
-    reg     [HIST*LANES*VSUM_W-1:0] group_hist;
-    reg     [      TAPS*VSUM_W-1:0] tap;
-    reg     [                  2:0] tap_index;
-    reg     [                  1:0] tap_slot;
-    integer                         k;
-    integer                         l;
-    integer                         u;
-    group_hist = {HIST * LANES * VSUM_W{1'b0}};
-    for (k = 0; k < MAX_G; k = k + 1) begin
-      if (g2_group_reg == k[G_W-1:0]) begin
-        group_hist = hist_flat[(k*HIST*LANES)*VSUM_W+:HIST*LANES*VSUM_W];
-      end
-    end
+    reg     [HIST*VSUM_W-1:0] lane_hist;
+    reg     [TAPS*VSUM_W-1:0] tap;
+    reg     [            2:0] tap_index;
+    reg     [            1:0] tap_slot;
+    integer                   k;
+    integer                   e;
+    integer                   l;
+    integer                   u;
     for (l = 0; l < LANES; l = l + 1) begin
+      lane_hist = {HIST * VSUM_W{1'b0}};
+      for (k = 0; k < MAX_G; k = k + 1) begin
+        for (e = 0; e < HIST; e = e + 1) begin
+          lane_hist[e*VSUM_W+:VSUM_W] = lane_hist[e*VSUM_W+:VSUM_W] |
+              (hist_flat[((k*HIST+e)*LANES+l)*VSUM_W+:VSUM_W] &
+              {VSUM_W{g2_group_sel_reg[l*MAX_G+k]}});
+        end
+      end
       for (u = 0; u < TAPS; u = u + 1) begin
         tap_index = g2_taps_reg[3*u+:3];
         tap_slot  = tap_index[1:0] - 2'd1;
         if (tap_index == 3'd0) begin
           tap[u*VSUM_W+:VSUM_W] = g2_vsum_reg[l*VSUM_W+:VSUM_W];
         end else begin
-          tap[u*VSUM_W+:VSUM_W] = group_hist[(tap_slot*LANES+l)*VSUM_W+:VSUM_W];
+          tap[u*VSUM_W+:VSUM_W] = lane_hist[tap_slot*VSUM_W+:VSUM_W];
         end
       end
       centre_tap[l*VSUM_W+:VSUM_W] = tap[2*VSUM_W+:VSUM_W];
