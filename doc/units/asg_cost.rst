@@ -160,12 +160,16 @@ last reader of column c - D. Lane l always reads bank (c - l) mod LANES.
 Banks up to c mod LANES take bank row (c / LANES - g) mod G and the others the
 bank row before it, so each bank selects between two bank rows, and the
 rotation from banks to lanes is applied to the 9-bit vertical sums instead of
-to the descriptors. The two bank rows are held in registers beside the group
-counter. They are loaded with c / LANES mod G and the row before it when a
-slot enters the group stage, and each later group takes the lower of the two
-and steps the other down by one, modulo G, so the read does not wait for a
-subtraction. The bound checker compares them with the subtraction in every
-cycle with a group in the stage.
+to the descriptors. The two bank rows of the next group are formed as it
+loads: c / LANES mod G and the row before it for the first group of a slot,
+and for each later group the lower row of the previous group and the row
+before that, modulo G. Only the lower row is kept in a register, so no
+subtraction is needed. The window decodes the choice of every bank into a
+one-hot select of LANES x G bits in the same edge, and copies the row enables
+per bank beside it, so the read multiplexer and the row isolation start from
+registers. The select and the stepped row load only with a valid group. The
+bound checker compares the select and the stepped row with the subtraction in
+every cycle with a group in the stage.
 
 Every entry row (62 bits of one column in one window row) has its own
 ``asg_clock_gate``, enabled only for the write of that column in a row of the
@@ -195,11 +199,13 @@ Group pipeline
    * - Stage
      - Work
    * - issue
-     - group counter, bank rows of the group, window read, XOR, 62-bit popcount per bank and row
+     - group counter, window read through the registered select, XOR, 62-bit popcount per bank and row
    * - vertical
-     - sum of the five rows, rotation from banks to lanes, 62 per window row where c < d
-   * - horizontal
-     - tap selection over the last five columns, sum, shift, saturation to 127, 127 where d > x
+     - sum of the five rows, rotation from banks to lanes, 62 per window row where c < d, one-hot group select
+   * - taps
+     - group history read, tap selection over the last five columns, sums of the tap pairs at distances 1 and 2
+   * - box
+     - centre plus the pairs inside the window, shift, saturation to 127, 127 where d > x
    * - output
      - registered group stream
 
@@ -207,29 +213,33 @@ The horizontal sums use the vertical sums of the last four columns of every
 group, kept per group and shifted only when that group passes. Tap u of output
 pixel x reads column clamp(x + u, 0, W - 1), which is held (x + 2) -
 clamp(x + u, 0, W - 1) slots back, so the edge replication costs no cycle.
-Taps outside the window add zero. Shifts are 0, 2 and 3 for the windows 1, 3
-and 5.
+The history of the current group is read through a one-hot group select,
+copied per lane, which the vertical stage decodes. Only groups of emitted
+pixels enter the box stage. Its pair registers load only while the pair lies
+inside the window and otherwise hold their value, and a pair outside the
+window adds zero. Shifts are 0, 2 and 3 for the windows 1, 3 and 5.
 
-We synthesized the window and the sum stages alone at MAX_DISP 64 and 16
-lanes, against the slow corner library (1.08 V, 125 C) with a 10.4 ns clock
-and 2 ns of input and output delay. Both met the clock by the synthesis
-estimate of the layout, which is not a timing sign-off.
+The unit synthesized alone at the default build (``make synth-unit
+UNIT=asg_cost``, slow corner) gives the figures below. The estimate counts
+placed wires. The plain figure takes wire loads from the area and is the more
+pessimistic of the two. Its worst path runs from the ``par_height`` input,
+with its input delay, into the job constant ``height_m1_reg``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Module
-     - Cells
-     - Registers and clock-gate latches
-   * - asg_cost_window
-     - 68,908
-     - 20,640
-   * - asg_cost_sum
-     - 16,651
-     - 2,826
-
-The line buffers and the sequencer were not synthesized on their own, because
-their RAMs need the macro models.
+   * - Cells
+     - Registers
+     - Setup slack, estimate
+     - Setup slack, plain
+     - Plain, into ``ham_reg``
+     - Plain, into ``m_cost_data``
+   * - 155,813
+     - 51,184
+     - 0.137 ns
+     - -0.152 ns
+     - 1.908 ns
+     - 2.124 ns
 
 Every stage after the slot FIFO advances on one enable, which is low only
 while an output group waits for ``m_cost_ready``, so a stall freezes the group
@@ -293,15 +303,15 @@ over the groups of a pixel.
    * - LANES 16
      - 1, 2, 3
      - pass
-     - 4 to 5 s
+     - 5 s
    * - LANES 8
      - 1, 2, 3
      - pass
-     - 7 to 7.5 s
+     - 9 s
    * - LANES 32 (two-port lines, G = 1 at D = 32)
      - 1, 2, 3
      - pass
-     - 3 s
+     - 4 s
 
 Both the Verilator build of the unit test (run with random initial register
 values) and the four-state simulator were used. Ten one-line faults were
@@ -311,6 +321,6 @@ FIFO credit and the eol marker), and the testbench or a bound checker failed on
 each one.
 
 With no gaps and no back-pressure, a 65 x 10 frame at D = 32 and window 5
-takes 1,442 cycles for 1,300 groups at 16 lanes (one-port lines) and 789
+takes 1,443 cycles for 1,300 groups at 16 lanes (one-port lines) and 790
 cycles for 650 groups at 32 lanes. The difference is the two input rows that
 produce no output, plus the pipeline depth.
