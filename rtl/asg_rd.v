@@ -144,6 +144,7 @@ module asg_rd #(
   wire [      CLIENTS*TRACK_W-1:0] pad_head;
   wire [              CLIENTS-1:0] pad_empty;
   wire [              CLIENTS-1:0] pad_busy;
+  wire [              CLIENTS-1:0] pad_busy_next;
   reg  [              CLIENTS-1:0] pad_valid_reg;
   reg  [        CLIENTS*LEN_W-1:0] pad_len_reg;  // pad beats left minus one
   reg  [              CLIENTS-1:0] pad_first_reg;
@@ -265,21 +266,20 @@ module asg_rd #(
   endgenerate
 
   // CREDITS AND ARBITRATION
-  reg     [CLIENTS*CREDIT_W-1:0] credit_reg;
-  reg     [CLIENTS*CREDIT_W-1:0] credit_next;
-  reg     [         CLIENTS-1:0] eligible;
-  reg     [         CLIENTS-1:0] grant;
-  reg     [                 1:0] grant_index;
-  reg     [                 1:0] rr_reg;  // client granted last
-  reg     [         OUTST_W-1:0] outst_reg;
-  reg     [         OUTST_W-1:0] outst_next;
-  wire                           ar_free;
-  wire                           ar_load;
-  wire                           retire;
+  reg  [CLIENTS*CREDIT_W-1:0] credit_reg;
+  reg  [CLIENTS*CREDIT_W-1:0] credit_next;
+  reg  [         CLIENTS-1:0] eligible;
+  reg  [         CLIENTS-1:0] grant;
+  reg  [                 1:0] grant_index;
+  reg  [                 1:0] rr_reg;  // client granted last
+  reg  [         OUTST_W-1:0] outst_reg;
+  reg  [         OUTST_W-1:0] outst_next;
+  wire                        ar_free;
+  wire                        ar_load;
+  wire                        retire;
 
-  integer                        i;
-
-  always @(*) begin
+  always @(*) begin : eligible_scan
+    integer i;
     for (i = 0; i < CLIENTS; i = i + 1) begin
       eligible[i] = cand_valid[i] && !stop_reg[i] &&
           ({{(CREDIT_W - WORDS_W) {1'b0}}, cand_words[i*WORDS_W+:WORDS_W]} <=
@@ -318,7 +318,8 @@ module asg_rd #(
 
   assign cand_take = grant;
 
-  always @(*) begin
+  always @(*) begin : credit_update
+    integer i;
     for (i = 0; i < CLIENTS; i = i + 1) begin
       credit_next[i*CREDIT_W+:CREDIT_W] = credit_reg[i*CREDIT_W+:CREDIT_W]
           - (grant[i] ? {{(CREDIT_W - WORDS_W) {1'b0}}, cand_words[i*WORDS_W+:WORDS_W]} :
@@ -358,7 +359,8 @@ module asg_rd #(
   reg              grant_extra;
   reg [       2:0] grant_offset;
 
-  always @(*) begin
+  always @(*) begin : grant_select
+    integer i;
     grant_beat   = {BEAT_W{1'b0}};
     grant_len    = {LEN_W{1'b0}};
     grant_first  = 1'b0;
@@ -438,8 +440,6 @@ module asg_rd #(
     end
   end
 
-  assign rd_idle = (outst_reg == {OUTST_W{1'b0}}) && (pad_busy == {CLIENTS{1'b0}});
-
   // R INPUT REGISTER
   reg              r_valid_reg;
   reg [  ID_W-1:0] r_id_reg;
@@ -449,7 +449,7 @@ module asg_rd #(
 
   // RREADY rises as reset ends and stays high: a burst is issued only with room
   // for every beat it brings.
-  reg rready_reg;
+  reg              rready_reg;
 
   always @(posedge clk) begin
     rready_reg <= rst_n;
@@ -477,31 +477,31 @@ module asg_rd #(
   end
 
   // CLASSIFICATION
-  reg     [CLIENTS*LEN_W-1:0] beat_cnt_reg;  // beats received of the oldest burst
-  reg     [      CLIENTS-1:0] r_sel;  // client of the beat, none for an unknown ID
-  reg     [      TRACK_W-1:0] head;
-  reg     [        LEN_W-1:0] head_cnt;
-  reg                         head_empty;
-  wire    [        LEN_W-1:0] head_len;
-  wire                        head_first;
-  wire                        head_last;
-  wire                        head_extra;
-  wire    [              2:0] head_offset;
-  wire                        stray;
-  wire                        final_beat;
-  wire                        resp_exokay;
-  wire                        resp_error;
-  wire                        prot_err;
-  wire                        bus_err;
-  wire                        early;
-  wire                        busy_sel;
-  reg     [      CLIENTS-1:0] zero_burst_reg;  // the client's current burst is padded
-  wire                        zero_sel;
-  wire                        zero_beat;
+  reg  [CLIENTS*LEN_W-1:0] beat_cnt_reg;  // beats received of the oldest burst
+  reg  [      CLIENTS-1:0] r_sel;  // client of the beat, none for an unknown ID
+  reg  [      TRACK_W-1:0] head;
+  reg  [        LEN_W-1:0] head_cnt;
+  reg                      head_empty;
+  wire [        LEN_W-1:0] head_len;
+  wire                     head_first;
+  wire                     head_last;
+  wire                     head_extra;
+  wire [              2:0] head_offset;
+  wire                     stray;
+  wire                     final_beat;
+  wire                     resp_exokay;
+  wire                     resp_error;
+  wire                     prot_err;
+  wire                     bus_err;
+  wire                     early;
+  wire                     busy_sel;
+  reg  [      CLIENTS-1:0] zero_burst_reg;  // the client's current burst is padded
+  wire                     zero_sel;
+  wire                     zero_beat;
 
   // An unknown ID selects no client and finds an empty tracker.
-  integer                     k;
-  always @(*) begin
+  always @(*) begin : head_select
+    integer k;
     head       = {TRACK_W{1'b0}};
     head_cnt   = {LEN_W{1'b0}};
     head_empty = 1'b1;
@@ -572,8 +572,9 @@ module asg_rd #(
       // PAD BEATS
       // An entry is replayed as zero beats with its own flags, one per cycle.
       wire pad_done = !pad_valid_reg[t] || (pad_len_reg[t*LEN_W+:LEN_W] == {LEN_W{1'b0}});
-      assign pad_pop[t]  = pad_done && !pad_empty[t];
+      assign pad_pop[t] = pad_done && !pad_empty[t];
       assign pad_busy[t] = pad_valid_reg[t] || !pad_empty[t];
+      assign pad_busy_next[t] = !pad_done || !pad_empty[t] || pad_push[t];
 
       always @(posedge clk) begin
         if (!rst_n || job_clear) begin
@@ -636,5 +637,23 @@ module asg_rd #(
   assign rd_resp     = resp_reg;
   assign rd_bus_err  = bus_err_reg;
   assign rd_prot_err = prot_err_reg;
+
+  // IDLE FLAG
+  // The flag is registered from the next state, so that it always equals the
+  // idle condition of the current state. A flag one cycle late would read idle
+  // in the first drain cycle after a last AR load, and the job could clear
+  // with that AR still waiting. Padding stays busy up to the last beat of its
+  // last entry.
+  reg idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      idle_reg <= 1'b1;
+    end else begin
+      idle_reg <= (outst_next == {OUTST_W{1'b0}}) && (pad_busy_next == {CLIENTS{1'b0}});
+    end
+  end
+
+  assign rd_idle = idle_reg;
 
 endmodule

@@ -210,7 +210,13 @@ Timing
 ------
 
 The AR outputs come from registers (ARVALID gated by rst_n), RREADY is rst_n,
-and the R inputs are registered before any logic.
+and the R inputs are registered before any logic. ``rd_idle`` and the event
+pulses are registers as well, so nothing reaches asg_regs through logic.
+``rd_idle`` is loaded with the idle condition of the next state, so it
+equals the idle condition of the current state in every cycle, as the bound
+checker asserts. A flag that lagged by one cycle could read idle in the first
+drain cycle after a last AR load, and the job would clear with that AR still
+valid.
 
 The splitter keeps the beats left in the request and the beats left in the
 page as counts. A burst takes one of four sizes (to the end of the page, the

@@ -111,6 +111,8 @@ module asg_rd_sva #(
   // OUTSTANDING BURSTS
   a_outst_max :
   assert property (outst <= OUTST_MAX);
+  // The job clears on the idle flag, so the registered flag must equal the
+  // drained state in every cycle, never lag it.
   a_idle :
   assert property (rd_idle == (outst == 4'd0 && pad_busy == 3'd0));
   a_retire_outst :
