@@ -250,6 +250,7 @@ module asg_wr #(
   reg  [  LEN_W-1:0] aw_len_reg;
   reg                rr_reg;  // plane issued last
   reg  [OUTST_W-1:0] outst_reg;
+  reg  [OUTST_W-1:0] outst_next;
   wire               aw_load;
   wire               aw_plane;
   wire               aw_handshake;
@@ -294,13 +295,20 @@ module asg_wr #(
   assign m_axi_awvalid = aw_valid_reg;
 
   // Counted from the AW register load to the B response.
+  always @(*) begin
+    outst_next = outst_reg;
+    if (aw_load && !b_retire) begin
+      outst_next = outst_reg + 1'b1;
+    end else if (b_retire && !aw_load) begin
+      outst_next = outst_reg - 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
       outst_reg <= {OUTST_W{1'b0}};
-    end else if (aw_load && !b_retire) begin
-      outst_reg <= outst_reg + 1'b1;
-    end else if (b_retire && !aw_load) begin
-      outst_reg <= outst_reg - 1'b1;
+    end else begin
+      outst_reg <= outst_next;
     end
   end
 
@@ -390,7 +398,7 @@ module asg_wr #(
   reg [     1:0] b_resp_reg;
 
   // BREADY rises as reset ends and stays high, so every response is taken.
-  reg bready_reg;
+  reg            bready_reg;
 
   always @(posedge clk) begin
     bready_reg <= rst_n;
@@ -449,8 +457,8 @@ module asg_wr #(
     end
   end
 
-  integer i;
-  always @(posedge clk) begin
+  always @(posedge clk) begin : id_count
+    integer i;
     if (!rst_n || job_clear) begin
       id_cnt_reg <= {(PLANES * OUTST_W) {1'b0}};
     end else begin
@@ -492,12 +500,30 @@ module asg_wr #(
   reg  started_reg;
   reg  error_reg;
   reg  done_reg;
+  reg  idle_reg;
   wire w_busy;
+  wire w_busy_next;
   wire done_next;
 
   assign w_busy = w_active_reg || w_valid_reg || !order_empty;
+  // An active burst still has its last beat to put in the W register, and a
+  // queued burst becomes active.
+  assign w_busy_next = w_active_reg || !order_empty || aw_handshake ||
+      (w_valid_reg && !m_axi_wready);
   assign done_next = started_reg && !run_reg && !error_reg && (burst_empty == {PLANES{1'b1}}) &&
       !aw_valid_reg && !w_busy && (outst_reg == {OUTST_W{1'b0}});
+
+  // The idle flag is registered from the next state, so that it always equals
+  // the idle condition of the current state. A flag one cycle late would read
+  // idle in the first drain cycle after a last AW load, and the job could
+  // clear with that AW still waiting.
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      idle_reg <= 1'b1;
+    end else begin
+      idle_reg <= (outst_next == {OUTST_W{1'b0}}) && !w_busy_next;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
@@ -516,6 +542,6 @@ module asg_wr #(
   end
 
   assign wr_done = done_reg;
-  assign wr_idle = (outst_reg == {OUTST_W{1'b0}}) && !w_busy;
+  assign wr_idle = idle_reg;
 
 endmodule

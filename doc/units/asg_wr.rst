@@ -166,7 +166,13 @@ Timing
 ------
 
 The AW and W outputs come from registers (the valids gated by rst_n), BREADY
-is rst_n, and the B inputs are registered before any logic. The packer forms the next row address a cycle ahead, so the pixel
+is rst_n, and the B inputs are registered before any logic. ``wr_idle``,
+``wr_done`` and the event pulses are registers, so nothing reaches asg_regs
+through logic. ``wr_idle`` is loaded with the idle condition of the next
+state and so equals that of the current state in every cycle, which the
+bound checker and the proof assert. A flag one cycle late could read idle in
+the first drain cycle after a last AW load and let the job clear with that
+AW still valid. The packer forms the next row address a cycle ahead, so the pixel
 path holds no wide add. Synthesis of the unit alone at the slow corner, with
 40% of the cycle taken by the port delays, meets a 7.0 ns clock (about 26,400
 cells, 5,840 of them flops, most of them the two beat buffers).

@@ -56,6 +56,8 @@ module asg_wr_formal #(
   reg first_cycle = 1'b1;
 
   // JOB CONTROL AND PARAMETERS
+  wire unit_drained = (asg_wr.outst_reg == 4'd0) && !asg_wr.w_active_reg && !asg_wr.w_valid_reg &&
+      (asg_wr.u_order.count_reg == 4'd0);
   reg job_on_reg;
   reg stop_past_reg;
   reg [2*ADDR_W+2*`ASG_STRIDE_W+`ASG_WIDTH_W+`ASG_HEIGHT_W-1:0] par_past_reg;
@@ -80,7 +82,9 @@ module asg_wr_formal #(
     if (!job_on_reg) assume (!job_stop);
     if (job_on_reg && stop_past_reg && !job_clear) assume (job_stop);
     // The job sequencer clears only after the drain has found the unit idle.
-    if (job_clear) assume (stop_past_reg && wr_idle);
+    // The flag is a register, and unit_ok[11] proves that it equals the
+    // drained state, which is assumed with it.
+    if (job_clear) assume (stop_past_reg && wr_idle && unit_drained);
     assume ((par_width >= MIN_WIDTH) && (par_width <= MAX_WIDTH));
     assume ((par_height >= `ASG_HEIGHT_MIN) && (par_height <= `ASG_HEIGHT_MAX));
     assume (!par_disp_addr[0] && !par_disp_stride[0]);
@@ -617,6 +621,7 @@ module asg_wr_formal #(
           (order_count == 0) && (unit_outst == 0));
     end
     if (rst_n) begin
+      unit_ok[11] = wr_idle == unit_drained;
       // counts of bursts and responses
       unit_ok[12] = outstanding == {1'b0, aw_count} + {1'b0, written[0]} + {1'b0, written[1]};
       unit_ok[13] = {1'b0, unit_outst} == outstanding + {4'd0, aw_valid} + {4'd0, b_valid};

@@ -106,6 +106,10 @@ module asg_wr_sva (
   assert property (outst <= OUTST_MAX);
   a_done_idle :
   assert property (wr_done |-> wr_idle);
+  // The job clears on the idle flag, so the registered flag must equal the
+  // drained state in every cycle, never lag it.
+  a_idle :
+  assert property (wr_idle == (outst == 4'd0 && !w_active && !m_axi_wvalid && order_count == 4'd0));
   a_one_class :
   assert property (!(wr_bus_err && wr_prot_err));
   a_class_resp :
