@@ -57,22 +57,21 @@ module asg_select_right #(
   localparam CREDIT_W = D_W + 2;
   localparam XS_W = X_W + 2;  // signed right coordinates
 
-  integer                      l;
-  integer                      g;
-
   // RUNNING MINIMA, SLICE READ
   // Entry k holds the minimum over d so far for right pixel x - k. Group 0
   // shifts every entry by one pixel in the same cycle as its own update.
-  reg     [SUM_W*MAX_DISP-1:0] rm_val_reg;
-  reg     [  D_W*MAX_DISP-1:0] rm_d_reg;
-  reg     [   SUM_W*LANES-1:0] old_val;
-  reg     [     D_W*LANES-1:0] old_d;
-  reg     [   SUM_W*LANES-1:0] upd_val;
-  reg     [     D_W*LANES-1:0] upd_d;
-  reg     [           D_W-1:0] cand_d;
-  reg                          take;
+  reg [SUM_W*MAX_DISP-1:0] rm_val_reg;
+  reg [  D_W*MAX_DISP-1:0] rm_d_reg;
+  reg [   SUM_W*LANES-1:0] old_val;
+  reg [     D_W*LANES-1:0] old_d;
+  reg [   SUM_W*LANES-1:0] upd_val;
+  reg [     D_W*LANES-1:0] upd_d;
+  reg [           D_W-1:0] cand_d;
+  reg                      take;
 
-  always @(*) begin
+  always @(*) begin : slice_read
+    integer l;
+    integer g;
     old_val = {SUM_W * LANES{1'b0}};
     old_d   = {D_W * LANES{1'b0}};
     for (l = 0; l < LANES; l = l + 1) begin
@@ -94,7 +93,8 @@ module asg_select_right #(
 
   // RUNNING MINIMA, COMPARE
   // d rises with every update of an entry, so a strict compare keeps the lowest d.
-  always @(*) begin
+  always @(*) begin : minimum_compare
+    integer l;
     for (l = 0; l < LANES; l = l + 1) begin
       cand_d = {in_group, l[LANE_W-1:0]};
       take = (in_first && (l == 0)) || (in_data[l*SUM_W+:SUM_W] < old_val[l*SUM_W+:SUM_W]);

@@ -38,14 +38,12 @@ module asg_select_wta #(
   localparam RING_W = $clog2(RING_DEPTH);
   localparam [RING_W-1:0] RING_LAST = RING_DEPTH[RING_W-1:0] - 1'b1;
 
-  integer               l;
-
   // GROUP RING
-  reg     [GROUP_W-1:0] ring_reg      [0:RING_DEPTH-1];
-  reg     [ RING_W-1:0] ring_wr_reg;
-  reg     [ RING_W-1:0] ring_base_reg;
-  wire    [ RING_W-1:0] ring_wr_inc;
-  wire    [ RING_W-1:0] pixel_base;
+  reg  [GROUP_W-1:0] ring_reg      [0:RING_DEPTH-1];
+  reg  [ RING_W-1:0] ring_wr_reg;
+  reg  [ RING_W-1:0] ring_base_reg;
+  wire [ RING_W-1:0] ring_wr_inc;
+  wire [ RING_W-1:0] pixel_base;
 
   assign ring_wr_inc = (ring_wr_reg == RING_LAST) ? {RING_W{1'b0}} : ring_wr_reg + 1'b1;
   assign pixel_base  = in_first ? ring_wr_reg : ring_base_reg;
@@ -232,7 +230,8 @@ module asg_select_wta #(
   assign minus_disp = dstar_wide - 1'b1;
   assign plus_disp  = dstar_wide + 1'b1;
 
-  always @(*) begin
+  always @(*) begin : near_scan
+    integer l;
     for (l = 0; l < LANES; l = l + 1) begin
       lane_disp     = {1'b0, p2_group_reg, l[LANE_W-1:0]};
       near_lanes[l] = (lane_disp + 1'b1 >= dstar_wide) && (lane_disp <= plus_disp);
@@ -290,7 +289,8 @@ module asg_select_wta #(
   wire [       SUM_W-1:0] minus_sum;
   wire [       SUM_W-1:0] plus_sum;
 
-  always @(*) begin
+  always @(*) begin : pass_two_mask
+    integer l;
     for (l = 0; l < LANES; l = l + 1) begin
       masked[l*MASK_W+:MASK_W] = s3_near_reg[l] ? {MASK_W{1'b1}} :
                                                   {1'b0, s3_data_reg[l*SUM_W+:SUM_W]};
