@@ -39,16 +39,15 @@ module asg_ram_macro_1p #(
   // MAIN COLUMNS
   generate
     if (MAIN_COLS > 0) begin : g_main
-      wire    [MAIN_COLS*MAIN_W-1:0] row_dout                        [0:MAIN_ROWS-1];
+      wire [MAIN_COLS*MAIN_W-1:0] row_dout                        [0:MAIN_ROWS-1];
       // The row number is sized for the padded address, so its top bits are
       // constant zero in most configurations.
       // With a single row the row register is never read.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire    [           PAD_W-1:0] main_row = addr_wide >> MAIN_AW;
-      reg     [      MAIN_ROW_W-1:0] main_row_reg;
+      wire [           PAD_W-1:0] main_row = addr_wide >> MAIN_AW;
+      reg  [      MAIN_ROW_W-1:0] main_row_reg;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg     [MAIN_COLS*MAIN_W-1:0] main_dout;
-      integer                        main_select;
+      reg  [MAIN_COLS*MAIN_W-1:0] main_dout;
 
       // Row of the last read, so that the held macro outputs are selected
       always @(posedge clk) begin
@@ -76,7 +75,8 @@ module asg_ram_macro_1p #(
         end
       end
 
-      always @(*) begin
+      always @(*) begin : main_mux
+        integer main_select;
         main_dout = row_dout[0];
         for (main_select = 1; main_select < MAIN_ROWS; main_select = main_select + 1) begin
           if ({{(32 - MAIN_ROW_W) {1'b0}}, main_row_reg} == main_select) begin
@@ -102,9 +102,9 @@ module asg_ram_macro_1p #(
       reg [REM_W-1:0] dout_padded;
       wire [PAD_W-1:0] rem_row = addr_wide >> REM_AW;
       /* verilator lint_on UNUSEDSIGNAL */
-      integer rem_select;
 
-      always @(*) begin
+      always @(*) begin : rem_mux
+        integer rem_select;
         dout_padded = row_dout[0];
         for (rem_select = 1; rem_select < REM_ROWS; rem_select = rem_select + 1) begin
           if ({{(32 - REM_ROW_W) {1'b0}}, rem_row_reg} == rem_select) begin

@@ -76,10 +76,10 @@ module asg_ram_macro_2p #(
         end
       end
 
-      reg     [MAIN_COLS*MAIN_W-1:0] main_dout;
-      integer                        main_select;
+      reg [MAIN_COLS*MAIN_W-1:0] main_dout;
 
-      always @(*) begin
+      always @(*) begin : main_mux
+        integer main_select;
         main_dout = row_dout[0];
         for (main_select = 1; main_select < ROWS; main_select = main_select + 1) begin
           if ({{(32 - ROW_W) {1'b0}}, read_row_reg} == main_select) begin
@@ -120,9 +120,8 @@ module asg_ram_macro_2p #(
         );
       end
 
-      integer rem_select;
-
-      always @(*) begin
+      always @(*) begin : rem_mux
+        integer rem_select;
         dout_padded = row_dout[0];
         for (rem_select = 1; rem_select < ROWS; rem_select = rem_select + 1) begin
           if ({{(32 - ROW_W) {1'b0}}, read_row_reg} == rem_select) begin

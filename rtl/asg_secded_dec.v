@@ -14,18 +14,16 @@ module asg_secded_dec #(
   localparam HAM_W = CHECK_W - 1;
   localparam POSITIONS = DATA_W + HAM_W;
 
-  wire    [DATA_W-1:0] stored_data = code[DATA_W-1:0];
-  wire    [ HAM_W-1:0] stored_hamming = code[DATA_W+HAM_W-1:DATA_W];
-  reg     [ HAM_W-1:0] syndrome;
-  wire                 parity_error = ^code;
-  integer              position;
-  integer              bit_index;
-  integer              data_index;
-  integer              fix_position;
-  integer              fix_index;
+  wire [DATA_W-1:0] stored_data = code[DATA_W-1:0];
+  wire [ HAM_W-1:0] stored_hamming = code[DATA_W+HAM_W-1:DATA_W];
+  reg  [ HAM_W-1:0] syndrome;
+  wire              parity_error = ^code;
 
   // SYNDROME
-  always @(*) begin
+  always @(*) begin : syndrome_sum
+    integer position;
+    integer bit_index;
+    integer data_index;
     syndrome   = stored_hamming;
     data_index = 0;
     for (position = 1; position <= POSITIONS; position = position + 1) begin
@@ -49,7 +47,9 @@ module asg_secded_dec #(
   assign corr   = parity_error & syndrome_in_range;
   assign uncorr = (!parity_error & !syndrome_zero) | (parity_error & !syndrome_in_range);
 
-  always @(*) begin
+  always @(*) begin : correction
+    integer fix_position;
+    integer fix_index;
     data      = stored_data;
     fix_index = 0;
     for (fix_position = 1; fix_position <= POSITIONS; fix_position = fix_position + 1) begin

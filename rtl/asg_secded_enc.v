@@ -12,15 +12,15 @@ module asg_secded_enc #(
   localparam HAM_W = CHECK_W - 1;
   localparam POSITIONS = DATA_W + HAM_W;
 
-  reg     [HAM_W-1:0] hamming;
-  integer             position;
-  integer             bit_index;
-  integer             data_index;
+  reg [HAM_W-1:0] hamming;
 
   // HAMMING BITS
   // Data bit i sits at the (i+1)-th position of 1..POSITIONS that is not a
   // power of two, and check bit j covers every position with bit j set.
-  always @(*) begin
+  always @(*) begin : hamming_sum
+    integer position;
+    integer bit_index;
+    integer data_index;
     hamming    = {HAM_W{1'b0}};
     data_index = 0;
     for (position = 1; position <= POSITIONS; position = position + 1) begin
