@@ -102,9 +102,18 @@ module asg_wr_pack #(
   end
 
   // The next row start is formed a cycle ahead, off the pixel path. A row has
-  // at least two pixels, so it is ready at every row end.
+  // at least two pixels, so it is ready at every row end. The stride is taken
+  // at job start, so the add starts from a register of this unit.
+  reg [`ASG_STRIDE_W-1:0] stride_reg;
+
   always @(posedge clk) begin
-    row_next_reg <= row_reg + {{(ADDR_W - `ASG_STRIDE_W) {1'b0}}, par_stride};
+    if (job_start) begin
+      stride_reg <= par_stride;
+    end
+  end
+
+  always @(posedge clk) begin
+    row_next_reg <= row_reg + {{(ADDR_W - `ASG_STRIDE_W) {1'b0}}, stride_reg};
   end
 
   // Unstrobed bytes keep stale data.

@@ -509,6 +509,7 @@ module asg_wr_formal #(
   wire [BEAT_W-1:0] pack_beat[0:1];
   wire [BEAT_W-1:0] pack_first[0:1];
   wire [3:0] pack_count[0:1];
+  wire [15:0] pack_stride[0:1];
 
   assign pack_row[0]      = asg_wr.g_plane[0].g_disp.u_pack.row_reg;
   assign pack_row_next[0] = asg_wr.g_plane[0].g_disp.u_pack.row_next_reg;
@@ -518,6 +519,7 @@ module asg_wr_formal #(
   assign pack_beat[0]     = asg_wr.g_plane[0].g_disp.u_pack.beat_reg;
   assign pack_first[0]    = asg_wr.g_plane[0].g_disp.u_pack.first_reg;
   assign pack_count[0]    = asg_wr.g_plane[0].g_disp.u_pack.count_reg;
+  assign pack_stride[0]   = asg_wr.g_plane[0].g_disp.u_pack.stride_reg;
   assign pack_row[1]      = asg_wr.g_plane[1].g_conf.u_pack.row_reg;
   assign pack_row_next[1] = asg_wr.g_plane[1].g_conf.u_pack.row_next_reg;
   assign pack_lane[1]     = asg_wr.g_plane[1].g_conf.u_pack.lane_reg;
@@ -526,6 +528,7 @@ module asg_wr_formal #(
   assign pack_beat[1]     = asg_wr.g_plane[1].g_conf.u_pack.beat_reg;
   assign pack_first[1]    = asg_wr.g_plane[1].g_conf.u_pack.first_reg;
   assign pack_count[1]    = asg_wr.g_plane[1].g_conf.u_pack.count_reg;
+  assign pack_stride[1]   = asg_wr.g_plane[1].g_conf.u_pack.stride_reg;
 
   wire unit_run = asg_wr.run_reg;
   wire aw_valid = asg_wr.aw_valid_reg;
@@ -735,6 +738,7 @@ module asg_wr_formal #(
               (pack_first[p] == pos_beat(open_pos)) &&
               (pack_first[p][BEAT_W-1:9] == pack_beat[p][BEAT_W-1:9]);
           pack_ok[3] = row_moved || (pack_row_next[p] == pack_row[p] + stride_bytes);
+          pack_ok[4] = {16'd0, pack_stride[p]} == stride_bytes;
           pack_pick_ok = !(({28'd0, pick_x} < in_x) && rel_pick_in(pack_rel, pick_byte[p])) ||
               rel_pick_ok(p, pack_rel, pick_byte[p], pack_data[p]);
           pack_ok[5] = ((p != 0) || !pack_row[p][0]) && pos_small(pack_pos);
