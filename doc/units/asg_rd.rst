@@ -237,11 +237,11 @@ are explained in the synthesis notes.
    * - Figure
      - Value
    * - cells
-     - 10,762, of them 1,686 registers
+     - 10,896, of them 1,687 registers
    * - setup slack, estimate
-     - +0.011 ns, from ``m_axi_arready`` through the grant to a splitter count
+     - +0.131 ns, from ``m_axi_arready`` through the grant to a splitter address
    * - setup slack, plain netlist timing
-     - +0.227 ns, from ``job_stop`` through the grant to a splitter count
+     - +0.172 ns, from ``job_stop`` through the grant to a splitter address
 
 The splitter's own paths are no longer among the worst of the unit. The pad
 FIFOs and pad registers account for about 2,400 cells and 300 flops.

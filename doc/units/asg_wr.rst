@@ -172,10 +172,27 @@ through logic. ``wr_idle`` is loaded with the idle condition of the next
 state and so equals that of the current state in every cycle, which the
 bound checker and the proof assert. A flag one cycle late could read idle in
 the first drain cycle after a last AW load and let the job clear with that
-AW still valid. The packer forms the next row address a cycle ahead, so the pixel
-path holds no wide add. Synthesis of the unit alone at the slow corner, with
-40% of the cycle taken by the port delays, meets a 7.0 ns clock (about 26,400
-cells, 5,840 of them flops, most of them the two beat buffers).
+AW still valid.
+
+The packer forms the next row address a cycle ahead, so the pixel path holds
+no wide add. It takes the stride into a register at job_start, so that add
+starts from registers of the unit and not from the parameter ports.
+
+Synthesis of the unit alone (``make synth-unit UNIT=asg_wr``, slow corner,
+40% of the cycle taken by the port delays) gives the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 26,508, of them 5,874 registers, most in the two beat buffers
+   * - setup slack, estimate
+     - +0.166 ns, from ``s_out_valid`` to a beat buffer entry
+   * - setup slack, plain netlist timing
+     - +0.266 ns, from the row address through the stride add to the next
+       row address of the packer
 
 Verification
 ------------
