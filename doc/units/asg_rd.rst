@@ -210,7 +210,13 @@ Timing
 ------
 
 The AR outputs come from registers (ARVALID gated by rst_n), RREADY is rst_n,
-and the R inputs are registered before any logic.
+and the R inputs are registered before any logic. ``rd_idle`` and the event
+pulses are registers as well, so nothing reaches asg_regs through logic.
+``rd_idle`` is loaded with the idle condition of the next state, so it
+equals the idle condition of the current state in every cycle, as the bound
+checker asserts. A flag that lagged by one cycle could read idle in the first
+drain cycle after a last AR load, and the job would clear with that AR still
+valid.
 
 The splitter keeps the beats left in the request and the beats left in the
 page as counts. A burst takes one of four sizes (to the end of the page, the
@@ -231,11 +237,11 @@ are explained in the synthesis notes.
    * - Figure
      - Value
    * - cells
-     - 10,762, of them 1,686 registers
+     - 10,896, of them 1,687 registers
    * - setup slack, estimate
-     - +0.011 ns, from ``m_axi_arready`` through the grant to a splitter count
+     - +0.131 ns, from ``m_axi_arready`` through the grant to a splitter address
    * - setup slack, plain netlist timing
-     - +0.227 ns, from ``job_stop`` through the grant to a splitter count
+     - +0.172 ns, from ``job_stop`` through the grant to a splitter address
 
 The splitter's own paths are no longer among the worst of the unit. The pad
 FIFOs and pad registers account for about 2,400 cells and 300 flops.

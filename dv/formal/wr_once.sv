@@ -56,6 +56,8 @@ module asg_wr_formal #(
   reg first_cycle = 1'b1;
 
   // JOB CONTROL AND PARAMETERS
+  wire unit_drained = (asg_wr.outst_reg == 4'd0) && !asg_wr.w_active_reg && !asg_wr.w_valid_reg &&
+      (asg_wr.u_order.count_reg == 4'd0);
   reg job_on_reg;
   reg stop_past_reg;
   reg [2*ADDR_W+2*`ASG_STRIDE_W+`ASG_WIDTH_W+`ASG_HEIGHT_W-1:0] par_past_reg;
@@ -80,7 +82,9 @@ module asg_wr_formal #(
     if (!job_on_reg) assume (!job_stop);
     if (job_on_reg && stop_past_reg && !job_clear) assume (job_stop);
     // The job sequencer clears only after the drain has found the unit idle.
-    if (job_clear) assume (stop_past_reg && wr_idle);
+    // The flag is a register, and unit_ok[11] proves that it equals the
+    // drained state, which is assumed with it.
+    if (job_clear) assume (stop_past_reg && wr_idle && unit_drained);
     assume ((par_width >= MIN_WIDTH) && (par_width <= MAX_WIDTH));
     assume ((par_height >= `ASG_HEIGHT_MIN) && (par_height <= `ASG_HEIGHT_MAX));
     assume (!par_disp_addr[0] && !par_disp_stride[0]);
@@ -505,6 +509,7 @@ module asg_wr_formal #(
   wire [BEAT_W-1:0] pack_beat[0:1];
   wire [BEAT_W-1:0] pack_first[0:1];
   wire [3:0] pack_count[0:1];
+  wire [15:0] pack_stride[0:1];
 
   assign pack_row[0]      = asg_wr.g_plane[0].g_disp.u_pack.row_reg;
   assign pack_row_next[0] = asg_wr.g_plane[0].g_disp.u_pack.row_next_reg;
@@ -514,6 +519,7 @@ module asg_wr_formal #(
   assign pack_beat[0]     = asg_wr.g_plane[0].g_disp.u_pack.beat_reg;
   assign pack_first[0]    = asg_wr.g_plane[0].g_disp.u_pack.first_reg;
   assign pack_count[0]    = asg_wr.g_plane[0].g_disp.u_pack.count_reg;
+  assign pack_stride[0]   = asg_wr.g_plane[0].g_disp.u_pack.stride_reg;
   assign pack_row[1]      = asg_wr.g_plane[1].g_conf.u_pack.row_reg;
   assign pack_row_next[1] = asg_wr.g_plane[1].g_conf.u_pack.row_next_reg;
   assign pack_lane[1]     = asg_wr.g_plane[1].g_conf.u_pack.lane_reg;
@@ -522,6 +528,7 @@ module asg_wr_formal #(
   assign pack_beat[1]     = asg_wr.g_plane[1].g_conf.u_pack.beat_reg;
   assign pack_first[1]    = asg_wr.g_plane[1].g_conf.u_pack.first_reg;
   assign pack_count[1]    = asg_wr.g_plane[1].g_conf.u_pack.count_reg;
+  assign pack_stride[1]   = asg_wr.g_plane[1].g_conf.u_pack.stride_reg;
 
   wire unit_run = asg_wr.run_reg;
   wire aw_valid = asg_wr.aw_valid_reg;
@@ -617,6 +624,7 @@ module asg_wr_formal #(
           (order_count == 0) && (unit_outst == 0));
     end
     if (rst_n) begin
+      unit_ok[11] = wr_idle == unit_drained;
       // counts of bursts and responses
       unit_ok[12] = outstanding == {1'b0, aw_count} + {1'b0, written[0]} + {1'b0, written[1]};
       unit_ok[13] = {1'b0, unit_outst} == outstanding + {4'd0, aw_valid} + {4'd0, b_valid};
@@ -730,6 +738,7 @@ module asg_wr_formal #(
               (pack_first[p] == pos_beat(open_pos)) &&
               (pack_first[p][BEAT_W-1:9] == pack_beat[p][BEAT_W-1:9]);
           pack_ok[3] = row_moved || (pack_row_next[p] == pack_row[p] + stride_bytes);
+          pack_ok[4] = {16'd0, pack_stride[p]} == stride_bytes;
           pack_pick_ok = !(({28'd0, pick_x} < in_x) && rel_pick_in(pack_rel, pick_byte[p])) ||
               rel_pick_ok(p, pack_rel, pick_byte[p], pack_data[p]);
           pack_ok[5] = ((p != 0) || !pack_row[p][0]) && pos_small(pack_pos);
