@@ -85,6 +85,10 @@ Conventions
   unit returns all job state to idle on it, exactly as on reset.
 - Register names end in ``_reg``, their next values in ``_next``. Reset is
   synchronous and active low on ``rst_n``.
+- Every count and flag that enters asg_regs or asg_pwr from another unit
+  leaves that unit from a register. The unit layouts time each unit alone
+  with port delays, so no path that crosses into the counters or the job
+  sequence is left to the whole-engine timing.
 
 Job control signals
 -------------------
@@ -116,7 +120,8 @@ Job control signals
      - every pixel of both planes written and answered OKAY
    * - rd_idle, wr_idle
      - rd, wr
-     - no burst outstanding (and, for rd, no zero word owed to a client)
+     - no burst outstanding (and, for rd, no zero word owed to a client),
+       registered from the next state so that it is exact in every cycle
    * - rd_resp, wr_resp
      - rd, wr
      - an R beat or B was accepted this cycle
@@ -125,10 +130,12 @@ Job control signals
      - a response of that class was accepted this cycle
    * - cache_miss_l, cache_miss_r
      - rcache
-     - a strip was allocated this cycle
+     - a strip was allocated in the cycle before
    * - ecc_corr_inc, ecc_uncorr_inc
      - pwr
-     - per RAM class, number of reads this cycle with that outcome
+     - per RAM class, number of reads with that outcome, one cycle after the
+       read for rcache, sgm and warp and two cycles after it for census, cost
+       and post
 
 The active parameter ports are ``par_left_addr``, ``par_right_addr``,
 ``par_grid_addr``, ``par_disp_addr``, ``par_conf_addr``, the five
