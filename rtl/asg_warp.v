@@ -56,7 +56,7 @@ module asg_warp #(
   localparam BAND_W = H_W - FRAC_W;
   localparam ROW_W = BAND_W + 1;  // grid rows, up to ceil((H - 1) / 16) + 1
   localparam BYTES_W = `ASG_REQ_BYTES_W;
-  localparam COL_DEPTH = 4;
+  localparam COL_DEPTH = 5;  // the queue head and four FIFO entries
   localparam [FRAC_W-1:0] ROUND_HALF = 4'd8;  // the 128 of the horizontal step, over 16
   localparam DIFF_W = FIELD_W + 1;  // lower minus upper node
   localparam DIFFS_W = FIELDS * DIFF_W;
@@ -457,30 +457,65 @@ module asg_warp #(
   endgenerate
 
   // COLUMN QUEUE
-  // The reservation count covers the queue, so its full flag is not needed.
+  // The queue has a head register of its own, so the horizontal step starts
+  // from a flop and not from the read multiplexer. A sum goes straight to the
+  // head when the FIFO behind it is empty, so the head adds no latency. The
+  // reservation count covers the head and the FIFO, so the full flag of the
+  // FIFO is not needed.
   localparam QUEUE_W = COLS_W + 2;
-  wire [ QUEUE_W-1:0] col_head;
-  wire                col_empty;
+  localparam FIFO_DEPTH = COL_DEPTH - 1;
+  localparam FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  reg                   head_valid_reg;
+  reg  [   QUEUE_W-1:0] head_data_reg;  // {last, poison, sums}
+  wire [   QUEUE_W-1:0] col_data;
+  wire [   QUEUE_W-1:0] col_head;
+  wire                  col_empty;
+  wire                  head_free;
+  wire                  head_from_fifo;
+  wire                  head_from_sum;
+  wire                  fifo_push;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                col_full;
-  wire [COMMIT_W-1:0] col_count;
+  wire                  col_full;
+  wire [FIFO_CNT_W-1:0] col_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign col_data       = {sum_last_reg, sum_poison_reg, col_sum};
+  assign head_free      = ~head_valid_reg | col_pop;
+  assign head_from_fifo = head_free & ~col_empty;
+  assign head_from_sum  = head_free & col_empty & sum_valid_reg;
+  assign fifo_push      = sum_valid_reg & ~head_from_sum;
 
   asg_fifo #(
       .WIDTH(QUEUE_W),
-      .DEPTH(COL_DEPTH)
+      .DEPTH(FIFO_DEPTH)
   ) u_col_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (job_clear | job_start),
-      .push     (sum_valid_reg),
-      .push_data({sum_last_reg, sum_poison_reg, col_sum}),
-      .pop      (col_pop),
+      .push     (fifo_push),
+      .push_data(col_data),
+      .pop      (head_from_fifo),
       .head_data(col_head),
       .empty    (col_empty),
       .full     (col_full),
       .count    (col_count)
   );
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear || job_start) begin
+      head_valid_reg <= 1'b0;
+    end else if (head_free) begin
+      head_valid_reg <= head_from_fifo | head_from_sum;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_from_fifo) begin
+      head_data_reg <= col_head;
+    end else if (head_from_sum) begin
+      head_data_reg <= col_data;
+    end
+  end
 
   // HORIZONTAL STEP AND OUTPUT
   asg_warp_interp #(
@@ -493,11 +528,11 @@ module asg_warp #(
       .job_clear       (job_clear),
       .par_width       (par_width),
       .par_height      (par_height),
-      .s_col_valid     (~col_empty),
+      .s_col_valid     (head_valid_reg),
       .s_col_ready     (col_pop),
-      .s_col_data      (col_head[COLS_W-1:0]),
-      .s_col_poison    (col_head[COLS_W]),
-      .s_col_last      (col_head[COLS_W+1]),
+      .s_col_data      (head_data_reg[COLS_W-1:0]),
+      .s_col_poison    (head_data_reg[COLS_W]),
+      .s_col_last      (head_data_reg[COLS_W+1]),
       .m_coord_l_valid (m_coord_l_valid),
       .m_coord_l_ready (m_coord_l_ready),
       .m_coord_l_sx    (m_coord_l_sx),

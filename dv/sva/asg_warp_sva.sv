@@ -49,6 +49,9 @@ module asg_warp_sva #(
     input logic                        tag_valid_reg,
     input logic                        ram_rvalid,
     input logic                        sum_valid_reg,
+    input logic                        head_valid_reg,
+    input logic                        fifo_push,
+    input logic                        col_empty,
     input logic                        col_full
 );
 
@@ -125,7 +128,10 @@ module asg_warp_sva #(
   a_commit_bound :
   assert property (int'(committed_reg) <= COL_DEPTH);
   a_queue_room :
-  assert property (sum_valid_reg |-> !col_full);
+  assert property (fifo_push |-> !col_full);
+  // The head register is filled before the FIFO behind it, so the order holds.
+  a_head_first :
+  assert property (!head_valid_reg |-> col_empty);
   a_ecc_counts :
   assert property (ecc_corr_cnt <= 1 && ecc_uncorr_cnt <= 1 && !(ecc_corr_cnt != 0 && ecc_uncorr_cnt
                                                                  != 0));
