@@ -138,16 +138,27 @@ formed in three stages, each with at most one adder or one multiplier:
   single node read is registered as both;
 - the next cycle registers the difference N(i, j+1) - N(i, j) in 17 bits;
 - the cycle after multiplies the difference by fy, adds 16 N(i, j) + 8 and
-  writes the sum to a four-entry column queue.
+  writes the sum to the column queue.
 
-A column takes its queue entry with its first read, so the queue never
-overflows. The third stage costs one cycle of read latency wherever the
-queue runs empty, which in TOP-RCT-06 made the job 518 cycles longer
-(226,217 against 225,699). A fifth queue entry more than wins this back
-(225,397 cycles), but its read multiplexer lengthens the path from the queue
-head into the horizontal step by about 0.7 ns, so the queue keeps four. The queue holds V(i) + 8 rather
-than V(i), because 16 (V(i) + 8) = 16 V(i) + 128 puts the rounding constant
-of the horizontal step into the column at no cost.
+The queue holds V(i) + 8 rather than V(i), because
+16 (V(i) + 8) = 16 V(i) + 128 puts the rounding constant of the horizontal
+step into the column at no cost.
+
+The column queue has five entries: a head register that feeds the horizontal
+stage and a four-entry FIFO behind it. A sum goes straight into the head
+register when the FIFO is empty and the head is free or being taken, and
+into the FIFO otherwise. The head is refilled from the FIFO in the cycle it
+is taken, so the queue behaves as a five-entry queue whose head is visible
+in the cycle after the push, and nothing is read from it twice. The
+horizontal stage therefore starts from a flop and not from the read
+multiplexer of the FIFO. A column takes its queue entry with its first read,
+so the queue never overflows.
+
+The third stage of the vertical step costs one cycle of read latency
+wherever the queue runs empty. With four entries and the head taken from
+the FIFO read multiplexer, TOP-RCT-06 took 226,217 cycles (225,699 before
+the third stage). With the head register and five entries it takes 225,397
+cycles.
 
 The horizontal stage holds column i as the left column and column i + 1 as
 the right one and forms, per pixel and field,
@@ -249,10 +260,11 @@ changes, which the throughput check reports.
 The bound checker ``asg_warp_sva`` covers the request, response and both
 coordinate handshakes, the request length, the credit bound of 16 words, the
 ``rsp_last`` position, one RAM access per cycle, the column queue bound, the
-three-row ring bound, the ``eol`` and ``eof`` markers of both streams and
-their drift. A checker bound to ``asg_warp_interp`` compares the step register
-of every issued pixel with (V(i+1) - V(i)) fx, and the last pixel flag with
-the compare of x and W - 1 in every cycle.
+three-row ring bound, the order of the queue head (the head register is
+never empty while the FIFO holds a sum), the ``eol`` and ``eof`` markers of
+both streams and their drift. A checker bound to ``asg_warp_interp``
+compares the step register of every issued pixel with (V(i+1) - V(i)) fx,
+and the last pixel flag with the compare of x and W - 1 in every cycle.
 
 A unit synthesis of the default build at the slow corner (1.08 V, 125 C,
 ``make synth-unit UNIT=asg_warp``), with the project constraints and the two
@@ -286,4 +298,19 @@ In one whole-engine run at the default build (``make synth``, whose ideal
 clock figures vary by about 1 ns between runs), the horizontal step reached
 -1.40 ns for the difference and -1.06 ns for the step register, against
 -1.92 ns and -1.90 ns from x in the run before, and now start at the column
-queue. The weighted upper node gave -1.13 ns. No layout of the unit was run.
+queue. The weighted upper node gave -1.13 ns.
+
+With the three-stage vertical step the horizontal step became the worst
+warp group of ``make synth`` (-1.535 ns for the step register and -1.445 ns
+for the difference, both from the read pointer of the column queue), so the
+queue got its head register. The unit run then gives 11,435 cells including
+1,806 flops and 0.011 ns by the estimate, on the response landing column
+from ``rst_n``, whose logic was not changed. With ideal clocks the step and
+difference registers have 1.664 ns and 1.858 ns (-0.045 ns and 0.088 ns
+before), now on the room of the coordinate queues, and the worst path of the
+unit has 0.166 ns. The product into the column queue has 0.620 ns, the same
+into the FIFO and into the head register. In the whole-engine run the
+difference register has 1.177 ns and the step register -0.518 ns (from the
+difference register through the step adder). The worst warp path there is
+now the product into the column queue, at -1.035 ns. No layout of the unit
+was run.
