@@ -124,6 +124,12 @@ Numbers in the script are hexadecimal.
        each with a cycle limit
    * - ``start_at``, ``show``
      - wait until a given cycle (fails if it has passed), print a register
+   * - ``idle``, ``poll_record``
+     - APB idle cycles with random address, data and strobes under PSEL low,
+       COMPLETION polled with a set number of idle cycles between reads
+   * - ``watch_job``, ``check_cycles``
+     - SUBMIT with STATUS and CNT_CYCLES polled back to back until RUNNING
+       falls (see Checked counters), CNT_CYCLES still at the watched value
    * - ``check_output``, ``check_counter``, ``check_idle``, ``stop_check``
      - compare the planes, compare an error counter with the memory side
        (``since`` adds every response after the mark to the protocol errors),
@@ -448,6 +454,41 @@ Tests
        RAM of the cache data, census pixel lines, descriptor lines and path
        rows, in one job
      - REQ-ECC-01, 02
+   * - TOP-APB-01
+     - 400 random transfers, mostly back to back and with the address
+       alternating, against the register-level model: writes read back at
+       once with random strobes, unmapped and misaligned addresses, writes to
+       read-only registers between them, CMD writes followed at once by a read
+       of a register they change, idle cycles with random lines under PSEL
+       low. Then seven resets, each followed by an access in its first cycle
+       (errors, descriptor write, ABORT, COMPLETION read) and reads of the
+       registers it touches
+     - REQ-REG-01, REQ-RST-02
+   * - TOP-APB-02
+     - seven small jobs whose records are polled with 0, 1 or 2 idle cycles
+       between COMPLETION reads, one job at a time and four queued, so that
+       records arrive in setup and in access phases. Each record once and in
+       order, every other read 0. A write to COMPLETION with a record waiting
+       removes nothing
+     - REQ-JOB-02, REQ-REG-01
+   * - TOP-CNT-01
+     - five jobs from 1,800 to 345,000 cycles (bypass, rectified with unused
+       prefetches at the end under a 1 to 4 cycle memory, rectified radial),
+       each run by ``watch_job``. CLEAR_COUNTERS between jobs, four cycles
+       into a rectified job (CNT_MISSES still whole, because no fill can be
+       allocated before the first grid row returns) and in the middle of a
+       job. Every counter read right after each record
+     - REQ-JOB-02, REQ-FUN-05
+   * - TOP-CNT-02
+     - a double and then a single flip in the median line word of the last
+       row, one job each, with a 1 to 4 cycle memory. MEMERR in the record,
+       the ECC counters and IRQ_STATUS read right after it
+     - REQ-ECC-01, 02, REQ-JOB-02
+   * - TOP-CNT-03
+     - SLVERR on every write of the last row of both planes, with a 1 to 4
+       cycle memory, record polled back to back, CNT_BUS_ERR read right after
+       it against the memory side, then a job that is exact
+     - REQ-ERR-01, REQ-JOB-02
    * - TOP-ACC-01 to 04
      - 320x240 terrain pairs (8 bits, 12 bits, radial) and slanted plane,
        bit-exact, and the model's output measured against ground truth
@@ -499,17 +540,18 @@ Requirement coverage
      - TOP-MEM-01 to 04, TOP-RCT-06, 07, TOP-PRF-09, 10, random latency in
        every job test
    * - REQ-REG-01
-     - TOP-REG-01 to 03
+     - TOP-REG-01 to 03, TOP-APB-01, 02
    * - REQ-REG-02
      - TOP-REF-01 to 03, TOP-QUE-01, 02, TOP-ABT-03, TOP-ERR-09, 10
    * - REQ-JOB-01
      - TOP-QUE-01, 02, TOP-ABT-02, TOP-ERR-11, 12
    * - REQ-JOB-02
-     - every job test (record, interrupt, counters), TOP-QUE-02, TOP-RCT-07
+     - every job test (record, interrupt, counters), TOP-QUE-02, TOP-RCT-07,
+       TOP-APB-02, TOP-CNT-01 to 03
    * - REQ-JOB-03
      - TOP-ABT-01 to 06, TOP-QUE-02, TOP-RST-03
    * - REQ-ERR-01
-     - TOP-ERR-01, 02, 11, 13, 14
+     - TOP-ERR-01, 02, 11, 13, 14, TOP-CNT-03
    * - REQ-ERR-02
      - TOP-ERR-03 to 08, 12
    * - REQ-ERR-03
@@ -517,9 +559,9 @@ Requirement coverage
    * - REQ-RST-01
      - reset checkers in every test, TOP-REG-01, TOP-RST-01
    * - REQ-RST-02
-     - TOP-RST-01 to 04
+     - TOP-RST-01 to 04, TOP-APB-01
    * - REQ-ECC-01, 02
-     - TOP-ECC-01 to 27
+     - TOP-ECC-01 to 27, TOP-CNT-02
    * - REQ-PERF-01, 02
      - TOP-PRF-01 to 07 under ``make test-long``
    * - REQ-ACC-01, 02
@@ -560,6 +602,17 @@ Negative tests
    * - unmapped address, write to a read-only register
      - PSLVERR, no effect, read 0
      - TOP-REG-01 to 03
+   * - misaligned or unmapped address and read-only writes between
+       back-to-back transfers
+     - PSLVERR on that transfer alone, no effect on the next one, no record
+       removed by a write to COMPLETION
+     - TOP-APB-01, 02
+   * - SLVERR on the last writes of a job
+     - status 3, CNT_BUS_ERR whole when the record is seen
+     - TOP-CNT-03
+   * - uncorrectable read in the last row
+     - MEMERR in that job's record, counted when the record is seen
+     - TOP-CNT-02
    * - SLVERR, DECERR
      - status 3, IRQ ERROR, CNT_BUS_ERR
      - TOP-ERR-01, 02, 11, 13, 14
@@ -609,6 +662,24 @@ both cameras that the model's cache replay allocates with it. After an abort
 it is only bounded, because the fills allocated before the stop depend on
 timing.
 
+The specification defines CNT_CYCLES, like STATUS.RUNNING, from a job's start
+to its end, so TOP-CNT-01 measures it against RUNNING. ``watch_job`` polls
+STATUS back to back and reads CNT_CYCLES on every fourth transfer. Until
+RUNNING falls, CNT_CYCLES must hold the value of the job before. The STATUS
+samples bound the cycles that RUNNING is high to three or four values, and
+the first read after the fall must lie within one cycle of those bounds. The
+difference between RUNNING's cycles and CNT_CYCLES must also be the same for
+every job of the test, from 1,800 to 345,000 cycles, which a lost, doubled or
+late carry between the counter's halves would break. TOP-CNT-01 to 03 read
+the counters in the transfer right after the one that returns the record,
+because an event counted late at its source must still be in its job's
+totals once the record can be seen. The median lines are the last RAM that a
+job reads, and the last row's writes carry its last responses.
+
+The SECDED injection holds one armed flip per RAM, and a second flip armed
+in the same RAM replaces the first, so TOP-CNT-02 puts its two flips in two
+jobs.
+
 Reset tests
 -----------
 
@@ -646,6 +717,10 @@ control outputs to be known whenever reset is released.
    * - TOP-ERR-09, 10, TOP-RCT-08
      - the halted state after a drain timeout
      - STATUS read
+   * - TOP-APB-01
+     - seven short resets with the engine idle
+     - write to ID, misaligned read, SIZE write, ABORT, COMPLETION read and
+       write, IRQ_ENABLE write
 
 Not tested: a reset in the middle of an APB transfer, and a reset with
 writes outstanding in a rectified job (TOP-RST-02 resets with reads only
@@ -1193,6 +1268,9 @@ Open points
   word, which the ECC tests check in simulation.
 - Not tested: a reset in the middle of an APB transfer, and a reset with
   writes outstanding in a rectified job.
+- Not tested: a setup phase longer than one cycle (PSEL high with PENABLE
+  low for several cycles while the address changes). APB4 does not allow it
+  and the interface specification defines no outcome for it.
 - ``make test-long``, ``make netlist-test``, ``make synth``, ``make pnr`` and
   ``make power`` run outside CI. They were run on the final RTL, except
   ``make synth`` and ``make power``, which predate the last one-entry change

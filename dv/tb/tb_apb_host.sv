@@ -15,6 +15,10 @@ module tb_apb_host (
   localparam int MAX_WAIT = 16;
 
   int transfers = 0;
+  longint edges = 0;
+  longint sample_edge = 0;  // the last setup phase shows register values held after this edge
+
+  always @(posedge clk) edges <= edges + 1;
 
   initial begin
     psel = 1'b0;
@@ -37,6 +41,7 @@ module tb_apb_host (
     bit  ready;
     if (start_now) start_now = 0;
     else @(negedge clk);
+    sample_edge = edges;
     paddr = addr;
     pwrite = write;
     pwdata = write ? data : $urandom();
@@ -63,6 +68,18 @@ module tb_apb_host (
     penable = 1'b0;
     transfers++;
   endtask
+
+  // An idle cycle with PSEL low and random values on every other line; the caller waits
+  // for the edge.
+  function automatic void idle_junk();
+    psel = 1'b0;
+    penable = 1'b0;
+    paddr = 12'($urandom());
+    pwrite = 1'($urandom());
+    pwdata = $urandom();
+    pstrb = 4'($urandom());
+    pprot = 3'($urandom());
+  endfunction
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
                        output bit err);

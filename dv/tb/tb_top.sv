@@ -230,6 +230,9 @@ module tb_top #(
   bit     reset_fired = 0;
   int     stop_check = 0;            // arm the no-new-burst check at the first error response
   longint job_cycle = 0;
+  logic [31:0] cycles_seen = 0;      // CNT_CYCLES accepted by the last watch_job
+  longint cycles_short_low = -(64'sd1 <<< 40);  // RUNNING cycles minus CNT_CYCLES, as
+  longint cycles_short_high = 64'sd1 <<< 40;    // bounded over every watched job so far
 
   function automatic void fail(string msg);
     failures++;
@@ -269,6 +272,101 @@ module tb_top #(
     rst_n = 1'b1;
     u_apb.start_now = 1;
     reset_fired = 1;
+  endtask
+
+  // APB IDLE CYCLES WITH RANDOM LINES
+  task automatic apb_idle(int count);
+    repeat (count) begin
+      u_apb.idle_junk();
+      tick();
+    end
+  endtask
+
+  // WATCHED JOB
+  // Reads CNT_CYCLES, writes SUBMIT and polls STATUS back to back (with gap idle cycles
+  // between transfers), reading CNT_CYCLES on every fourth transfer, which must keep its old
+  // value until RUNNING falls. The samples of STATUS.RUNNING bound the cycles from its
+  // rise to its fall, and the first read of CNT_CYCLES after the fall must lie within one
+  // cycle of those bounds. The difference between the two must also be the same for every
+  // watched job, whatever its length, which a lost or doubled carry would break. With
+  // clear_at > 0, CMD.CLEAR_COUNTERS is written once after that many polls, and the job's
+  // count must still be whole.
+  task automatic watch_job(int timeout, int gap, int clear_at);
+    logic [31:0] value;
+    logic [31:0] old;
+    longint last_low;
+    longint first_high = -1;
+    longint last_high = -1;
+    longint first_low = -1;
+    longint low_bound;
+    longint high_bound;
+    longint changed_edge = -1;
+    logic [31:0] changed_value;
+    int polls = 0;
+    reg_read(`ASG_REG_STATUS, value, 1'b0);
+    if (value[`ASG_STATUS_RUNNING] || value[6:4] != 0) begin
+      fail($sformatf("watch_job needs an idle engine, STATUS 0x%08x", value));
+      return;
+    end
+    reg_read(`ASG_REG_CNT_CYCLES, old, 1'b0);
+    u_sb.forbid_after = -1;
+    job_cycle = cycle;
+    reg_write(`ASG_REG_CMD, 32'h1, 4'hF, 1'b0);
+    // RUNNING cannot rise before the access edge of the SUBMIT write
+    last_low = u_apb.sample_edge + 1;
+    expect_activity = 1;
+    u_mem.last_activity = u_mem.cycle;
+    while (first_low < 0 && polls < timeout) begin
+      apb_idle(gap);
+      if (clear_at > 0 && polls == clear_at) begin
+        reg_write(`ASG_REG_CMD, 32'h4, 4'hF, 1'b0);
+        old = 0;
+      end else if (polls % 4 == 3) begin
+        reg_read(`ASG_REG_CNT_CYCLES, value, 1'b0);
+        if (value != old && changed_edge < 0) begin
+          changed_edge = u_apb.sample_edge;
+          changed_value = value;
+        end
+      end else begin
+        reg_read(`ASG_REG_STATUS, value, 1'b0);
+        if (value[`ASG_STATUS_RUNNING]) begin
+          if (first_high < 0) first_high = u_apb.sample_edge;
+          last_high = u_apb.sample_edge;
+        end else if (first_high < 0) last_low = u_apb.sample_edge;
+        else first_low = u_apb.sample_edge;
+      end
+      polls++;
+    end
+    expect_activity = 0;
+    if (first_low < 0) begin
+      fail($sformatf("RUNNING %s within %0d polls", first_high < 0 ? "never rose" : "never fell",
+                     timeout));
+      return;
+    end
+    reg_read(`ASG_REG_CNT_CYCLES, value, 1'b0);
+    if (changed_edge >= 0 && (changed_edge <= last_high || changed_value != value))
+      fail($sformatf("CNT_CYCLES %0d after edge %0d, before RUNNING fell (high after edge %0d), expected %0d",
+                     changed_value, changed_edge, last_high, old));
+    // RUNNING is high for F - R cycles, with R in last_low + 1 .. first_high and F in
+    // last_high + 1 .. first_low; one more cycle either way allows for either reading of
+    // "from its start to its end"
+    low_bound = last_high - first_high;
+    high_bound = first_low - last_low;
+    $display("  watched job: RUNNING rose at edge %0d..%0d, fell at %0d..%0d, %0d polls, CNT_CYCLES %0d",
+             last_low + 1, first_high, last_high + 1, first_low, polls, value);
+    if (longint'(value) < low_bound || longint'(value) > high_bound)
+      fail($sformatf("CNT_CYCLES %0d outside %0d..%0d, the RUNNING window and a cycle",
+                     value, low_bound, high_bound));
+    if (last_high - first_high + 1 - longint'(value) > cycles_short_low)
+      cycles_short_low = last_high - first_high + 1 - longint'(value);
+    if (first_low - last_low - 1 - longint'(value) < cycles_short_high)
+      cycles_short_high = first_low - last_low - 1 - longint'(value);
+    if (cycles_short_low > cycles_short_high)
+      fail($sformatf("CNT_CYCLES %0d is not short of the RUNNING window by the same cycles as in the jobs before",
+                     value));
+    $display("  RUNNING cycles minus CNT_CYCLES: %0d..%0d over the watched jobs", cycles_short_low,
+             cycles_short_high);
+    cycles_seen = value;
   endtask
 
   // ONE CYCLE WITH ARMED ACTIONS
@@ -568,6 +666,42 @@ module tb_top #(
           if (cycle > longint'(a0))
             fail($sformatf("cycle %0d already passed (now %0d)", a0, cycle));
           while (cycle < longint'(a0)) tick();
+        end
+        "idle": begin
+          // idle N: N cycles with PSEL low and random address, data, strobes and direction
+          void'($sscanf(line_text, "idle %h", a0));
+          apb_idle(int'(a0));
+        end
+        "poll_record": begin
+          // poll_record EXPECTED MASK TIMEOUT GAP: COMPLETION read until VALID, GAP idle
+          // cycles between reads
+          logic [31:0] value;
+          void'($sscanf(line_text, "poll_record %h %h %h %h", a0, a1, a2, a3));
+          n = 0;
+          expect_activity = 1;
+          u_mem.last_activity = u_mem.cycle;
+          forever begin
+            reg_read(`ASG_REG_COMPLETION, value, 1'b0);
+            if (value[`ASG_COMPL_VALID] || n >= int'(a2)) break;
+            if (value != 0) fail($sformatf("COMPLETION 0x%08x without VALID", value));
+            apb_idle(int'(a3));
+            n += 2 + int'(a3);
+          end
+          expect_activity = 0;
+          if ((value & a1) != (a0 & a1))
+            fail($sformatf("record 0x%08x, expected 0x%08x mask 0x%08x", value, a0, a1));
+        end
+        "watch_job": begin
+          // watch_job TIMEOUT GAP CLEAR_AT, see the task
+          void'($sscanf(line_text, "watch_job %h %h %h", a0, a1, a2));
+          watch_job(int'(a0), int'(a1), int'(a2));
+        end
+        "check_cycles": begin
+          // check_cycles: CNT_CYCLES still holds the value that watch_job accepted
+          logic [31:0] value;
+          reg_read(`ASG_REG_CNT_CYCLES, value, 1'b0);
+          if (value != cycles_seen)
+            fail($sformatf("CNT_CYCLES %0d, the watched job ended with %0d", value, cycles_seen));
         end
         "show": begin
           logic [31:0] value;

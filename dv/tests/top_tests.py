@@ -1155,6 +1155,317 @@ def gen_power_idle(test, build, rng, cycles=0x1000):
     return case
 
 
+# APB PORT TIMING
+
+def gen_apb_port(test, build, rng, steps=400):
+    """Random back-to-back transfers against the register-level model, then resets.
+
+    Most transfers follow one another with no idle cycle, a write is mostly read
+    back at once, and errors, read-only writes and commands fall between them. Idle
+    cycles carry random address, data and strobes with PSEL low. Each reset is
+    followed by an access in its first cycle.
+    """
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    rw = sorted(FIELD_MASKS) + [C.IRQ_ENABLE]
+    mapped = [C.ID, C.VERSION, C.BUILD, C.CMD, C.SUBMIT_TAG, C.STATUS, C.REFUSE,
+              C.COMPLETION, C.IRQ_STATUS, C.IRQ_ENABLE] + sorted(FIELD_MASKS) + READ_ONLY[6:]
+    misaligned = [int(a) + int(rng.integers(1, 4)) for a in mapped]
+
+    def expected(offset):
+        value, err = engine.read(offset)
+        return value & FIELD_MASKS.get(offset, 0xFFFFFFFF), err
+
+    def read(offset):
+        value, err = expected(offset)
+        if err:
+            case.cmd("read_err", offset)
+        else:
+            case.read(offset, value)
+
+    def write(offset, value, strobe=0xF):
+        err = engine.write(offset, value, strobe)
+        case.cmd("write_err" if err else "write", offset, value, strobe)
+
+    def pick(options):
+        return options[int(rng.integers(0, len(options)))]
+
+    case.comment("random transfers, mostly back to back")
+    for _ in range(steps):
+        kind = float(rng.random())
+        if kind < 0.30:
+            offset = pick(rw)
+            strobe = 0xF if rng.random() < 0.5 else int(rng.integers(1, 15))
+            write(offset, int(rng.integers(0, 1 << 32)), strobe)
+            read(offset)
+        elif kind < 0.45:
+            read(pick(rw))
+        elif kind < 0.55:
+            offset = pick(UNMAPPED + misaligned)
+            if rng.random() < 0.5:
+                read(offset)
+            else:
+                write(offset, int(rng.integers(0, 1 << 32)))
+                read(offset & ~3 if (offset & ~3) in mapped and (offset & ~3) != C.COMPLETION
+                     else C.STATUS)
+        elif kind < 0.65:
+            offset = pick(READ_ONLY)
+            write(offset, int(rng.integers(0, 1 << 32)))
+            read(offset if offset != C.COMPLETION else C.STATUS)
+        elif kind < 0.75:
+            command = int(rng.integers(1, 8))
+            if command & 1 and not M.validate(engine.descriptor(), build):
+                command &= ~1  # an accepted SUBMIT would start a job
+            write(C.CMD, command)
+            read(pick([C.REFUSE, C.SUBMIT_TAG, C.IRQ_STATUS, C.STATUS, C.CMD]))
+        elif kind < 0.85:
+            offset = pick([C.REFUSE, C.IRQ_STATUS])
+            write(offset, int(rng.integers(0, 1 << 32)), pick([0x1, 0xF, 0x5]))
+            read(offset)
+        else:
+            read(pick(mapped))
+        if rng.random() < 0.2:
+            case.cmd("idle", int(rng.integers(1, 4)))
+
+    case.comment("an access in the first cycle after each reset")
+    firsts = [("write_err", C.ID), ("read_err", 0x069), ("write", 0x068), ("write", C.CMD),
+              ("read", C.COMPLETION), ("write_err", C.COMPLETION), ("write", C.IRQ_ENABLE)]
+    for kind, offset in firsts:
+        case.cmd("reset", int(rng.integers(1, 6)))
+        engine.reset()
+        if kind == "write" and offset == C.CMD:
+            write(C.CMD, 0x3)
+        elif kind.startswith("write"):
+            write(offset, int(rng.integers(0, 1 << 32)))
+        else:
+            read(offset)
+        for check in (offset & ~3, C.STATUS, C.REFUSE, C.IRQ_STATUS, C.SUBMIT_TAG):
+            if check != C.COMPLETION:
+                read(check)
+    case.cmd("check_idle")
+    return case
+
+
+def gen_apb_records(test, build, rng):
+    """Records read by COMPLETION polls with no or few idle cycles between them.
+
+    Jobs of slightly different sizes end at every phase of the polling, so a record
+    arrives in setup and in access phases. Each must be returned exactly once, in
+    order, and every other read returns 0.
+    """
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    widths = (64, 65, 67, 70, 71, 73, 76)
+    jobs = [C.make_job(rng, build, w, 8, 32, base=0x1000_0000 + 0x0100_0000 * k)
+            for k, w in enumerate(widths)]
+    for job in jobs:
+        C.add_job(case, job)
+        C.compute(case, job)
+    case.memory_file()
+    case.expect_file("expect.txt", jobs)
+    case.reads_file("reads.txt", jobs)
+    for line in RANDOM_LATENCY:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    case.comment("one job at a time, polled with 0, 1 and 2 idle cycles between reads")
+    for k, job in enumerate(jobs[:3]):
+        C.program(case, job.params)
+        engine.submit(job.params)
+        case.cmd("submit")
+        engine.job_end(C.DONE)
+        if k == 0:
+            case.comment("a write to COMPLETION with a record waiting removes nothing")
+            case.cmd("wait_status", 0xF01, 0x100, C.job_timeout(job.params, build))
+            case.cmd("write_err", C.COMPLETION, 0xFFFFFFFF)
+            case.read(C.STATUS, engine.status)
+        case.cmd("poll_record", engine.read_completion(), C.ALL,
+                 C.job_timeout(job.params, build), k)
+        case.read(C.COMPLETION, 0)
+        case.read(C.STATUS, engine.status)
+    case.comment("four jobs queued back to back, their records polled as they arrive")
+    for job in jobs[3:]:
+        C.program(case, job.params)
+        ok, tag, _ = engine.submit(job.params)
+        assert ok
+        case.cmd("submit")
+        case.read(C.SUBMIT_TAG, 0x100 | tag)
+    for k, job in enumerate(jobs[3:]):
+        engine.job_end(C.DONE)
+        case.cmd("poll_record", engine.read_completion(), C.ALL,
+                 C.job_timeout(job.params, build), k % 2)
+    case.read(C.COMPLETION, 0)
+    case.read(C.STATUS, 0)
+    case.read(C.CNT_DONE, len(jobs))
+    case.read(C.IRQ_STATUS, engine.irq_status)
+    case.cmd("check_output")
+    case.cmd("check_idle")
+    return case
+
+
+# COUNTERS AT JOB END
+
+def read_counters_now(case, engine):
+    """Every counter, read back to back right after the record."""
+    C.check_counters(case, engine)
+
+
+def gen_cycles(test, build, rng, long_size=(333, 128)):
+    """CNT_CYCLES against the RUNNING window of jobs from a few thousand cycles to
+    several carries of a 16-bit half, read during, at and after each end, and a
+    CMD.CLEAR_COUNTERS early in one job and in the middle of another."""
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    short = C.make_job(rng, build, 64, 8, 32, base=0x1000_0000)
+    long = C.make_job(rng, build, *long_size, 128, base=0x2000_0000)
+    lifted = C.make_job(rng, build, 200, 24, 32, rectify=1, grid="lifted", base=0x3000_0000)
+    radial = C.make_job(rng, build, 200, 16, 64, rectify=1, grid="radial", base=0x4000_0000)
+    middle = C.make_job(rng, build, 100, 16, 32, base=0x5000_0000)
+    jobs = [short, long, lifted, radial, middle]
+    for job in jobs:
+        C.add_job(case, job)
+        C.compute(case, job)
+    case.memory_file()
+    case.expect_file("expect.txt", jobs)
+    case.reads_file("reads.txt", jobs)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    case.read(C.CNT_CYCLES, 0)
+
+    def run(job, memory, gap, clear_at=0):
+        for line in memory:
+            case.cmd(*line)
+        C.program(case, job.params)
+        ok, _, bits = engine.submit(job.params)
+        assert ok, bits
+        timeout = C.job_timeout(job.params, build, job.result.stats["misses"])
+        case.cmd("watch_job", timeout // 2, gap, clear_at)
+        if clear_at:
+            engine.clear_counters()
+        engine.cache_fills(job.result.stats["misses"])
+        engine.job_end(C.DONE)
+        case.cmd("poll_record", engine.read_completion(), C.ALL, 0x1000, 0)
+        read_counters_now(case, engine)
+        case.cmd("check_cycles")
+        case.cmd("idle", 1)
+        case.cmd("check_cycles")
+        case.cmd("wait", 50)
+        case.cmd("check_cycles")
+        case.cmd("read_ge", C.CNT_CYCLES, C.ideal_cycles(job.params, build))
+
+    case.comment("short job, polled back to back")
+    run(short, RANDOM_LATENCY, 0)
+    case.comment("long job, one idle cycle between polls")
+    run(long, RANDOM_LATENCY, 1)
+    case.comment("rectified job with unused prefetches at its end, fast in-order memory")
+    run(lifted, [("latency", 1, 4), ("reorder", 0)], 0)
+    case.comment("counters cleared, then cleared again a few cycles into a rectified job")
+    case.write(C.CMD, 0x4)
+    engine.clear_counters()
+    case.read(C.CNT_CYCLES, 0)
+    read_counters_now(case, engine)
+    # no strip fill can be allocated before the first grid row returns, 40 cycles on
+    run(radial, RANDOM_LATENCY, 0, clear_at=1)
+    case.comment("cleared in the middle of a job")
+    run(middle, RANDOM_LATENCY, 0, clear_at=400)
+    case.cmd("check_output")
+    case.cmd("check_idle")
+    return case
+
+
+def gen_ecc_at_end(test, build, rng):
+    """A double and then a single flip in a median line word of the last row, one job
+    each, with a fast memory, so their counts and MEMERR come as late in the job as
+    they can. Each job's counters are read right after its record."""
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    jobs = [C.make_job(rng, build, 130, 12, 32, base=0x1000_0000 + 0x1000_0000 * k)
+            for k in range(2)]
+    armed = []
+    for job, count in zip(jobs, (2, 1)):
+        p = job.params
+        scratch = C.Case(test.test_id, build)
+        C.add_job(scratch, job)
+        flip = R.Flip(R.CLASS_MEDIAN, None, p.width - 1 - count, p.height, 0)
+        bits = sorted(int(b) for b in rng.choice(secded_code_width(40), count, replace=False))
+        flip.mask = R.bit_mask(bits)
+        job.inject = R.inject([flip], p, build, scratch.mem)
+        corr, uncorr = R.counts(job.inject)
+        assert (corr if count == 1 else uncorr)[R.CLASS_MEDIAN] >= 1, (corr, uncorr)
+        armed.append(("flip median %x %x %s" % (flip.address, flip.writes,
+                                                " ".join("%x" % b for b in bits)),
+                      corr, uncorr))
+        C.add_job(case, job)
+        C.compute(case, job)
+    assert jobs[0].result.memerr_bit.any()
+    case.memory_file()
+    case.expect_file("expect.txt", jobs)
+    case.reads_file("reads.txt", jobs)
+    for line in [("latency", 1, 4), ("reorder", 0)]:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    for job, (flip, corr, uncorr) in zip(jobs, armed):
+        p = job.params
+        case.comment("median word of the last row: corr %s uncorr %s" % (corr, uncorr))
+        case.lines.append(flip)
+        C.program(case, p)
+        engine.submit(p)
+        case.cmd("submit")
+        engine.ecc(job.result.stats["ecc_corr"], job.result.stats["ecc_uncorr"])
+        engine.job_end(C.DONE)
+        case.cmd("poll_record", engine.read_completion(), C.ALL, C.job_timeout(p, build), 0)
+        read_counters_now(case, engine)
+        case.read(C.IRQ_STATUS, engine.irq_status)
+        case.write(C.IRQ_STATUS, 0x1F)
+        engine.irq_status = 0
+    case.cmd("check_output")
+    case.cmd("check_idle")
+    return case
+
+
+def gen_bus_error_at_end(test, build, rng):
+    """SLVERR on every write of the last row of both planes, with a fast memory, so
+    the error responses are the last of the job and its drain is short."""
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    job = C.make_job(rng, build, 130, 12, 32, base=0x1000_0000)
+    second = C.make_job(rng, build, 64, 8, 32, base=0x2000_0000)
+    for each in (job, second):
+        C.add_job(case, each)
+    C.compute(case, second)
+    p = job.params
+    case.memory_file()
+    case.expect_file("expect.txt", [second], partial=[job])
+    case.reads_file("reads.txt", [second], partial=[job])
+    for line in [("latency", 1, 4), ("reorder", 0)]:
+        case.cmd(*line)
+    last_disp = p.disp_addr + (p.height - 1) * p.disp_stride
+    last_conf = p.conf_addr + (p.height - 1) * p.conf_stride
+    case.cmd("err_range", "wr", last_disp, last_disp + 2 * p.width, C.RESP_SLVERR)
+    case.cmd("err_range", "wr", last_conf, last_conf + p.width, C.RESP_SLVERR)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    case.cmd("stop_check", 6)
+    C.program(case, p)
+    engine.submit(p)
+    case.cmd("submit")
+    engine.job_end(C.BUS_ERROR)
+    case.cmd("poll_record", engine.read_completion(), C.ALL, C.job_timeout(p, build), 0)
+    case.cmd("check_counter", C.CNT_BUS_ERR, "bus")
+    case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
+    case.read(C.CNT_DONE, 0)
+    case.read(C.IRQ_STATUS, 0x5, 0x5)
+    case.cmd("check_idle")
+    case.cmd("stop_check", 0)
+    case.comment("the next job is exact")
+    case.write(C.IRQ_STATUS, 0x1F)
+    C.program(case, second.params)
+    case.cmd("submit")
+    case.cmd("poll_record", C.record_value(1, C.DONE), C.ALL,
+             C.job_timeout(second.params, build), 1)
+    case.read(C.CNT_DONE, 1)
+    case.cmd("check_output")
+    case.cmd("check_idle")
+    return case
+
+
 # THE LIST
 
 def _bypass(test_id, w, h, d, reqs, build=DEFAULT, tags=(), seed=1, **args):
@@ -1348,6 +1659,18 @@ TESTS = [
     Test("TOP-ECC-%02d" % (20 + 2 * k + flips - 1), ["REQ-ECC-0%d" % flips], gen_secded_every,
          tags=["secded", "negative"], seed=150 + 2 * k + flips, args=dict(ram=ram, flips=flips))
     for k, ram in enumerate(("cache", "pixline", "desc", "path")) for flips in (1, 2)
+] + [
+    # port timing: back-to-back APB transfers, counters read at and around a job's end
+    Test("TOP-APB-01", ["REQ-REG-01", "REQ-RST-02"], gen_apb_port, tags=["regs", "negative"],
+         seed=161),
+    Test("TOP-APB-02", ["REQ-JOB-02", "REQ-REG-01"], gen_apb_records, tags=["regs", "queue"],
+         seed=162),
+    Test("TOP-CNT-01", ["REQ-JOB-02", "REQ-FUN-05"], gen_cycles, tags=["counters", "rectify"],
+         seed=163),
+    Test("TOP-CNT-02", ["REQ-ECC-01", "REQ-ECC-02", "REQ-JOB-02"], gen_ecc_at_end,
+         tags=["counters", "secded", "negative"], seed=164),
+    Test("TOP-CNT-03", ["REQ-ERR-01", "REQ-JOB-02"], gen_bus_error_at_end,
+         tags=["counters", "error", "negative"], seed=165),
 ] + [
     # the netlist run and the power cases, which also run on the RTL
     _bypass("TOP-GLS-01", 64, 8, 32, ["REQ-NET-01"], LAYOUT, ["netlist", "long"], seed=140),
