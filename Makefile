@@ -21,7 +21,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 
 .PHONY: all lint lint-verilator lint-slang check-pdk test test-python test-unit test-top \
-        test-long test-mutants netlist-test coverage formal elab clean
+        test-long test-mutants netlist-test coverage formal elab ci clean
 
 all: lint test elab
 
@@ -95,21 +95,23 @@ test-mutants:
 coverage:
 	$(PYTHON) dv/coverage.py -j $(JOBS) --out $(BUILD_DIR)/coverage
 
-# FORMAL PROOFS (proof build; four runs at a time, each with its own time-out)
-FORMAL_RUNS = sgm_bound:cover regs_jobs:cover sgm_bound:left6 wr_once:cover \
-              select_lr:cover sgm_bound:left2 sgm_bound:left0 sgm_bound:left1 sgm_bound:left3 \
-              sgm_bound:left4 sgm_bound:left5 wr_once:share4 wr_once:share5 wr_once:share2 \
-              wr_once:share3 regs_jobs:prove select_lr:prove wr_once:share6 wr_once:share7 \
-              wr_once:share8 wr_once:share9 wr_once:share10 wr_once:share11 wr_once:share12 \
-              wr_once:share0 wr_once:share1 regs_jobs:order regs_count:inc1 regs_count:inc2 \
-              regs_count:inc5 rcache_tag:prove \
-              sgm_rows:up_state0 sgm_rows:up_state1 sgm_rows:up_state2 sgm_rows:up_state3 \
-              sgm_rows:upleft_state0 sgm_rows:upleft_state1 sgm_rows:upleft_state2 \
-              sgm_rows:upleft_state3 sgm_rows:upright_state0 sgm_rows:upright_state1 \
-              sgm_rows:upright_state2 sgm_rows:upright_state3 sgm_rows:cover sgm_rows:up_update \
-              sgm_rows:upleft_update sgm_rows:upright_update sgm_rows:up_top sgm_rows:upleft_top \
-              sgm_rows:upright_top ram_code:row_bank secded:word32
-FORMAL_JOBS ?= 4
+# FORMAL PROOFS (proof build, each run with its own time-out)
+# Listed longest first, as make formal last timed them, so that no long run
+# starts last while the other job slots stand idle.
+FORMAL_RUNS = wr_once:share3 wr_once:share11 sgm_rows:upleft_state0 sgm_rows:upleft_state1 \
+              sgm_rows:upleft_state2 sgm_rows:upleft_state3 sgm_rows:up_state3 \
+              sgm_rows:upright_state0 sgm_rows:upright_state1 sgm_rows:upright_state2 \
+              sgm_rows:upright_state3 sgm_rows:up_state0 wr_once:share2 sgm_rows:up_state1 \
+              wr_once:share4 wr_once:share5 sgm_rows:up_state2 wr_once:share6 wr_once:share10 \
+              regs_jobs:cover wr_once:share7 wr_once:share8 wr_once:share9 sgm_rows:up_update \
+              sgm_rows:upleft_update sgm_rows:upright_update sgm_rows:up_top \
+              sgm_rows:upleft_top sgm_rows:upright_top sgm_rows:cover sgm_bound:cover \
+              regs_jobs:prove wr_once:share12 wr_once:cover wr_once:share1 regs_count:inc5 \
+              sgm_bound:left6 select_lr:prove regs_count:inc2 sgm_bound:left5 sgm_bound:left1 \
+              sgm_bound:left3 select_lr:cover sgm_bound:left0 regs_count:inc1 sgm_bound:left4 \
+              wr_once:share0 regs_jobs:order sgm_bound:left2 rcache_tag:prove ram_code:row_bank \
+              secded:word32
+FORMAL_JOBS ?= $(NPROC)
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
@@ -123,6 +125,36 @@ formal:
 	  if [ "$$rc" = 0 ]; then echo "PASS $$h $$t ($${secs:-?} s)"; pass=$$((pass + 1)); \
 	  else echo "FAIL $$h $$t ($$(tail -n 1 $$d.log 2>/dev/null))"; fail=$$((fail + 1)); fi; \
 	done; echo "formal: $$pass passed, $$fail failed"; [ $$fail = 0 ]
+
+# CI
+# The proofs are single-threaded solver runs, and the other stages leave cores
+# idle in their serial parts (lint, elaboration, the model tests, builds, the
+# coverage merge, the longest test of each set), so make ci runs the proofs beside
+# them. The mutants run last and alone, because their equivalence proofs take
+# five minutes or more against a 15-minute limit. Each stage writes its own log
+# in $(CI_DIR), printed when the stage ends, and a stage that fails, crashes or
+# times out fails the run.
+CI_DIR    = $(BUILD_DIR)/ci
+CI_STAGES = lint elab test-python test-unit test-top coverage
+CI_LAST   = test-mutants
+
+ci:
+	@rm -rf $(CI_DIR); mkdir -p $(CI_DIR)
+	@stage() { echo "=== $$1 started at $$(date -u +%H:%M:%S)"; start=$$(date +%s); \
+	   $(MAKE) --no-print-directory $$1 > $(CI_DIR)/$$1.log 2>&1; \
+	   echo "$$? $$(( $$(date +%s) - start ))" > $(CI_DIR)/$$1.rc; }; \
+	 show() { read rc secs < $(CI_DIR)/$$1.rc; \
+	   echo "=== $$1 ended at $$(date -u +%H:%M:%S) after $$secs s, exit code $$rc"; \
+	   cat $(CI_DIR)/$$1.log; }; \
+	 stage formal & \
+	 for s in $(CI_STAGES); do stage $$s; show $$s; done; \
+	 wait; show formal; \
+	 for s in $(CI_LAST); do stage $$s; show $$s; done; \
+	 pass=0; fail=0; for s in $(CI_STAGES) formal $(CI_LAST); do \
+	   read rc secs < $(CI_DIR)/$$s.rc 2>/dev/null || rc=missing; \
+	   if [ "$$rc" = 0 ]; then echo "PASS $$s ($$secs s)"; pass=$$((pass + 1)); \
+	   else echo "FAIL $$s (exit code $$rc, see $(CI_DIR)/$$s.log)"; fail=$$((fail + 1)); fi; \
+	 done; echo "ci: $$pass passed, $$fail failed"; [ $$fail = 0 ]
 
 # ELABORATION CHECK
 elab:

@@ -954,9 +954,11 @@ Formal proofs
 
 The units whose invariants decide the output are also proved with
 SymbiYosys at the proof build (w16_d8_l4), where a job has width 16 and
-8 disparities. ``make formal`` runs every proof, four at a time, and prints
-one PASS or FAIL line per run. A failed, undecided or timed-out run fails
-the target, and CI runs it after the tests. The harnesses, the input rules
+8 disparities. ``make formal`` runs every proof, as many at a time as the
+machine has cores and the longest first, and prints one PASS or FAIL line per
+run with its seconds. A failed, undecided or timed-out run fails the target.
+CI (``make ci``) runs it beside the other stages, because its solver runs are
+single-threaded and the other stages leave cores idle in their serial parts. The harnesses, the input rules
 and the results are described in the formal proof notes (Formal proofs), and
 every property is also a concurrent assertion in the unit's bound checker in
 ``dv/sva``.
