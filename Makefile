@@ -98,19 +98,21 @@ coverage:
 # FORMAL PROOFS (proof build, each run with its own time-out)
 # Listed longest first, as make formal last timed them, so that no long run
 # starts last while the other job slots stand idle.
-FORMAL_RUNS = wr_once:share3 wr_once:share11 sgm_rows:upleft_state0 sgm_rows:upleft_state1 \
-              sgm_rows:upleft_state2 sgm_rows:upleft_state3 sgm_rows:up_state3 \
-              sgm_rows:upright_state0 sgm_rows:upright_state1 sgm_rows:upright_state2 \
-              sgm_rows:upright_state3 sgm_rows:up_state0 wr_once:share2 sgm_rows:up_state1 \
-              wr_once:share4 wr_once:share5 sgm_rows:up_state2 wr_once:share6 wr_once:share10 \
-              regs_jobs:cover wr_once:share7 wr_once:share8 wr_once:share9 sgm_rows:up_update \
-              sgm_rows:upleft_update sgm_rows:upright_update sgm_rows:up_top \
-              sgm_rows:upleft_top sgm_rows:upright_top sgm_rows:cover sgm_bound:cover \
-              regs_jobs:prove wr_once:share12 wr_once:cover wr_once:share1 regs_count:inc5 \
-              sgm_bound:left6 select_lr:prove regs_count:inc2 sgm_bound:left5 sgm_bound:left1 \
-              sgm_bound:left3 select_lr:cover sgm_bound:left0 regs_count:inc1 sgm_bound:left4 \
-              wr_once:share0 regs_jobs:order sgm_bound:left2 rcache_tag:prove ram_code:row_bank \
-              secded:word32
+FORMAL_RUNS = wr_once:share3 sgm_rows:upleft_state1 wr_once:share11 \
+              sgm_rows:upleft_state0 sgm_rows:upright_state1 sgm_rows:upright_state0 \
+              sgm_rows:up_state3 sgm_rows:upleft_state2 sgm_rows:up_state0 \
+              wr_once:share2 sgm_rows:cover sgm_rows:up_state1 wr_once:share4 \
+              wr_once:share5 sgm_rows:upleft_state3 sgm_rows:up_state2 \
+              sgm_rows:upright_state2 sgm_rows:upright_state3 wr_once:share6 \
+              wr_once:share10 regs_jobs:cover wr_once:share7 wr_once:share8 \
+              wr_once:share9 sgm_rows:up_update sgm_bound:cover regs_jobs:prove \
+              sgm_rows:upleft_update wr_once:share12 wr_once:cover \
+              sgm_rows:upright_update wr_once:share1 regs_count:inc5 sgm_bound:left6 \
+              select_lr:prove regs_count:inc2 sgm_bound:left5 sgm_bound:left1 \
+              sgm_bound:left3 sgm_rows:up_top sgm_rows:upleft_top select_lr:cover \
+              sgm_rows:upright_top sgm_bound:left0 regs_count:inc1 sgm_bound:left4 \
+              wr_once:share0 regs_jobs:order sgm_bound:left2 ram_code:row_bank \
+              rcache_tag:prove secded:word32
 FORMAL_JOBS ?= $(NPROC)
 
 formal:
