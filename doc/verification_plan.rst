@@ -1139,7 +1139,7 @@ kept true. No bin is listed today.
 Results
 ~~~~~~~
 
-CI runs ``make coverage`` after ``make test``. The figures below were
+CI runs ``make coverage`` after the unit and top-level tests. The figures below were
 measured with ``make coverage JOBS=2`` over 115 passing runs: 22 unit runs
 and 93 top-level tests, with TOP-PRF-09 not counted because it is a known
 issue. The run took 8 minutes with the Verilator builds of an earlier run at
