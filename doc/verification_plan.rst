@@ -472,9 +472,9 @@ Tests
        removes nothing
      - REQ-JOB-02, REQ-REG-01
    * - TOP-CNT-01
-     - five jobs from 1,800 to 345,000 cycles (bypass, rectified with unused
+     - eight jobs from 1,800 to 345,000 cycles (bypass, rectified with unused
        prefetches at the end under a 1 to 4 cycle memory, rectified radial),
-       each run by ``watch_job``. CLEAR_COUNTERS between jobs, four cycles
+       each run by ``watch_job`` with 0, 1 or 2 idle cycles between polls. CLEAR_COUNTERS between jobs, four cycles
        into a rectified job (CNT_MISSES still whole, because no fill can be
        allocated before the first grid row returns) and in the middle of a
        job. Every counter read right after each record
@@ -670,7 +670,9 @@ samples bound the cycles that RUNNING is high to three or four values, and
 the first read after the fall must lie within one cycle of those bounds. The
 difference between RUNNING's cycles and CNT_CYCLES must also be the same for
 every job of the test, from 1,800 to 345,000 cycles, which a lost, doubled or
-late carry between the counter's halves would break. TOP-CNT-01 to 03 read
+late carry between the counter's halves would break. Jobs polled at periods
+of two, three and four cycles narrow that difference, which must end within
+one cycle of zero. TOP-CNT-01 to 03 read
 the counters in the transfer right after the one that returns the record,
 because an event counted late at its source must still be in its job's
 totals once the record can be seen. The median lines are the last RAM that a

@@ -696,6 +696,14 @@ module tb_top #(
           void'($sscanf(line_text, "watch_job %h %h %h", a0, a1, a2));
           watch_job(int'(a0), int'(a1), int'(a2));
         end
+        "check_cycles_offset": begin
+          // check_cycles_offset: over the watched jobs, RUNNING's cycles and CNT_CYCLES
+          // differ by a cycle at most; the samples of one job bound the difference to a
+          // few values, so every job narrows it
+          if (cycles_short_high < -1 || cycles_short_low > 1)
+            fail($sformatf("RUNNING is high %0d..%0d cycles longer than CNT_CYCLES counts",
+                           cycles_short_low, cycles_short_high));
+        end
         "check_cycles": begin
           // check_cycles: CNT_CYCLES still holds the value that watch_job accepted
           logic [31:0] value;

@@ -1304,11 +1304,6 @@ def gen_apb_records(test, build, rng):
 
 # COUNTERS AT JOB END
 
-def read_counters_now(case, engine):
-    """Every counter, read back to back right after the record."""
-    C.check_counters(case, engine)
-
-
 def gen_cycles(test, build, rng, long_size=(333, 128)):
     """CNT_CYCLES against the RUNNING window of jobs from a few thousand cycles to
     several carries of a 16-bit half, read during, at and after each end, and a
@@ -1320,7 +1315,9 @@ def gen_cycles(test, build, rng, long_size=(333, 128)):
     lifted = C.make_job(rng, build, 200, 24, 32, rectify=1, grid="lifted", base=0x3000_0000)
     radial = C.make_job(rng, build, 200, 16, 64, rectify=1, grid="radial", base=0x4000_0000)
     middle = C.make_job(rng, build, 100, 16, 32, base=0x5000_0000)
-    jobs = [short, long, lifted, radial, middle]
+    extra = [C.make_job(rng, build, 64 + k, 8, 32, base=0x6000_0000 + 0x0100_0000 * k)
+             for k in range(3)]
+    jobs = [short, long, lifted, radial, middle] + extra
     for job in jobs:
         C.add_job(case, job)
         C.compute(case, job)
@@ -1343,7 +1340,7 @@ def gen_cycles(test, build, rng, long_size=(333, 128)):
         engine.cache_fills(job.result.stats["misses"])
         engine.job_end(C.DONE)
         case.cmd("poll_record", engine.read_completion(), C.ALL, 0x1000, 0)
-        read_counters_now(case, engine)
+        C.check_counters(case, engine)
         case.cmd("check_cycles")
         case.cmd("idle", 1)
         case.cmd("check_cycles")
@@ -1361,11 +1358,15 @@ def gen_cycles(test, build, rng, long_size=(333, 128)):
     case.write(C.CMD, 0x4)
     engine.clear_counters()
     case.read(C.CNT_CYCLES, 0)
-    read_counters_now(case, engine)
+    C.check_counters(case, engine)
     # no strip fill can be allocated before the first grid row returns, 40 cycles on
     run(radial, RANDOM_LATENCY, 0, clear_at=1)
     case.comment("cleared in the middle of a job")
     run(middle, RANDOM_LATENCY, 0, clear_at=400)
+    case.comment("short jobs polled at other periods narrow the difference to RUNNING")
+    for k, job in enumerate(extra):
+        run(job, RANDOM_LATENCY, 2 - k % 2)
+    case.cmd("check_cycles_offset")
     case.cmd("check_output")
     case.cmd("check_idle")
     return case
@@ -1412,7 +1413,7 @@ def gen_ecc_at_end(test, build, rng):
         engine.ecc(job.result.stats["ecc_corr"], job.result.stats["ecc_uncorr"])
         engine.job_end(C.DONE)
         case.cmd("poll_record", engine.read_completion(), C.ALL, C.job_timeout(p, build), 0)
-        read_counters_now(case, engine)
+        C.check_counters(case, engine)
         case.read(C.IRQ_STATUS, engine.irq_status)
         case.write(C.IRQ_STATUS, 0x1F)
         engine.irq_status = 0
