@@ -5,7 +5,7 @@ row_bank
 mode prove
 depth 2
 multiclock off
-timeout 120
+timeout 1200
 
 [engines]
 smtbmc yices

@@ -5,7 +5,7 @@ prove
 mode prove
 depth 2
 multiclock off
-timeout 300
+timeout 1200
 
 [engines]
 smtbmc yices

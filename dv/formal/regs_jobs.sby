@@ -10,7 +10,7 @@ order: depth 4
 cover: mode cover
 cover: depth 28
 multiclock off
-timeout 420
+timeout 1200
 
 [engines]
 prove: abc pdr

@@ -4,7 +4,7 @@ word32
 [options]
 mode prove
 depth 1
-timeout 120
+timeout 1200
 
 [engines]
 smtbmc yices

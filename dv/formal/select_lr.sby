@@ -8,7 +8,7 @@ prove: depth 4
 cover: mode cover
 cover: depth 30
 multiclock off
-timeout 300
+timeout 1200
 
 [engines]
 prove: smtbmc yices

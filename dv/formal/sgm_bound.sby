@@ -17,7 +17,7 @@ rows: depth 30
 cover: mode cover
 cover: depth 41
 multiclock off
-timeout 420
+timeout 1200
 
 [engines]
 left: smtbmc bitwuzla

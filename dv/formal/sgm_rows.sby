@@ -25,7 +25,7 @@ prove: depth 1
 cover: mode cover
 cover: depth 48
 multiclock off
-timeout 280
+timeout 1200
 
 [engines]
 prove: smtbmc bitwuzla

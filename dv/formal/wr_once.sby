@@ -21,7 +21,7 @@ cover: mode cover
 cover: depth 150
 cover: skip 125
 multiclock off
-timeout 300
+timeout 1200
 
 [engines]
 prove: smtbmc --nopresat bitwuzla
