@@ -473,7 +473,10 @@ with bit 8 set from the cycle after the write.
 
 A job starts when the engine is idle and the queue is not empty. The oldest
 queued descriptor becomes the active parameter set, which stays unchanged until
-the job ends. STATUS.RUNNING is high from the start to the end of the job.
+the job ends. STATUS.RUNNING is high from the start to the end of the job,
+for CNT_CYCLES + 2 cycles: one cycle in which the active parameter set is
+loaded, the cycles that CNT_CYCLES counts, and one cycle in which the job is
+cleared and its record pushed.
 
 A job ends in one of four ways:
 

@@ -662,17 +662,17 @@ both cameras that the model's cache replay allocates with it. After an abort
 it is only bounded, because the fills allocated before the stop depend on
 timing.
 
-The specification defines CNT_CYCLES, like STATUS.RUNNING, from a job's start
-to its end, so TOP-CNT-01 measures it against RUNNING. ``watch_job`` polls
+The specification has STATUS.RUNNING high for CNT_CYCLES + 2 cycles of every
+job, so TOP-CNT-01 measures CNT_CYCLES against RUNNING. ``watch_job`` polls
 STATUS back to back and reads CNT_CYCLES on every fourth transfer. Until
 RUNNING falls, CNT_CYCLES must hold the value of the job before. The STATUS
 samples bound the cycles that RUNNING is high to three or four values, and
-the first read after the fall must lie within one cycle of those bounds. The
+the first read after the fall plus 2 must lie within those bounds. The
 difference between RUNNING's cycles and CNT_CYCLES must also be the same for
 every job of the test, from 1,800 to 345,000 cycles, which a lost, doubled or
 late carry between the counter's halves would break. Jobs polled at periods
-of two, three and four cycles narrow that difference, which must end within
-one cycle of zero. TOP-CNT-01 to 03 read
+of two, three and four cycles narrow that difference, which must still
+include 2 at the end. TOP-CNT-01 to 03 read
 the counters in the transfer right after the one that returns the record,
 because an event counted late at its source must still be in its job's
 totals once the record can be seen. The median lines are the last RAM that a

@@ -231,6 +231,7 @@ module tb_top #(
   int     stop_check = 0;            // arm the no-new-burst check at the first error response
   longint job_cycle = 0;
   logic [31:0] cycles_seen = 0;      // CNT_CYCLES accepted by the last watch_job
+  localparam longint RUNNING_EXTRA = 2;  // the load and clear cycles of a job
   longint cycles_short_low = -(64'sd1 <<< 40);  // RUNNING cycles minus CNT_CYCLES, as
   longint cycles_short_high = 64'sd1 <<< 40;    // bounded over every watched job so far
 
@@ -348,15 +349,14 @@ module tb_top #(
       fail($sformatf("CNT_CYCLES %0d after edge %0d, before RUNNING fell (high after edge %0d), expected %0d",
                      changed_value, changed_edge, last_high, old));
     // RUNNING is high for F - R cycles, with R in last_low + 1 .. first_high and F in
-    // last_high + 1 .. first_low; one more cycle either way allows for either reading of
-    // "from its start to its end"
-    low_bound = last_high - first_high;
-    high_bound = first_low - last_low;
+    // last_high + 1 .. first_low, and that is CNT_CYCLES plus the load and clear cycles
+    low_bound = last_high - first_high + 1;
+    high_bound = first_low - last_low - 1;
     $display("  watched job: RUNNING rose at edge %0d..%0d, fell at %0d..%0d, %0d polls, CNT_CYCLES %0d",
              last_low + 1, first_high, last_high + 1, first_low, polls, value);
-    if (longint'(value) < low_bound || longint'(value) > high_bound)
-      fail($sformatf("CNT_CYCLES %0d outside %0d..%0d, the RUNNING window and a cycle",
-                     value, low_bound, high_bound));
+    if (longint'(value) + RUNNING_EXTRA < low_bound || longint'(value) + RUNNING_EXTRA > high_bound)
+      fail($sformatf("CNT_CYCLES %0d plus %0d outside %0d..%0d, the RUNNING window",
+                     value, RUNNING_EXTRA, low_bound, high_bound));
     if (last_high - first_high + 1 - longint'(value) > cycles_short_low)
       cycles_short_low = last_high - first_high + 1 - longint'(value);
     if (first_low - last_low - 1 - longint'(value) < cycles_short_high)
@@ -697,12 +697,12 @@ module tb_top #(
           watch_job(int'(a0), int'(a1), int'(a2));
         end
         "check_cycles_offset": begin
-          // check_cycles_offset: over the watched jobs, RUNNING's cycles and CNT_CYCLES
-          // differ by a cycle at most; the samples of one job bound the difference to a
-          // few values, so every job narrows it
-          if (cycles_short_high < -1 || cycles_short_low > 1)
-            fail($sformatf("RUNNING is high %0d..%0d cycles longer than CNT_CYCLES counts",
-                           cycles_short_low, cycles_short_high));
+          // check_cycles_offset: over the watched jobs RUNNING is high exactly
+          // RUNNING_EXTRA cycles longer than CNT_CYCLES counts; the samples of one job
+          // bound the difference to a few values, so every job narrows it
+          if (cycles_short_high < RUNNING_EXTRA || cycles_short_low > RUNNING_EXTRA)
+            fail($sformatf("RUNNING is high %0d..%0d cycles longer than CNT_CYCLES counts, expected %0d",
+                           cycles_short_low, cycles_short_high, RUNNING_EXTRA));
         end
         "check_cycles": begin
           // check_cycles: CNT_CYCLES still holds the value that watch_job accepted
