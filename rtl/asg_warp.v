@@ -59,7 +59,7 @@ module asg_warp #(
   localparam COL_DEPTH = 5;  // the queue head and four FIFO entries
   localparam [FRAC_W-1:0] ROUND_HALF = 4'd8;  // the 128 of the horizontal step, over 16
   localparam DIFF_W = FIELD_W + 1;  // lower minus upper node
-  localparam DIFFS_W = FIELDS * DIFF_W;
+  localparam HIGH_W = COL_W - 2;  // product by fy[3:2], weight 4
   localparam COMMIT_W = $clog2(COL_DEPTH + 1);
   localparam TAG_W = FRAC_W + 3;
   localparam LAST_BASE = (RING_ROWS - 1) * MAX_NX;
@@ -114,6 +114,7 @@ module asg_warp #(
 
   // READ POSITION
   reg  [   H_W-1:0] rd_y_reg;
+  reg  [   H_W-1:0] rd_y_plus_reg;  // rd_y_reg + 1, a cycle late
   reg  [  NX_W-1:0] rd_col_reg;
   reg               rd_bottom_reg;  // next read is node (i, j + 1)
   reg               rd_done_reg;
@@ -261,7 +262,7 @@ module asg_warp #(
           if (rd_last_row) begin
             rd_done_reg <= 1'b1;
           end else begin
-            rd_y_reg <= rd_y_reg + 1'b1;
+            rd_y_reg <= rd_y_plus_reg;
             if (rd_fy == {FRAC_W{1'b1}}) begin
               rd_top_base_reg    <= rd_bottom_base_reg;
               rd_bottom_base_reg <= next_slot(rd_bottom_base_reg);
@@ -270,6 +271,13 @@ module asg_warp #(
         end
       end
     end
+  end
+
+  // Rows end at least two reads apart, because a row has two columns or
+  // more, so the increment may trail rd_y_reg by a cycle. It is kept off the
+  // read enable, which would otherwise ripple through it.
+  always @(posedge clk) begin
+    rd_y_plus_reg <= rd_y_reg + 1'b1;
   end
 
   always @(*) begin
@@ -374,11 +382,12 @@ module asg_warp #(
   // VERTICAL STEP
   // An uncorrectable node reads as zero and poisons its column. The sum is
   // taken as 16 N(i, j) + 8 + (N(i, j + 1) - N(i, j)) fy in three stages:
-  // the two nodes are registered as they leave the decoder, then their
-  // difference, then the product by fy and one adder write the queue. No
-  // stage holds more than one multiplier or adder, at one cycle more of read
-  // latency, which the column queue hides. With fy = 0 the lower node is the
-  // upper one and its weight is 0.
+  // the two nodes are registered as they leave the decoder, then the
+  // difference times the low and the high half of fy, then one sum of three
+  // writes the queue. The halves split the multiplier between the last two
+  // stages and keep the fy fan-out off the queue write. The third stage
+  // costs one cycle of read latency, which the column queue hides. With
+  // fy = 0 the lower node is the upper one and its weight is 0.
   reg                top_poison_reg;
   reg  [ NODE_W-1:0] top_data_reg;
   reg                vs_valid_reg;
@@ -389,14 +398,15 @@ module asg_warp #(
   reg                vs_last_reg;
   reg                sum_valid_reg;
   reg  [ NODE_W-1:0] sum_upper_reg;
-  reg  [DIFFS_W-1:0] sum_diff_reg;  // lower node minus upper node
-  reg  [ FRAC_W-1:0] sum_fy_reg;
+  reg  [ COLS_W-1:0] sum_low_reg;  // (lower - upper) fy[1:0]
+  reg  [FIELDS*HIGH_W-1:0] sum_high_reg;  // (lower - upper) fy[3:2]
   reg                sum_poison_reg;
   reg                sum_last_reg;
   wire [ NODE_W-1:0] node;
   wire               node_top;
   wire               node_take;
-  wire [DIFFS_W-1:0] node_diff;
+  wire [ COLS_W-1:0] node_low;
+  wire [FIELDS*HIGH_W-1:0] node_high;
   wire [ COLS_W-1:0] col_sum;
 
   assign node      = ram_uncorr ? {NODE_W{1'b0}} : ram_rdata;
@@ -430,8 +440,8 @@ module asg_warp #(
     end
     if (vs_valid_reg) begin
       sum_upper_reg  <= vs_upper_reg;
-      sum_diff_reg   <= node_diff;
-      sum_fy_reg     <= vs_fy_reg;
+      sum_low_reg    <= node_low;
+      sum_high_reg   <= node_high;
       sum_poison_reg <= vs_poison_reg;
       sum_last_reg   <= vs_last_reg;
     end
@@ -446,13 +456,17 @@ module asg_warp #(
     for (f = 0; f < FIELDS; f = f + 1) begin : g_vertical
       wire [FIELD_W-1:0] upper = vs_upper_reg[f*FIELD_W+:FIELD_W];
       wire [FIELD_W-1:0] lower = vs_lower_reg[f*FIELD_W+:FIELD_W];
-      wire [FIELD_W-1:0] base = sum_upper_reg[f*FIELD_W+:FIELD_W];
-      wire [ DIFF_W-1:0] diff = sum_diff_reg[f*DIFF_W+:DIFF_W];
-      wire [  COL_W-1:0] base_weighted = {base, ROUND_HALF};  // 16 upper + 8
+      wire [ DIFF_W-1:0] diff = {lower[FIELD_W-1], lower} - {upper[FIELD_W-1], upper};
       wire [  COL_W-1:0] diff_wide = {{(COL_W - DIFF_W) {diff[DIFF_W-1]}}, diff};
-      wire [  COL_W-1:0] diff_weight = {{(COL_W - FRAC_W) {1'b0}}, sum_fy_reg};
-      assign node_diff[f*DIFF_W+:DIFF_W] = {lower[FIELD_W-1], lower} - {upper[FIELD_W-1], upper};
-      assign col_sum[f*COL_W+:COL_W] = base_weighted + diff_wide * diff_weight;
+      wire [  COL_W-1:0] low_weight = {{(COL_W - 2) {1'b0}}, vs_fy_reg[1:0]};
+      wire [ HIGH_W-1:0] high_weight = {{(HIGH_W - 2) {1'b0}}, vs_fy_reg[3:2]};
+      wire [FIELD_W-1:0] base = sum_upper_reg[f*FIELD_W+:FIELD_W];
+      wire [  COL_W-1:0] base_weighted = {base, ROUND_HALF};  // 16 upper + 8
+      wire [  COL_W-1:0] low = sum_low_reg[f*COL_W+:COL_W];
+      wire [  COL_W-1:0] high = {sum_high_reg[f*HIGH_W+:HIGH_W], 2'b00};
+      assign node_low[f*COL_W+:COL_W] = diff_wide * low_weight;
+      assign node_high[f*HIGH_W+:HIGH_W] = diff_wide[HIGH_W-1:0] * high_weight;
+      assign col_sum[f*COL_W+:COL_W] = base_weighted + low + high;
     end
   endgenerate
 

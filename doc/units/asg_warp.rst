@@ -131,14 +131,20 @@ vertical sums of the four fields
 
 which equals N(i, j) (16 - fy) + N(i, j+1) fy and fits 20 signed bits.
 With fy = 0, node (i, j + 1) is not read and its term is zero. The sum is
-formed in three stages, each with at most one adder or one multiplier:
+formed in three stages:
 
 - when the lower node leaves the decoder, it is registered together with
   the held upper node (``vs_upper_reg``, ``vs_lower_reg``); with fy = 0 the
   single node read is registered as both;
-- the next cycle registers the difference N(i, j+1) - N(i, j) in 17 bits;
-- the cycle after multiplies the difference by fy, adds 16 N(i, j) + 8 and
-  writes the sum to the column queue.
+- the next cycle forms the difference D = N(i, j+1) - N(i, j) and registers
+  its products by the two halves of fy, D fy[1:0] (``sum_low_reg``) and
+  D fy[3:2] (``sum_high_reg``);
+- the cycle after adds 16 N(i, j) + 8, the low product and four times the
+  high product, and writes the sum to the column queue.
+
+The multiplier is split between the last two stages in this way, so the
+fan-out of fy stays in the middle stage and the queue is written through a
+sum of three operands.
 
 The queue holds V(i) + 8 rather than V(i), because
 16 (V(i) + 8) = 16 V(i) + 128 puts the rounding constant of the horizontal
@@ -314,3 +320,18 @@ difference register has 1.177 ns and the step register -0.518 ns (from the
 difference register through the step adder). The worst warp path there is
 now the product into the column queue, at -1.035 ns. No layout of the unit
 was run.
+
+The product by fy was then moved out of the stage that writes the queue, as
+the two half products above. The unit run gives 11,652 cells including
+1,900 flops and 0.513 ns by the estimate, on ``rst_n`` into the width
+register of the horizontal step. With ideal clocks the worst path of the
+unit has 0.174 ns, also from ``rst_n``. The vertical step has 2.87 ns into
+the half products, 3.31 ns into the head register and 3.47 ns into the FIFO
+(0.620 ns and 0.619 ns before). The worst path into the column queue is now
+its pop, from the pixel position of the horizontal step through the write
+enables of the FIFO, at 1.16 ns (1.39 ns before). In the same change the
+row increment (``rd_y_plus_reg``) is registered apart from the read enable.
+Without it, synthesis folded the enable into the carry chain of the
+incrementer, and the read position reached -0.827 ns with this vertical
+step. It now has 1.87 ns. The cycle count of TOP-RCT-06 is unchanged at
+226,355. No whole-engine run or layout was made with this change.

@@ -5,7 +5,8 @@ module asg_warp_sva #(
     parameter int NX_W      = 7,
     parameter int ROW_W     = 13,
     parameter int COMMIT_W  = 3,
-    parameter int COL_DEPTH = 4
+    parameter int COL_DEPTH = 4,
+    parameter int H_W       = 16
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -46,6 +47,11 @@ module asg_warp_sva #(
     input logic                        rd_go,
     input logic                        wr_go,
     input logic                        rd_done_reg,
+    input logic [             H_W-1:0] rd_y_reg,
+    input logic [             H_W-1:0] rd_y_plus_reg,
+    input logic                        rd_col_end,
+    input logic                        rd_last_col,
+    input logic                        rd_last_row,
     input logic                        tag_valid_reg,
     input logic                        ram_rvalid,
     input logic                        sum_valid_reg,
@@ -177,6 +183,13 @@ module asg_warp_sva #(
   a_streams_apart :
   assert property (l_count - r_count <= OUT_DEPTH && r_count - l_count <= OUT_DEPTH);
 
+  // ROW INCREMENT
+  // The increment register trails the row by a cycle, so a row may end only
+  // once it has caught up.
+  a_row_increment :
+  assert property (rd_go && rd_col_end && rd_last_col && !rd_last_row |->
+                   rd_y_plus_reg == H_W'(rd_y_reg + 1'b1));
+
   // COVERAGE
   c_streams_apart :
   cover property (l_count - r_count == OUT_DEPTH);
@@ -191,7 +204,8 @@ bind asg_warp asg_warp_sva #(
     .NX_W     (NX_W),
     .ROW_W    (ROW_W),
     .COMMIT_W (COMMIT_W),
-    .COL_DEPTH(COL_DEPTH)
+    .COL_DEPTH(COL_DEPTH),
+    .H_W      (H_W)
 ) u_sva (.*);
 
 // Checker of the horizontal step: the accumulated step equals the product.
