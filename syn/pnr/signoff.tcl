@@ -11,6 +11,15 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# REGISTER TO REGISTER
+# The worst setup path that neither starts nor ends at a port, apart from the
+# port delays, which stand for the neighbouring units.
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -digits 3 \
+    -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+    > $::env(REPORTS_DIR)/6_signoff_${corner}_internal.rpt
+}
+
 # ROUTING
 # Signal and clock nets with two or more pins and no wire are open.
 set open_nets 0
