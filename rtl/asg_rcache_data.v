@@ -102,7 +102,21 @@ module asg_rcache_data #(
   assign quad_go = s_quad_valid & s_quad_ready;
   assign wr_go = ~land_empty & ~rd_go & ~(quad_go & quad_hits_fill);
   assign fill_write = wr_go;
-  assign m_rsp_credit = wr_go;
+
+  // A freed landing slot is credited to asg_rd a cycle late, so the credit
+  // leaves the unit from a register. The clear drops it with the credit count
+  // of asg_rd, which restarts full.
+  reg credit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      credit_reg <= 1'b0;
+    end else begin
+      credit_reg <= wr_go;
+    end
+  end
+
+  assign m_rsp_credit = credit_reg;
 
   asg_fifo #(
       .WIDTH(DATA_W),

@@ -94,8 +94,14 @@ module asg_rcache_sva (
   end
   a_credit_matches :
   assert property (held_words >= 0 && held_words <= CREDIT_WORDS);
+  // A fill write frees its slot, credited in the next cycle unless a clear
+  // or reset comes between
+  logic fill_write_q;
+  always_ff @(posedge clk) begin
+    fill_write_q <= rst_n && !job_clear && fill_write;
+  end
   a_credit_on_fill :
-  assert property (m_rsp_credit == fill_write);
+  assert property (m_rsp_credit == fill_write_q);
 
   // RESPONSE LAST MARKER
   // Requests are remembered in order, so every response word is matched with
