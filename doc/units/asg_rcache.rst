@@ -89,8 +89,11 @@ been read out of the RAM. At the default build the ring holds 16 rows of 1024
 of the unit in flight (its credit), which covers 100 cycles of read latency at
 the full pixel rate.
 
-The credit is returned one word at a time, in the cycle that the word leaves
-the landing buffer for the RAM. The ring reservation, not the credit, bounds
+The credit is returned one word at a time, from a register, in the cycle
+after the word leaves the landing buffer for the RAM. The register keeps the
+path from the bank arbitration into the credit count of asg_rd inside the
+unit, and a clear drops a credit still in it, because asg_rd restarts the
+count full. The ring reservation, not the credit, bounds
 the data held by the unit. The last marker of the response is not used,
 because words are placed by count. The bound checker compares it with the
 request length.
