@@ -14,14 +14,16 @@ module asg_ram_macro_1p #(
 
   // TILING
   // Full 64-bit columns take the deepest 64-bit macro the array needs (up to
-  // 2048 words), and the leftover bits one narrower column (8, 16 or 32 bits,
-  // up to 1024 words). Both column kinds are stacked in depth.
+  // 1024 words), and the leftover bits one narrower column (8, 16 or 32 bits).
+  // Both column kinds are stacked in depth. The 2048-word macro is not used:
+  // its output comes 9.0 to 9.2 ns after the clock at the slow corner, which
+  // leaves no room for the row multiplexer in front of the output register.
   localparam MAIN_W = 64;
   localparam MAIN_COLS = WIDTH / MAIN_W;
   localparam REM_BITS = WIDTH - MAIN_COLS * MAIN_W;
-  localparam MAIN_DEPTH = (DEPTH <= 256) ? 256 : (DEPTH <= 512) ? 512 : (DEPTH <= 1024) ? 1024 : 2048;
+  localparam MAIN_DEPTH = (DEPTH <= 256) ? 256 : (DEPTH <= 512) ? 512 : 1024;
   localparam REM_W = (REM_BITS <= 8) ? 8 : (REM_BITS <= 16) ? 16 : (REM_BITS <= 32) ? 32 : 64;
-  localparam REM_DEPTH = (REM_W == 64) ? MAIN_DEPTH : (MAIN_DEPTH > 1024) ? 1024 : MAIN_DEPTH;
+  localparam REM_DEPTH = MAIN_DEPTH;
   localparam MAIN_ROWS = (DEPTH + MAIN_DEPTH - 1) / MAIN_DEPTH;
   localparam REM_ROWS = (DEPTH + REM_DEPTH - 1) / REM_DEPTH;
   localparam MAIN_AW = $clog2(MAIN_DEPTH);

@@ -257,26 +257,6 @@ module asg_ram_macro_1p_cell #(
           .A_BIST_DIN ({MACRO_WIDTH{1'b0}}),
           .A_BIST_BM  ({MACRO_WIDTH{1'b0}})
       );
-    end else if (MACRO_DEPTH == 2048 && MACRO_WIDTH == 64) begin : g_2048x64
-      RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
-          .A_CLK      (clk),
-          .A_MEN      (men),
-          .A_WEN      (wen),
-          .A_REN      (ren),
-          .A_ADDR     (addr),
-          .A_DIN      (din),
-          .A_DLY      (1'b1),
-          .A_DOUT     (dout),
-          .A_BM       ({MACRO_WIDTH{1'b1}}),
-          .A_BIST_CLK (1'b0),
-          .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (1'b0),
-          .A_BIST_WEN (1'b0),
-          .A_BIST_REN (1'b0),
-          .A_BIST_ADDR({ADDR_W{1'b0}}),
-          .A_BIST_DIN ({MACRO_WIDTH{1'b0}}),
-          .A_BIST_BM  ({MACRO_WIDTH{1'b0}})
-      );
     end else begin : g_unsupported
       asg_ram_macro_shape_not_available u_missing ();
     end

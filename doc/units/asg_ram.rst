@@ -123,12 +123,17 @@ One-port arrays are tiled as follows:
 
 - the stored word is cut into full 64-bit columns and one remainder column;
 - 64-bit columns use ``RM_IHPSG13_1P_<D>x64`` with D the smallest of 256,
-  512, 1024 and 2048 that holds DEPTH, or 2048 if none does;
+  512 and 1024 that holds DEPTH, or 1024 if none does;
 - the remainder column uses the narrowest of 8, 16, 32 and 64 bits that
-  holds it, at the same depth but at most 1024 words (64 bits keeps the
-  64-bit depth);
+  holds it, at the same depth;
 - both column kinds are stacked in depth until they cover DEPTH, and the
   upper address bits select the row of tiles.
+
+The 2048-word one-port macro is not used. Its output comes 9.0 to 9.2 ns
+after the clock at the slow corner (Liberty of the kit), against 7.3 to
+7.5 ns for the 1024-word macro, and the row multiplexer and the setup of the
+output register must fit in the rest of the 10.417 ns period. Two 1024-word
+macros take 7% more area than one 2048-word macro.
 
 Two-port arrays use ``RM_IHPSG13_2P`` macros with 32-bit full columns and a
 remainder of 8 or 16 bits (16 at 1024 words, where the kit has no 8-bit
@@ -144,22 +149,22 @@ The shapes named by the units map as follows (one-port):
      - Macros
    * - 2048 x 64 (cache data)
      - 72
-     - 1 x 2048x64, 2 x 1024x8
+     - 2 x 1024x64, 2 x 1024x8
    * - 1024 x 48 (pixel line)
      - 55
      - 1 x 1024x64
    * - 4096 x 64 (pixel lines)
      - 72
-     - 2 x 2048x64, 4 x 1024x8
+     - 4 x 1024x64, 4 x 1024x8
    * - 1024 x 124 (descriptor lines)
      - 133
      - 2 x 1024x64, 1 x 1024x8
    * - 4096 x 128 (path rows)
      - 137
-     - 4 x 2048x64, 4 x 1024x16
+     - 8 x 1024x64, 4 x 1024x16
    * - 4096 x 256 (path rows)
      - 266
-     - 8 x 2048x64, 4 x 1024x16
+     - 16 x 1024x64, 4 x 1024x16
    * - 512 x 32 (median lines)
      - 39
      - 1 x 512x64
