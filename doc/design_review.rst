@@ -118,9 +118,11 @@ are in the verification plan (Status) and in the synthesis and layout notes.
      - The wrapper registers the macro output and decodes in the next cycle,
        so every read takes two cycles.
      - tb_asg_ram (latency and hold), asg_ram_1p_sva a_rvalid_after_read.
-       ``make synth`` and ``make pnr`` at the slow corner. Every layout run
-       meets setup and hold; the full-size plain timing misses, a known
-       issue (SYN-FULL-TIMING) on paths other than the RAM reads.
+       ``make synth`` and ``make pnr`` at the slow corner. The wrapper stops
+       at 1024-word macros, whose output comes 7.3 to 7.5 ns after the clock,
+       because the 2048-word macro (9.0 to 9.2 ns) left -0.029 ns by the
+       estimate on its row multiplexer. The default build meets the
+       estimate and every layout run meets setup and hold.
    * - DR-10
      - The horizontal path at G = 2 needs about 12.5 ns for one group in one
        cycle.
