@@ -194,19 +194,36 @@ module tb_asg_regs;
   end
 
   // APB HOST
+  // Phase steps. apb_setup waits for no edge, because the reset tests
+  // begin a transfer at a falling edge.
+  task automatic apb_setup(input [11:0] addr, input write, input [31:0] data, input [3:0] strb);
+    paddr   = addr;
+    pwrite  = write;
+    pwdata  = data;
+    pstrb   = strb;
+    psel    = 1'b1;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_access();
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+  endtask
+
+  task automatic apb_end();
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic apb_transfer(input [11:0] addr, input write, input [31:0] data, input [3:0] strb,
                               output [31:0] rdata, output err);
     @(posedge clk);
     #1;
-    paddr   = addr;
-    pwrite  = write;
-    pwdata  = data;
-    pstrb   = write ? strb : 4'h0;
-    psel    = 1'b1;
-    penable = 1'b0;
-    @(posedge clk);
-    #1;
-    penable = 1'b1;
+    apb_setup(addr, write, data, write ? strb : 4'h0);
+    apb_access();
     @(negedge clk);
     if (pready !== 1'b1) begin
       $error("pready low in the access phase at %03h", addr);
@@ -214,10 +231,7 @@ module tb_asg_regs;
     end
     rdata = prdata;
     err   = pslverr;
-    @(posedge clk);
-    #1;
-    psel    = 1'b0;
-    penable = 1'b0;
+    apb_end();
   endtask
 
   // Transfers issued back to back: each setup phase follows the previous
@@ -234,24 +248,17 @@ module tb_asg_regs;
   task automatic chain_run();
     reg [48:0] request;
     chain_results.delete();
-    @(posedge clk);
-    #1;
     while (chain_requests.size() > 0) begin
       request = chain_requests.pop_front();
-      {paddr, pwrite, pwdata, pstrb} = request;
-      psel    = 1'b1;
-      penable = 1'b0;
       @(posedge clk);
       #1;
-      penable = 1'b1;
+      apb_setup(request[48:37], request[36], request[35:4], request[3:0]);
+      apb_access();
       @(negedge clk);
       check(pready === 1'b1, $sformatf("pready low in a chained access at %03h", paddr));
       chain_results.push_back({pslverr, prdata});
-      @(posedge clk);
-      #1;
     end
-    psel    = 1'b0;
-    penable = 1'b0;
+    apb_end();
   endtask
 
   task automatic chain_expect(input [31:0] data, input err, input string what);
@@ -436,40 +443,22 @@ module tb_asg_regs;
     apply_reset();
     @(negedge clk);
     rst_n = 1'b1;
-    paddr = `ASG_REG_ID;
-    pwrite = 1'b0;
-    psel = 1'b1;
-    penable = 1'b0;
-    @(posedge clk);
-    #1;
-    penable = 1'b1;
+    apb_setup(`ASG_REG_ID, 1'b0, 32'd0, 4'h0);
+    apb_access();
     @(negedge clk);
     check(pready === 1'b1 && prdata === `ASG_ID_VALUE && pslverr === 1'b0, $sformatf(
           "first-cycle read of ID: pready %b data %08h", pready, prdata));
-    @(posedge clk);
-    #1;
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_end();
 
     // SUBMIT in the first cycle after reset, refused for the reset descriptor
     apply_reset();
     @(negedge clk);
     rst_n = 1'b1;
-    paddr = `ASG_REG_CMD;
-    pwrite = 1'b1;
-    pwdata = 32'h1;
-    pstrb = 4'hF;
-    psel = 1'b1;
-    penable = 1'b0;
-    @(posedge clk);
-    #1;
-    penable = 1'b1;
+    apb_setup(`ASG_REG_CMD, 1'b1, 32'h1, 4'hF);
+    apb_access();
     @(negedge clk);
     check(pready === 1'b1 && pslverr === 1'b0, "first-cycle SUBMIT not completed");
-    @(posedge clk);
-    #1;
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_end();
     expect_reg(`ASG_REG_REFUSE,
                REFUSE_INVALID | REFUSE_WIDTH | REFUSE_HEIGHT | REFUSE_DISP | REFUSE_WINDOW,
                "first-cycle SUBMIT");
@@ -490,26 +479,16 @@ module tb_asg_regs;
   task automatic test_reset_transfer();
     apply_reset();
     @(negedge clk);
-    paddr   = `ASG_REG_LEFT_ADDR;
-    pwrite  = 1'b1;
-    pwdata  = 32'hDEAD_BEEF;
-    pstrb   = 4'hF;
-    psel    = 1'b1;
-    penable = 1'b0;
-    @(posedge clk);
-    #1;
-    penable = 1'b1;
-    rst_n   = 1'b1;
+    apb_setup(`ASG_REG_LEFT_ADDR, 1'b1, 32'hDEAD_BEEF, 4'hF);
+    apb_access();
+    rst_n = 1'b1;
     @(negedge clk);
     check(pready === 1'b0 && pslverr === 1'b0, "transfer begun in reset: no wait state");
     @(posedge clk);
     @(negedge clk);
     check(pready === 1'b1 && pslverr === 1'b1 && prdata === 32'd0, $sformatf(
           "transfer begun in reset: pready %b pslverr %b", pready, pslverr));
-    @(posedge clk);
-    #1;
-    psel    = 1'b0;
-    penable = 1'b0;
+    apb_end();
     @(negedge clk);
     check(pslverr === 1'b0, "pslverr left high after the transfer begun in reset");
     expect_reg(`ASG_REG_LEFT_ADDR, 32'd0, "write begun in reset");
@@ -976,28 +955,15 @@ module tb_asg_regs;
       clears = job_clears;
       @(posedge clk);
       #1;
-      paddr = `ASG_REG_CMD;
-      pwrite = 1'b1;
-      pwdata = 32'h1;
-      pstrb = 4'hF;
-      psel = 1'b1;
-      penable = 1'b0;
+      apb_setup(`ASG_REG_CMD, 1'b1, 32'h1, 4'hF);
+      apb_access();
       @(posedge clk);
       #1;
-      penable = 1'b1;
-      @(posedge clk);
-      #1;
-      penable = 1'b0;
-      pwdata  = 32'h2;
-      @(posedge clk);
-      #1;
-      penable = 1'b1;
+      apb_setup(`ASG_REG_CMD, 1'b1, 32'h2, 4'hF);
+      apb_access();
       @(negedge clk);
       check(u_dut.u_job.state_reg == 3'd1, "abort not in the LOAD cycle");
-      @(posedge clk);
-      #1;
-      psel = 1'b0;
-      penable = 1'b0;
+      apb_end();
       expect_reg(`ASG_REG_SUBMIT_TAG, {23'd0, 1'b1, 8'(next_tag)}, "back-to-back SUBMIT");
       expect_record(next_tag, ABORTED);
       next_tag++;
@@ -1209,20 +1175,12 @@ module tb_asg_regs;
     // A read returns the value before an increment in the same cycle
     @(posedge clk);
     #1;
-    paddr = `ASG_REG_CNT_MISSES;
-    pwrite = 1'b0;
-    psel = 1'b1;
-    penable = 1'b0;
-    @(posedge clk);
-    #1;
-    penable = 1'b1;
+    apb_setup(`ASG_REG_CNT_MISSES, 1'b0, 32'd0, 4'h0);
+    apb_access();
     cache_miss_l = 1'b1;
     @(negedge clk);
     check(prdata == 32'(misses), "counter read not before the increment");
-    @(posedge clk);
-    #1;
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_end();
     cache_miss_l = 1'b0;
     misses++;
     expect_reg(`ASG_REG_CNT_MISSES, 32'(misses), "CNT_MISSES after increment");
@@ -1230,21 +1188,11 @@ module tb_asg_regs;
     // CLEAR_COUNTERS loses an increment in the same cycle
     @(posedge clk);
     #1;
-    paddr = `ASG_REG_CMD;
-    pwrite = 1'b1;
-    pwdata = 32'h4;
-    pstrb = 4'hF;
-    psel = 1'b1;
-    penable = 1'b0;
-    @(posedge clk);
-    #1;
-    penable = 1'b1;
+    apb_setup(`ASG_REG_CMD, 1'b1, 32'h4, 4'hF);
+    apb_access();
     cache_miss_r = 1'b1;
     ecc_corr_inc = {6{5'd3}};
-    @(posedge clk);
-    #1;
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_end();
     cache_miss_r = 1'b0;
     ecc_corr_inc = 30'd0;
     for (int a = 12'h100; a <= 12'h114; a += 4) expect_reg(a[11:0], 32'd0, "counter cleared");
