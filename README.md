@@ -102,6 +102,9 @@ requirement. The bypass figures are given for comparison only.
 | energy per frame, 128x64, D = 32 against D = 128, typical corner, bypass and rectified | at most 35% | 27.3%, 27.8% | `make power`, `make power POWER_RECTIFY=1` |
 | power with the queue empty against active power, typical corner, bypass and rectified | at most 5% | 2.2%, 2.1% | `make power`, `make power POWER_RECTIFY=1` |
 | SECDED single and double flips in every RAM class and every RAM of the classes with several, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-ECC-01 to 27) | `make test` |
+| abort with reads and writes outstanding, SLVERR, DECERR and illegal responses, full queue and completion FIFO | no write after the abort acknowledge, next job bit-exact, one record per accepted job | all pass (TOP-ABT-01 to 06, TOP-ERR-01 to 14, TOP-QUE-01, 02) | `make test` |
+| reset alone, in mid-traffic and with 8 reads and 8 writes outstanding, then an access in the first cycle | outputs low in reset, next job bit-exact | all pass (TOP-RST-01 to 04, TOP-APB-01) | `make test` |
+| APB transfers back to back, refused descriptors, counters read right after each record | as specified | all pass (TOP-APB-01, 02, TOP-REF-01 to 03, TOP-CNT-01 to 03) | `make test` |
 | cycles per pixel, rectified 64x240 and 1024x480, D = 32, fixed 200-cycle latency (design review DR-05) | none (the test uses 2.3) | 2.627 (TOP-PRF-09, known issue), 2.194 (TOP-PRF-10) | `make test` |
 | line and branch coverage of the RTL (Verilator points, 120 runs) | 90% | 100% lines (684/684), 100% branches (1168/1168) | `make coverage` |
 | cover points of the verification plan | all hit | 169 of 169 | `make coverage` |
