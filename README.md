@@ -77,8 +77,9 @@ The tools behind these targets, their versions and options are listed in
 `tools/README.rst`. `.ci/run` installs what the checks need and runs
 `make ci`: the formal proofs beside lint, elab, the tests and coverage, then
 the mutants, with a log and a verdict for each stage. On a clean clone it
-took 19 minutes on this 8-core machine while two power runs shared it; a
-2-core machine will take several times as long. Layout, power and the
+took 18 minutes on an 8-core machine, and 19 minutes with two power runs
+beside it. It was not timed on a 2-core machine, which will take several
+times as long. Layout, power and the
 netlist run are release gates outside CI.
 
 ## Measured results
