@@ -292,6 +292,28 @@ module tb_top #(
   // watched job, whatever its length, which a lost or doubled carry would break. With
   // clear_at > 0, CMD.CLEAR_COUNTERS is written once after that many polls, and the job's
   // count must still be whole.
+  // COMPLETION POLL
+  // Reads COMPLETION until VALID or TIMEOUT cycles, with GAP cycles between
+  // reads, idle or with random lines and PSEL low, and checks the record.
+  task automatic poll_record(logic [31:0] expected, logic [31:0] mask, int timeout, int gap,
+                             bit random_lines);
+    logic [31:0] value;
+    int n = 0;
+    expect_activity = 1;
+    u_mem.last_activity = u_mem.cycle;
+    forever begin
+      reg_read(`ASG_REG_COMPLETION, value, 1'b0);
+      if (value[`ASG_COMPL_VALID] || n >= timeout) break;
+      if (value != 0) fail($sformatf("COMPLETION 0x%08x without VALID", value));
+      if (random_lines) apb_idle(gap);
+      else repeat (gap) tick();
+      n += 2 + gap;
+    end
+    expect_activity = 0;
+    if ((value & mask) != (expected & mask))
+      fail($sformatf("record 0x%08x, expected 0x%08x mask 0x%08x", value, expected, mask));
+  endtask
+
   task automatic watch_job(int timeout, int gap, int clear_at);
     logic [31:0] value;
     logic [31:0] old;
@@ -674,22 +696,9 @@ module tb_top #(
         end
         "poll_record": begin
           // poll_record EXPECTED MASK TIMEOUT GAP: COMPLETION read until VALID, GAP idle
-          // cycles between reads
-          logic [31:0] value;
+          // cycles with random lines between reads
           void'($sscanf(line_text, "poll_record %h %h %h %h", a0, a1, a2, a3));
-          n = 0;
-          expect_activity = 1;
-          u_mem.last_activity = u_mem.cycle;
-          forever begin
-            reg_read(`ASG_REG_COMPLETION, value, 1'b0);
-            if (value[`ASG_COMPL_VALID] || n >= int'(a2)) break;
-            if (value != 0) fail($sformatf("COMPLETION 0x%08x without VALID", value));
-            apb_idle(int'(a3));
-            n += 2 + int'(a3);
-          end
-          expect_activity = 0;
-          if ((value & a1) != (a0 & a1))
-            fail($sformatf("record 0x%08x, expected 0x%08x mask 0x%08x", value, a0, a1));
+          poll_record(a0, a1, int'(a2), int'(a3), 1'b1);
         end
         "watch_job": begin
           // watch_job TIMEOUT GAP CLEAR_AT, see the task
@@ -753,20 +762,8 @@ module tb_top #(
         end
         "record": begin
           // record EXPECTED MASK TIMEOUT, polls COMPLETION until VALID
-          logic [31:0] value;
           void'($sscanf(line_text, "record %h %h %h", a0, a1, a2));
-          n = 0;
-          expect_activity = 1;
-          u_mem.last_activity = u_mem.cycle;
-          forever begin
-            reg_read(`ASG_REG_COMPLETION, value, 1'b0);
-            if (value[`ASG_COMPL_VALID] || n >= int'(a2)) break;
-            repeat (16) tick();
-            n += 18;
-          end
-          expect_activity = 0;
-          if ((value & a1) != (a0 & a1))
-            fail($sformatf("record 0x%08x, expected 0x%08x mask 0x%08x", value, a0, a1));
+          poll_record(a0, a1, int'(a2), 16, 1'b0);
         end
         "check_output": begin
           int mismatches;
