@@ -35,10 +35,15 @@ Build parameters
      - 16
      - 4, 8, 16, 32
      - disparities handled per cycle
+   * - SPK_ROWS
+     - 16
+     - 4 to 32
+     - tallest region the speckle filter can remove, in rows
 
 MAX_DISP is a multiple of LANES. Two bounds follow from them:
 MIN_WIDTH = min(64, MAX_WIDTH) and MIN_DISP = min(32, MAX_DISP). The sizes 16,
-8 and 4 exist only for the formal proof build.
+8 and 4 exist only for the formal proof build. SPK_ROWS sizes the RAMs of the
+speckle filter, which hold SPK_HELD = SPK_ROWS + 4 rows.
 
 Ports
 -----
@@ -233,13 +238,18 @@ Register map
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010100
      - register map version
    * - 0x008
      - BUILD
      - RO
      - build
      - [15:0] MAX_WIDTH, [23:16] MAX_DISP, [29:24] LANES
+   * - 0x00C
+     - BUILD_SPK
+     - RO
+     - build
+     - [5:0] SPK_ROWS
    * - 0x010
      - CMD
      - WO
@@ -350,6 +360,11 @@ Register map
      - RW
      - 0
      - [0] 12-bit pixels, [1] rectify
+   * - 0x07C
+     - SPECKLE
+     - RW
+     - 0
+     - [7:0] SPK_SIZE, [15:8] SPK_DIFF, see Speckle filter
    * - 0x100
      - CNT_DONE
      - RO
@@ -380,22 +395,29 @@ Register map
      - RO
      - 0
      - strip fills of both cameras' caches (rectify only), see Rectification cache
+   * - 0x118
+     - CNT_SPECKLE
+     - RO
+     - 0
+     - pixels removed by the speckle filter in the last job that ended
    * - 0x120 + 4k
      - ECC_CORR[k]
      - RO
      - 0
-     - corrected reads of RAM class k, k = 0 to 5
+     - corrected reads of RAM class k, k = 0 to 6
    * - 0x140 + 4k
      - ECC_UNCORR[k]
      - RO
      - 0
-     - uncorrectable reads of RAM class k, k = 0 to 5
+     - uncorrectable reads of RAM class k, k = 0 to 6
 
 Counters are 32 bits wide and wrap. CMD.CLEAR_COUNTERS clears every counter
-from 0x100 to 0x154. An increment in the same cycle as the clear is lost.
+from 0x100 to 0x158. An increment in the same cycle as the clear is lost.
+CNT_CYCLES and CNT_SPECKLE are loaded when a job ends, with the figures of
+that job, aborted and failed jobs included.
 
 The RAM classes are 0 cache data, 1 census pixel lines, 2 descriptor lines,
-3 path rows, 4 grid rows and 5 median lines.
+3 path rows, 4 grid rows, 5 median lines and 6 speckle filter.
 
 Descriptor registers can be written at any time. SUBMIT copies them into the
 queue, so writes after a SUBMIT never change a queued or running job.
@@ -445,7 +467,8 @@ Job descriptor
 NX = ceil((W - 1) / 16) + 1 and NY = ceil((H - 1) / 16) + 1 are the grid
 dimensions. The height limit keeps the last grid row, at y = 16 (NY - 1), inside
 the signed 12.4 range, which ends at 2047.9375. The gradient shift, census
-threshold and uniqueness ratio take every value of their fields. The grid
+threshold, uniqueness ratio, SPK_SIZE and SPK_DIFF take every value of their
+fields. The grid
 fields are not checked without rectify.
 
 The planes must lie inside the 32-bit address space. The engine does not check
@@ -833,11 +856,37 @@ compared as unsigned 16-bit numbers.
    * - Confidence bit
      - Meaning
    * - 7 VALID
-     - the disparity written at (x, y) is not 0xFFFF
+     - the median at (x, y) is not 0xFFFF
    * - 6 MEMERR
      - a pixel of the same nine-pixel window carries the memory-error flag
    * - 5:0 MARGIN
      - min(63, (second - best) >> 2) of pixel (x, y)
+
+Without the speckle filter the median is the disparity written, so VALID is
+set exactly when the written disparity is not 0xFFFF. The filter below may
+write 0xFFFF for a pixel with VALID set.
+
+Speckle filter
+~~~~~~~~~~~~~~
+
+The filter runs on the plane of medians M(x, y) and is off when SPK_SIZE is 0.
+Two 4-neighbours are joined when both are valid (M not 0xFFFF) and
+|M(p) - M(q)| <= SPK_DIFF, both taken as unsigned 16-bit numbers. A region
+is a maximal set of pixels connected by joins. Its area is the number of its
+pixels and its height is last row - first row + 1. A region is removed when
+its area is at most SPK_SIZE and its height is at most SPK_ROWS. Invalid
+pixels belong to no region.
+
+Every pixel of a removed region is written with disparity 0xFFFF and its
+confidence byte unchanged, VALID included. Every other pixel is written with
+M(x, y) and its confidence byte. A removed pixel is therefore the only pair of
+disparity 0xFFFF with VALID set. CNT_SPECKLE counts the removed pixels of the
+job. With SPK_SIZE = 0 the planes written are exactly those of the rules
+above.
+
+The filter holds SPK_HELD rows, so the last pixels of a job are written about
+SPK_HELD rows later than without it. Pixels are still written in raster order,
+each exactly once.
 
 SECDED and memory errors
 ------------------------
@@ -877,6 +926,9 @@ of its class and sets the memory-error flag of the pixels named here:
    * - median lines
      - each value of the word is taken as 0xFFFF and its margin as 0
      - the pixels whose median window holds such a value
+   * - speckle filter
+     - as given for each RAM of the filter below
+     - the one pixel named there
 
 A left pixel's costs use a left descriptor when it lies in the pixel's
 aggregation window, and the right descriptor CR(x' - d, y') whenever h(x', y',
@@ -896,3 +948,22 @@ that reads it from the line. An uncorrectable path-row word restarts the path fo
 that pixel. An uncorrectable grid node poisons the pixels of both cameras
 interpolated from it. Every aborted record counts in CNT_ABORTED, and
 IRQ_STATUS.ERROR is set when the record of a job ended by an error is pushed.
+
+The speckle filter's RAMs and the reads and writes that each pixel makes in
+them are fixed in the architecture notes of the filter (asg_spk), so that the
+read that meets an injected flip follows from the injection point. A double
+error never stops the frame and never removes a pixel that the rule keeps
+without it, except through the joins that the rule for that RAM breaks:
+
+- a delay-store word: the pixel is written with disparity 0xFFFF and
+  confidence byte 0x40 (MEMERR alone), and it takes part in the region search
+  as it came;
+- a row-line word (the row being labelled): the pixel is taken as invalid for
+  the region search, so it joins nothing and is written as it came, with
+  MEMERR set;
+- a row-above word: the pixel below it is not joined to it, and the pixel
+  below has MEMERR set;
+- a region record or a link word: the whole region that holds the pixel owning
+  the word is kept, and that pixel has MEMERR set.
+
+A pixel whose MEMERR is set by the filter keeps its other confidence bits.
