@@ -4,7 +4,7 @@
 
 // IDENTIFICATION
 `define ASG_ID_VALUE          32'h4153_474D
-`define ASG_VERSION_VALUE     32'h0001_0000
+`define ASG_VERSION_VALUE     32'h0001_0100
 
 // PIXELS, DESCRIPTORS, COSTS
 `define ASG_PIX_W             12
@@ -47,11 +47,17 @@
 `define ASG_THRESH_W          12
 `define ASG_RATIO_W           8
 `define ASG_TAG_W             8
+`define ASG_SPK_SIZE_W        8
+`define ASG_SPK_DIFF_W        8
+
+// BUILD_SPK register
+`define ASG_SPK_ROWS_W        6
 
 // REGISTER OFFSETS (byte addresses on the 12-bit APB bus)
 `define ASG_REG_ID            12'h000
 `define ASG_REG_VERSION       12'h004
 `define ASG_REG_BUILD         12'h008
+`define ASG_REG_BUILD_SPK     12'h00C
 `define ASG_REG_CMD           12'h010
 `define ASG_REG_SUBMIT_TAG    12'h014
 `define ASG_REG_STATUS        12'h018
@@ -74,12 +80,14 @@
 `define ASG_REG_PENALTY       12'h070
 `define ASG_REG_MATCH         12'h074
 `define ASG_REG_MODE          12'h078
+`define ASG_REG_SPECKLE       12'h07C
 `define ASG_REG_CNT_DONE      12'h100
 `define ASG_REG_CNT_ABORTED   12'h104
 `define ASG_REG_CNT_BUS_ERR   12'h108
 `define ASG_REG_CNT_PROT_ERR  12'h10C
 `define ASG_REG_CNT_CYCLES    12'h110
 `define ASG_REG_CNT_MISSES    12'h114
+`define ASG_REG_CNT_SPECKLE   12'h118
 `define ASG_REG_ECC_CORR      12'h120
 `define ASG_REG_ECC_UNCORR    12'h140
 
@@ -139,7 +147,8 @@
 `define ASG_RAM_CLASS_PATH    3
 `define ASG_RAM_CLASS_GRID    4
 `define ASG_RAM_CLASS_MEDIAN  5
-`define ASG_RAM_CLASSES       6
+`define ASG_RAM_CLASS_SPECKLE 6
+`define ASG_RAM_CLASSES       7
 
 // AXI
 `define ASG_AXI_ID_W          4

@@ -6,12 +6,13 @@
 
 /* IDENTIFICATION */
 #define ASG_ID_VALUE              0x4153474Du
-#define ASG_VERSION_VALUE         0x00010000u
+#define ASG_VERSION_VALUE         0x00010100u
 
 /* REGISTER OFFSETS */
 #define ASG_REG_ID                0x000u
 #define ASG_REG_VERSION           0x004u
 #define ASG_REG_BUILD             0x008u
+#define ASG_REG_BUILD_SPK         0x00Cu
 #define ASG_REG_CMD               0x010u
 #define ASG_REG_SUBMIT_TAG        0x014u
 #define ASG_REG_STATUS            0x018u
@@ -34,12 +35,14 @@
 #define ASG_REG_PENALTY           0x070u
 #define ASG_REG_MATCH             0x074u
 #define ASG_REG_MODE              0x078u
+#define ASG_REG_SPECKLE           0x07Cu
 #define ASG_REG_CNT_DONE          0x100u
 #define ASG_REG_CNT_ABORTED       0x104u
 #define ASG_REG_CNT_BUS_ERR       0x108u
 #define ASG_REG_CNT_PROT_ERR      0x10Cu
 #define ASG_REG_CNT_CYCLES        0x110u
 #define ASG_REG_CNT_MISSES        0x114u
+#define ASG_REG_CNT_SPECKLE       0x118u
 #define ASG_REG_ECC_CORR          0x120u
 #define ASG_REG_ECC_UNCORR        0x140u
 #define ASG_REG_ECC_CORR_N(k)     (ASG_REG_ECC_CORR + 4u * (k))
@@ -49,6 +52,9 @@
 #define ASG_BUILD_MAX_WIDTH(v)    ((v) & 0xFFFFu)
 #define ASG_BUILD_MAX_DISP(v)     (((v) >> 16) & 0xFFu)
 #define ASG_BUILD_LANES(v)        (((v) >> 24) & 0x3Fu)
+
+/* BUILD_SPK */
+#define ASG_BUILD_SPK_ROWS(v)     ((v) & 0x3Fu)
 
 /* CMD */
 #define ASG_CMD_SUBMIT            (1u << 0)
@@ -113,6 +119,10 @@
 #define ASG_MODE_PIX12            (1u << 0)
 #define ASG_MODE_RECTIFY          (1u << 1)
 
+/* SPECKLE, SPK_SIZE 0 turns the filter off */
+#define ASG_SPECKLE(size, diff) \
+  ((((uint32_t)(diff) & 0xFFu) << 8) | ((uint32_t)(size) & 0xFFu))
+
 /* RAM CLASSES of the ECC counters */
 #define ASG_RAM_CLASS_CACHE       0u
 #define ASG_RAM_CLASS_PIXLINE     1u
@@ -120,5 +130,7 @@
 #define ASG_RAM_CLASS_PATH        3u
 #define ASG_RAM_CLASS_GRID        4u
 #define ASG_RAM_CLASS_MEDIAN      5u
+#define ASG_RAM_CLASS_SPECKLE     6u
+#define ASG_RAM_CLASSES           7u
 
 #endif
