@@ -4,7 +4,8 @@
 module asg_regs #(
     parameter MAX_WIDTH = 1024,
     parameter MAX_DISP  = 128,
-    parameter LANES     = 16
+    parameter LANES     = 16,
+    parameter SPK_ROWS  = 16
 ) (
     input  wire                                       clk,
     input  wire                                       rst_n,
@@ -45,6 +46,8 @@ module asg_regs #(
     output wire [                   `ASG_RATIO_W-1:0] par_ratio,
     output wire                                       par_pix12,
     output wire                                       par_rectify,
+    output wire [                `ASG_SPK_SIZE_W-1:0] par_spk_size,
+    output wire [                `ASG_SPK_DIFF_W-1:0] par_spk_diff,
     input  wire                                       wr_done,
     input  wire                                       rd_idle,
     input  wire                                       wr_idle,
@@ -56,6 +59,7 @@ module asg_regs #(
     input  wire                                       wr_prot_err,
     input  wire                                       cache_miss_l,
     input  wire                                       cache_miss_r,
+    input  wire                                       spk_removed,
     input  wire [`ASG_RAM_CLASSES*`ASG_ECC_INC_W-1:0] ecc_corr_inc,
     input  wire [`ASG_RAM_CLASSES*`ASG_ECC_INC_W-1:0] ecc_uncorr_inc
 );
@@ -66,12 +70,14 @@ module asg_regs #(
   localparam QUEUE_DEPTH = 4;
   localparam COMPL_DEPTH = 8;
   localparam DESC_W = 5 * `ASG_ADDR_W + 5 * `ASG_STRIDE_W + `ASG_WIDTH_W + `ASG_HEIGHT_W +
-      `ASG_NDISP_W + 2 * `ASG_PEN_W + `ASG_SHIFT_W + `ASG_WIN_W + `ASG_THRESH_W + `ASG_RATIO_W + 2;
+      `ASG_NDISP_W + 2 * `ASG_PEN_W + `ASG_SHIFT_W + `ASG_WIN_W + `ASG_THRESH_W + `ASG_RATIO_W + 2 +
+      `ASG_SPK_SIZE_W + `ASG_SPK_DIFF_W;
   localparam ENTRY_W = DESC_W + TAG_W;
   localparam RECORD_W = TAG_W + 4 + 1;
   localparam [15:0] BUILD_WIDTH = MAX_WIDTH[15:0];
   localparam [7:0] BUILD_DISP = MAX_DISP[7:0];
   localparam [5:0] BUILD_LANES = LANES[5:0];
+  localparam [`ASG_SPK_ROWS_W-1:0] BUILD_SPK_ROWS = SPK_ROWS[`ASG_SPK_ROWS_W-1:0];
   localparam [11:0] ECC_CORR_BASE = `ASG_REG_ECC_CORR;
   localparam [11:0] ECC_UNCORR_BASE = `ASG_REG_ECC_UNCORR;
 
@@ -95,7 +101,8 @@ module asg_regs #(
   localparam SEL_PENALTY = 16;
   localparam SEL_MATCH = 17;
   localparam SEL_MODE = 18;
-  localparam SELECTS = 19;
+  localparam SEL_SPECKLE = 19;
+  localparam SELECTS = 20;
 
   // The protection attributes carry no meaning for this block
   /* verilator lint_off UNUSEDSIGNAL */
@@ -143,6 +150,8 @@ module asg_regs #(
   reg [`ASG_RATIO_W-1:0] ratio_reg;
   reg pix12_reg;
   reg rectify_reg;
+  reg [`ASG_SPK_SIZE_W-1:0] spk_size_reg;
+  reg [`ASG_SPK_DIFF_W-1:0] spk_diff_reg;
 
   // CONTROL AND STATUS REGISTERS
   reg [4:0] refuse_reg;  // REFUSE[4:0]
@@ -162,6 +171,7 @@ module asg_regs #(
   reg [31:0] cnt_prot_err_reg;
   reg [31:0] cnt_cycles_reg;
   reg [31:0] cnt_misses_reg;
+  reg [31:0] cnt_speckle_reg;
   reg [31:0] ecc_corr_reg[0:CLASSES-1];
   reg [31:0] ecc_uncorr_reg[0:CLASSES-1];
 
@@ -190,6 +200,7 @@ module asg_regs #(
   wire halt_event;
   wire cycles_update;
   wire [31:0] cycles_value;
+  wire [31:0] speckle_value;
 
   // REGISTER READ VIEW
   // The same view feeds prdata and the byte-strobe merge of writes
@@ -222,6 +233,7 @@ module asg_regs #(
       `ASG_REG_ID: view = `ASG_ID_VALUE;
       `ASG_REG_VERSION: view = `ASG_VERSION_VALUE;
       `ASG_REG_BUILD: view = {2'b00, BUILD_LANES, BUILD_DISP, BUILD_WIDTH};
+      `ASG_REG_BUILD_SPK: view = {{(32 - `ASG_SPK_ROWS_W) {1'b0}}, BUILD_SPK_ROWS};
       `ASG_REG_CMD: target[SEL_CMD] = 1'b1;
       `ASG_REG_SUBMIT_TAG: view = {23'd0, submit_ok_reg, submit_tag_reg};
       `ASG_REG_STATUS:
@@ -299,12 +311,17 @@ module asg_regs #(
         view = {30'd0, rectify_reg, pix12_reg};
         target[SEL_MODE] = 1'b1;
       end
+      `ASG_REG_SPECKLE: begin
+        view = {16'd0, spk_diff_reg, spk_size_reg};
+        target[SEL_SPECKLE] = 1'b1;
+      end
       `ASG_REG_CNT_DONE: view = cnt_done_reg;
       `ASG_REG_CNT_ABORTED: view = cnt_aborted_reg;
       `ASG_REG_CNT_BUS_ERR: view = cnt_bus_err_reg;
       `ASG_REG_CNT_PROT_ERR: view = cnt_prot_err_reg;
       `ASG_REG_CNT_CYCLES: view = cnt_cycles_reg;
       `ASG_REG_CNT_MISSES: view = cnt_misses_reg;
+      `ASG_REG_CNT_SPECKLE: view = cnt_speckle_reg;
       default: begin
         if ((addr[11:5] == ECC_CORR_BASE[11:5]) && class_word) begin
           view = ecc_corr_view;
@@ -443,6 +460,8 @@ module asg_regs #(
     ratio_reg,
     pix12_reg,
     rectify_reg,
+    spk_size_reg,
+    spk_diff_reg,
     tag_reg
   };
 
@@ -477,6 +496,7 @@ module asg_regs #(
       .wr_bus_err   (wr_bus_err),
       .wr_prot_err  (wr_prot_err),
       .memerr_event (|ecc_uncorr_inc),
+      .spk_removed  (spk_removed),
       .job_start    (job_start),
       .job_active   (job_active),
       .job_stop     (job_stop),
@@ -493,7 +513,8 @@ module asg_regs #(
       .error_event  (error_event),
       .halt_event   (halt_event),
       .cycles_update(cycles_update),
-      .cycles_value (cycles_value)
+      .cycles_value (cycles_value),
+      .speckle_value(speckle_value)
   );
 
   // ACTIVE PARAMETER SET
@@ -528,6 +549,8 @@ module asg_regs #(
           par_ratio,
           par_pix12,
           par_rectify,
+          par_spk_size,
+          par_spk_diff,
           active_tag} = active_reg;
 
   // COMPLETION RECORDS
@@ -578,6 +601,8 @@ module asg_regs #(
       ratio_reg        <= {`ASG_RATIO_W{1'b0}};
       pix12_reg        <= 1'b0;
       rectify_reg      <= 1'b0;
+      spk_size_reg     <= {`ASG_SPK_SIZE_W{1'b0}};
+      spk_diff_reg     <= {`ASG_SPK_DIFF_W{1'b0}};
       irq_enable_reg   <= {`ASG_IRQ_W{1'b0}};
     end else begin
       if (write_select[SEL_LEFT_ADDR]) left_addr_reg <= write_value;
@@ -608,6 +633,10 @@ module asg_regs #(
       if (write_select[SEL_MODE]) begin
         pix12_reg   <= write_value[0];
         rectify_reg <= write_value[1];
+      end
+      if (write_select[SEL_SPECKLE]) begin
+        spk_size_reg <= write_value[7:0];
+        spk_diff_reg <= write_value[15:8];
       end
       if (write_select[SEL_IRQ_ENABLE]) irq_enable_reg <= write_value[`ASG_IRQ_W-1:0];
     end
@@ -765,6 +794,7 @@ module asg_regs #(
       cnt_prot_err_reg <= 32'd0;
       cnt_cycles_reg   <= 32'd0;
       cnt_misses_reg   <= 32'd0;
+      cnt_speckle_reg  <= 32'd0;
       for (class_number = 0; class_number < CLASSES; class_number = class_number + 1) begin
         ecc_corr_reg[class_number]   <= 32'd0;
         ecc_uncorr_reg[class_number] <= 32'd0;
@@ -776,7 +806,8 @@ module asg_regs #(
       cnt_prot_err_reg <= cnt_prot_err_next;
       cnt_misses_reg   <= cnt_misses_next;
       if (cycles_update) begin
-        cnt_cycles_reg <= cycles_value;
+        cnt_cycles_reg  <= cycles_value;
+        cnt_speckle_reg <= speckle_value;
       end
       for (class_number = 0; class_number < CLASSES; class_number = class_number + 1) begin
         ecc_corr_reg[class_number]   <= ecc_corr_next[class_number*32+:32];

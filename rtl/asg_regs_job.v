@@ -16,6 +16,7 @@ module asg_regs_job (
     input  wire        wr_bus_err,
     input  wire        wr_prot_err,
     input  wire        memerr_event,
+    input  wire        spk_removed,
     output wire        job_start,
     output wire        job_active,
     output wire        job_stop,
@@ -32,7 +33,8 @@ module asg_regs_job (
     output wire        error_event,
     output wire        halt_event,
     output wire        cycles_update,
-    output wire [31:0] cycles_value
+    output wire [31:0] cycles_value,
+    output wire [31:0] speckle_value
 );
 
   localparam STATE_W = 3;
@@ -57,6 +59,7 @@ module asg_regs_job (
   reg                memerr_reg;
   reg  [TIMER_W-1:0] quiet_cycles_reg;
   reg  [       31:0] job_cycles_reg;
+  reg  [       31:0] job_speckle_reg;
 
   // RESPONSE EVENTS
   wire               prot_error = rd_prot_err || wr_prot_err;
@@ -192,7 +195,7 @@ module asg_regs_job (
     end
   end
 
-  // MEMORY ERROR AND CYCLE COUNT OF THE RUNNING JOB
+  // MEMORY ERROR, CYCLE AND SPECKLE COUNTS OF THE RUNNING JOB
   wire        job_cycle = (state_reg == RUN) || (state_reg == DRAIN);
   wire [31:0] job_cycles_next;
 
@@ -206,16 +209,33 @@ module asg_regs_job (
       .count_next(job_cycles_next)
   );
 
+  // A removed pixel handed to asg_wr in the CLEAR cycle itself still counts,
+  // so the job's end loads the next value of the count.
+  wire [31:0] job_speckle_next;
+
+  asg_regs_count #(
+      .INC_W(1)
+  ) u_count_speckle (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .count     (job_speckle_reg),
+      .increment (spk_removed),
+      .count_next(job_speckle_next)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      memerr_reg     <= 1'b0;
-      job_cycles_reg <= 32'd0;
+      memerr_reg      <= 1'b0;
+      job_cycles_reg  <= 32'd0;
+      job_speckle_reg <= 32'd0;
     end else if (state_reg == IDLE) begin
-      memerr_reg     <= 1'b0;
-      job_cycles_reg <= 32'd0;
+      memerr_reg      <= 1'b0;
+      job_cycles_reg  <= 32'd0;
+      job_speckle_reg <= 32'd0;
     end else begin
-      memerr_reg     <= memerr_reg || memerr_event;
-      job_cycles_reg <= job_cycles_next;
+      memerr_reg      <= memerr_reg || memerr_event;
+      job_cycles_reg  <= job_cycles_next;
+      job_speckle_reg <= job_speckle_next;
     end
   end
 
@@ -238,5 +258,6 @@ module asg_regs_job (
   assign halt_event    = drain_timeout;
   assign cycles_update = (state_reg == CLEAR);
   assign cycles_value  = job_cycles_reg;
+  assign speckle_value = job_speckle_next;
 
 endmodule

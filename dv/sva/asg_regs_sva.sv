@@ -39,7 +39,9 @@ module asg_regs_sva (
     input wire [15:0] par_height,
     input wire [ 7:0] par_ndisp,
     input wire [ 7:0] par_p2,
-    input wire [31:0] cycles_value
+    input wire [31:0] cycles_value,
+    input wire        spk_removed,
+    input wire [31:0] speckle_value
 );
 
   default clocking cb @(posedge clk);
@@ -114,6 +116,21 @@ module asg_regs_sva (
 
   a_cycles_exact :
   assert property (disable iff (!rst_n) job_clear |-> cycles_value == active_cycles);
+
+  // JOB SPECKLE COUNT
+  // Removed pixels arrive only while a job runs, and the count loaded into
+  // CNT_SPECKLE at job_clear is every one of them, that cycle included
+  int unsigned removed_pixels;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) removed_pixels <= 0;
+    else removed_pixels <= removed_pixels + spk_removed;
+  end
+
+  a_speckle_in_job :
+  assert property (disable iff (!rst_n) spk_removed |-> running);
+  a_speckle_exact :
+  assert property (disable iff (!rst_n) job_clear |-> speckle_value == removed_pixels + spk_removed);
 
   // ABORT PROGRESS
   // Once both units report idle, the abort is acknowledged within 8 cycles.

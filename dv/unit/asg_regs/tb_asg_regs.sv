@@ -6,11 +6,14 @@ module tb_asg_regs;
   localparam MAX_WIDTH = 1024;
   localparam MAX_DISP = 128;
   localparam LANES = 16;
+  localparam SPK_ROWS = 20;
+  localparam CLASSES = 7;
   localparam WATCHDOG_CYCLES = 400000;
   localparam AUTO_DELAY = 20;
 
   // EXPECTED CONSTANTS
   localparam [31:0] BUILD_EXPECTED = {2'b00, 6'(LANES), 8'(MAX_DISP), 16'(MAX_WIDTH)};
+  localparam [31:0] BUILD_SPK_EXPECTED = 32'(SPK_ROWS);
   localparam [31:0] REFUSE_INVALID = 32'h1;
   localparam [31:0] REFUSE_QUEUE_FULL = 32'h2;
   localparam [31:0] REFUSE_COMPL_FULL = 32'h4;
@@ -67,6 +70,8 @@ module tb_asg_regs;
   wire    [ 7:0] par_ratio;
   wire           par_pix12;
   wire           par_rectify;
+  wire    [ 7:0] par_spk_size;
+  wire    [ 7:0] par_spk_diff;
 
   reg            wr_done_force;
   reg            wr_done_auto;
@@ -80,8 +85,9 @@ module tb_asg_regs;
   reg            wr_prot_err;
   reg            cache_miss_l;
   reg            cache_miss_r;
-  reg     [29:0] ecc_corr_inc;
-  reg     [29:0] ecc_uncorr_inc;
+  reg            spk_removed;
+  reg     [34:0] ecc_corr_inc;
+  reg     [34:0] ecc_uncorr_inc;
 
   integer        errors;
   integer        auto_complete;
@@ -91,7 +97,8 @@ module tb_asg_regs;
   asg_regs #(
       .MAX_WIDTH(MAX_WIDTH),
       .MAX_DISP (MAX_DISP),
-      .LANES    (LANES)
+      .LANES    (LANES),
+      .SPK_ROWS (SPK_ROWS)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -132,6 +139,8 @@ module tb_asg_regs;
       .par_ratio       (par_ratio),
       .par_pix12       (par_pix12),
       .par_rectify     (par_rectify),
+      .par_spk_size    (par_spk_size),
+      .par_spk_diff    (par_spk_diff),
       .wr_done         (wr_done_force | wr_done_auto),
       .rd_idle         (rd_idle),
       .wr_idle         (wr_idle),
@@ -143,6 +152,7 @@ module tb_asg_regs;
       .wr_prot_err     (wr_prot_err),
       .cache_miss_l    (cache_miss_l),
       .cache_miss_r    (cache_miss_r),
+      .spk_removed     (spk_removed),
       .ecc_corr_inc    (ecc_corr_inc),
       .ecc_uncorr_inc  (ecc_uncorr_inc)
   );
@@ -331,8 +341,9 @@ module tb_asg_regs;
     wr_prot_err = 1'b0;
     cache_miss_l = 1'b0;
     cache_miss_r = 1'b0;
-    ecc_corr_inc = 30'd0;
-    ecc_uncorr_inc = 30'd0;
+    spk_removed = 1'b0;
+    ecc_corr_inc = 35'd0;
+    ecc_uncorr_inc = 35'd0;
     auto_complete = 1;
     next_tag = 0;
     repeat (3) @(posedge clk);
@@ -568,17 +579,17 @@ module tb_asg_regs;
     reg [11:0] unmapped[0:15];
     integer k;
     unmapped = '{
-        12'h00C,
+        12'h00E,
         12'h02C,
         12'h030,
         12'h03C,
-        12'h07C,
+        12'h080,
         12'h0FC,
-        12'h118,
         12'h11C,
-        12'h138,
         12'h13C,
-        12'h158,
+        12'h15C,
+        12'h160,
+        12'h17C,
         12'h200,
         12'hFFC,
         12'h041,
@@ -590,11 +601,12 @@ module tb_asg_regs;
     expect_reg(`ASG_REG_ID, `ASG_ID_VALUE, "ID");
     expect_reg(`ASG_REG_VERSION, `ASG_VERSION_VALUE, "VERSION");
     expect_reg(`ASG_REG_BUILD, BUILD_EXPECTED, "BUILD");
+    expect_reg(`ASG_REG_BUILD_SPK, BUILD_SPK_EXPECTED, "BUILD_SPK");
     expect_reg(`ASG_REG_CMD, 32'd0, "CMD reads 0");
     for (int a = 12'h014; a <= 12'h028; a += 4) expect_reg(a[11:0], 32'd0, "status reset");
-    for (int a = 12'h040; a <= 12'h078; a += 4) expect_reg(a[11:0], 32'd0, "descriptor reset");
-    for (int a = 12'h100; a <= 12'h114; a += 4) expect_reg(a[11:0], 32'd0, "counter reset");
-    for (k = 0; k < 6; k++) begin
+    for (int a = 12'h040; a <= 12'h07C; a += 4) expect_reg(a[11:0], 32'd0, "descriptor reset");
+    for (int a = 12'h100; a <= 12'h118; a += 4) expect_reg(a[11:0], 32'd0, "counter reset");
+    for (k = 0; k < CLASSES; k++) begin
       expect_reg(12'h120 + 12'(4 * k), 32'd0, "ECC_CORR reset");
       expect_reg(12'h140 + 12'(4 * k), 32'd0, "ECC_UNCORR reset");
     end
@@ -618,16 +630,23 @@ module tb_asg_regs;
     wr(`ASG_REG_ID, 32'h0, 4'hF, 1'b1);
     wr(`ASG_REG_VERSION, 32'h0, 4'hF, 1'b1);
     wr(`ASG_REG_BUILD, 32'h0, 4'hF, 1'b1);
+    wr(`ASG_REG_BUILD_SPK, 32'h0, 4'hF, 1'b1);
     wr(`ASG_REG_SUBMIT_TAG, 32'hFFFF_FFFF, 4'hF, 1'b1);
     wr(`ASG_REG_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b1);
     wr(`ASG_REG_COMPLETION, 32'hFFFF_FFFF, 4'hF, 1'b1);
-    for (int a = 12'h100; a <= 12'h114; a += 4) wr(a[11:0], 32'hFFFF_FFFF, 4'hF, 1'b1);
-    for (int k = 0; k < 6; k++) begin
+    for (int a = 12'h100; a <= 12'h118; a += 4) wr(a[11:0], 32'hFFFF_FFFF, 4'hF, 1'b1);
+    for (int k = 0; k < CLASSES; k++) begin
       wr(12'h120 + 12'(4 * k), 32'hFFFF_FFFF, 4'hF, 1'b1);
       wr(12'h140 + 12'(4 * k), 32'hFFFF_FFFF, 4'hF, 1'b1);
     end
     expect_reg(`ASG_REG_ID, `ASG_ID_VALUE, "ID after write");
     expect_reg(`ASG_REG_BUILD, BUILD_EXPECTED, "BUILD after write");
+    expect_reg(`ASG_REG_BUILD_SPK, BUILD_SPK_EXPECTED, "BUILD_SPK after write");
+    for (int a = 12'h100; a <= 12'h118; a += 4) expect_reg(a[11:0], 32'd0, "counter after write");
+    for (int k = 0; k < CLASSES; k++) begin
+      expect_reg(12'h120 + 12'(4 * k), 32'd0, "ECC_CORR after write");
+      expect_reg(12'h140 + 12'(4 * k), 32'd0, "ECC_UNCORR after write");
+    end
     expect_reg(`ASG_REG_SUBMIT_TAG, 32'd0, "SUBMIT_TAG after write");
     expect_reg(`ASG_REG_STATUS, 32'd0, "STATUS after write");
 
@@ -653,6 +672,8 @@ module tb_asg_regs;
     expect_reg(`ASG_REG_MATCH, 32'hFF0F_FF07, "MATCH fields");
     wr(`ASG_REG_MODE, 32'hFFFF_FFFF);
     expect_reg(`ASG_REG_MODE, 32'h0000_0003, "MODE fields");
+    wr(`ASG_REG_SPECKLE, 32'hFFFF_FFFF);
+    expect_reg(`ASG_REG_SPECKLE, 32'h0000_FFFF, "SPECKLE fields");
 
     // Byte strobes
     wr(`ASG_REG_LEFT_ADDR, 32'h0000_0000);
@@ -668,6 +689,11 @@ module tb_asg_regs;
     wr(`ASG_REG_SIZE, 32'h0000_0000);
     wr(`ASG_REG_SIZE, 32'h1234_5678, 4'b0011);
     expect_reg(`ASG_REG_SIZE, 32'h0000_5678, "SIZE width only");
+    wr(`ASG_REG_SPECKLE, 32'h0000_0000);
+    wr(`ASG_REG_SPECKLE, 32'hAABB_CCDD, 4'b0010);
+    expect_reg(`ASG_REG_SPECKLE, 32'h0000_CC00, "SPECKLE SPK_DIFF only");
+    wr(`ASG_REG_SPECKLE, 32'h1122_3344, 4'b1101);
+    expect_reg(`ASG_REG_SPECKLE, 32'h0000_CC44, "SPECKLE SPK_SIZE only");
 
     // CMD without the SUBMIT byte does nothing
     program_valid();
@@ -806,22 +832,31 @@ module tb_asg_regs;
   // The active set copies the descriptor at acceptance, not at the start
   task automatic test_queue_and_active_set();
     reg [31:0] value;
+    reg [ 7:0] spk_size[0:4];
+    reg [ 7:0] spk_diff[0:4];
+    spk_size = '{8'd0, 8'd255, 8'd1, 8'd128, 8'd17};
+    spk_diff = '{8'd255, 8'd0, 8'd77, 8'd1, 8'd200};
     apply_reset();
     release_reset();
     auto_complete = 0;
     program_valid();
     for (int j = 0; j < 5; j++) begin
       wr(`ASG_REG_LEFT_ADDR, 32'h1000_0000 + 32'(j * 256));
+      wr(`ASG_REG_SPECKLE, {16'hFFFF, spk_diff[j], spk_size[j]});
       submit(1'b1, 0, $sformatf("queue job %0d", j));
     end
     check(job_active && par_left_addr == 32'h1000_0000, "first job not active with its set");
     expect_reg(`ASG_REG_STATUS, 32'h41, "running with four queued");
     wr(`ASG_REG_LEFT_ADDR, 32'h1000_0800);
+    wr(`ASG_REG_SPECKLE, 32'h0000_5A5A);
     submit(1'b0, REFUSE_QUEUE_FULL, "fifth queued job");
     check(par_left_addr == 32'h1000_0000, "active set changed by a later write");
+    expect_reg(`ASG_REG_SPECKLE, 32'h0000_5A5A, "SPECKLE register after the queued jobs");
     for (int j = 0; j < 5; j++) begin
       integer starts;
       check(par_left_addr == 32'h1000_0000 + 32'(j * 256), $sformatf("active set of job %0d", j));
+      check(par_spk_size == spk_size[j] && par_spk_diff == spk_diff[j], $sformatf(
+            "active SPECKLE of job %0d: %0d %0d", j, par_spk_size, par_spk_diff));
       check(
           par_width == 16'd64 && par_height == 16'd8 && par_ndisp == 8'd32 && par_p1 == 8'd10 &&
                 par_p2 == 8'd100 && par_shift == 4'd2 && par_window == 3'd3 &&
@@ -1111,15 +1146,15 @@ module tb_asg_regs;
   endtask
 
   task automatic test_counters();
-    integer corr_sum[6];
-    integer uncorr_sum[6];
+    integer corr_sum[CLASSES];
+    integer uncorr_sum[CLASSES];
     integer misses;
     reg [31:0] value;
     apply_reset();
     release_reset();
     program_valid();
     auto_complete = 0;
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < CLASSES; k++) begin
       corr_sum[k]   = 0;
       uncorr_sum[k] = 0;
     end
@@ -1142,7 +1177,7 @@ module tb_asg_regs;
       cache_miss_l = $urandom % 3 == 0;
       cache_miss_r = $urandom % 4 == 0;
       misses += cache_miss_l + cache_miss_r;
-      for (int k = 0; k < 6; k++) begin
+      for (int k = 0; k < CLASSES; k++) begin
         ecc_corr_inc[k*5+:5]   = $urandom % 3 == 0 ? 5'($urandom % 32) : 5'd0;
         ecc_uncorr_inc[k*5+:5] = (c == 100 + k) ? 5'($urandom % 31 + 1) : 5'd0;
         corr_sum[k] += ecc_corr_inc[k*5+:5];
@@ -1153,13 +1188,13 @@ module tb_asg_regs;
     #1;
     cache_miss_l   = 1'b0;
     cache_miss_r   = 1'b0;
-    ecc_corr_inc   = 30'd0;
-    ecc_uncorr_inc = 30'd0;
+    ecc_corr_inc   = 35'd0;
+    ecc_uncorr_inc = 35'd0;
     pulse(wr_done_force);
     expect_record(next_tag - 1, DONE, 1'b1);
     wait_engine_idle("memerr job");
     expect_reg(`ASG_REG_CNT_MISSES, 32'(misses), "CNT_MISSES");
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < CLASSES; k++) begin
       expect_reg(12'h120 + 12'(4 * k), 32'(corr_sum[k]), $sformatf("ECC_CORR[%0d]", k));
       expect_reg(12'h140 + 12'(4 * k), 32'(uncorr_sum[k]), $sformatf("ECC_UNCORR[%0d]", k));
     end
@@ -1191,16 +1226,164 @@ module tb_asg_regs;
     apb_setup(`ASG_REG_CMD, 1'b1, 32'h4, 4'hF);
     apb_access();
     cache_miss_r = 1'b1;
-    ecc_corr_inc = {6{5'd3}};
+    ecc_corr_inc = {CLASSES{5'd3}};
     apb_end();
     cache_miss_r = 1'b0;
-    ecc_corr_inc = 30'd0;
-    for (int a = 12'h100; a <= 12'h114; a += 4) expect_reg(a[11:0], 32'd0, "counter cleared");
-    for (int k = 0; k < 6; k++) begin
+    ecc_corr_inc = 35'd0;
+    for (int a = 12'h100; a <= 12'h118; a += 4) expect_reg(a[11:0], 32'd0, "counter cleared");
+    for (int k = 0; k < CLASSES; k++) begin
       expect_reg(12'h120 + 12'(4 * k), 32'd0, "ECC_CORR cleared");
       expect_reg(12'h140 + 12'(4 * k), 32'd0, "ECC_UNCORR cleared");
     end
     expect_reg(`ASG_REG_SUBMIT_TAG, {23'd0, 1'b1, 8'(next_tag - 1)}, "tag kept by clear");
+  endtask
+
+  // Random removed-pixel pulses for a number of cycles; returns their count
+  task automatic drive_removed(input integer cycles, output integer count);
+    count = 0;
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+      spk_removed = ($urandom % 3) == 0;
+      count += spk_removed;
+    end
+    @(posedge clk);
+    #1;
+    spk_removed = 1'b0;
+  endtask
+
+  // Ends the drain of the running job so that the next cycle is its CLEAR
+  // cycle, with a removed pixel in that cycle
+  task automatic clear_with_removed();
+    @(posedge clk);
+    #1;
+    rd_idle = 1'b1;
+    wr_idle = 1'b1;
+    @(posedge clk);
+    #1;
+    check(job_clear === 1'b1, "CLEAR cycle not reached");
+    spk_removed = 1'b1;
+    @(posedge clk);
+    #1;
+    spk_removed = 1'b0;
+  endtask
+
+  task automatic test_speckle_counter();
+    integer removed;
+    integer more;
+    integer last;
+    apply_reset();
+    release_reset();
+    program_valid();
+    wr(`ASG_REG_SPECKLE, 32'h0000_2008);
+    auto_complete = 0;
+
+    // Done job, the last pulse in the CLEAR cycle
+    submit(1'b1, 0, "speckle done job");
+    drive_removed(300, removed);
+    expect_reg(`ASG_REG_CNT_SPECKLE, 32'd0, "CNT_SPECKLE during the first job");
+    drive_removed(40, more);
+    removed += more;
+    rd_idle = 1'b0;
+    wr_idle = 1'b0;
+    pulse(wr_done_force);
+    drive_removed(5, more);
+    removed += more;
+    clear_with_removed();
+    removed++;
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("speckle done job");
+    expect_reg(`ASG_REG_CNT_SPECKLE, 32'(removed), "CNT_SPECKLE of a done job");
+    check(removed > 100, "too few removed pixels");
+    last = removed;
+
+    // Aborted job: pulses while running and in the drain
+    submit(1'b1, 0, "speckle aborted job");
+    drive_removed(50, removed);
+    expect_reg(`ASG_REG_CNT_SPECKLE, 32'(last), "CNT_SPECKLE keeps the last job while running");
+    rd_idle = 1'b0;
+    wr(`ASG_REG_CMD, 32'h2);
+    drive_removed(20, more);
+    removed += more;
+    clear_with_removed();
+    removed++;
+    expect_record(next_tag - 1, ABORTED);
+    wait_engine_idle("speckle aborted job");
+    expect_reg(`ASG_REG_CNT_SPECKLE, 32'(removed), "CNT_SPECKLE of an aborted job");
+
+    // Failed job
+    submit(1'b1, 0, "speckle failed job");
+    drive_removed(30, removed);
+    rd_idle = 1'b0;
+    pulse(wr_bus_err);
+    drive_removed(10, more);
+    removed += more;
+    rd_idle = 1'b1;
+    expect_record(next_tag - 1, BUS_ERROR);
+    wait_engine_idle("speckle failed job");
+    expect_reg(`ASG_REG_CNT_SPECKLE, 32'(removed), "CNT_SPECKLE of a failed job");
+
+    // A job without removed pixels loads 0
+    submit(1'b1, 0, "speckle empty job");
+    idle(20);
+    pulse(wr_done_force);
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("speckle empty job");
+    expect_reg(`ASG_REG_CNT_SPECKLE, 32'd0, "CNT_SPECKLE of a job without removals");
+
+    // CLEAR_COUNTERS during a job clears the register, not the job's count
+    submit(1'b1, 0, "speckle clear in job");
+    drive_removed(60, removed);
+    wr(`ASG_REG_CMD, 32'h4);
+    drive_removed(60, more);
+    removed += more;
+    pulse(wr_done_force);
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("speckle clear in job");
+    expect_reg(`ASG_REG_CNT_SPECKLE, 32'(removed), "CNT_SPECKLE after a clear in the job");
+    wr(`ASG_REG_CMD, 32'h4);
+    expect_reg(`ASG_REG_CNT_SPECKLE, 32'd0, "CNT_SPECKLE cleared");
+
+    // The load in the same cycle as CLEAR_COUNTERS is lost, for CNT_CYCLES too
+    submit(1'b1, 0, "speckle clear at the end");
+    drive_removed(60, removed);
+    rd_idle = 1'b0;
+    pulse(wr_done_force);
+    @(posedge clk);
+    #1;
+    apb_setup(`ASG_REG_CMD, 1'b1, 32'h4, 4'hF);
+    rd_idle = 1'b1;
+    apb_access();
+    check(job_clear === 1'b1, "CLEAR_COUNTERS not in the CLEAR cycle");
+    apb_end();
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("speckle clear at the end");
+    expect_reg(`ASG_REG_CNT_SPECKLE, 32'd0, "CNT_SPECKLE load lost to the clear");
+    expect_reg(`ASG_REG_CNT_CYCLES, 32'd0, "CNT_CYCLES load lost to the clear");
+    expect_reg(`ASG_REG_CNT_DONE, 32'd0, "CNT_DONE increment lost to the clear");
+
+    // Class 6 alone marks the record and raises ECC
+    wr(`ASG_REG_IRQ_STATUS, 32'h1F);
+    submit(1'b1, 0, "speckle RAM error");
+    @(posedge clk);
+    #1;
+    ecc_corr_inc[`ASG_RAM_CLASS_SPECKLE*5+:5]   = 5'd17;
+    ecc_uncorr_inc[`ASG_RAM_CLASS_SPECKLE*5+:5] = 5'd2;
+    @(posedge clk);
+    #1;
+    ecc_corr_inc   = 35'd0;
+    ecc_uncorr_inc = 35'd0;
+    pulse(wr_done_force);
+    expect_record(next_tag - 1, DONE, 1'b1);
+    wait_engine_idle("speckle RAM error");
+    expect_reg(`ASG_REG_ECC_CORR + 12'h018, 32'd17, "ECC_CORR[6]");
+    expect_reg(`ASG_REG_ECC_UNCORR + 12'h018, 32'd2, "ECC_UNCORR[6]");
+    for (int k = 0; k < CLASSES - 1; k++) begin
+      expect_reg(12'h120 + 12'(4 * k), 32'd0, "other ECC_CORR");
+      expect_reg(12'h140 + 12'(4 * k), 32'd0, "other ECC_UNCORR");
+    end
+    expect_reg(`ASG_REG_IRQ_STATUS, 32'h9, "ECC and COMPLETE from class 6");
+    read_records("speckle counter");
   endtask
 
   task automatic test_irq();
@@ -1246,6 +1429,7 @@ module tb_asg_regs;
     test_errors();
     test_drain_timeout();
     test_counters();
+    test_speckle_counter();
     test_irq();
     if (errors != 0) $error("tb_asg_regs: %0d errors", errors);
     else $display("PASS tb_asg_regs");
