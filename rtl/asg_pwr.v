@@ -8,6 +8,7 @@ module asg_pwr (
     input  wire                                       job_clear,
     input  wire                                       halted,
     input  wire                                       par_rectify,
+    input  wire [                `ASG_SPK_SIZE_W-1:0] par_spk_size,
     input  wire                                       m_axi_rvalid,
     input  wire                                       m_axi_bvalid,
     output wire                                       gclk_rd,
@@ -19,6 +20,7 @@ module asg_pwr (
     output wire                                       gclk_sgm,
     output wire                                       gclk_select,
     output wire                                       gclk_post,
+    output wire                                       gclk_spk,
     output wire                                       gclk_wr,
     output wire                                       unit_rst_n,
     input  wire [                 `ASG_ECC_CNT_W-1:0] rcache_l_corr_cnt,
@@ -37,6 +39,8 @@ module asg_pwr (
     input  wire [                 `ASG_ECC_CNT_W-1:0] warp_uncorr_cnt,
     input  wire [                 `ASG_ECC_CNT_W-1:0] post_corr_cnt,
     input  wire [                 `ASG_ECC_CNT_W-1:0] post_uncorr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] spk_corr_cnt,
+    input  wire [                 `ASG_ECC_CNT_W-1:0] spk_uncorr_cnt,
     output wire [`ASG_RAM_CLASSES*`ASG_ECC_INC_W-1:0] ecc_corr_inc,
     output wire [`ASG_RAM_CLASSES*`ASG_ECC_INC_W-1:0] ecc_uncorr_inc
 );
@@ -65,6 +69,7 @@ module asg_pwr (
   wire enable_sgm = enable_common;
   wire enable_select = enable_common;
   wire enable_post = enable_common;
+  wire enable_spk = !rst_n || job_clear || (job_active && (|par_spk_size));
   wire enable_wr = enable_common || reset_tail_reg || m_axi_bvalid || halted;
 
   // UNIT RESET
@@ -128,6 +133,12 @@ module asg_pwr (
       .gclk(gclk_post)
   );
 
+  asg_clock_gate u_gate_spk (
+      .clk (clk),
+      .en  (enable_spk),
+      .gclk(gclk_spk)
+  );
+
   asg_clock_gate u_gate_wr (
       .clk (clk),
       .en  (enable_wr),
@@ -145,22 +156,25 @@ module asg_pwr (
     end
   endfunction
 
-  // Census, cost and post register their counts on their own clock. Those
-  // registers are taken while the enable of the previous cycle shows that
-  // they were loaded.
+  // Census, cost, post and spk register their counts on their own clock.
+  // Those registers are taken while the enable of the previous cycle shows
+  // that they were loaded.
   reg loaded_census_reg;
   reg loaded_cost_reg;
   reg loaded_post_reg;
+  reg loaded_spk_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       loaded_census_reg <= 1'b0;
       loaded_cost_reg   <= 1'b0;
       loaded_post_reg   <= 1'b0;
+      loaded_spk_reg    <= 1'b0;
     end else begin
       loaded_census_reg <= enable_census;
       loaded_cost_reg   <= enable_cost;
       loaded_post_reg   <= enable_post;
+      loaded_spk_reg    <= enable_spk;
     end
   end
 
@@ -178,6 +192,7 @@ module asg_pwr (
   wire [INC_W-1:0] path_corr_sum = gated(sgm_corr_cnt, enable_sgm);
   wire [INC_W-1:0] grid_corr_sum = gated(warp_corr_cnt, enable_warp);
   wire [INC_W-1:0] median_corr_sum = gated(post_corr_cnt, loaded_post_reg);
+  wire [INC_W-1:0] speckle_corr_sum = gated(spk_corr_cnt, loaded_spk_reg);
 
   wire [INC_W-1:0] cache_uncorr_sum = gated(
       rcache_l_uncorr_cnt, enable_rcache
@@ -193,6 +208,7 @@ module asg_pwr (
   wire [INC_W-1:0] path_uncorr_sum = gated(sgm_uncorr_cnt, enable_sgm);
   wire [INC_W-1:0] grid_uncorr_sum = gated(warp_uncorr_cnt, enable_warp);
   wire [INC_W-1:0] median_uncorr_sum = gated(post_uncorr_cnt, loaded_post_reg);
+  wire [INC_W-1:0] speckle_uncorr_sum = gated(spk_uncorr_cnt, loaded_spk_reg);
 
   // SECDED EVENT OUTPUTS
   // Registered, so that no unit count reaches the counter adds of asg_regs
@@ -211,12 +227,14 @@ module asg_pwr (
       corr_inc_reg[`ASG_RAM_CLASS_PATH*INC_W+:INC_W]      <= path_corr_sum;
       corr_inc_reg[`ASG_RAM_CLASS_GRID*INC_W+:INC_W]      <= grid_corr_sum;
       corr_inc_reg[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W]    <= median_corr_sum;
+      corr_inc_reg[`ASG_RAM_CLASS_SPECKLE*INC_W+:INC_W]   <= speckle_corr_sum;
       uncorr_inc_reg[`ASG_RAM_CLASS_CACHE*INC_W+:INC_W]   <= cache_uncorr_sum;
       uncorr_inc_reg[`ASG_RAM_CLASS_PIXLINE*INC_W+:INC_W] <= pixline_uncorr_sum;
       uncorr_inc_reg[`ASG_RAM_CLASS_DESC*INC_W+:INC_W]    <= desc_uncorr_sum;
       uncorr_inc_reg[`ASG_RAM_CLASS_PATH*INC_W+:INC_W]    <= path_uncorr_sum;
       uncorr_inc_reg[`ASG_RAM_CLASS_GRID*INC_W+:INC_W]    <= grid_uncorr_sum;
       uncorr_inc_reg[`ASG_RAM_CLASS_MEDIAN*INC_W+:INC_W]  <= median_uncorr_sum;
+      uncorr_inc_reg[`ASG_RAM_CLASS_SPECKLE*INC_W+:INC_W] <= speckle_uncorr_sum;
     end
   end
 

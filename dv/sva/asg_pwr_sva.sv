@@ -1,10 +1,13 @@
 // Clock enable rules of asg_pwr.
+`include "asg_defs.vh"
+
 module asg_pwr_sva (
     input wire clk,
     input wire rst_n,
     input wire job_active,
     input wire job_clear,
     input wire halted,
+    input wire [`ASG_SPK_SIZE_W-1:0] par_spk_size,
     input wire m_axi_rvalid,
     input wire m_axi_bvalid,
     input wire enable_rd,
@@ -15,6 +18,7 @@ module asg_pwr_sva (
     input wire enable_sgm,
     input wire enable_select,
     input wire enable_post,
+    input wire enable_spk,
     input wire enable_wr,
     input wire reset_tail_reg
 );
@@ -22,7 +26,7 @@ module asg_pwr_sva (
   default clocking cb @(posedge clk);
   endclocking
 
-  wire [8:0] enables = {
+  wire [9:0] enables = {
     enable_rd,
     enable_warp,
     enable_rcache,
@@ -31,10 +35,18 @@ module asg_pwr_sva (
     enable_sgm,
     enable_select,
     enable_post,
+    enable_spk,
     enable_wr
   };
-  wire [6:0] core_enables = {
-    enable_warp, enable_rcache, enable_census, enable_cost, enable_sgm, enable_select, enable_post
+  wire [7:0] core_enables = {
+    enable_warp,
+    enable_rcache,
+    enable_census,
+    enable_cost,
+    enable_sgm,
+    enable_select,
+    enable_post,
+    enable_spk
   };
 
   // FORCED ON
@@ -47,13 +59,18 @@ module asg_pwr_sva (
   // Outside reset and clear and without a job, only the AXI managers may
   // run, and only to take a response or while halted.
   a_core_off_when_idle :
-  assert property (disable iff (!rst_n) !job_active && !job_clear |-> core_enables == 7'd0);
+  assert property (disable iff (!rst_n) !job_active && !job_clear |-> core_enables == 8'd0);
   a_rd_off_when_idle :
   assert property (disable iff (!rst_n)
       !job_active && !job_clear && !m_axi_rvalid && !halted && !reset_tail_reg |-> !enable_rd);
   a_wr_off_when_idle :
   assert property (disable iff (!rst_n)
       !job_active && !job_clear && !m_axi_bvalid && !halted && !reset_tail_reg |-> !enable_wr);
+  // The speckle filter runs only in jobs that turn it on
+  a_spk_off_when_filter_off :
+  assert property (disable iff (!rst_n) !job_clear && (par_spk_size == '0) |-> !enable_spk);
+  a_spk_on_when_filter_on :
+  assert property (disable iff (!rst_n) job_active && (par_spk_size != '0) |-> enable_spk);
   a_tail_one_cycle :
   assert property (rst_n && reset_tail_reg |=> !reset_tail_reg || !rst_n);
 
