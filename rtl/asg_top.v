@@ -4,7 +4,8 @@
 module asg_top #(
     parameter MAX_WIDTH = 1024,
     parameter MAX_DISP  = 128,
-    parameter LANES     = 16
+    parameter LANES     = 16,
+    parameter SPK_ROWS  = 16
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -71,6 +72,8 @@ module asg_top #(
     output wire        irq
 );
 
+  localparam ECC_INC_BUS_W = `ASG_RAM_CLASSES * `ASG_ECC_INC_W;
+
   // JOB CONTROL
   wire                         job_start;
   wire                         job_active;
@@ -98,6 +101,8 @@ module asg_top #(
   wire [     `ASG_RATIO_W-1:0] par_ratio;
   wire                         par_pix12;
   wire                         par_rectify;
+  wire [  `ASG_SPK_SIZE_W-1:0] par_spk_size;
+  wire [  `ASG_SPK_DIFF_W-1:0] par_spk_diff;
 
   // UNIT REPORTS
   wire                         wr_done;
@@ -111,8 +116,9 @@ module asg_top #(
   wire                         wr_prot_err;
   wire                         cache_miss_l;
   wire                         cache_miss_r;
-  wire [ 6*`ASG_ECC_INC_W-1:0] ecc_corr_inc;
-  wire [ 6*`ASG_ECC_INC_W-1:0] ecc_uncorr_inc;
+  wire                         spk_removed;
+  wire [    ECC_INC_BUS_W-1:0] ecc_corr_inc;
+  wire [    ECC_INC_BUS_W-1:0] ecc_uncorr_inc;
 
   // GATED CLOCKS
   wire                         gclk_rd;
@@ -124,6 +130,7 @@ module asg_top #(
   wire                         gclk_sgm;
   wire                         gclk_select;
   wire                         gclk_post;
+  wire                         gclk_spk;
   wire                         gclk_wr;
   wire                         unit_rst_n;
 
@@ -142,6 +149,12 @@ module asg_top #(
   wire [  `ASG_ECC_CNT_W-1:0]  sgm_uncorr_cnt;
   wire [  `ASG_ECC_CNT_W-1:0]  post_corr_cnt;
   wire [  `ASG_ECC_CNT_W-1:0]  post_uncorr_cnt;
+  wire [  `ASG_ECC_CNT_W-1:0]  spk_corr_cnt;
+  wire [  `ASG_ECC_CNT_W-1:0]  spk_uncorr_cnt;
+  // The RAM select summary of the speckle filter feeds the idle checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                         spk_ram_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // READ CLIENTS
   wire                         req_l_valid;
@@ -247,6 +260,12 @@ module asg_top #(
   wire                         sel_flag;
   wire                         sel_eol;
   wire                         sel_eof;
+  wire                         post_valid;
+  wire                         post_ready;
+  wire [    `ASG_DISP_W-1:0]   post_disp;
+  wire [    `ASG_CONF_W-1:0]   post_conf;
+  wire                         post_eol;
+  wire                         post_eof;
   wire                         out_valid;
   wire                         out_ready;
   wire [    `ASG_DISP_W-1:0]   out_disp;
@@ -258,7 +277,8 @@ module asg_top #(
   asg_regs #(
       .MAX_WIDTH(MAX_WIDTH),
       .MAX_DISP (MAX_DISP),
-      .LANES    (LANES)
+      .LANES    (LANES),
+      .SPK_ROWS (SPK_ROWS)
   ) u_regs (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -299,6 +319,8 @@ module asg_top #(
       .par_ratio       (par_ratio),
       .par_pix12       (par_pix12),
       .par_rectify     (par_rectify),
+      .par_spk_size    (par_spk_size),
+      .par_spk_diff    (par_spk_diff),
       .wr_done         (wr_done),
       .rd_idle         (rd_idle),
       .wr_idle         (wr_idle),
@@ -310,6 +332,7 @@ module asg_top #(
       .wr_prot_err     (wr_prot_err),
       .cache_miss_l    (cache_miss_l),
       .cache_miss_r    (cache_miss_r),
+      .spk_removed     (spk_removed),
       .ecc_corr_inc    (ecc_corr_inc),
       .ecc_uncorr_inc  (ecc_uncorr_inc)
   );
@@ -322,6 +345,7 @@ module asg_top #(
       .job_clear          (job_clear),
       .halted             (halted),
       .par_rectify        (par_rectify),
+      .par_spk_size       (par_spk_size),
       .m_axi_rvalid       (m_axi_rvalid),
       .m_axi_bvalid       (m_axi_bvalid),
       .gclk_rd            (gclk_rd),
@@ -333,6 +357,7 @@ module asg_top #(
       .gclk_sgm           (gclk_sgm),
       .gclk_select        (gclk_select),
       .gclk_post          (gclk_post),
+      .gclk_spk           (gclk_spk),
       .gclk_wr            (gclk_wr),
       .unit_rst_n         (unit_rst_n),
       .rcache_l_corr_cnt  (rcache_l_corr_cnt),
@@ -351,6 +376,8 @@ module asg_top #(
       .warp_uncorr_cnt    (warp_uncorr_cnt),
       .post_corr_cnt      (post_corr_cnt),
       .post_uncorr_cnt    (post_uncorr_cnt),
+      .spk_corr_cnt       (spk_corr_cnt),
+      .spk_uncorr_cnt     (spk_uncorr_cnt),
       .ecc_corr_inc       (ecc_corr_inc),
       .ecc_uncorr_inc     (ecc_uncorr_inc)
   );
@@ -711,14 +738,45 @@ module asg_top #(
       .s_sel_flag    (sel_flag),
       .s_sel_eol     (sel_eol),
       .s_sel_eof     (sel_eof),
+      .m_out_valid   (post_valid),
+      .m_out_ready   (post_ready),
+      .m_out_disp    (post_disp),
+      .m_out_conf    (post_conf),
+      .m_out_eol     (post_eol),
+      .m_out_eof     (post_eof),
+      .ecc_corr_cnt  (post_corr_cnt),
+      .ecc_uncorr_cnt(post_uncorr_cnt)
+  );
+
+  // SPECKLE FILTER
+  asg_spk #(
+      .MAX_WIDTH(MAX_WIDTH),
+      .SPK_ROWS (SPK_ROWS)
+  ) u_spk (
+      .clk           (gclk_spk),
+      .rst_n         (unit_rst_n),
+      .job_start     (job_start),
+      .job_clear     (job_clear),
+      .par_width     (par_width),
+      .par_height    (par_height),
+      .par_spk_size  (par_spk_size),
+      .par_spk_diff  (par_spk_diff),
+      .s_in_valid    (post_valid),
+      .s_in_ready    (post_ready),
+      .s_in_disp     (post_disp),
+      .s_in_conf     (post_conf),
+      .s_in_eol      (post_eol),
+      .s_in_eof      (post_eof),
       .m_out_valid   (out_valid),
       .m_out_ready   (out_ready),
       .m_out_disp    (out_disp),
       .m_out_conf    (out_conf),
       .m_out_eol     (out_eol),
       .m_out_eof     (out_eof),
-      .ecc_corr_cnt  (post_corr_cnt),
-      .ecc_uncorr_cnt(post_uncorr_cnt)
+      .spk_removed   (spk_removed),
+      .ecc_corr_cnt  (spk_corr_cnt),
+      .ecc_uncorr_cnt(spk_uncorr_cnt),
+      .ram_busy      (spk_ram_busy)
   );
 
   // AXI WRITE MANAGER

@@ -28,6 +28,7 @@ module asg_idle_sva (
     input wire enable_sgm,
     input wire enable_select,
     input wire enable_post,
+    input wire enable_spk,
     input wire enable_wr
 );
 
@@ -59,6 +60,9 @@ module asg_idle_sva (
   a_units_off_when_idle :
   assert property (idle |-> core_enables == 7'd0)
   else $error("unit clock enables 0x%02x while the engine is idle", core_enables);
+  a_spk_off_when_idle :
+  assert property (idle |-> !enable_spk)
+  else $error("asg_spk clock enabled while the engine is idle");
 
   // asg_rd and asg_wr may run to take a response that the bus offers while
   // the engine is idle, which can only be a stray one, and run throughout a
@@ -142,9 +146,13 @@ bind asg_top asg_idle_sva u_idle_sva (
     .enable_sgm   (u_pwr.enable_sgm),
     .enable_select(u_pwr.enable_select),
     .enable_post  (u_pwr.enable_post),
+    .enable_spk   (u_pwr.enable_spk),
     .enable_wr    (u_pwr.enable_wr)
 );
 
 bind asg_ram_1p asg_ram_idle_sva u_idle_sva (.select(en));
 
 bind asg_ram_2p asg_ram_idle_sva u_idle_sva (.select(wen | ren));
+
+// The speckle filter also reports its RAM selects as one summary
+bind asg_top asg_ram_idle_sva u_spk_idle_sva (.select(spk_ram_busy));
