@@ -36,8 +36,13 @@ READ_ONLY = [C.ID, C.VERSION, C.BUILD, C.SUBMIT_TAG, C.STATUS, C.COMPLETION,
              C.CNT_DONE, C.CNT_ABORTED, C.CNT_BUS_ERR, C.CNT_PROT_ERR, C.CNT_CYCLES,
              C.CNT_MISSES] + [C.ECC_CORR + 4 * k for k in range(6)] + \
             [C.ECC_UNCORR + 4 * k for k in range(6)]
-UNMAPPED = [0x00C, 0x02C, 0x030, 0x03C, 0x07C, 0x080, 0x0FC, 0x118, 0x11C, 0x138, 0x13C,
-            0x158, 0x200, 0x800, 0xFFC]
+UNMAPPED = [0x02C, 0x030, 0x03C, 0x080, 0x0F8, 0x0FC, 0x11C, 0x13C, 0x15C, 0x160, 0x17C,
+            0x200, 0x800, 0xFFC]
+# Speckle filter registers, checked by the register tests only until the
+# register-level model maps them. tb_top leaves SPK_ROWS at its default.
+SPECKLE_FIELDS = {C.SPECKLE: 0xFFFF}
+SPECKLE_READ_ONLY = [C.BUILD_SPK, C.CNT_SPECKLE, C.ECC_CORR + 24, C.ECC_UNCORR + 24]
+BUILD_SPK_VALUE = 16
 
 
 @dataclass
@@ -62,10 +67,13 @@ class Test:
 def gen_registers(test, build, rng):
     case = C.Case(test.test_id, build)
     case.comment("reset values")
-    fixed = {C.ID: 0x4153474D, C.VERSION: 0x00010000, C.BUILD: build.build_register()}
+    fixed = {C.ID: 0x4153474D, C.VERSION: 0x00010100, C.BUILD: build.build_register(),
+             C.BUILD_SPK: BUILD_SPK_VALUE}
+    field_masks = {**FIELD_MASKS, **SPECKLE_FIELDS}
+    read_only = READ_ONLY + SPECKLE_READ_ONLY
     for offset in [C.ID, C.VERSION, C.BUILD, C.CMD, C.SUBMIT_TAG, C.STATUS, C.REFUSE,
-                   C.COMPLETION, C.IRQ_STATUS, C.IRQ_ENABLE] + sorted(FIELD_MASKS) + \
-            READ_ONLY[6:]:
+                   C.COMPLETION, C.IRQ_STATUS, C.IRQ_ENABLE] + sorted(field_masks) + \
+            read_only[6:]:
         case.read(offset, fixed.get(offset, 0))
 
     case.comment("unmapped addresses")
@@ -74,26 +82,26 @@ def gen_registers(test, build, rng):
         case.cmd("write_err", offset, int(rng.integers(0, 1 << 32)))
 
     case.comment("read-only registers ignore writes")
-    for offset in READ_ONLY:
+    for offset in read_only:
         case.cmd("write_err", offset, 0xFFFFFFFF)
-    for offset in READ_ONLY:
+    for offset in read_only:
         case.read(offset, fixed.get(offset, 0))
 
     case.comment("descriptor registers, full and partial strobes, reserved bits")
     shadow = {}
-    for offset, mask in FIELD_MASKS.items():
+    for offset, mask in field_masks.items():
         value = int(rng.integers(0, 1 << 32))
         case.write(offset, value)
         shadow[offset] = value & mask
-    for offset in FIELD_MASKS:
+    for offset in field_masks:
         case.read(offset, shadow[offset])
-    for offset, mask in FIELD_MASKS.items():
+    for offset, mask in field_masks.items():
         value = int(rng.integers(0, 1 << 32))
         strobe = int(rng.integers(1, 15))
         bytes_mask = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
         case.write(offset, value, strobe)
         shadow[offset] = ((shadow[offset] & ~bytes_mask) | (value & bytes_mask)) & mask
-    for offset in FIELD_MASKS:
+    for offset in field_masks:
         case.read(offset, shadow[offset])
 
     case.comment("interrupt enable, W1C status, write-only command")
