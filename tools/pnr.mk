@@ -19,9 +19,10 @@ PNR_CONTROL_RULE_OFF = asg_pwr
 
 PNR_RUN_NAMES = $(foreach r,$(PNR_RUNS),$(firstword $(subst :, ,$(r))))
 
-# $(1) run name, $(2) field: 2 top, 3 MAX_WIDTH, 4 MAX_DISP, 5 LANES
+# $(1) run name, $(2) field: 2 top, 3 MAX_WIDTH, 4 MAX_DISP, 5 LANES, 6 SPK_ROWS
 pnr_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(PNR_RUNS))))
-pnr_value = $(call pnr_field,$(1),$(if $(filter MAX_WIDTH,$(2)),3,$(if $(filter MAX_DISP,$(2)),4,5)))
+pnr_column = $(if $(filter MAX_WIDTH,$(1)),3,$(if $(filter MAX_DISP,$(1)),4,$(if $(filter LANES,$(1)),5,6)))
+pnr_value = $(call pnr_field,$(1),$(call pnr_column,$(2)))
 pnr_parameters = $(foreach p,$(SYNTH_PARAMETERS),$(if $(shell grep -lE '\<parameter +$(p)\>' rtl/$(call pnr_field,$(1),2).v 2>/dev/null),-G $(p)=$(call pnr_value,$(1),$(p))))
 
 # EQUIVALENCE

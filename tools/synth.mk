@@ -5,15 +5,17 @@
 MAX_WIDTH ?= 1024
 MAX_DISP  ?= 128
 LANES     ?= 16
+SPK_ROWS  ?= 16
 SYNTH_SDC ?= syn/asg.sdc
 # 1 names every cell by the path of its module (for power by unit); the
 # netlist stays flat and goes to a folder of its own
 SYNTH_CELL_PATHS ?= 0
 
 SYNTH_UNITS = asg_regs asg_pwr asg_rd asg_wr asg_rcache asg_census asg_cost \
-              asg_sgm asg_select asg_post asg_warp
-SYNTH_PARAMETERS = MAX_WIDTH MAX_DISP LANES
-SYNTH_BUILD      = $(MAX_WIDTH)_$(MAX_DISP)_$(LANES)$(if $(filter-out slow,$(SYNTH_CORNER)),_$(SYNTH_CORNER))$(if $(filter 1,$(SYNTH_CELL_PATHS)),_paths)
+              asg_sgm asg_select asg_post asg_spk asg_warp
+SYNTH_PARAMETERS = MAX_WIDTH MAX_DISP LANES SPK_ROWS
+# A build other than SPK_ROWS 16 carries it in its name
+SYNTH_BUILD      = $(MAX_WIDTH)_$(MAX_DISP)_$(LANES)$(if $(filter-out 16,$(SPK_ROWS)),_s$(SPK_ROWS))$(if $(filter-out slow,$(SYNTH_CORNER)),_$(SYNTH_CORNER))$(if $(filter 1,$(SYNTH_CELL_PATHS)),_paths)
 SYNTH_OUT        = $(BUILD_DIR)/synth
 
 SYNTH_WORDS = -sdc $(SYNTH_SDC) -f $(RTL_F) -I rtl -threads $(NPROC) \
