@@ -8,9 +8,9 @@ BUILD_DIR ?= build
 PYTHON    ?= python3
 JOBS      ?= $(NPROC)
 
-# name:MAX_WIDTH:MAX_DISP:LANES
-CONFIGS      = default:1024:128:16 sweep_a:256:64:8 sweep_b:512:128:32 \
-               pnr:256:64:16 power:256:128:16 proof:16:8:4
+# name:MAX_WIDTH:MAX_DISP:LANES:SPK_ROWS
+CONFIGS      = default:1024:128:16:16 sweep_a:256:64:8:8 sweep_b:512:128:32:32 \
+               pnr:256:64:16:16 power:256:128:16:16 proof:16:8:4:4
 SHELL        = bash
 
 RTL_F     = rtl/asg.f
@@ -34,23 +34,24 @@ check-pdk:
 
 lint-verilator: check-pdk
 	@set -e; for c in $(CONFIGS); do \
-	  IFS=: read n w d l <<< "$$c"; \
+	  IFS=: read n w d l s <<< "$$c"; \
 	  echo "lint verilator $$n, behavioural RAM"; \
 	  $(VERILATOR) --lint-only -Wall -Irtl +define+ASG_BEHAVIOURAL_RAM -f $(RTL_F) \
-	    --top-module asg_top -GMAX_WIDTH=$$w -GMAX_DISP=$$d -GLANES=$$l || exit 1; \
+	    --top-module asg_top -GMAX_WIDTH=$$w -GMAX_DISP=$$d -GLANES=$$l -GSPK_ROWS=$$s || exit 1; \
 	  echo "lint verilator $$n, SRAM macros"; \
 	  $(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) $(SRAM_LIBS) +define+FUNCTIONAL \
-	    dv/lint.vlt --top-module asg_top -GMAX_WIDTH=$$w -GMAX_DISP=$$d -GLANES=$$l || exit 1; \
+	    dv/lint.vlt --top-module asg_top -GMAX_WIDTH=$$w -GMAX_DISP=$$d -GLANES=$$l \
+	    -GSPK_ROWS=$$s || exit 1; \
 	done
 
 lint-slang: check-pdk
 	@set -e; for c in $(CONFIGS); do \
-	  IFS=: read n w d l <<< "$$c"; \
+	  IFS=: read n w d l s <<< "$$c"; \
 	  echo "lint slang $$n"; \
 	  $(SLANG) -q -Werror --top asg_top -Irtl -DASG_BEHAVIOURAL_RAM -f $(RTL_F) \
-	    -G MAX_WIDTH=$$w -G MAX_DISP=$$d -G LANES=$$l || exit 1; \
+	    -G MAX_WIDTH=$$w -G MAX_DISP=$$d -G LANES=$$l -G SPK_ROWS=$$s || exit 1; \
 	  $(SLANG) -q -Werror --top asg_top -Irtl -f $(RTL_F) $(SRAM_LIBS) --libext .v \
-	    -G MAX_WIDTH=$$w -G MAX_DISP=$$d -G LANES=$$l || exit 1; \
+	    -G MAX_WIDTH=$$w -G MAX_DISP=$$d -G LANES=$$l -G SPK_ROWS=$$s || exit 1; \
 	done
 
 # TESTS
@@ -159,11 +160,14 @@ ci:
 	 done; echo "ci: $$pass passed, $$fail failed"; [ $$fail = 0 ]
 
 # ELABORATION CHECK
+ELAB_CONFIGS = default:1024:128:16:16 spk8:256:64:16:8 proof:16:8:4:4
+
 elab:
-	@set -e; for c in default:1024:128:16 proof:16:8:4; do \
-	  IFS=: read n w d l <<< "$$c"; \
+	@set -e; for c in $(ELAB_CONFIGS); do \
+	  IFS=: read n w d l s <<< "$$c"; \
 	  echo "elab $$n"; \
-	  $(ELAB_CMD) --top asg_top -G MAX_WIDTH=$$w -G MAX_DISP=$$d -G LANES=$$l -Irtl -f $(RTL_F) || exit 1; \
+	  $(ELAB_CMD) --top asg_top -G MAX_WIDTH=$$w -G MAX_DISP=$$d -G LANES=$$l -G SPK_ROWS=$$s \
+	    -Irtl -f $(RTL_F) || exit 1; \
 	done
 
 clean:
