@@ -4,7 +4,7 @@
 # activity of each. POWER_RECTIFY=1 takes the rectified cases instead.
 POWER_RECTIFY ?= 0
 POWER_JOBS    ?= 3
-POWER_SYNTH    = MAX_WIDTH=256 MAX_DISP=128 LANES=16 SYNTH_CORNER=typ SYNTH_CELL_PATHS=1
+POWER_SYNTH    = MAX_WIDTH=256 MAX_DISP=128 LANES=16 SPK_ROWS=16 SYNTH_CORNER=typ SYNTH_CELL_PATHS=1
 POWER_NETLIST  = $(BUILD_DIR)/synth/asg_top_256_128_16_typ_paths/netlist.v
 POWER_LIBERTY  = $(SG13G2_LIB_DIR)/sg13g2_stdcell_$(SYNTH_PVT_typ).lib \
                  $(sort $(wildcard $(SG13G2_SRAM_DIR)/lib/RM_IHPSG13_*_bm_bist_$(SYNTH_PVT_typ).lib))
