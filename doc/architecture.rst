@@ -18,7 +18,7 @@ and the schedules. Each unit has a short note of its own under ``doc/units/``.
                                                                          v
       asg_census L, R --(descriptors, gradients)--> asg_cost --(LANES costs)-->
       asg_sgm --(LANES path sums)--> asg_select --(disparity, margin)-->
-      asg_post --(disparity, confidence)--> asg_wr --> AXI AW/W/B
+      asg_post --(disparity, confidence)--> asg_spk --> asg_wr --> AXI AW/W/B
    asg_pwr: unit clock enables through asg_clock_gate, SECDED event routing
 
 Units
@@ -61,6 +61,10 @@ Units
    * - asg_post
      - 3x3 median, confidence byte
      - 2 disparity lines, 1 flag line
+   * - asg_spk
+     - speckle filter, removes small regions of the median plane, passes the
+       stream through with its clock off when SPK_SIZE is 0
+     - SPK_ROWS + 4 rows of pixels, region records, links and marks
    * - asg_wr
      - AXI write manager for both planes, 8 writes in flight
      - flops
@@ -131,17 +135,21 @@ Job control signals
    * - cache_miss_l, cache_miss_r
      - rcache
      - a strip was allocated in the cycle before
+   * - spk_removed
+     - spk
+     - a removed pixel was handed to asg_wr
    * - ecc_corr_inc, ecc_uncorr_inc
      - pwr
      - per RAM class, number of reads with that outcome, one cycle after the
-       read for rcache, sgm and warp and two cycles after it for census, cost
-       and post
+       read for rcache, sgm and warp and two cycles after it for census, cost,
+       post and spk
 
 The active parameter ports are ``par_left_addr``, ``par_right_addr``,
 ``par_grid_addr``, ``par_disp_addr``, ``par_conf_addr``, the five
 ``par_*_stride``, ``par_width``, ``par_height``, ``par_ndisp``, ``par_p1``,
 ``par_p2``, ``par_shift``, ``par_window``, ``par_thresh``, ``par_ratio``,
-``par_pix12`` and ``par_rectify``, with the widths of the register fields.
+``par_pix12``, ``par_rectify``, ``par_spk_size`` and ``par_spk_diff``, with the
+widths of the register fields.
 
 Job sequence in asg_regs: IDLE, then LOAD (head of the queue to the active
 set), RUN (job_start, then wait for wr_done, an error or an abort), DRAIN
@@ -208,7 +216,7 @@ A job with D disparities has G = D / LANES groups, and asg_cost, asg_sgm and
 asg_select advance one group per cycle, so the ideal pixel period is G cycles.
 asg_rcache and asg_census can deliver one pixel per cycle per camera and run
 ahead under back-pressure, so the back end is never starved at two or more
-groups per pixel. asg_post and asg_wr handle one pixel per transfer.
+groups per pixel. asg_post, asg_spk and asg_wr handle one pixel per transfer.
 
 The rectification cache holds 256 blocks of 8x8 8-bit pixels (128 of 12-bit
 pixels) as 16 lines of one strip each, 8 rows by 128 bytes, in 4 sets of 4
@@ -285,7 +293,7 @@ asg_pwr drives one gated clock per unit through ``asg_clock_gate`` (a latch
 open while the clock is low, and an AND), the only intended latch. asg_regs
 and asg_pwr run on the free clock. A unit's enable is high while rst_n is low,
 in the job_clear cycle, and while the running job needs the unit (asg_warp only
-with rectify). asg_rd's enable is also high while ``m_axi_rvalid`` is high and
+with rectify, asg_spk only with SPK_SIZE not 0). asg_rd's enable is also high while ``m_axi_rvalid`` is high and
 while halted, and asg_wr's while ``m_axi_bvalid`` is high and while halted, so
 every response is classified and counted. With the queue empty every unit clock
 and every RAM select is off, which bound assertions check outside reset.

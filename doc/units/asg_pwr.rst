@@ -31,12 +31,16 @@ Ports
      - in
      - 1
      - active rectify bit, enables asg_warp
+   * - par_spk_size
+     - in
+     - 8
+     - active SPK_SIZE, enables asg_spk when not 0
    * - m_axi_rvalid, m_axi_bvalid
      - in
      - 1
      - AXI response valids from the top ports
    * - gclk_rd, gclk_warp, gclk_rcache_l, gclk_rcache_r, gclk_census,
-       gclk_cost, gclk_sgm, gclk_select, gclk_post, gclk_wr
+       gclk_cost, gclk_sgm, gclk_select, gclk_post, gclk_spk, gclk_wr
      - out
      - 1
      - unit clocks (gclk_census drives both census instances)
@@ -44,10 +48,10 @@ Ports
      - in
      - 4
      - reads of the unit's RAMs with that outcome, completing this cycle
-       (rcache, sgm, warp) or in the previous one (census, cost, post)
+       (rcache, sgm, warp) or in the previous one (census, cost, post, spk)
    * - ecc_corr_inc, ecc_uncorr_inc
      - out
-     - 6 x 5
+     - 7 x 5
      - increments per RAM class, class k in bits 5k+4..5k
 
 Clock enables
@@ -62,6 +66,8 @@ Clock enables
      - ``!rst_n | job_clear | job_active``
    * - warp
      - ``!rst_n | job_clear | (job_active & par_rectify)``
+   * - spk
+     - ``!rst_n | job_clear | (job_active & (par_spk_size != 0))``
    * - rd
      - as the first row, or ``m_axi_rvalid`` or ``halted``
    * - wr
@@ -73,8 +79,10 @@ the job from ``job_start`` to ``job_clear``, including the drain, so asg_rd
 and asg_wr keep running until every burst has been answered. Outside a job
 asg_rd runs only in cycles with an R beat on the bus and asg_wr only with a
 B response, which lets them classify and count stray responses, and both run
-all the time while the engine is halted. With the queue empty and no
-response on the bus, every unit clock is off.
+all the time while the engine is halted. asg_spk runs only in jobs with the
+speckle filter on, and in a job with SPK_SIZE = 0 its clock stays off while
+the stream passes through it. With the queue empty and no response on the
+bus, every unit clock is off.
 
 The enables are combinational from ``rst_n``, the job control registers of
 asg_regs and the two AXI valids, and the latch holds them through the high
@@ -111,6 +119,8 @@ ECC event sums
      - warp
    * - 5 median lines
      - post
+   * - 6 speckle filter
+     - spk
 
 A unit's count is taken only in a cycle whose edge reaches the unit (its
 enable is high). A stopped unit keeps its RAM outputs, and its ``rvalid``
@@ -119,16 +129,18 @@ before it leaves for asg_regs, so no unit count reaches the 32-bit counter
 adds in the cycle it leaves its unit. The ECC counters and the MEMERR flag
 therefore follow a read of rcache, sgm or warp by one cycle.
 
-Census, cost and post register their counts themselves, on their own clock,
-and load them on every edge, the ``job_clear`` cycle included. Their counts
-are gated by a copy of the unit enable from the previous cycle
-(``loaded_census_reg``, ``loaded_cost_reg``, ``loaded_post_reg``), which is
-high exactly when the unit registers were loaded by the last edge, and then
-registered like the other classes. They reach the counters two cycles after
-the read, and a read that completes in the ``job_clear`` cycle is counted
-once. The copies reset to 0, so the unit registers, which have no reset, are
-never taken in the first cycle after reset. ``dv/sva/asg_ecc_sva.sv`` checks
-each of these increments against the decoded events two cycles before.
+Census, cost, post and spk register their counts themselves, on their own
+clock, and load them on every edge, the ``job_clear`` cycle included. Their
+counts are gated by a copy of the unit enable from the previous cycle
+(``loaded_census_reg``, ``loaded_cost_reg``, ``loaded_post_reg``,
+``loaded_spk_reg``), which is high exactly when the unit registers were
+loaded by the last edge, and then registered like the other classes. They
+reach the counters two cycles after the read, and a read that completes in the
+``job_clear`` cycle is counted once. The copies reset to 0, so unit registers
+without a reset are never taken in the first cycle after reset.
+``dv/sva/asg_ecc_sva.sv`` checks the census, cost and post increments against
+the decoded events two cycles before. asg_spk must follow the same rule: its
+count outputs come from registers loaded on every edge of its clock.
 
 Assertions
 ----------
@@ -137,11 +149,13 @@ Assertions
 ``job_clear`` cycle, and that outside reset and clear with ``job_active``
 low every unit enable is off, except the rd enable while ``m_axi_rvalid`` is
 high or the engine is halted and the wr enable while ``m_axi_bvalid`` is high
-or the engine is halted.
+or the engine is halted. The spk enable is checked to be off outside the
+clear cycle whenever SPK_SIZE is 0, and on in every job cycle otherwise.
 
 ``dv/sva/asg_idle_sva.sv`` checks the same enables at the level of the
 engine. Whenever the queue is empty, no job runs and ``job_clear`` is low, it
 asserts that the enables are off, with the same exceptions for asg_rd and
 asg_wr and for the first cycle after reset, and that every RAM wrapper has
-its select low. The top-level verification plan describes it under Idle
+its select low. The RAM select summary of asg_spk (``ram_busy``) is checked
+there as well. The top-level verification plan describes it under Idle
 checker.

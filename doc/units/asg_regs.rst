@@ -73,10 +73,11 @@ A SUBMIT is accepted when no REFUSE reason applies in that cycle:
 - an abort is in progress, or is written in the same CMD write (ABORTING);
 - the engine is halted (HALTED).
 
-Every applicable bit is ORed into REFUSE. On acceptance the descriptor
-registers and the next tag are pushed into the queue, SUBMIT_TAG shows the
-tag with bit 8 set from the next cycle, and the tag counter advances. A
-refusal only clears SUBMIT_TAG[8].
+Every applicable bit is ORed into REFUSE. The SPECKLE fields (SPK_SIZE and
+SPK_DIFF) have no rule and take every value. On acceptance the descriptor
+registers, SPECKLE included, and the next tag are pushed into the queue,
+SUBMIT_TAG shows the tag with bit 8 set from the next cycle, and the tag
+counter advances. A refusal only clears SUBMIT_TAG[8].
 
 The running job holds the engine from LOAD to CLEAR, and its completion entry
 is reserved from acceptance, so an abort always finds room for every record
@@ -192,6 +193,8 @@ Counters
      - rd and wr pulses of that class, 0 to 2
    * - CNT_CYCLES
      - loaded in CLEAR with the RUN and DRAIN cycles of the job
+   * - CNT_SPECKLE
+     - loaded in CLEAR with the ``spk_removed`` pulses of the job
    * - CNT_MISSES
      - ``cache_miss_l + cache_miss_r``
    * - ECC_CORR[k], ECC_UNCORR[k]
@@ -205,6 +208,18 @@ increment, so it also has no carry chain past the low byte. CNT_CYCLES
 changes only by the load in CLEAR, so every read returns the exact count of
 the last job. CLEAR_COUNTERS zeroes
 every counter, and an increment or load in the same cycle is lost.
+
+CNT_SPECKLE follows the same scheme. ``asg_regs_job`` counts the
+``spk_removed`` pulses from LOAD to CLEAR in a second 1-bit count, cleared in
+IDLE, and CLEAR loads the count with the pulse of that cycle added, so a
+removed pixel that asg_wr takes in the CLEAR cycle of an aborted job still
+counts. A done job has all its pulses before CLEAR, because asg_wr takes the
+last pixel before its last write burst is issued, and the job ends only after
+that burst's B response and the drain. Aborted and failed jobs
+load the pulses they had. CLEAR_COUNTERS during a job zeroes the register but
+not the job's count.
+
+BUILD_SPK reads the ``SPK_ROWS`` parameter, which asg_regs only reports.
 
 A counter shows every increment from the next cycle, as a plain adder would.
 To keep the 32-bit carry chain off the clock, only the low byte adds the
@@ -229,7 +244,8 @@ one-cycle pulse inside ``job_stop``, that no job is loaded while aborting or
 halted, and that the accepted jobs not yet recorded are exactly the queued and
 the running ones, with records pushed in tag order. It also compares the
 job cycle count loaded into CNT_CYCLES at ``job_clear`` with its own count of
-``job_active`` cycles.
+``job_active`` cycles, and the count loaded into CNT_SPECKLE with its own count
+of ``spk_removed`` pulses, which must only come while a job runs.
 
 Verification
 ------------
@@ -243,14 +259,14 @@ checks against expectations written in the testbench:
   strobed writes merged across consecutive accesses, errors between good
   transfers, two SUBMITs and a SUBMIT_TAG read, COMPLETION reads that pop
   in turn and an IRQ_STATUS clear between two reads;
-- reset values of every register, pslverr and zero data for 16 unmapped or
-  unaligned addresses, pslverr and no effect for writes to every read-only
-  register, field masks of every read-write register, byte strobes and
-  write-one-to-clear strobes;
+- reset values of every register (BUILD_SPK at an SPK_ROWS of 20), pslverr
+  and zero data for 16 unmapped or unaligned addresses, pslverr and no effect
+  for writes to every read-only register, field masks of every read-write
+  register, byte strobes and write-one-to-clear strobes;
 - every refusal reason alone and combined, the boundaries that must pass,
   12-bit, rectify and grid stride rules;
-- a full queue, the active set taken from the queue and not from later
-  writes;
+- a full queue, the active set (SPK_SIZE and SPK_DIFF included) taken from
+  the queue and not from later writes;
 - the design-review case of seven unread records, a running job, a refused
   SUBMIT and an abort, and a second case of three records, a running job and
   four queued jobs aborted together, with every record read back in order;
@@ -262,6 +278,10 @@ checks against expectations written in the testbench:
 - CNT_CYCLES against the testbench's own count, CNT_MISSES, all ECC
   counters and MEMERR with random increments, a read in the cycle of an
   increment and CLEAR_COUNTERS losing a same-cycle increment;
+- CNT_SPECKLE after a done, an aborted and a failed job, with a pulse in the
+  CLEAR cycle, after a job without pulses, across a CLEAR_COUNTERS in the job
+  and with its load lost to a CLEAR_COUNTERS in the CLEAR cycle, and MEMERR
+  and IRQ_STATUS.ECC from class 6 alone;
 - the interrupt output against IRQ_ENABLE and write-one-to-clear.
 
 Four hand-made faults in the RTL (the reservation limit, the timeout length,

@@ -19,7 +19,7 @@ SG13G2 at 96 MHz.
                                                                      v
     asg_census L, R --(descriptors, gradients)--> asg_cost --(LANES costs)-->
     asg_sgm --(LANES path sums)--> asg_select --(disparity, margin)-->
-    asg_post --(disparity, confidence)--> asg_wr --> AXI AW/W/B
+    asg_post --(disparity, confidence)--> asg_spk --> asg_wr --> AXI AW/W/B
  asg_pwr: unit clock enables through asg_clock_gate, SECDED event counts
 ```
 
