@@ -358,7 +358,8 @@ def test_run_job_bypass_bit_exact_pieces():
     for y in range(h):
         pad = mem.read(p.disp_addr + y * p.disp_stride + 2 * w, p.disp_stride - 2 * w)
         assert pad == bytes(len(pad))
-    assert res.stats == dict(ecc_corr=[0] * 6, ecc_uncorr=[0] * 6, memerr=False, misses=0)
+    assert res.stats == dict(ecc_corr=[0] * 7, ecc_uncorr=[0] * 7, memerr=False, misses=0,
+                             speckle=0)
     # the selection and confidence follow from the sums
     assert np.array_equal(res.E, np.where(res.valid, 16 * res.dstar + res.offset, 0xFFFF))
     assert np.array_equal(res.conf >> 7, (res.disp != 0xFFFF).astype(np.uint8))
@@ -478,8 +479,14 @@ def test_registers_pack_fields():
     assert regs[0x070] == 8 | (96 << 8) | (3 << 16)
     assert regs[0x074] == 3 | (2 << 8) | (5 << 24)
     assert regs[0x078] == 3
+    assert regs[0x07C] == 0
     assert Params.from_registers(regs) == p.masked()
-    assert sorted(regs) == list(range(0x040, 0x07C, 4))
+    assert sorted(regs) == list(range(0x040, 0x080, 4))
+    p.spk_size, p.spk_diff = 0x1A5, 0x3C
+    regs = dict(p.registers())
+    assert regs[0x07C] == 0xA5 | (0x3C << 8)
+    assert Params.from_registers(regs) == p.masked()
+    assert (p.masked().spk_size, p.masked().spk_diff) == (0xA5, 0x3C)
 
 
 # ENGINE
@@ -624,7 +631,7 @@ def test_path_restart_effect():
     assert set(zip(*np.nonzero(res.flag))) == {(5, 10), (7, 30)}
     assert res.memerr_bit.sum() == 18
     assert ((res.conf >> 6) & 1).sum() == 18
-    assert res.stats['ecc_uncorr'] == [0, 0, 0, 2, 0, 0] and res.stats['memerr']
+    assert res.stats['ecc_uncorr'] == [0, 0, 0, 2, 0, 0, 0] and res.stats['memerr']
 
 
 def test_descriptor_zero_flags_match_enumeration():
@@ -659,7 +666,7 @@ def test_pixel_poison_zeroes_window_descriptors():
     zero = res.desc_zero_right
     assert zero.sum() == 7 * 10
     assert (res.census_right[zero] == 0).all()
-    assert res.stats['ecc_uncorr'] == [1, 0, 0, 0, 0, 0]
+    assert res.stats['ecc_uncorr'] == [1, 0, 0, 0, 0, 0, 0]
     # per-row use of a census pixel line word
     res = run_job(p, mem, Build(), inject=Inject(pixline=[[(0, 0, 0, 2)]]), write=False)
     assert set(zip(*np.nonzero(res.desc_zero_left))) == {(2, x) for x in range(5)}
@@ -692,7 +699,7 @@ def test_median_forced_values():
     hit[4:7, 4:8] = True
     hit[1, 0:2] = True
     assert np.array_equal(res.memerr_bit, hit)
-    assert res.stats['ecc_uncorr'] == [0, 0, 0, 0, 0, 2]
+    assert res.stats['ecc_uncorr'] == [0, 0, 0, 0, 0, 2, 0]
 
 
 def test_poisoned_pixels_read_zero_and_zero_descriptors_carry_no_gradients():
@@ -1144,7 +1151,7 @@ def test_cache_mode_injection_counts_and_poison():
     flip = ram_map_mod.Flip(ram_map_mod.CLASS_CACHE, (1, bank), address, writes,
                             ram_map_mod.bit_mask([3, 40]))
     inj = ram_map_mod.inject([flip], p, Build(), mem)
-    assert ram_map_mod.counts(inj) == ([0] * 6, [len(readers), 0, 0, 0, 0, 0])
+    assert ram_map_mod.counts(inj) == ([0] * 7, [len(readers), 0, 0, 0, 0, 0, 0])
     res = run_job(p, mem.copy(), inject=inj, write=False)
     outputs = {(read[0][4], read[0][3]) for read in readers}
     assert set(zip(*np.nonzero(res.poison_right))) == outputs

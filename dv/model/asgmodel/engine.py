@@ -40,8 +40,10 @@ REG_CNT_BUS_ERR = 0x108
 REG_CNT_PROT_ERR = 0x10C
 REG_CNT_CYCLES = 0x110
 REG_CNT_MISSES = 0x114
+REG_CNT_SPECKLE = 0x118
 REG_ECC_CORR = 0x120
 REG_ECC_UNCORR = 0x140
+REG_SPECKLE = 0x07C
 ID_VALUE = 0x4153474D
 VERSION_VALUE = 0x00010000
 COUNTER_MASK = 0xFFFFFFFF
@@ -104,7 +106,7 @@ class Engine:
         self.refuse = 0
         self.irq_status = 0
         self.irq_enable = 0
-        self.regs = {offset: 0 for offset in range(0x040, 0x07C, 4)}
+        self.regs = {offset: 0 for offset in range(0x040, REG_SPECKLE + 4, 4)}
         self.clear_counters()
         self.records = []     # every record pushed since reset, in order
 
@@ -116,6 +118,7 @@ class Engine:
         self.cnt_prot_err = 0
         self.cnt_cycles = 0
         self.cnt_misses = 0
+        self.cnt_speckle = 0
         self.ecc_corr = [0] * CLASSES
         self.ecc_uncorr = [0] * CLASSES
 
@@ -159,16 +162,21 @@ class Engine:
 
     # JOB END
 
-    def job_end(self, status=DONE, drained=True):
+    def job_end(self, status=DONE, drained=True, removed=None):
         """The running job reaches its end (DONE, BUS_ERROR or PROT_ERROR).
 
         Only the first end of a job counts. With drained the drain finishes
-        at once and the record is pushed.
+        at once and the record is pushed. removed, the pixels that the speckle
+        filter removed in the job, is loaded into CNT_SPECKLE; without it the
+        counter keeps its value, as for a job ended by an error, whose count
+        the model does not predict.
         """
         if self.running is None:
             raise RuntimeError('no running job')
         if self.running.end is None:
             self.running.end = status
+            if removed is not None:
+                self.cnt_speckle = removed & COUNTER_MASK
         if drained:
             self.drain_done()
 
@@ -279,6 +287,7 @@ class Engine:
             REG_CNT_DONE: self.cnt_done, REG_CNT_ABORTED: self.cnt_aborted,
             REG_CNT_BUS_ERR: self.cnt_bus_err, REG_CNT_PROT_ERR: self.cnt_prot_err,
             REG_CNT_CYCLES: self.cnt_cycles, REG_CNT_MISSES: self.cnt_misses,
+            REG_CNT_SPECKLE: self.cnt_speckle,
         }
         for k in range(CLASSES):
             counters[REG_ECC_CORR + 4 * k] = self.ecc_corr[k]

@@ -9,6 +9,7 @@ from . import rcache as rcache_mod
 from . import rectify as rectify_mod
 from . import select as select_mod
 from . import sgm as sgm_mod
+from . import speckle as speckle_mod
 from . import warp as warp_mod
 from .params import Build, validate
 from .secded import CAMERA_LEFT, CAMERA_RIGHT, CLASSES, Inject
@@ -47,6 +48,8 @@ class JobResult:
     dright: np.ndarray = None          # (H, W) dR indexed by right pixel xr
     valid: np.ndarray = None
     E: np.ndarray = None               # (H, W) uint16 pre-median plane
+    median: np.ndarray = None          # (H, W) uint16 post-median plane, before the speckle filter
+    removed: np.ndarray = None         # (H, W) bool pixels removed by the speckle filter
     flag: np.ndarray = None            # (H, W) bool pre-median memory-error flag
     margin: np.ndarray = None          # (H, W) uint8
     memerr_bit: np.ndarray = None      # (H, W) bool confidence bit 6
@@ -67,15 +70,18 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
     widths). mem: Memory holding the inputs. inject: optional Inject with
     the effects of SECDED events. keep_paths keeps the four Lr planes.
     write=False leaves mem untouched. Raises ValueError for a descriptor the
-    engine would refuse. stats holds ecc_corr and ecc_uncorr (six counts
-    each), memerr (the record's MEMERR bit) and misses (the CNT_MISSES
-    increment, strip fills of both cameras).
+    engine would refuse. stats holds ecc_corr and ecc_uncorr (one count
+    per RAM class), memerr (the record's MEMERR bit), misses (the CNT_MISSES
+    increment, strip fills of both cameras) and speckle (the CNT_SPECKLE
+    value, pixels removed by the speckle filter).
     """
     p = params.masked()
     refused = validate(p, build)
     if refused:
         raise ValueError('descriptor refused, REFUSE bits %s' % sorted(refused))
     inj = inject or Inject()
+    if inj.speckle:
+        raise NotImplementedError('speckle RAM errors have no specified effect yet')
     w, h, nd = p.width, p.height, p.ndisp
     res = JobResult()
 
@@ -191,11 +197,17 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
             margin[item[1], item[0]] = 0
     res.conf, res.memerr_bit = post_mod.confidence(res.disp, flag, margin, median_hit)
 
+    # SPECKLE FILTER
+    res.median = res.disp
+    res.disp, res.conf, removed = speckle_mod.speckle(
+        res.median, res.conf, p.spk_size, p.spk_diff, build.spk_rows)
+    res.removed = res.disp != res.median
+
     # STATISTICS
     uncorr = inj.uncorr_counts()
     corr = list(inj.corr) + [0] * (CLASSES - len(inj.corr))
     res.stats = dict(ecc_corr=corr[:CLASSES], ecc_uncorr=uncorr,
-                     memerr=any(uncorr), misses=misses)
+                     memerr=any(uncorr), misses=misses, speckle=removed)
 
     if write:
         mem.put_plane16(p.disp_addr, p.disp_stride, res.disp)

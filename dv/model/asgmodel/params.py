@@ -34,15 +34,17 @@ REG_DISPARITY = 0x06C
 REG_PENALTY = 0x070
 REG_MATCH = 0x074
 REG_MODE = 0x078
+REG_SPECKLE = 0x07C
 
 
 @dataclass(frozen=True)
 class Build:
-    """Build parameters MAX_WIDTH, MAX_DISP and LANES of one elaborated engine."""
+    """Build parameters MAX_WIDTH, MAX_DISP, LANES and SPK_ROWS of one elaborated engine."""
 
     max_width: int = 1024
     max_disp: int = 128
     lanes: int = 16
+    spk_rows: int = 16
 
     @property
     def min_width(self):
@@ -90,6 +92,8 @@ class Params:
     ratio: int = 0
     pix12: int = 0
     rectify: int = 0
+    spk_size: int = 0
+    spk_diff: int = 0
 
     _WIDTHS = {
         'left_addr': 32, 'right_addr': 32, 'grid_addr': 32, 'disp_addr': 32,
@@ -97,6 +101,7 @@ class Params:
         'grid_stride': 16, 'disp_stride': 16, 'conf_stride': 16,
         'width': 16, 'height': 16, 'ndisp': 8, 'p1': 8, 'p2': 8, 'shift': 4,
         'window': 3, 'thresh': 12, 'ratio': 8, 'pix12': 1, 'rectify': 1,
+        'spk_size': 8, 'spk_diff': 8,
     }
 
     def masked(self):
@@ -116,7 +121,7 @@ class Params:
         return -((1 - self.height) // 16) + 1
 
     def registers(self):
-        """[(offset, value)] of the descriptor registers 0x040 to 0x078."""
+        """[(offset, value)] of the descriptor registers 0x040 to 0x07C."""
         p = self.masked()
         return [
             (REG_LEFT_ADDR, p.left_addr),
@@ -134,12 +139,13 @@ class Params:
             (REG_PENALTY, p.p1 | (p.p2 << 8) | (p.shift << 16)),
             (REG_MATCH, p.window | (p.thresh << 8) | (p.ratio << 24)),
             (REG_MODE, p.pix12 | (p.rectify << 1)),
+            (REG_SPECKLE, p.spk_size | (p.spk_diff << 8)),
         ]
 
     @classmethod
     def from_registers(cls, regs):
         """Descriptor from {offset: value} of the descriptor registers."""
-        r = {o: regs.get(o, 0) & 0xFFFFFFFF for o in range(REG_LEFT_ADDR, REG_MODE + 4, 4)}
+        r = {o: regs.get(o, 0) & 0xFFFFFFFF for o in range(REG_LEFT_ADDR, REG_SPECKLE + 4, 4)}
         return cls(
             left_addr=r[REG_LEFT_ADDR], right_addr=r[REG_RIGHT_ADDR],
             grid_addr=r[REG_GRID_ADDR], disp_addr=r[REG_DISP_ADDR],
@@ -156,6 +162,7 @@ class Params:
             window=r[REG_MATCH] & 0x7, thresh=(r[REG_MATCH] >> 8) & 0xFFF,
             ratio=(r[REG_MATCH] >> 24) & 0xFF,
             pix12=r[REG_MODE] & 1, rectify=(r[REG_MODE] >> 1) & 1,
+            spk_size=r[REG_SPECKLE] & 0xFF, spk_diff=(r[REG_SPECKLE] >> 8) & 0xFF,
         )
 
 

@@ -88,7 +88,7 @@ def inject(flips, params, build, mem=None):
 
 
 def counts(inj):
-    """(ECC_CORR, ECC_UNCORR) increments of an Inject, six classes each."""
+    """(ECC_CORR, ECC_UNCORR) increments of an Inject, one per class."""
     return list(inj.corr[:CLASSES]), inj.uncorr_counts()
 
 

@@ -6,7 +6,8 @@ CLASS_DESC = 2
 CLASS_PATH = 3
 CLASS_GRID = 4
 CLASS_MEDIAN = 5
-CLASSES = 6
+CLASS_SPECKLE = 6
+CLASSES = 7
 
 CAMERA_LEFT = 0
 CAMERA_RIGHT = 1
@@ -47,6 +48,9 @@ class Inject:
     median:  (x, y) E(x, y) read as 0xFFFF in every median window, or
              (x, y, yo) only in the windows of output row yo. The margin of
              pixel (x, y) reads as 0 when yo is y or absent.
+    speckle: reads of the speckle filter's RAMs. Their effects wait on the
+             filter's RAM schedule, which is not yet specified, so a job
+             with an entry here is refused by run_job.
 
     corr holds the corrected reads per class, which have no other effect.
     A poisoned pixel reads as 0 in interpolation. A left descriptor taken
@@ -61,12 +65,13 @@ class Inject:
     path: list = field(default_factory=list)
     grid: list = field(default_factory=list)
     median: list = field(default_factory=list)
+    speckle: list = field(default_factory=list)
     corr: list = field(default_factory=lambda: [0] * CLASSES)
 
     def uncorr_counts(self):
         """ECC_UNCORR increments per class."""
         return [len(self.cache), len(self.pixline), len(self.desc),
-                len(self.path), len(self.grid), len(self.median)]
+                len(self.path), len(self.grid), len(self.median), len(self.speckle)]
 
     def items(self, name):
         """Every item of one class, flattened over its reads."""
