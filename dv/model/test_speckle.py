@@ -1,0 +1,572 @@
+import os
+import subprocess
+import sys
+import time
+from collections import deque
+from pathlib import Path
+
+import numpy as np
+import pytest
+from scipy import ndimage
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parent / "tests" / "cases"))
+
+import gen_speckle as G  # noqa: E402
+from asgmodel import Build, Engine, Inject, Memory, Params, run_job  # noqa: E402
+from asgmodel import ram_map as ram_map_mod  # noqa: E402
+from asgmodel import speckle as S  # noqa: E402
+from asgmodel.secded import CLASS_SPECKLE  # noqa: E402
+
+INVALID = 0xFFFF
+
+
+# INDEPENDENT REFERENCES
+
+def bfs_removed(disp, size, diff, rows):
+    """Removed mask by a plain breadth-first flood fill, one region at a time."""
+    h, w = disp.shape
+    seen = np.zeros((h, w), bool)
+    removed = np.zeros((h, w), bool)
+    for y0 in range(h):
+        for x0 in range(w):
+            if seen[y0, x0] or disp[y0, x0] == INVALID:
+                continue
+            seen[y0, x0] = True
+            members = [(y0, x0)]
+            queue = deque(members)
+            while queue:
+                y, x = queue.popleft()
+                for ny, nx in ((y - 1, x), (y + 1, x), (y, x - 1), (y, x + 1)):
+                    if (0 <= ny < h and 0 <= nx < w and not seen[ny, nx]
+                            and disp[ny, nx] != INVALID
+                            and abs(int(disp[ny, nx]) - int(disp[y, x])) <= diff):
+                        seen[ny, nx] = True
+                        members.append((ny, nx))
+                        queue.append((ny, nx))
+            ys = [m[0] for m in members]
+            if len(members) <= size and (rows is None or max(ys) - min(ys) + 1 <= rows):
+                for m in members:
+                    removed[m] = True
+    return removed
+
+
+def lattice_labels(disp, diff):
+    """Regions by ndimage.label on a lattice with the joins between the pixels."""
+    h, w = disp.shape
+    right, down = S.joins(disp, diff)
+    lattice = np.zeros((2 * h - 1, 2 * w - 1), bool)
+    lattice[::2, ::2] = disp != INVALID
+    lattice[::2, 1::2] = right
+    lattice[1::2, ::2] = down
+    labels, _ = ndimage.label(lattice)
+    return labels[::2, ::2]
+
+
+def same_partition(a, b):
+    """Two label maps describe the same regions (negative or zero: no region)."""
+    valid = a >= 0
+    if not np.array_equal(valid, b > 0):
+        return False
+    pairs = np.unique(np.stack([a[valid], b[valid]]), axis=1)
+    return (len(np.unique(pairs[0])) == pairs.shape[1]
+            and len(np.unique(pairs[1])) == pairs.shape[1])
+
+
+def opencv_filter(disp, size, diff):
+    """cv2.filterSpeckles with 0xFFFF taken as -1 and -1 as the new value."""
+    import cv2
+    image = np.where(disp == INVALID, -1, disp.astype(np.int32)).astype(np.int16)
+    out, _ = cv2.filterSpeckles(image, -1, int(size), int(diff))
+    return np.where(out == -1, INVALID, out.astype(np.int32)).astype(np.uint16)
+
+
+def random_plane(rng, h, w, levels=6, scale=None, holes=None):
+    scale = int(rng.integers(1, 40)) if scale is None else scale
+    disp = (rng.integers(0, levels, (h, w)) * scale).astype(np.uint16)
+    holes = rng.random() * 0.5 if holes is None else holes
+    disp[rng.random((h, w)) < holes] = INVALID
+    return disp
+
+
+# HAND-WORKED CASES
+
+def picture(text, values):
+    """Plane from rows of letters: '.' invalid, a letter its value; uppercase marks removal."""
+    lines = [line.strip() for line in text.strip().splitlines()]
+    disp = np.full((len(lines), len(lines[0])), INVALID, np.uint16)
+    expect = np.zeros(disp.shape, bool)
+    for y, line in enumerate(lines):
+        for x, char in enumerate(line):
+            if char != ".":
+                disp[y, x] = values[char.lower()]
+                expect[y, x] = char.isupper()
+    return disp, expect
+
+
+def check(disp, expect, size, diff, rows):
+    conf = (np.arange(disp.size) % 256).astype(np.uint8).reshape(disp.shape)
+    out, conf_out, count = S.speckle(disp, conf, size, diff, rows)
+    assert np.array_equal(out == INVALID, (disp == INVALID) | expect)
+    assert np.array_equal(out[~expect], disp[~expect])
+    assert np.array_equal(conf_out, conf)
+    assert count == int(expect.sum())
+    assert np.array_equal(bfs_removed(disp, size, diff, rows), expect)
+
+
+def test_design_review_comb():
+    # three one-pixel prongs at columns 0, 10 and 20 from rows 6, 4 and 2, bar in rows 8 and 9
+    disp = np.full((12, 24), INVALID, np.uint16)
+    for column, start in ((0, 6), (10, 4), (20, 2)):
+        disp[start:8, column] = 500
+    disp[8:10, 0:21] = 500
+    comb = disp != INVALID
+    assert comb.sum() == 2 + 4 + 6 + 42
+    check(disp, comb, 255, 0, 16)
+    check(disp, comb, 54, 0, 8)
+    check(disp, np.zeros_like(comb), 53, 0, 8)
+    check(disp, np.zeros_like(comb), 54, 0, 7)
+    # a background just over SPK_DIFF away leaves the comb a region of its own
+    disp[~comb] = 756
+    check(disp, comb, 54, 0, 8)
+    check(disp, comb, 54, 255, 8)
+    disp[~comb] = 755
+    check(disp, comb, 54, 254, 8)
+    check(disp, np.zeros_like(comb), 54, 255, 8)
+
+
+def test_u_and_inverted_u():
+    text = """
+        a...a..bbbbb
+        a...a..b...b
+        a...a..b...b
+        a...a..b...b
+        aaaaa..b...b
+        ............
+    """
+    disp, _ = picture(text, dict(a=100, b=300))
+    u_shape, cap = disp == 100, disp == 300
+    assert u_shape.sum() == 13 and cap.sum() == 13
+    check(disp, u_shape | cap, 13, 0, 5)
+    check(disp, np.zeros_like(u_shape), 12, 0, 5)
+    check(disp, np.zeros_like(u_shape), 13, 0, 4)
+    # a bridge in row 5 one SPK_DIFF away from both joins them into one region of 30
+    disp[5, 4:8] = 200
+    bridge = disp == 200
+    check(disp, u_shape | cap | bridge, 30, 100, 6)
+    check(disp, np.zeros_like(u_shape), 29, 100, 6)
+    check(disp, np.zeros_like(u_shape), 30, 100, 5)
+    check(disp, u_shape | cap | bridge, 13, 99, 6)
+    check(disp, bridge, 12, 99, 6)
+
+
+def test_spiral_merging_at_the_bottom():
+    text = """
+        AAAAA.b
+        ....A.b
+        AAA.A.b
+        A...A.b
+        AAAAA.b
+        ......b
+    """
+    disp, expect = picture(text, dict(a=40, b=40))
+    assert expect.sum() == 17
+    check(disp, expect, 17, 0, 5)
+    check(disp, np.zeros_like(expect), 16, 0, 5)
+    check(disp, disp != INVALID, 17, 0, 6)
+    assert S.regions(disp, 0)[2, 0] == S.regions(disp, 0)[0, 0] == 0
+
+
+def test_checkerboard_of_single_pixels():
+    h, w = 9, 14
+    yy, xx = np.mgrid[0:h, 0:w]
+    for diff in (0, 7, 255):
+        disp = np.where((yy + xx) % 2, 1000, 1000 + diff + 1).astype(np.uint16)
+        check(disp, np.ones((h, w), bool), 1, diff, 4)
+        check(disp, np.zeros((h, w), bool), 0, diff, 4)
+    holes = np.where((yy + xx) % 2, INVALID, 37).astype(np.uint16)
+    check(holes, holes != INVALID, 1, 255, 4)
+
+
+def test_slivers_around_the_row_limit():
+    disp = np.full((20, 13), INVALID, np.uint16)
+    parts = {}
+    for name, rows, columns in (("column", slice(0, 6), 0), ("tall", slice(0, 7), 2),
+                                ("block", slice(3, 9), slice(4, 6)), ("left", 19, slice(0, 3)),
+                                ("right", 19, slice(4, 13))):
+        parts[name] = np.zeros(disp.shape, bool)
+        parts[name][rows, columns] = True
+    parts["stair"] = np.zeros(disp.shape, bool)
+    for k in range(7):
+        parts["stair"][k, 7 + k // 2] = True
+        parts["stair"][k, 7 + (k + 1) // 2] = True
+    for mask in parts.values():
+        disp[mask] = 10
+    area = {name: int(mask.sum()) for name, mask in parts.items()}
+    assert area == dict(column=6, tall=7, block=12, stair=10, left=3, right=9)
+    assert S.region_table(S.regions(disp, 0))[1].tolist() == [6, 7, 10, 12, 3, 9]
+
+    def removed(*names):
+        return np.any([parts[n] for n in names], axis=0)
+
+    check(disp, removed("column", "block", "left", "right"), 12, 0, 6)
+    check(disp, removed(*parts), 12, 0, 7)
+    check(disp, removed("column", "tall", "left", "right"), 9, 0, 7)
+
+
+def test_regions_on_every_border_and_the_last_row():
+    text = """
+        AA..bbbbbbbbb..C
+        A..............C
+        ................
+        D..............e
+        D..............e
+        D..............e
+        ...............e
+        FF.GGGG.H.IIIII.
+    """
+    disp, expect = picture(text, dict(a=5, b=5, c=5, d=5, e=5, f=5, g=5, h=5, i=5))
+    check(disp, expect, 5, 0, 3)
+    check(disp, np.zeros_like(expect), 0, 0, 3)
+    # the last row alone is the whole height of a one-row frame
+    row = disp[-1:].copy()
+    check(row, expect[-1:], 5, 0, 1)
+
+
+def test_area_height_and_difference_limits():
+    for size, diff, rows in ((1, 0, 4), (7, 3, 4), (100, 16, 16), (255, 255, 32)):
+        half = size // 2 + 1
+        disp = np.full((rows + 3, 2 * size + 8), INVALID, np.uint16)
+        h, w = disp.shape
+        # area limit in one row block, height limit in a column
+        block = G.rectangle(size, min(rows, size))
+        blob = np.zeros((h, w), bool)
+        blob[:block.shape[0], :block.shape[1]] = block
+        assert blob.sum() == size
+        disp[blob] = 300
+        expect = blob.copy()
+        check(disp, expect, size, diff, rows)
+        check(disp, np.zeros_like(expect), size - 1, diff, rows)
+        # a difference of exactly SPK_DIFF joins, one more does not
+        pair = np.full((1, 2 * half), INVALID, np.uint16)
+        for offset, joined in ((0, True), (1, False)):
+            pair[0, :half] = 2000
+            pair[0, half:] = 2000 + diff + offset
+            check(pair, np.full(pair.shape, not joined), size, diff, rows)
+            pair[0, :half] = 2000 + diff + offset
+            pair[0, half:] = 2000
+            check(pair, np.full(pair.shape, not joined), size, diff, rows)
+        # height limit
+        column = np.full((rows + 1, 1), 700, np.uint16)
+        check(column, np.zeros(column.shape, bool), 255, diff, rows)
+        check(column[1:], np.ones((rows, 1), bool), 255, diff, rows)
+
+
+def test_invalid_never_joins_and_zero_is_valid():
+    disp = np.array([[0xFFFE, INVALID, 0, 0],
+                     [INVALID, 0xFFFE, INVALID, 0]], np.uint16)
+    right, down = S.joins(disp, 255)
+    assert right.tolist() == [[False, False, True], [False, False, False]]
+    assert down.tolist() == [[False, False, False, True]]
+    labels = S.regions(disp, 255)
+    assert labels.tolist() == [[0, -1, 2, 2], [-1, 5, -1, 2]]
+    out, _, count = S.speckle(disp, np.zeros(disp.shape, np.uint8), 1, 255, 4)
+    assert count == 2 and out[0, 0] == out[1, 1] == INVALID and out[0, 2] == 0
+
+
+def test_argument_checks():
+    disp = np.zeros((2, 2), np.uint16)
+    conf = np.zeros((2, 2), np.uint8)
+    for size, diff in ((256, 0), (0, 256), (-1, 0)):
+        with pytest.raises(ValueError):
+            S.speckle(disp, conf, size, diff, 4)
+    with pytest.raises(ValueError):
+        S.speckle(disp, conf, 1, 0, 0)
+
+
+# AGAINST THE INDEPENDENT REFERENCES
+
+@pytest.mark.parametrize("seed", range(6))
+def test_against_flood_fill_and_lattice_labelling(seed):
+    rng = np.random.default_rng(seed)
+    for _ in range(40):
+        h, w = (int(v) for v in rng.integers(1, 30, 2))
+        disp = random_plane(rng, h, w)
+        diff = int(rng.choice([0, 1, 15, 16, 40, 255]))
+        size = int(rng.integers(0, 256)) if rng.random() < 0.5 else int(rng.integers(0, 12))
+        rows = int(rng.integers(1, 12))
+        labels = S.regions(disp, diff)
+        assert same_partition(labels, lattice_labels(disp, diff))
+        expect = bfs_removed(disp, size, diff, rows)
+        assert np.array_equal(S.removed_mask(disp, size, diff, rows), expect)
+        names, area, top, bottom = S.region_table(labels)
+        assert area.sum() == (disp != INVALID).sum()
+        assert (top <= bottom).all() and (names // w == top).all()
+
+
+def test_cv2_is_installed():
+    import cv2
+    assert hasattr(cv2, "filterSpeckles")
+
+
+@pytest.mark.parametrize("family", sorted(G.FAMILIES))
+def test_against_opencv_without_the_row_limit(family):
+    rng = np.random.default_rng(7)
+    for size, diff, h, w in ((1, 0, 9, 40), (16, 4, 24, 64), (100, 16, 40, 96),
+                             (255, 255, 48, 128), (37, 9, 20, 333)):
+        disp = G.plane(family, w, h, size, diff, 16, rng)
+        expect = opencv_filter(disp, size, diff)
+        for rows in (None, h, h + 5):
+            out, _, count = S.speckle(disp, G.confidence(disp, rng), size, diff, rows)
+            assert np.array_equal(out, expect)
+            assert count == int(((out == INVALID) & (disp != INVALID)).sum())
+
+
+def test_against_opencv_where_small_regions_fit_the_row_limit():
+    rng = np.random.default_rng(11)
+    compared = 0
+    differed = 0
+    for trial in range(120):
+        rows = int(rng.choice([4, 8, 16]))
+        h, w = int(rng.integers(rows + 1, 3 * rows)), int(rng.integers(8, 80))
+        size = int(rng.integers(1, 256))
+        if trial % 2:
+            diff = int(rng.integers(0, 256))
+            disp = random_plane(rng, h, w)
+        else:
+            diff = int(rng.integers(0, 64))
+            family = sorted(G.FAMILIES)[trial // 2 % len(G.FAMILIES)]
+            disp = G.plane(family, w, h, size, diff, rows, rng)
+        names, area, top, bottom = S.region_table(S.regions(disp, diff))
+        tall = (area <= size) & (bottom - top + 1 > rows)
+        expect = opencv_filter(disp, size, diff)
+        out = S.speckle(disp, np.zeros((h, w), np.uint8), size, diff, rows)[0]
+        if not tall.any():
+            assert np.array_equal(out, expect)
+            compared += 1
+        else:
+            # OpenCV also removes the small regions taller than SPK_ROWS, and only those
+            keep = np.isin(S.regions(disp, diff), names[tall])
+            assert np.array_equal(np.where(keep, disp, expect), out)
+            differed += 1
+    assert compared >= 30 and differed >= 10
+
+
+def test_row_limit_at_the_frame_height_is_no_limit():
+    rng = np.random.default_rng(3)
+    for _ in range(30):
+        h, w = int(rng.integers(1, 40)), int(rng.integers(1, 40))
+        disp = random_plane(rng, h, w, levels=3)
+        size, diff = int(rng.integers(0, 256)), int(rng.integers(0, 40))
+        assert np.array_equal(S.removed_mask(disp, size, diff, h),
+                              S.removed_mask(disp, size, diff, None))
+        assert np.array_equal(S.removed_mask(disp, size, diff, h + 20),
+                              S.removed_mask(disp, size, diff, None))
+
+
+def test_full_frame_speed():
+    rng = np.random.default_rng(5)
+    disp = G.plane("random", 1024, 480, 255, 16, 16, rng)
+    start = time.perf_counter()
+    count = S.speckle(disp, np.zeros(disp.shape, np.uint8), 255, 16, 16)[2]
+    assert count > 0
+    assert time.perf_counter() - start < 5.0
+
+
+# GENERATORS
+
+@pytest.mark.parametrize("family", sorted(G.FAMILIES))
+def test_plane_regions_are_the_layout_objects(family):
+    for size, diff, rows, h, w in ((100, 16, 16, 24, 64), (5, 0, 4, 12, 40),
+                                   (255, 255, 32, 40, 333)):
+        rng = np.random.default_rng(size + rows)
+        lay = G.layout(family, w, h, size, rows, rng)
+        rng = np.random.default_rng(size + rows)
+        disp = G.plane(family, w, h, size, diff, rows, rng)
+        cells = lay.cells
+        assert np.array_equal(disp == INVALID, cells == G.HOLE)
+        right, down = S.joins(disp, diff)
+        same_right = (cells[:, :-1] == cells[:, 1:]) & (cells[:, 1:] != G.HOLE)
+        same_down = (cells[:-1, :] == cells[1:, :]) & (cells[1:, :] != G.HOLE)
+        for number, offset in lay.fixed.items():
+            if offset == 0:
+                assert lay.fixed[number - 1] is None
+                same_right |= (cells[:, :-1] == number - 1) & (cells[:, 1:] == number)
+        assert np.array_equal(right, same_right)
+        assert np.array_equal(down, same_down)
+
+
+def test_limits_family_outcome():
+    rng = np.random.default_rng(1)
+    disp = G.plane("limits", 64, 24, 100, 16, 16, rng)
+    # area 100, a column of 16 rows and the split pair of 51 and 51
+    assert S.speckle(disp, np.zeros(disp.shape, np.uint8), 100, 16, 16)[2] == 100 + 16 + 102
+
+
+def test_families_are_rich_in_removals():
+    for family in G.FAMILIES:
+        rng = np.random.default_rng(2)
+        disp = G.plane(family, 96, 32, 64, 8, 16, rng)
+        assert S.speckle(disp, np.zeros(disp.shape, np.uint8), 64, 8, 16)[2] > 0, family
+
+
+def test_confidence_generator():
+    rng = np.random.default_rng(4)
+    disp = G.plane("random", 64, 16, 20, 4, 16, rng)
+    conf = G.confidence(disp, rng)
+    assert np.array_equal(conf >> 7 == 1, disp != INVALID)
+    assert ((conf >> 6) & 1).any() and (conf & 0x3F).max() > 32
+
+
+def test_pair_follows_its_truth():
+    rng = np.random.default_rng(9)
+    scene = G.pair("blobs", 96, 40, 32, rng, unit=3, size=60, rows=16)
+    left, right, truth = scene["left"], scene["right"], scene["truth"]
+    assert left.shape == right.shape == truth.shape == (40, 96)
+    assert left.max() <= 255 and right.max() <= 255
+    assert truth.min() >= 2 and truth.max() <= 31 and len(np.unique(truth)) >= 2
+    ys, xs = np.nonzero(np.ones(truth.shape, bool))
+    xr = xs - truth.ravel()
+    seen = xr >= 0
+    error = np.abs(right[ys[seen], xr[seen]].astype(int) - left[ys[seen], xs[seen]].astype(int))
+    assert (error <= 2).mean() > 0.8
+
+
+def unit_file(path):
+    lines = path.read_text().splitlines()
+    header = [int(v, 16) for v in lines[0].split()]
+    disp = np.array([int(line.split()[0], 16) for line in lines[1:]], np.uint16)
+    conf = np.array([int(line.split()[1], 16) for line in lines[1:]], np.uint8)
+    assert all(len(line) == 7 for line in lines[1:])
+    w, h = header[:2]
+    return header, disp.reshape(h, w), conf.reshape(h, w)
+
+
+def test_unit_case_files(tmp_path):
+    rng = np.random.default_rng(6)
+    disp = G.plane("comb", 64, 24, 100, 16, 16, rng)
+    conf = G.confidence(disp, rng)
+    removed = G.write_unit_case(tmp_path, disp, conf, 100, 16, 16)
+    head_in, disp_in, conf_in = unit_file(tmp_path / "input.txt")
+    head_out, disp_out, conf_out = unit_file(tmp_path / "expect.txt")
+    assert head_in == head_out == [64, 24, 100, 16, 16, removed] and removed > 0
+    assert np.array_equal(disp_in, disp) and np.array_equal(conf_in, conf)
+    assert np.array_equal(conf_out, conf)
+    changed = disp_out != disp_in
+    assert changed.sum() == removed and (disp_out[changed] == INVALID).all()
+    assert (conf_out[changed] >> 7 == 1).all()
+
+
+def test_unit_case_command_line(tmp_path):
+    script = HERE.parent / "tests" / "cases" / "gen_speckle.py"
+    listing = subprocess.run([sys.executable, str(script), "--list"], check=True,
+                             capture_output=True, text=True).stdout.split()
+    for family in G.FAMILIES:
+        assert family in listing
+    subprocess.run([sys.executable, str(script), "--out", str(tmp_path), "--family", "spiral",
+                    "--width", "40", "--height", "20", "--size", "60", "--diff", "0",
+                    "--rows", "8", "--seed", "3"], check=True, capture_output=True)
+    header, disp, conf = unit_file(tmp_path / "input.txt")
+    assert header[:5] == [40, 20, 60, 0, 8]
+    out = unit_file(tmp_path / "expect.txt")[1]
+    assert header[5] == S.speckle(disp, conf, 60, 0, 8)[2] == int((out != disp).sum())
+
+
+# ENGINE MODEL
+
+def job(w=64, h=24, nd=32, **extra):
+    p = Params(left_addr=0x10000, right_addr=0x40000, disp_addr=0x80000, conf_addr=0xC0000,
+               left_stride=w + 3, right_stride=w + 1, disp_stride=2 * w + 6, conf_stride=w + 5,
+               width=w, height=h, ndisp=nd, p1=8, p2=96, shift=2, window=3, thresh=2, ratio=10)
+    for key, value in extra.items():
+        setattr(p, key, value)
+    return p
+
+
+def loaded(p, family="blobs", seed=1):
+    rng = np.random.default_rng(seed)
+    scene = G.pair(family, p.width, p.height, p.ndisp, rng, unit=2, size=64, rows=16)
+    mem = Memory()
+    mem.put_image(p.left_addr, p.left_stride, scene["left"].astype(np.int64), 0)
+    mem.put_image(p.right_addr, p.right_stride, scene["right"].astype(np.int64), 0)
+    return mem
+
+
+def test_job_with_the_filter_off_writes_the_median():
+    p = job()
+    mem = loaded(p)
+    res = run_job(p, mem, Build())
+    assert np.array_equal(res.disp, res.median) and res.stats["speckle"] == 0
+    assert not res.removed.any()
+    assert np.array_equal(mem.get_plane16(p.disp_addr, p.disp_stride, p.width, p.height),
+                          res.median)
+    # the filter's rule at size 0 removes nothing either, at every difference and row limit
+    for diff in (0, 255):
+        for rows in (4, 32):
+            assert S.speckle(res.median, res.conf, 0, diff, rows)[2] == 0
+
+
+@pytest.mark.parametrize("family", ["comb", "checker", "dense", "random"])
+def test_job_with_the_filter_on(family):
+    for size, diff, rows in ((255, 16, 16), (1, 0, 4), (40, 255, 8)):
+        p = job(spk_size=size, spk_diff=diff)
+        mem = loaded(p, family)
+        res = run_job(p, mem, Build(spk_rows=rows))
+        plain = run_job(job(), loaded(p, family), Build(spk_rows=rows), write=False)
+        assert np.array_equal(res.median, plain.disp) and np.array_equal(res.conf, plain.conf)
+        expect, conf, count = S.speckle(plain.disp, plain.conf, size, diff, rows)
+        assert np.array_equal(res.disp, expect) and res.stats["speckle"] == count
+        assert np.array_equal(mem.get_plane16(p.disp_addr, p.disp_stride, p.width, p.height),
+                              expect)
+        assert np.array_equal(mem.get_plane8(p.conf_addr, p.conf_stride, p.width, p.height),
+                              plain.conf)
+        # disparity 0xFFFF with VALID set marks exactly the removed pixels
+        marked = (res.disp == INVALID) & (res.conf >> 7 == 1)
+        assert np.array_equal(marked, res.removed) and marked.sum() == count
+        if size == 255:
+            assert count > 0
+
+
+def test_descriptor_register_and_counters():
+    e = Engine(Build())
+    assert Build().spk_rows == 16
+    assert e.write(0x07C, 0x2A05) is False
+    assert e.read(0x07C) == (0x2A05, False)
+    for offset, value in job(spk_size=5, spk_diff=42).registers():
+        e.write(offset, value)
+    p = e.descriptor()
+    assert (p.spk_size, p.spk_diff) == (5, 42)
+    ok, tag, _ = e.submit(p)
+    assert ok and e.running.params.spk_size == 5
+    e.ecc(corr=[0] * 6 + [3], uncorr=[0] * 6 + [1])
+    e.job_end(removed=77)
+    assert e.read(0x118) == (77, False)
+    assert e.read(0x138) == (3, False) and e.read(0x158) == (1, False)
+    assert e.read_completion() & (1 << 12)
+    e.submit(p)
+    assert e.read(0x118) == (77, False)
+    e.job_end(removed=0)
+    assert e.read(0x118) == (0, False)
+    e.submit(p)
+    e.job_end(removed=9)
+    e.command(0b100)
+    assert e.read(0x118) == (0, False) and e.read(0x138) == (0, False)
+    assert e.read(0x15C) == (0, True)
+
+
+def test_speckle_ram_errors_wait_for_their_schedule():
+    p = job()
+    mem = loaded(p)
+    with pytest.raises(NotImplementedError):
+        run_job(p, mem, Build(), inject=Inject(speckle=[[(0, 0)]]), write=False)
+    inj = Inject()
+    inj.corr[CLASS_SPECKLE] = 2
+    res = run_job(p, mem, Build(), inject=inj, write=False)
+    assert res.stats["ecc_corr"] == [0] * 6 + [2] and res.stats["ecc_uncorr"] == [0] * 7
+    with pytest.raises(NotImplementedError):
+        ram_map_mod.reads(ram_map_mod.Flip(CLASS_SPECKLE, None, 0, 1, 1), p, Build())
+
+
+if __name__ == "__main__":
+    sys.exit(pytest.main([os.path.abspath(__file__), "-q"]))
