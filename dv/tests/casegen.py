@@ -28,6 +28,7 @@ DESCRIPTOR = [
     (0x070, "p1", 0, 8), (0x070, "p2", 8, 8), (0x070, "shift", 16, 4),
     (0x074, "window", 0, 3), (0x074, "thresh", 8, 12), (0x074, "ratio", 24, 8),
     (0x078, "pix12", 0, 1), (0x078, "rectify", 1, 1),
+    (0x07C, "spk_size", 0, 8), (0x07C, "spk_diff", 8, 8),
 ]
 
 # memory-model fault kinds, as numbered in tb_axi_mem
