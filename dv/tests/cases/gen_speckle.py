@@ -455,13 +455,16 @@ def texture(rng, h, w, top):
     return np.clip(np.rint(smooth), 0, top)
 
 
-def pair(family, width, height, ndisp, rng, unit=3, bits=8, size=64, rows=16, noise=2):
+def pair(family, width, height, ndisp, rng, unit=3, bits=8, size=64, rows=16, noise=2,
+         step=None):
     """Left and right images whose true disparity holds the shapes of one family.
 
     Each layout cell is unit x unit pixels. The background is a fronto-parallel
-    plane and every object a flat patch nearer than it, one integer
-    disparity per level. Returns dict(left, right, truth, cells): images as
-    uint16, the true left disparity in pixels, and the layout per pixel.
+    plane and every object a flat patch nearer than it, step pixels of
+    disparity per level (by default as much as the range allows, at most
+    12). A step must exceed SPK_DIFF / 16 for the levels to stay apart.
+    Returns dict(left, right, truth, cells): images as uint16, the true left
+    disparity in pixels, and the layout per pixel.
     """
     cells_h, cells_w = -(-height // unit), -(-width // unit)
     cell_size = max(1, size // (unit * unit))
@@ -472,7 +475,11 @@ def pair(family, width, height, ndisp, rng, unit=3, bits=8, size=64, rows=16, no
     colour = level_map(cells, level)
     top_level = max(level.values()) if level else 0
     background = max(2, ndisp // 8)
-    step = max(1, min(12, (ndisp - 3 - background) // max(top_level, 1)))
+    if step is None:
+        step = max(1, min(12, (ndisp - 3 - background) // max(top_level, 1)))
+    if background + step * top_level > ndisp - 2:
+        raise ValueError("%d levels %d pixels apart do not fit %d disparities"
+                         % (top_level + 1, step, ndisp))
     truth = background + step * colour
 
     full = (1 << bits) - 1
