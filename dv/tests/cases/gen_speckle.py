@@ -341,9 +341,9 @@ def layout_limits(rng, h, w, size, rows):
 
 
 def layout_dense(rng, h, w, size, rows):
-    """Touching tiles SPK_ROWS tall that all end on the same rows, each just fitting the area limit."""
+    """Touching tiles up to SPK_ROWS tall, all ending on the same rows, that fit the area limit."""
     lay = Layout(h, w)
-    tile_h = max(1, min(rows, h))
+    tile_h = max(1, min(rows, h, size))
     tile_w = max(1, max(size, 1) // tile_h)
     yy, xx = np.mgrid[0:h, 0:w]
     lay.cells[:] = 1 + (yy // tile_h) * (w // tile_w + 1) + xx // tile_w
