@@ -50,7 +50,8 @@ def sim_command(config, test, case_dir, netlist=None):
     cmd = [sys.executable, str(ROOT / "tools" / "simulate.py"), "--top", "tb_top",
            "--seed", str(test.seed), "--incdir", "rtl", "--incdir", "dv/tb",
            "--param=MAX_WIDTH=%d" % cfg.max_width,
-           "--param=MAX_DISP=%d" % cfg.max_disp, "--param=LANES=%d" % cfg.lanes]
+           "--param=MAX_DISP=%d" % cfg.max_disp, "--param=LANES=%d" % cfg.lanes,
+           "--param=SPK_ROWS=%d" % cfg.spk_rows]
     if netlist:
         cmd += ["--define", "ASG_NETLIST", "--gate-level", "--threads", str(netlist.threads)]
         for cells in netlist.cells:
@@ -99,7 +100,8 @@ def build(config, out_dir, jobs, log, sim="verilator", coverage=None):
             "-f", "rtl/asg.f"]
     cmd += TB_FILES + sva
     cmd += ["--top-module", "tb_top", "-GMAX_WIDTH=%d" % cfg.max_width,
-            "-GMAX_DISP=%d" % cfg.max_disp, "-GLANES=%d" % cfg.lanes, "-Mdir", str(mdir)]
+            "-GMAX_DISP=%d" % cfg.max_disp, "-GLANES=%d" % cfg.lanes,
+            "-GSPK_ROWS=%d" % cfg.spk_rows, "-Mdir", str(mdir)]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user", COVER_FILE]
         # The sweep builds run a few short tests each, so they compile without optimisation,

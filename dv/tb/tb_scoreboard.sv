@@ -34,6 +34,9 @@ module tb_scoreboard (
   // EXPECTATIONS
   logic [7:0]  expected[logic [31:0]];
   int          row_of[logic [31:0]];     // plane * 65536 + row of each output byte
+  logic [31:0] row_base[int];            // first byte of each plane row, by plane * 65536 + row
+  int          row_bytes[int];
+  int          plane_rows[int];
   bit          partial[logic [31:0]];    // may be written, not compared (jobs that do not finish)
   bit          read_ok[logic [28:0]];    // allowed 8-byte read beats
   bit          check_reads = 0;
@@ -73,6 +76,13 @@ module tb_scoreboard (
     if (unchecked) partial[addr] = 1'b1;
   endfunction
 
+  function automatic void expect_row(int row, logic [31:0] addr, int bytes);
+    row_base[row] = addr;
+    row_bytes[row] = bytes;
+    if (!plane_rows.exists(row >> 16) || plane_rows[row >> 16] <= (row & 16'hFFFF))
+      plane_rows[row >> 16] = (row & 16'hFFFF) + 1;
+  endfunction
+
   function automatic void allow_read(logic [31:0] addr, int bytes);
     for (logic [31:0] beat = addr >> 3; beat <= (addr + 32'(bytes) - 1) >> 3; beat++)
       read_ok[beat[28:0]] = 1'b1;
@@ -83,6 +93,9 @@ module tb_scoreboard (
   function automatic void clear();
     expected.delete();
     row_of.delete();
+    row_base.delete();
+    row_bytes.delete();
+    plane_rows.delete();
     partial.delete();
     written.delete();
     plane_last.delete();
@@ -143,7 +156,68 @@ module tb_scoreboard (
                    expected[addr]);
       end
     end
+    foreach (plane_rows[plane]) begin
+      int unexpected;
+      if (plane % 2 != 0) continue;
+      void'(removed_written(plane, unexpected, max_list));
+      mismatches += unexpected;
+    end
     return mismatches;
+  endfunction
+
+  // Bytes written to partial planes, where a job was cut short, against the model.
+  function automatic int check_partial(int max_list);
+    int mismatches = 0;
+    foreach (partial[addr]) begin
+      if (!written.exists(addr) || written[addr] === expected[addr]) continue;
+      mismatches++;
+      if (mismatches <= max_list)
+        $display("  byte 0x%08x of a partial plane written 0x%02x, expected 0x%02x", addr,
+                 written[addr], expected[addr]);
+    end
+    return mismatches;
+  endfunction
+
+  // REMOVED PIXELS
+  // Even planes hold disparities and the next plane their confidence bytes. A pixel
+  // written as disparity 0xFFFF with VALID set was removed by the speckle filter, and
+  // it must be one that the expected planes remove, in partial planes too. Returns the
+  // number of removed pixels written in the pair that starts at plane.
+  function automatic bit written_removed(logic [31:0] disp, logic [31:0] conf);
+    if (!written.exists(disp) || !written.exists(disp + 1) || !written.exists(conf)) return 1'b0;
+    return written[disp] == 8'hFF && written[disp+1] == 8'hFF && written[conf][7];
+  endfunction
+
+  function automatic bit expected_removed(logic [31:0] disp, logic [31:0] conf);
+    return expected[disp] == 8'hFF && expected[disp+1] == 8'hFF && expected[conf][7];
+  endfunction
+
+  function automatic int removed_written(int plane, output int unexpected, input int max_list);
+    int count = 0;
+    unexpected = 0;
+    if (!plane_rows.exists(plane) || !plane_rows.exists(plane + 1)) return 0;
+    for (int y = 0; y < plane_rows[plane]; y++) begin
+      int disp_row;
+      int conf_row;
+      disp_row = plane * 65536 + y;
+      conf_row = (plane + 1) * 65536 + y;
+      if (!row_base.exists(disp_row) || !row_base.exists(conf_row)) continue;
+      for (int x = 0; x < row_bytes[conf_row]; x++) begin
+        logic [31:0] disp;
+        logic [31:0] conf;
+        disp = row_base[disp_row] + 32'(2 * x);
+        conf = row_base[conf_row] + 32'(x);
+        if (!written_removed(disp, conf)) continue;
+        count++;
+        if (!expected_removed(disp, conf)) begin
+          unexpected++;
+          if (unexpected <= max_list)
+            $display("  pixel (%0d, %0d) of plane %0d written as removed, expected %02x%02x %02x",
+                     x, y, plane, expected[disp+1], expected[disp], expected[conf]);
+        end
+      end
+    end
+    return count;
   endfunction
 
   // Bytes written to the expected planes, one "addr value" line each, for failure analysis.

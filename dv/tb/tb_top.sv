@@ -3,10 +3,12 @@
 module tb_top #(
     parameter int MAX_WIDTH = 1024,
     parameter int MAX_DISP  = 128,
-    parameter int LANES     = 16
+    parameter int LANES     = 16,
+    parameter int SPK_ROWS  = 16
 );
 
   localparam realtime HALF_PERIOD = 5.208ns;  // 96 MHz
+  localparam logic [11:0] CNT_SPECKLE_ADDR = 12'h118;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -70,6 +72,9 @@ module tb_top #(
   asg_top #(
       .MAX_WIDTH(MAX_WIDTH),
       .MAX_DISP (MAX_DISP),
+`ifdef ASG_REG_BUILD_SPK
+      .SPK_ROWS (SPK_ROWS),
+`endif
       .LANES    (LANES)
   ) u_dut (
 `endif
@@ -221,11 +226,13 @@ module tb_top #(
   longint abort_cycle = -1;
   int     abort_bursts = -1;
   int     abort_reads = -1;          // read bursts outstanding that fire the armed abort
+  int     abort_bytes = -1;          // output bytes written that fire the armed abort
   int     irq_reads = 0;             // read bursts outstanding when the interrupt was seen
   int     response_mark = 0;         // memory responses counted at the mark command
   bit     reset_armed = 0;
   longint reset_cycle = -1;
   int     reset_bursts = -1;
+  int     reset_bytes = -1;
   int     reset_hold = 4;
   bit     reset_fired = 0;
   int     stop_check = 0;            // arm the no-new-burst check at the first error response
@@ -406,6 +413,7 @@ module tb_top #(
     if (stop_check > 0 && u_sb.forbid_after < 0 && u_mem.bus_err_sent + u_mem.prot_err_sent > 0)
       u_sb.forbid_after = u_sb.cycle + longint'(stop_check);
     if (abort_armed && ((abort_cycle >= 0 && cycle >= abort_cycle) ||
+                        (abort_bytes >= 0 && u_sb.bytes_written >= abort_bytes) ||
                         (abort_reads < 0 && abort_bursts >= 0 && bursts() >= abort_bursts) ||
                         (abort_reads >= 0 && bursts() >= abort_bursts &&
                          u_mem.rd_q.size() >= abort_reads))) begin
@@ -414,6 +422,7 @@ module tb_top #(
       do_abort();
     end
     if (reset_armed && ((reset_cycle >= 0 && cycle >= reset_cycle) ||
+                        (reset_bytes >= 0 && u_sb.bytes_written >= reset_bytes) ||
                         (reset_bursts >= 0 && bursts() >= reset_bursts))) begin
       reset_armed = 0;
       do_reset(reset_hold);
@@ -445,6 +454,7 @@ module tb_top #(
     int count = 0;
     int row = -1;
     int plane = 0;
+    int plane_row = 0;
     bit unchecked = 0;
     string text;
     fd = $fopen({case_dir, "/", name}, "r");
@@ -462,6 +472,7 @@ module tb_top #(
         word = "";
         void'($sscanf(text, "plane %d %s", plane, word));
         unchecked = word == "partial";
+        plane_row = 0;
         continue;
       end
       if (kind == 3) begin
@@ -479,6 +490,10 @@ module tb_top #(
       end
       if ($sscanf(text, "%h %s", addr, hex) != 2) return -1;
       row++;
+      if (kind == 1) begin
+        u_sb.expect_row(plane * 65536 + plane_row, addr, hex.len() / 2);
+        plane_row++;
+      end
       for (int i = 0; i + 1 < hex.len(); i += 2) begin
         int hi;
         int lo;
@@ -640,13 +655,16 @@ module tb_top #(
         end
         "abort": do_abort();
         "abort_at": begin
-          // abort_at CYCLES_AFTER_LAST_SUBMIT | abort_at b BURSTS | abort_at r READS BURSTS
+          // abort_at CYCLES_AFTER_LAST_SUBMIT | abort_at b BURSTS | abort_at r READS BURSTS |
+          // abort_at w BYTES (output bytes written)
           n = $sscanf(line_text, "abort_at %s %h", s0, a0);
           abort_armed = 1;
           abort_cycle = -1;
           abort_bursts = -1;
           abort_reads = -1;
+          abort_bytes = -1;
           if (s0 == "b") abort_bursts = bursts() + int'(a0);
+          else if (s0 == "w") abort_bytes = u_sb.bytes_written + int'(a0);
           else if (s0 == "r") begin
             // abort_at r READS BURSTS: that many reads outstanding, after that many bursts
             void'($sscanf(line_text, "abort_at r %h %h", a0, a1));
@@ -658,14 +676,16 @@ module tb_top #(
           end
         end
         "reset_at": begin
-          // reset_at b BURSTS HOLD | reset_at c CYCLES HOLD
+          // reset_at b BURSTS HOLD | reset_at c CYCLES HOLD | reset_at w BYTES HOLD
           void'($sscanf(line_text, "reset_at %s %h %h", s0, a0, a1));
           reset_armed = 1;
           reset_fired = 0;
           reset_cycle = -1;
           reset_bursts = -1;
+          reset_bytes = -1;
           reset_hold = a1 == 0 ? 4 : int'(a1);
           if (s0 == "b") reset_bursts = bursts() + int'(a0);
+          else if (s0 == "w") reset_bytes = u_sb.bytes_written + int'(a0);
           else reset_cycle = cycle + longint'(a0);
         end
         "wait_reset": begin
@@ -773,6 +793,32 @@ module tb_top #(
             fail($sformatf("%0d output bytes differ (written bytes in seen.txt)", mismatches));
           end
           else $display("  output: %0d bytes match", u_sb.bytes_written);
+        end
+        "check_partial": begin
+          // check_partial: bytes written to the planes of jobs cut short match the model
+          n = u_sb.check_partial(8);
+          if (n > 0) fail($sformatf("%0d bytes of partial planes differ from the model", n));
+          else $display("  partial planes: %0d bytes written, all as the model",
+                        u_sb.bytes_written);
+        end
+        "check_removed": begin
+          // check_removed PLANE [bound MAX]: pixels of the plane pair written as disparity
+          // 0xFFFF with VALID set, each one that the model removes, against CNT_SPECKLE;
+          // with bound, count <= CNT_SPECKLE <= MAX for a job cut short
+          logic [31:0] value;
+          int seen;
+          int unexpected;
+          n = $sscanf(line_text, "check_removed %h %s %h", a0, s0, a1);
+          seen = u_sb.removed_written(int'(a0), unexpected, 8);
+          reg_read(CNT_SPECKLE_ADDR, value, 1'b0);
+          $display("  removed pixels written: %0d, CNT_SPECKLE %0d", seen, value);
+          if (unexpected > 0)
+            fail($sformatf("%0d pixels written as removed that the model keeps", unexpected));
+          if (n >= 3 && s0 == "bound") begin
+            if (value < 32'(seen) || value > a1)
+              fail($sformatf("CNT_SPECKLE %0d outside %0d..%0d", value, seen, a1));
+          end else if (value != 32'(seen))
+            fail($sformatf("CNT_SPECKLE %0d, %0d removed pixels written", value, seen));
         end
         "check_idle": begin
           if (u_mem.outstanding() != 0 || u_sb.outstanding_w() != 0)

@@ -10,12 +10,16 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 import asgmodel as M  # noqa: E402
 
 # REGISTER OFFSETS
-ID, VERSION, BUILD, CMD = 0x000, 0x004, 0x008, 0x010
+ID, VERSION, BUILD, BUILD_SPK, CMD = 0x000, 0x004, 0x008, 0x00C, 0x010
 SUBMIT_TAG, STATUS, REFUSE, COMPLETION = 0x014, 0x018, 0x01C, 0x020
 IRQ_STATUS, IRQ_ENABLE = 0x024, 0x028
+SPECKLE = 0x07C
 CNT_DONE, CNT_ABORTED, CNT_BUS_ERR, CNT_PROT_ERR = 0x100, 0x104, 0x108, 0x10C
-CNT_CYCLES, CNT_MISSES = 0x110, 0x114
+CNT_CYCLES, CNT_MISSES, CNT_SPECKLE = 0x110, 0x114, 0x118
 ECC_CORR, ECC_UNCORR = 0x120, 0x140
+ID_VALUE, VERSION_VALUE = 0x4153474D, 0x00010100
+RAM_CLASSES = 7
+FILTER_CLASS = 6        # the speckle filter's RAMs
 
 DESCRIPTOR = [
     (0x040, "left_addr", 0, 32), (0x044, "right_addr", 0, 32), (0x048, "grid_addr", 0, 32),
@@ -75,10 +79,18 @@ class Case:
     files: dict = field(default_factory=dict)
     mem: M.Memory = field(default_factory=M.Memory)
     jobs: list = field(default_factory=list)
+    speckle_register: int = 0   # SPECKLE as the script has left it
+
+    @property
+    def filter_used(self):
+        """A job of the case turns the speckle filter on."""
+        return any(job.params.spk_size for job in self.jobs)
 
     # SCRIPT
     # Every number on a script line is hexadecimal without a prefix.
     def cmd(self, name, *args):
+        if name in ("reset", "reset_at"):
+            self.speckle_register = 0
         words = [name]
         for a in args:
             words.append(a if isinstance(a, str) else "%x" % (int(a) & 0xFFFFFFFFFFFFFFFF))
@@ -120,8 +132,11 @@ class Case:
         for job in list(jobs) + list(partial):
             p, index = job.params, self.jobs.index(job)
             tail = "" if job in jobs else " partial"
-            disp = job.result.disp if job in jobs else np.zeros((p.height, p.width), np.uint16)
-            conf = job.result.conf if job in jobs else np.zeros((p.height, p.width), np.uint8)
+            # a partial plane holds the model's output where the model ran, so that the
+            # bytes written before an abort can be checked
+            known = job in jobs or job.result is not None
+            disp = job.result.disp if known else np.zeros((p.height, p.width), np.uint16)
+            conf = job.result.conf if known else np.zeros((p.height, p.width), np.uint8)
             out.append("plane %d%s" % (2 * index, tail))
             for y in range(p.height):
                 out.append("%08x %s" % (p.disp_addr + y * p.disp_stride,
@@ -292,10 +307,12 @@ def layout(rng, w, h, pix12=0, rectify=0, odd=True, base=0x1000_0000):
 
 
 def make_job(rng, build, w, h, d, window=1, pix12=0, rectify=0, odd=True, base=0x1000_0000,
-             grid="identity", p1=8, p2=96, shift=2, thresh=2, ratio=10, inject=None):
+             grid="identity", p1=8, p2=96, shift=2, thresh=2, ratio=10, inject=None,
+             spk_size=0, spk_diff=0):
     lay = layout(rng, w, h, pix12, rectify, odd, base)
     params = M.Params(width=w, height=h, ndisp=d, p1=p1, p2=p2, shift=shift, window=window,
-                      thresh=thresh, ratio=ratio, pix12=pix12, rectify=rectify, **lay)
+                      thresh=thresh, ratio=ratio, pix12=pix12, rectify=rectify,
+                      spk_size=spk_size, spk_diff=spk_diff, **lay)
     left, right = stereo_pair(rng, w, h, pix12, min(d - 1, w // 4))
     nodes = None
     if rectify:
@@ -306,12 +323,18 @@ def make_job(rng, build, w, h, d, window=1, pix12=0, rectify=0, odd=True, base=0
 # JOB FLOW PIECES
 
 def program(case, params):
+    """Descriptor writes. SPECKLE is written only when its value changes, so a case
+    whose jobs all have the filter off never writes it."""
     regs = pack_registers(params)
     model_regs = dict(params.registers())
     if regs != model_regs:
         raise AssertionError("register packing differs from the model: %r %r" %
                              (regs, model_regs))
     for offset in sorted(regs):
+        if offset == SPECKLE:
+            if regs[offset] == case.speckle_register:
+                continue
+            case.speckle_register = regs[offset]
         case.write(offset, regs[offset])
 
 
@@ -334,17 +357,37 @@ def add_job(case, job):
 
 
 def check_counters(case, engine, cycles_floor=None):
-    """Counters against the register-level model, bus counters against the memory side."""
+    """Counters against the register-level model, bus counters against the memory side.
+
+    The speckle filter's counters (CNT_SPECKLE and RAM class 6) are read in the
+    cases that turn the filter on.
+    """
     case.read(CNT_DONE, engine.cnt_done)
     case.read(CNT_ABORTED, engine.cnt_aborted)
     case.cmd("check_counter", CNT_BUS_ERR, "bus")
     case.cmd("check_counter", CNT_PROT_ERR, "prot")
-    for k in range(6):
+    for k in range(RAM_CLASSES if case.filter_used else FILTER_CLASS):
         case.read(ECC_CORR + 4 * k, engine.ecc_corr[k])
         case.read(ECC_UNCORR + 4 * k, engine.ecc_uncorr[k])
     case.read(CNT_MISSES, engine.cnt_misses)
+    if case.filter_used:
+        case.read(CNT_SPECKLE, engine.cnt_speckle)
     if cycles_floor is not None:
         case.cmd("read_ge", CNT_CYCLES, cycles_floor)
+
+
+def check_removed(case, job, complete=True):
+    """Pixels written as disparity 0xFFFF with VALID set against the model and CNT_SPECKLE.
+
+    For a job that completes, their number must equal CNT_SPECKLE. For one that
+    is cut short, it may fall short of CNT_SPECKLE, which cannot exceed the
+    model's count for the whole frame.
+    """
+    plane = 2 * case.jobs.index(job)
+    if complete:
+        case.cmd("check_removed", plane)
+    else:
+        case.cmd("check_removed", plane, "bound", job.result.stats["speckle"])
 
 
 def ideal_cycles(params, build):
@@ -375,7 +418,7 @@ def single_job_case(test_id, build, job, memory=None, perf_limit=None, read_back
     case.cmd("wait_irq", timeout)
     engine.ecc(job.result.stats["ecc_corr"], job.result.stats["ecc_uncorr"])
     engine.cache_fills(job.result.stats["misses"])
-    engine.job_end(DONE)
+    engine.job_end(DONE, removed=job.result.stats["speckle"])
     rec = engine.read_completion()
     # an ECC interrupt can come long before the record
     case.cmd("record", rec, ALL, timeout)
@@ -388,5 +431,7 @@ def single_job_case(test_id, build, job, memory=None, perf_limit=None, read_back
     if perf_limit is not None:
         case.cmd("perf", p.width * p.height, int(round(perf_limit * 1000)))
     case.cmd("check_output")
+    if case.filter_used:
+        check_removed(case, job)
     case.cmd("check_idle")
     return case
