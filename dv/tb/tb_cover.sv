@@ -3,7 +3,8 @@
 module tb_cover #(
     parameter int MAX_WIDTH = 1024,
     parameter int MAX_DISP  = 128,
-    parameter int LANES     = 16
+    parameter int LANES     = 16,
+    parameter int SPK_ROWS  = 16
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -26,6 +27,7 @@ module tb_cover #(
     input logic                        m_axi_awvalid,
     input logic                        m_axi_awready,
     input logic [                 7:0] m_axi_wstrb,
+    input logic                        m_axi_wlast,
     input logic                        m_axi_wvalid,
     input logic                        m_axi_wready,
     input logic [                 1:0] m_axi_bresp,
@@ -57,6 +59,10 @@ module tb_cover #(
     input logic [     `ASG_WIN_W-1:0]  par_window,
     input logic                        par_pix12,
     input logic                        par_rectify,
+`ifdef ASG_REG_SPECKLE
+    input logic [`ASG_SPK_SIZE_W-1:0]  par_spk_size,
+    input logic [`ASG_SPK_DIFF_W-1:0]  par_spk_diff,
+`endif
 
     // path gradients into the SGM unit
     input logic                        cost_valid,
@@ -320,6 +326,50 @@ module tb_cover #(
     cache: coverpoint refetch {bins refetch = {1};}
   endgroup
 
+`ifdef ASG_REG_SPECKLE
+  // SPECKLE FILTER
+  // The filter holds SPK_ROWS + 4 rows, so once the disparity writes of a job reach
+  // its last SPK_ROWS rows, every input row has been read and the held rows drain.
+  covergroup cg_speckle_job with function sample (
+      int size,
+      int diff,
+      int height,
+      bit was_on
+  );
+    filter: coverpoint size != 0 {bins off = {0}; bins on = {1};}
+    sequence_of_jobs: coverpoint {was_on, size != 0} {
+      bins on_after_off = {2'b01}; bins off_after_on = {2'b10}; bins on_after_on = {2'b11};
+    }
+    area_limit: coverpoint size iff (size != 0) {
+      bins one = {1}; bins middle = {[2:254]}; bins most = {255};
+    }
+    difference: coverpoint diff iff (size != 0) {
+      bins zero = {0}; bins middle = {[1:254]}; bins most = {255};
+    }
+    minimum_height: coverpoint height iff (size != 0) {bins eight_rows = {8};}
+    rows_over_limit: coverpoint height - SPK_ROWS iff (size != 0) {
+      bins below = {[$:-1]}; bins held = {[0:4]}; bins taller = {[5:$]};
+    }
+  endgroup
+
+  covergroup cg_speckle_event with function sample (
+      bit removal,
+      bit drain_backpressure,
+      bit abort_held,
+      bit abort_drain,
+      bit reset_held
+  );
+    counted: coverpoint removal {bins removal = {1};}
+    drain: coverpoint drain_backpressure {bins write_backpressure = {1};}
+    abort_rows_held: coverpoint abort_held {bins abort = {1};}
+    abort_in_drain: coverpoint abort_drain {bins abort = {1};}
+    reset_rows_held: coverpoint reset_held {bins reset = {1};}
+  endgroup
+
+  cg_speckle_job   speckle_job_cover = new;
+  cg_speckle_event speckle_event_cover = new;
+`endif
+
   cg_job        job_cover = new;
   cg_gradient   gradient_cover = new;
   cg_read_burst read_burst_cover = new;
@@ -449,6 +499,61 @@ module tb_cover #(
     end
   end
 
+`ifdef ASG_REG_SPECKLE
+  // SPECKLE FILTER TRACKING
+  bit          filter_was_on = 0;
+  bit          filter_on = 0;
+  longint      disp_bytes = 0;       // strobed bytes of the disparity plane in the job
+  int          w_ids[$];             // AWID of each burst whose W beats are not all seen
+  int          w_strobes[$];         // strobed bytes of W beats ahead of their AW
+  bit          w_lasts[$];
+  wire         drain = filter_on && job_active &&
+                       disp_bytes >= 2 * longint'(par_width) *
+                                      (longint'(par_height) - longint'(SPK_ROWS));
+  wire         write_stall = (m_axi_awvalid && !m_axi_awready) || (m_axi_wvalid && !m_axi_wready);
+  wire         abort_write = apb_done && s_apb_pwrite && s_apb_paddr == `ASG_REG_CMD &&
+                             s_apb_pstrb[0] && s_apb_pwdata[`ASG_CMD_ABORT];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      filter_was_on <= 1'b0;
+      filter_on <= 1'b0;
+      disp_bytes <= 0;
+      w_ids.delete();
+      w_strobes.delete();
+      w_lasts.delete();
+    end else begin
+      longint added;
+      added = 0;
+      if (job_start) begin
+        speckle_job_cover.sample(int'(par_spk_size), int'(par_spk_diff), int'(par_height),
+                                 filter_was_on);
+        filter_was_on <= par_spk_size != 0;
+        filter_on <= par_spk_size != 0;
+      end
+      if (aw_take) w_ids.push_back(int'(m_axi_awid));
+      if (w_take) begin
+        w_strobes.push_back($countones(m_axi_wstrb));
+        w_lasts.push_back(m_axi_wlast);
+      end
+      while (w_ids.size() > 0 && w_strobes.size() > 0) begin
+        if (w_ids[0] == 0) added += longint'(w_strobes[0]);
+        void'(w_strobes.pop_front());
+        if (w_lasts.pop_front()) void'(w_ids.pop_front());
+      end
+      disp_bytes <= job_start ? 0 : disp_bytes + added;
+      if (drain && write_stall) speckle_event_cover.sample(1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+      if (abort_write && filter_on && job_active)
+        speckle_event_cover.sample(1'b0, 1'b0, !drain, drain, 1'b0);
+      if (apb_done && !s_apb_pwrite && s_apb_paddr == `ASG_REG_CNT_SPECKLE && s_apb_prdata != 0)
+        speckle_event_cover.sample(1'b1, 1'b0, 1'b0, 1'b0, 1'b0);
+    end
+  end
+
+  always @(negedge rst_n) if (filter_on && job_active)
+    speckle_event_cover.sample(1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+`endif
+
   // JOB AND DATAPATH SAMPLING
   always @(posedge clk) begin
     if (rst_n) begin
@@ -501,5 +606,8 @@ endmodule
 bind asg_top tb_cover #(
     .MAX_WIDTH(MAX_WIDTH),
     .MAX_DISP (MAX_DISP),
+`ifdef ASG_REG_SPECKLE
+    .SPK_ROWS (SPK_ROWS),
+`endif
     .LANES    (LANES)
 ) u_cover (.*);
