@@ -14,10 +14,12 @@ BUILDS = {
     "w16_d8_l4": M.Build(16, 8, 4),
     "w256_d64_l16": M.Build(256, 64, 16),
     "w256_d128_l16": M.Build(256, 128, 16),
+    "w256_d64_l16_r8": M.Build(256, 64, 16, spk_rows=8),
 }
 LAYOUT = "w256_d64_l16"
 POWER = "w256_d128_l16"
 DEFAULT = "w1024_d128_l16"
+SHORT_ROWS = "w256_d64_l16_r8"
 
 # memory settings
 RANDOM_LATENCY = [("latency", 40, 200), ("reorder", 1)]
@@ -30,14 +32,14 @@ FIELD_MASKS = {
     0x040: 0xFFFFFFFF, 0x044: 0xFFFFFFFF, 0x048: 0xFFFFFFFF, 0x04C: 0xFFFFFFFF,
     0x050: 0xFFFFFFFF, 0x054: 0xFFFF, 0x058: 0xFFFF, 0x05C: 0xFFFF, 0x060: 0xFFFF,
     0x064: 0xFFFF, 0x068: 0xFFFFFFFF, 0x06C: 0xFF, 0x070: 0xFFFFF, 0x074: 0xFF0FFF07,
-    0x078: 0x3,
+    0x078: 0x3, C.SPECKLE: 0xFFFF,
 }
-READ_ONLY = [C.ID, C.VERSION, C.BUILD, C.SUBMIT_TAG, C.STATUS, C.COMPLETION,
-             C.CNT_DONE, C.CNT_ABORTED, C.CNT_BUS_ERR, C.CNT_PROT_ERR, C.CNT_CYCLES,
-             C.CNT_MISSES] + [C.ECC_CORR + 4 * k for k in range(6)] + \
-            [C.ECC_UNCORR + 4 * k for k in range(6)]
-UNMAPPED = [0x00C, 0x02C, 0x030, 0x03C, 0x07C, 0x080, 0x0FC, 0x118, 0x11C, 0x138, 0x13C,
-            0x158, 0x200, 0x800, 0xFFC]
+COUNTERS = [C.CNT_DONE, C.CNT_ABORTED, C.CNT_BUS_ERR, C.CNT_PROT_ERR, C.CNT_CYCLES,
+            C.CNT_MISSES, C.CNT_SPECKLE] + [C.ECC_CORR + 4 * k for k in range(C.RAM_CLASSES)] + \
+           [C.ECC_UNCORR + 4 * k for k in range(C.RAM_CLASSES)]
+READ_ONLY = [C.ID, C.VERSION, C.BUILD, C.BUILD_SPK, C.SUBMIT_TAG, C.STATUS,
+             C.COMPLETION] + COUNTERS
+UNMAPPED = [0x02C, 0x030, 0x03C, 0x080, 0x0FC, 0x11C, 0x13C, 0x15C, 0x200, 0x800, 0xFFC]
 
 
 @dataclass
@@ -62,10 +64,11 @@ class Test:
 def gen_registers(test, build, rng):
     case = C.Case(test.test_id, build)
     case.comment("reset values")
-    fixed = {C.ID: 0x4153474D, C.VERSION: 0x00010000, C.BUILD: build.build_register()}
-    for offset in [C.ID, C.VERSION, C.BUILD, C.CMD, C.SUBMIT_TAG, C.STATUS, C.REFUSE,
-                   C.COMPLETION, C.IRQ_STATUS, C.IRQ_ENABLE] + sorted(FIELD_MASKS) + \
-            READ_ONLY[6:]:
+    fixed = {C.ID: C.ID_VALUE, C.VERSION: C.VERSION_VALUE, C.BUILD: build.build_register(),
+             C.BUILD_SPK: build.spk_rows}
+    for offset in [C.ID, C.VERSION, C.BUILD, C.BUILD_SPK, C.CMD, C.SUBMIT_TAG, C.STATUS,
+                   C.REFUSE, C.COMPLETION, C.IRQ_STATUS, C.IRQ_ENABLE] + sorted(FIELD_MASKS) + \
+            COUNTERS:
         case.read(offset, fixed.get(offset, 0))
 
     case.comment("unmapped addresses")
@@ -609,10 +612,12 @@ def next_job(case, engine, build, job, checks=()):
         case.cmd(*line)
     engine.ecc(job.result.stats["ecc_corr"], job.result.stats["ecc_uncorr"])
     engine.cache_fills(job.result.stats["misses"])
-    engine.job_end(C.DONE)
+    engine.job_end(C.DONE, removed=job.result.stats["speckle"])
     case.cmd("record", engine.read_completion(), C.ALL, 0x1000)
     C.check_counters(case, engine)
     case.cmd("check_output")
+    if case.filter_used:
+        C.check_removed(case, job)
     if job.params.rectify:
         case.cmd("check_ar_order")
     case.cmd("check_idle")
@@ -1074,8 +1079,13 @@ def gen_secded_every(test, build, rng, ram="path", flips=1):
 
 # ACCURACY
 
-def gen_accuracy(test, build, rng, scene="terrain_320_8", limits=None, window=5):
-    """Bit-exact run on a synthetic scene; the model's output must meet the accuracy figures."""
+def gen_accuracy(test, build, rng, scene="terrain_320_8", limits=None, window=5, spk_size=0,
+                 spk_diff=0):
+    """Bit-exact run on a synthetic scene; the model's output must meet the accuracy figures.
+
+    With the speckle filter on, the figures are those of the filtered plane, in
+    which a removed pixel counts as invalid.
+    """
     import sys
     sys.path.insert(0, str(C.ROOT / "dv" / "tests" / "cases"))
     import gen_scenes
@@ -1086,7 +1096,7 @@ def gen_accuracy(test, build, rng, scene="terrain_320_8", limits=None, window=5)
     rectify = int(data["rectify"])
     job = C.make_job(rng, build, w, h, 64, window=window, pix12=int(bits == 12),
                      rectify=rectify, p1=8, p2=96, thresh=2 if bits == 8 else 32, ratio=5,
-                     odd=False)
+                     odd=False, spk_size=spk_size, spk_diff=spk_diff)
     job.left = data["left"].astype(np.int64)
     job.right = data["right"].astype(np.int64)
     job.grid = data["grid"]
@@ -1098,8 +1108,8 @@ def gen_accuracy(test, build, rng, scene="terrain_320_8", limits=None, window=5)
     density = valid[keep].mean()
     within = (err[keep & valid] <= 1.0).mean()
     rms = float(np.sqrt(np.mean(err[keep & valid] ** 2)))
-    case.comment("model output: density %.4f, within 1 px %.4f, RMS %.4f" %
-                 (density, within, rms))
+    case.comment("model output: density %.4f, within 1 px %.4f, RMS %.4f, %d pixels removed" %
+                 (density, within, rms, job.result.stats["speckle"]))
     failed = []
     if limits.get("density") and density < limits["density"]:
         failed.append("density %.3f < %.2f" % (density, limits["density"]))
@@ -1168,8 +1178,8 @@ def gen_apb_port(test, build, rng, steps=400):
     case = C.Case(test.test_id, build)
     engine = M.Engine(build)
     rw = sorted(FIELD_MASKS) + [C.IRQ_ENABLE]
-    mapped = [C.ID, C.VERSION, C.BUILD, C.CMD, C.SUBMIT_TAG, C.STATUS, C.REFUSE,
-              C.COMPLETION, C.IRQ_STATUS, C.IRQ_ENABLE] + sorted(FIELD_MASKS) + READ_ONLY[6:]
+    mapped = [C.ID, C.VERSION, C.BUILD, C.BUILD_SPK, C.CMD, C.SUBMIT_TAG, C.STATUS, C.REFUSE,
+              C.COMPLETION, C.IRQ_STATUS, C.IRQ_ENABLE] + sorted(FIELD_MASKS) + COUNTERS
     misaligned = [int(a) + int(rng.integers(1, 4)) for a in mapped]
 
     def expected(offset):
@@ -1467,6 +1477,428 @@ def gen_bus_error_at_end(test, build, rng):
     return case
 
 
+# SPECKLE FILTER
+# The top-level scenes are stereo pairs whose true disparity holds the shapes of
+# one family of the speckle scene generator. The matcher and the median blur
+# the shapes, so every generator measures the model's median plane and requires
+# the feature that the test is for, drawing the pair again (up to SCENE_TRIES
+# times) until the plane has it.
+SCENE_TRIES = 12
+FILTER_ON = dict(spk_size=100, spk_diff=16)
+
+
+def speckle_module():
+    import sys
+    sys.path.insert(0, str(C.ROOT / "dv" / "tests" / "cases"))
+    import gen_speckle
+    return gen_speckle
+
+
+def speckle_pair(job, family, rng, unit=2, rows=16, step=None):
+    """Images of a speckle scene pair in place of a job's inputs, 8 or 12 bits."""
+    p = job.params
+    G = speckle_module()
+    scene = G.pair(family, p.width, p.height, p.ndisp, rng, unit=unit,
+                   bits=12 if p.pix12 else 8, size=max(p.spk_size, 1), rows=rows, step=step)
+    job.left = scene["left"].astype(np.int64)
+    job.right = scene["right"].astype(np.int64)
+
+
+def region_features(median, size, diff, rows):
+    """Regions of a post-median plane: their areas and heights and which are removed."""
+    S = M.speckle
+    labels = S.regions(median, diff)
+    names, area, top, bottom = S.region_table(labels)
+    height = bottom - top + 1
+    removed = (area <= size) & (height <= rows)
+    return dict(median=median, diff=diff, labels=labels, names=names, area=area, top=top,
+                bottom=bottom, height=height, removed=removed,
+                valid=int((median != 0xFFFF).sum()))
+
+
+def merge_rows(f):
+    """merges[k, y]: pieces of region k, separate in the rows above y, that row y joins.
+
+    This is what a labeller that sees one row at a time meets: a comb of n
+    prongs joined by a bar in row y has n - 1 merges in row y.
+    """
+    if "merges" in f:
+        return f["merges"]
+    S = M.speckle
+    median, labels = f["median"], f["labels"]
+    h = median.shape[0]
+    slot = {int(n): k for k, n in enumerate(f["names"].tolist())}
+    merges = np.zeros((len(f["names"]), h), np.int64)
+    above = None
+    for y in range(h):
+        part = median.copy()
+        part[y + 1:, :] = 0xFFFF
+        now = S.regions(part, f["diff"])
+        if above is not None:
+            valid = above[:y] >= 0
+            pairs = np.unique(np.stack([now[:y][valid], above[:y][valid]]), axis=1)
+            joined, pieces = np.unique(pairs[0], return_counts=True)
+            for label, count in zip(joined.tolist(), pieces.tolist()):
+                if count > 1:
+                    merges[slot[int(labels.flat[label])], y] += count - 1
+        above = now
+    f["merges"] = merges
+    return merges
+
+
+def feature_summary(f):
+    removed = f["removed"]
+    text = "%d regions, %d removed with %d pixels, %d single pixels" % (
+        len(f["names"]), int(removed.sum()), int(f["area"][removed].sum()),
+        int((f["area"] == 1).sum()))
+    if "merges" in f and removed.any():
+        text += ", at most %d pieces joined in one row of a removed region" % (
+            int(f["merges"][removed].max()) + 1)
+    return text
+
+
+def speckle_scene_job(rng, build, w, h, d, family, require, unit=2, step=None, **extra):
+    """A job on a speckle scene whose median plane passes require(features, params).
+
+    require returns None when the plane has what the test needs, else the reason.
+    """
+    reason = None
+    for _ in range(SCENE_TRIES):
+        job = C.make_job(rng, build, w, h, d, **extra)
+        speckle_pair(job, family, rng, unit, build.spk_rows, step)
+        scratch = C.Case("scratch", build)
+        C.add_job(scratch, job)
+        result = C.compute(scratch, job)
+        p = job.params
+        features = region_features(result.median, p.spk_size, p.spk_diff, build.spk_rows)
+        reason = require(features, p)
+        if reason is None:
+            return job, features
+    raise AssertionError("no %s scene in %d tries: %s" % (family, SCENE_TRIES, reason))
+
+
+# SCENE REQUIREMENTS
+
+def needs_removals(count=1, fraction=0.0, kept=True):
+    """At least count regions removed, holding a fraction of the pixels, and one kept."""
+    def check(f, p):
+        pixels = int(f["area"][f["removed"]].sum())
+        total = f["labels"].size
+        if f["removed"].sum() < count or pixels < fraction * total:
+            return "%d regions and %d of %d pixels removed" % (int(f["removed"].sum()), pixels,
+                                                              total)
+        if kept and f["removed"].all():
+            return "no region is kept"
+        return None
+    return check
+
+
+def needs_comb(merges=2):
+    """Removed regions with several pieces joined in one row, in an even and an odd row."""
+    def check(f, p):
+        rows = merge_rows(f)[f["removed"]]
+        for parity in (0, 1):
+            if rows[:, parity::2].max(initial=0) < merges:
+                return "removed regions join at most %d pieces in one %s row" % (
+                    rows[:, parity::2].max(initial=0) + 1, ("even", "odd")[parity])
+        return None
+    return check
+
+
+def needs_late_merge(rows_merging=1):
+    """A removed region whose pieces meet in its last row (a U), or in several rows."""
+    def check(f, p):
+        merges = merge_rows(f)
+        for k in np.nonzero(f["removed"])[0]:
+            merging = np.nonzero(merges[k])[0]
+            if rows_merging == 1 and merging.size and merging[-1] == f["bottom"][k]:
+                return None
+            if rows_merging > 1 and merging.size >= rows_merging:
+                return None
+        return "no removed region merges %s" % ("in its last row" if rows_merging == 1
+                                                 else "in %d rows" % rows_merging)
+    return check
+
+
+def needs_heights(rows):
+    """Small regions of height exactly SPK_ROWS (removed) and SPK_ROWS + 1 (kept)."""
+    def check(f, p):
+        small = f["area"] <= p.spk_size
+        for height in (rows, rows + 1):
+            if not (small & (f["height"] == height)).any():
+                return "no region of %d pixels or fewer and %d rows" % (p.spk_size, height)
+        return None
+    return check
+
+
+def needs_borders(f, p):
+    """Removed regions on the first and last row and on both side columns."""
+    removed = np.isin(f["labels"], f["names"][f["removed"]])
+    sides = dict(top=removed[0], bottom=removed[-1], left=removed[:, 0], right=removed[:, -1])
+    missing = [name for name, line in sides.items() if not line.any()]
+    return "no removed region on the %s border" % ", ".join(missing) if missing else None
+
+
+def needs_singles(fraction):
+    def check(f, p):
+        singles = int((f["area"] == 1).sum())
+        if singles < fraction * f["valid"]:
+            return "%d single pixels of %d valid" % (singles, f["valid"])
+        return None
+    return check
+
+
+def all_of(*checks):
+    def check(f, p):
+        for each in checks:
+            reason = each(f, p)
+            if reason:
+                return reason
+        return None
+    return check
+
+
+def annotate(case, text):
+    case.lines.insert(0, "# " + text)
+    return case
+
+
+def gen_speckle(test, build, rng, w, h, d=32, family="blobs", size=100, diff=16, unit=2,
+                require=None, memory=RANDOM_LATENCY, perf=None, step=None, **extra):
+    """One job with the filter on, on a scene of one family, bit-exact with its counters."""
+    job, features = speckle_scene_job(rng, build, w, h, d, family,
+                                      require or needs_removals(), unit=unit, step=step,
+                                      spk_size=size, spk_diff=diff, **extra)
+    case = C.single_job_case(test.test_id, build, job, memory=memory, perf_limit=perf)
+    return annotate(case, "%s scene: %s" % (family, feature_summary(features)))
+
+
+def gen_speckle_limits(test, build, rng, w, h, d=32, family="limits", limit="size", size=100,
+                       diff=16, unit=2, memory=RANDOM_LATENCY, **extra):
+    """SPK_SIZE or SPK_DIFF set just at a limit that the scene's median plane has.
+
+    limit "size": regions of exactly SPK_SIZE pixels (removed) and of SPK_SIZE + 1
+    (kept), both at most SPK_ROWS tall. limit "diff": 4-neighbours that differ by
+    exactly SPK_DIFF (joined) and by SPK_DIFF + 1 (not joined), where either join
+    decides whether a region is removed. The median plane does not depend on the
+    filter's fields, so they are chosen after it.
+    """
+    rows = build.spk_rows
+    S = M.speckle
+    reason = None
+    for _ in range(SCENE_TRIES):
+        job = C.make_job(rng, build, w, h, d, spk_size=size, spk_diff=diff, **extra)
+        speckle_pair(job, family, rng, unit, rows)
+        scratch = C.Case("scratch", build)
+        C.add_job(scratch, job)
+        median = C.compute(scratch, job).median
+        if limit == "size":
+            f = region_features(median, size, diff, rows)
+            short = f["area"][f["height"] <= rows]
+            present = set(short.tolist())
+            fits = [a for a in sorted(present) if a + 1 in present and 2 <= a <= 254]
+            if not fits:
+                reason = "no two short regions of n and n + 1 pixels"
+                continue
+            # the pair of areas nearest the middle of the field
+            chosen = min(fits, key=lambda a: abs(a - 128))
+            job.params = C.replace(job.params, spk_size=chosen)
+            note = "SPK_SIZE %d: regions of %d and %d pixels at most %d rows tall" % (
+                chosen, chosen, chosen + 1, rows)
+        else:
+            value = median.astype(np.int64)
+            valid = median != 0xFFFF
+            steps = np.concatenate([
+                np.abs(value[:, 1:] - value[:, :-1])[valid[:, 1:] & valid[:, :-1]],
+                np.abs(value[1:] - value[:-1])[valid[1:] & valid[:-1]]])
+            present = set(steps.tolist())
+            fits = []
+            for step in range(1, 255):
+                if step not in present or step + 1 not in present:
+                    continue
+                at = S.removed_mask(median, size, step, rows)
+                if (not np.array_equal(at, S.removed_mask(median, size, step - 1, rows))
+                        and not np.array_equal(at, S.removed_mask(median, size, step + 1, rows))):
+                    fits.append(step)
+            if not fits:
+                reason = "no difference whose joins decide a removal on both sides"
+                continue
+            chosen = fits[int(rng.integers(0, len(fits)))]
+            job.params = C.replace(job.params, spk_diff=chosen)
+            note = ("SPK_DIFF %d: joins at a difference of %d and %d each decide a removal"
+                    % (chosen, chosen, chosen + 1))
+        case = C.single_job_case(test.test_id, build, job, memory=memory)
+        return annotate(case, note)
+    raise AssertionError("no %s scene in %d tries: %s" % (family, SCENE_TRIES, reason))
+
+
+def speckle_jobs(rng, build, settings, size=(64, 16), d=32, base=0x1000_0000):
+    """Jobs on speckle scenes, one per (SPK_SIZE, SPK_DIFF), each with its own planes."""
+    jobs = []
+    families = ["blobs", "random", "comb", "u", "spiral"]
+    for k, (spk_size, spk_diff) in enumerate(settings):
+        job, _ = speckle_scene_job(rng, build, size[0], size[1], d, families[k % 5],
+                                   needs_removals(kept=False) if spk_size
+                                   else (lambda f, p: None),
+                                   base=base + 0x0100_0000 * k,
+                                   spk_size=spk_size, spk_diff=spk_diff)
+        jobs.append(job)
+    return jobs
+
+
+def gen_speckle_sequence(test, build, rng, settings, queued=False):
+    """Jobs with the filter on and off in turn, each exact with its own CNT_SPECKLE.
+
+    Queued, they are submitted back to back, SPECKLE is then written with every
+    bit set while they wait (reserved bits read 0, the queued jobs keep their
+    own values), and the counters are those of the last job. One at a time, the
+    counters are read after each record.
+    """
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    jobs = speckle_jobs(rng, build, settings)
+    for job in jobs:
+        C.add_job(case, job)
+        C.compute(case, job)
+    case.memory_file()
+    case.expect_file("expect.txt", jobs)
+    case.reads_file("reads.txt", jobs)
+    for line in RANDOM_LATENCY:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    for job in jobs:
+        p = job.params
+        case.comment("SPK_SIZE %d, SPK_DIFF %d" % (p.spk_size, p.spk_diff))
+        C.program(case, p)
+        ok, tag, bits = engine.submit(p)
+        assert ok, bits
+        case.cmd("submit")
+        case.read(C.SUBMIT_TAG, 0x100 | tag)
+        if queued:
+            continue
+        engine.job_end(C.DONE, removed=job.result.stats["speckle"])
+        case.cmd("poll_record", engine.read_completion(), C.ALL, C.job_timeout(p, build), 1)
+        C.check_counters(case, engine, C.ideal_cycles(p, build))
+        C.check_removed(case, job)
+    if queued:
+        case.comment("every bit of SPECKLE written while the jobs wait")
+        case.write(C.SPECKLE, 0xFFFFFFFF)
+        case.read(C.SPECKLE, 0xFFFF)
+        case.speckle_register = 0xFFFF
+        timeout = sum(C.job_timeout(j.params, build) for j in jobs)
+        for job in jobs:
+            engine.job_end(C.DONE, removed=job.result.stats["speckle"])
+            case.cmd("poll_record", engine.read_completion(), C.ALL, timeout, 1)
+        C.check_counters(case, engine)
+        C.check_removed(case, jobs[-1])
+    case.read(C.STATUS, 0)
+    case.cmd("check_output")
+    case.cmd("check_idle")
+    return case
+
+
+SLOW_DRAIN = [("latency", 150, 200), ("reorder", 1), ("ready_low", 20)]
+
+
+def gen_speckle_abort(test, build, rng, rows_left=None, rows_done=4, size=(200, 40),
+                      queued=1, memory=SLOW_DRAIN):
+    """Abort with the filter holding rows, then a job with the filter on is exact.
+
+    The abort fires once the output has reached row rows_done, or, with
+    rows_left, once only that many rows are left to write, which is after the
+    last input row has been read. Every byte written before the abort must be
+    the model's, and the removed pixels written must be ones the model removes.
+    """
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    w, h = size
+    running, _ = speckle_scene_job(rng, build, w, h, 32, "random", needs_removals(8),
+                                   base=0x1000_0000, **FILTER_ON)
+    extra = speckle_jobs(rng, build, [(255, 0)] * queued, base=0x2000_0000)
+    after, _ = speckle_scene_job(rng, build, 64, 16, 32, "comb", needs_removals(),
+                                 base=0x3000_0000, spk_size=255, spk_diff=16)
+    for job in [running] + extra + [after]:
+        C.add_job(case, job)
+        C.compute(case, job)
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[running] + extra)
+    case.reads_file("reads_aborted.txt", [], partial=[running] + extra)
+    for line in memory:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    for job in [running] + extra:
+        C.program(case, job.params)
+        engine.submit(job.params)
+        case.cmd("submit")
+    row = h - rows_left if rows_left is not None else rows_done
+    case.comment("abort once the output reaches row %d of %d, %d rows held by the filter"
+                 % (row, h, build.spk_rows + 4))
+    case.cmd("abort_at", "w", 3 * w * row)
+    engine.abort()
+    case.cmd("wait_status", 0x2, 0x2, 2_000_000)
+    case.cmd("wait_status", 0x73, 0x00, 2_000_000)
+    for record in list(engine.fifo):
+        case.cmd("record", record.value, C.ALL, 0x1000)
+    case.read(C.IRQ_STATUS, engine.irq_status, 0x3)
+    case.read(C.CNT_ABORTED, engine.cnt_aborted)
+    case.cmd("check_idle")
+    case.cmd("check_partial")
+    if extra:
+        # Whether the records of queued jobs, which never start, load CNT_SPECKLE with
+        # 0 is left open by the specification, so only the bound that holds either way
+        # is checked, with the removed pixels written.
+        case.cmd("check_output")
+        case.cmd("read_le", C.CNT_SPECKLE, running.result.stats["speckle"])
+    else:
+        C.check_removed(case, running, complete=False)
+    case.write(C.IRQ_STATUS, 0x1F)
+    engine.fifo.clear()
+    engine.irq_status = 0
+    case.cmd(*memory[0])
+
+    case.comment("idle between jobs, then the next job is bit-exact")
+    case.cmd("wait", IDLE_GAP)
+    next_job(case, engine, build, after)
+    return case
+
+
+def gen_speckle_reset(test, build, rng, rows_left=None, rows_done=4, size=(200, 40)):
+    """Reset with the filter holding rows, an access in the first cycle, then an exact job."""
+    case = C.Case(test.test_id, build)
+    w, h = size
+    first, _ = speckle_scene_job(rng, build, w, h, 32, "random", needs_removals(8),
+                                 base=0x1000_0000, **FILTER_ON)
+    second, _ = speckle_scene_job(rng, build, 64, 16, 32, "u", needs_removals(),
+                                  base=0x3000_0000, spk_size=60, spk_diff=32)
+    for job in (first, second):
+        C.add_job(case, job)
+        C.compute(case, job)
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[first])
+    case.reads_file("reads_first.txt", [], partial=[first])
+    for line in RANDOM_LATENCY + [("ready_low", 20)]:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, first.params)
+    case.cmd("submit")
+    row = h - rows_left if rows_left is not None else rows_done
+    case.comment("reset once the output reaches row %d of %d" % (row, h))
+    case.cmd("reset_at", "w", 3 * w * row, 5)
+    case.cmd("wait_reset", 2_000_000)
+    case.read(C.STATUS, 0)
+    case.read(C.SPECKLE, 0)
+    case.read(C.CNT_SPECKLE, 0)
+    case.read(C.COMPLETION, 0)
+    case.cmd("check_idle")
+
+    case.comment("the next job is exact and gets tag 0")
+    case.write(C.IRQ_ENABLE, 0x1F)
+    engine = M.Engine(build)
+    next_job(case, engine, build, second)
+    case.read(C.SUBMIT_TAG, 0x100)
+    return case
+
+
 # THE LIST
 
 def _bypass(test_id, w, h, d, reqs, build=DEFAULT, tags=(), seed=1, **args):
@@ -1694,4 +2126,104 @@ TESTS = [
          args=dict(scene="terrain_320_8_radial", limits=dict(within=0.95, density=0.90))),
     Test("TOP-ACC-04", ["REQ-ACC-02"], gen_accuracy, tags=["accuracy", "long"], seed=124,
          args=dict(scene="plane_320_8", limits=dict(rms=0.3))),
+]
+
+# SPECKLE FILTER TESTS
+# Bit-exact jobs with the filter on at 64 wide and 16 to 40 rows, at widths 333
+# and 1024 with few rows, and the job flow around the rows the filter holds.
+SPK = ["REQ-SPK-01"]
+TESTS += [
+    Test("TOP-SPK-01", SPK + ["REQ-SPK-02"], gen_speckle, tags=["speckle"], seed=201,
+         args=dict(w=64, h=24, family="blobs", require=needs_removals(4))),
+    Test("TOP-SPK-02", SPK + ["REQ-FUN-02"], gen_speckle, tags=["speckle"], seed=202,
+         args=dict(w=333, h=12, family="random", require=needs_removals(8))),
+    Test("TOP-SPK-03", SPK + ["REQ-FUN-02", "REQ-SPK-04"], gen_speckle, tags=["speckle"],
+         seed=203, args=dict(w=1024, h=8, family="comb", size=255,
+                             require=all_of(needs_removals(8), needs_comb(3)))),
+    Test("TOP-SPK-04", SPK + ["REQ-SPK-03"], gen_speckle, tags=["speckle"], seed=204,
+         args=dict(w=64, h=24, family="checker", size=1, diff=0, require=needs_singles(0.2))),
+    Test("TOP-SPK-05", SPK + ["REQ-SPK-03"], gen_speckle, tags=["speckle"], seed=205,
+         args=dict(w=64, h=32, family="random", size=255, diff=255,
+                   require=needs_removals(4))),
+    Test("TOP-SPK-06", SPK + ["REQ-SPK-04"], gen_speckle, tags=["speckle"], seed=206,
+         args=dict(w=64, h=32, family="comb", size=255, diff=16, require=needs_comb(2))),
+    Test("TOP-SPK-07", SPK + ["REQ-SPK-04"], gen_speckle, tags=["speckle"], seed=207,
+         args=dict(w=64, h=32, family="u", size=255, diff=16, require=needs_late_merge(1))),
+    Test("TOP-SPK-08", SPK + ["REQ-SPK-04"], gen_speckle, tags=["speckle"], seed=208,
+         args=dict(w=64, h=32, family="spiral", size=255, diff=16,
+                   require=needs_late_merge(2))),
+    Test("TOP-SPK-09", SPK + ["REQ-SPK-03"], gen_speckle, tags=["speckle"], seed=209,
+         args=dict(w=64, h=40, family="sliver", size=255, diff=16, require=needs_heights(16))),
+    Test("TOP-SPK-10", SPK + ["REQ-SPK-04"], gen_speckle, tags=["speckle"], seed=210,
+         args=dict(w=64, h=24, family="border", require=needs_borders)),
+    Test("TOP-SPK-11", SPK + ["REQ-SPK-04"], gen_speckle, tags=["speckle"], seed=211,
+         args=dict(w=64, h=24, family="checker", size=8, diff=0, require=needs_singles(0.3))),
+    Test("TOP-SPK-12", SPK + ["REQ-SPK-03"], gen_speckle_limits, tags=["speckle"], seed=212,
+         args=dict(w=64, h=32, family="limits", limit="size")),
+    Test("TOP-SPK-13", SPK + ["REQ-SPK-03"], gen_speckle_limits, tags=["speckle"], seed=213,
+         args=dict(w=64, h=32, family="blobs", limit="diff")),
+    Test("TOP-SPK-14", SPK + ["REQ-SPK-05"], gen_speckle, tags=["speckle"], seed=214,
+         args=dict(w=64, h=32, family="dense", size=255, step=4,
+                   require=needs_removals(6, 0.2))),
+    Test("TOP-SPK-15", SPK + ["REQ-FUN-05"], gen_speckle, tags=["speckle", "rectify"],
+         seed=215, args=dict(w=64, h=24, family="blobs", rectify=1, grid="radial")),
+    Test("TOP-SPK-16", SPK + ["REQ-FUN-05", "REQ-FUN-03"], gen_speckle,
+         tags=["speckle", "rectify"], seed=216,
+         args=dict(w=96, h=20, family="random", rectify=1, pix12=1, window=3)),
+    Test("TOP-SPK-17", SPK + ["REQ-SPK-04"], gen_speckle, tags=["speckle"], seed=217,
+         args=dict(w=64, h=8, family="blobs", require=needs_borders)),
+    Test("TOP-SPK-18", SPK + ["REQ-SPK-04"], gen_speckle, tags=["speckle"], seed=218,
+         args=dict(w=64, h=15, family="border", require=needs_borders)),
+    Test("TOP-SPK-19", SPK + ["REQ-SPK-04"], gen_speckle, tags=["speckle"], seed=219,
+         args=dict(w=64, h=20, family="sliver", size=255, require=needs_removals(4))),
+    Test("TOP-SPK-20", SPK + ["REQ-SPK-04"], gen_speckle, tags=["speckle"], seed=220,
+         args=dict(w=64, h=21, family="border", require=needs_borders)),
+    Test("TOP-SPK-21", ["REQ-REG-01", "REQ-BLD-01", "REQ-SPK-06"], gen_registers, SHORT_ROWS,
+         ["regs", "speckle", "sweep"], seed=221),
+    Test("TOP-SPK-22", SPK + ["REQ-BLD-01", "REQ-SPK-06"], gen_speckle, SHORT_ROWS,
+         ["speckle", "sweep"], seed=222,
+         args=dict(w=64, h=24, family="sliver", size=255, require=needs_heights(8))),
+    Test("TOP-SPK-23", SPK + ["REQ-SPK-02", "REQ-JOB-01"], gen_speckle_sequence,
+         tags=["speckle", "queue"], seed=223,
+         args=dict(settings=[(100, 16), (0, 0), (255, 255), (0, 42), (1, 0)], queued=True)),
+    Test("TOP-SPK-24", SPK + ["REQ-SPK-02", "REQ-JOB-02"], gen_speckle_sequence,
+         tags=["speckle", "counters"], seed=224,
+         args=dict(settings=[(100, 16), (0, 42), (255, 0), (0, 0)])),
+    Test("TOP-SPK-25", SPK + ["REQ-JOB-03"], gen_speckle_abort, tags=["speckle", "abort"],
+         seed=225, args=dict(rows_done=4, queued=0)),
+    Test("TOP-SPK-26", SPK + ["REQ-JOB-03"], gen_speckle_abort, tags=["speckle", "abort"],
+         seed=226, args=dict(rows_left=6, queued=1)),
+    Test("TOP-SPK-27", SPK + ["REQ-RST-02"], gen_speckle_reset, tags=["speckle", "reset"],
+         seed=227, args=dict(rows_done=4)),
+    Test("TOP-SPK-28", SPK + ["REQ-RST-02"], gen_speckle_reset, tags=["speckle", "reset"],
+         seed=228, args=dict(rows_left=6)),
+    Test("TOP-SPK-29", SPK + ["REQ-MEM-04", "REQ-SPK-05"], gen_speckle,
+         tags=["speckle", "memory"], seed=229,
+         args=dict(w=64, h=32, family="dense", size=255, step=4, memory=STRESS,
+                   require=needs_removals(6, 0.2))),
+    Test("TOP-SPK-PRF-11", SPK + ["REQ-SPK-05"], gen_speckle, tags=["speckle", "perf"],
+         seed=241, args=dict(w=64, h=240, family="dense", size=255, step=4, memory=THROUGHPUT,
+                             perf=0.0, odd=False, require=needs_removals(40, 0.2))),
+]
+
+# The terrain accuracy runs and the 640x480 throughput runs with the filter on
+TESTS += [
+    Test("TOP-SPK-ACC-%02d" % k, SPK + ["REQ-ACC-01", "REQ-SPK-05"], gen_accuracy,
+         tags=["speckle", "accuracy", "long"], seed=250 + k,
+         args=dict(scene=scene, limits=dict(within=0.95, density=0.90), **FILTER_ON))
+    for k, scene in ((1, "terrain_320_8"), (2, "terrain_320_12"), (3, "terrain_320_8_radial"))
+] + [
+    _bypass("TOP-SPK-PRF-%02d" % k, 640, 480, d, SPK + ["REQ-PERF-0%d" % (1 if d == 128 else 2),
+                                                        "REQ-FUN-05", "REQ-SPK-05"],
+            tags=["speckle", "rectify", "perf", "long"], seed=250 + k, memory=THROUGHPUT,
+            perf=8.5 if d == 128 else 2.3, odd=False, rectify=1, pix12=pix12, scene=scene,
+            **FILTER_ON)
+    for k, d, pix12, scene in ((3, 32, 1, "terrain_640_12"), (4, 128, 0, "terrain_640_8_radial"),
+                               (5, 32, 0, "terrain_640_8"), (6, 32, 0, "terrain_640_8_radial"),
+                               (7, 128, 1, "terrain_640_12"))
+] + [
+    Test("TOP-SPK-PRF-12", SPK + ["REQ-PERF-02", "REQ-SPK-05"], gen_speckle,
+         tags=["speckle", "perf", "long"], seed=242,
+         args=dict(w=640, h=480, family="dense", size=255, step=4, memory=THROUGHPUT,
+                   perf=2.3, odd=False, require=needs_removals(400, 0.2))),
 ]
