@@ -21,8 +21,8 @@ Testbench
      - Role
    * - tb_top
      - ``dv/tb/tb_top.sv``
-     - clock (96 MHz), reset, the engine with MAX_WIDTH, MAX_DISP and LANES
-       set by ``-G``, the script interpreter and a cycle watchdog
+     - clock (96 MHz), reset, the engine with MAX_WIDTH, MAX_DISP, LANES and
+       SPK_ROWS set by ``-G``, the script interpreter and a cycle watchdog
    * - APB requester
      - ``dv/tb/tb_apb_host.sv``
      - read and write transfers with a PSLVERR check, random PPROT
@@ -32,7 +32,8 @@ Testbench
        has had accepted
    * - scoreboard
      - ``dv/tb/tb_scoreboard.sv``
-     - output bytes against the expected planes, read and write address rules
+     - output bytes against the expected planes, pixels removed by the speckle
+       filter, read and write address rules
    * - checkers
      - ``dv/sva/asg_top_sva.sv``
      - AXI4 and APB4 rules, bound to ``asg_top``
@@ -68,7 +69,16 @@ as the read port splits a request, and every expected burst must have been
 issued by the end of the job. A new AR or AW after
 an abort, or after the first error response of a job, is an error once a
 short grace period has passed. Rows of a job that is aborted or ends in error
-may be written, but are not compared.
+may be written, but are not compared, except by ``check_partial`` in the tests
+that abort or reset a job of the speckle filter.
+
+The scoreboard also pairs each disparity plane with its confidence plane. A
+pixel written as disparity 0xFFFF with VALID set is one that the speckle filter
+removed, and it must be one that the expected planes remove too, in the planes
+of jobs that are cut short as well. ``check_output`` counts every other such
+pixel as a mismatch in every test, so with the filter off no job may write
+the pair at all. ``check_removed`` compares the number written in a job with
+CNT_SPECKLE.
 
 Tests start from a random register state of the engine with a fixed seed per
 test, in both simulators (``+verilator+rand+reset+2`` in Verilator). A test
@@ -86,7 +96,10 @@ A case folder holds ``mem.txt`` (memory preload, lines of a hexadecimal
 address and the hexadecimal bytes from it), the expected output rows in the
 same format after ``plane N`` lines (``plane N partial`` for the rows of a job
 that may not finish), the input rows that may be read, and ``script.txt``.
-Numbers in the script are hexadecimal.
+Plane 2k is the disparity plane of the k-th job of the case and plane 2k + 1
+its confidence plane. A partial plane holds the model's output where the
+generator ran the model, and zeros otherwise. Numbers in the script are
+hexadecimal.
 
 .. list-table::
    :header-rows: 1
@@ -110,9 +123,9 @@ Numbers in the script are hexadecimal.
        mask or a bound
    * - ``submit``, ``abort``, ``abort_at``, ``reset``, ``reset_at``,
        ``wait_reset``
-     - CMD writes and resets, now, at a cycle, after a number of bursts, or
-       (abort only) once a number of reads are outstanding after a number of
-       bursts
+     - CMD writes and resets, now, at a cycle, after a number of bursts, once
+       a number of output bytes are written, or (abort only) once a number of
+       reads are outstanding after a number of bursts
    * - ``ar_order``, ``check_ar_order``
      - set the expected read bursts per ID, require all of them issued
    * - ``hold_rd``, ``check_late``
@@ -135,6 +148,10 @@ Numbers in the script are hexadecimal.
        (``since`` adds every response after the mark to the protocol errors),
        require no burst outstanding, arm the no-new-burst check after an
        error
+   * - ``check_removed``, ``check_partial``
+     - removed pixels of one job (disparity 0xFFFF with VALID set) against
+       CNT_SPECKLE, exactly or as a bound for a job cut short, and the bytes
+       written to partial planes against the model
    * - ``perf``
      - cycles per pixel from CNT_CYCLES against a limit, or printed only
        with a limit of 0
@@ -221,6 +238,29 @@ Requirements
        every control output known whenever reset is released
    * - REQ-PWR-03
      - No SRAM selected and no unit clock enabled while the engine is idle
+   * - REQ-SPK-01
+     - With SPK_SIZE above 0, the planes are bit-exact against the model's
+       speckle filter, in bypass and rectified jobs, at widths 64, 333 and 1024
+   * - REQ-SPK-02
+     - A removed pixel is written as disparity 0xFFFF with its confidence byte,
+       VALID set, no other pixel is written that way, CNT_SPECKLE counts the
+       removed pixels of the job, and with SPK_SIZE 0 the planes are those of
+       the engine without the filter
+   * - REQ-SPK-03
+     - SPK_SIZE 1 to 255 and SPK_DIFF 0 to 255 are accepted and applied, with
+       regions just under and just over the area, height and difference limits
+   * - REQ-SPK-04
+     - Regions that merge late (combs, U shapes, spirals), regions on every
+       border and on the last row, jobs of 8 rows and of fewer rows than
+       SPK_ROWS, the most regions a plane can hold
+   * - REQ-SPK-05
+     - The throughput and accuracy targets hold with the filter on, and the
+       rate of a scene dense in removals is measured
+   * - REQ-SPK-06
+     - SPK_ROWS is a build parameter, read back in BUILD_SPK
+   * - REQ-SPK-07
+     - A single or double flip in every RAM of the filter follows the
+       interface specification's rule for that RAM, with exact counters
 
 The throughput figures hold with the memory at a fixed 100-cycle latency and
 25% random back-pressure, which the throughput tests apply to AR, AW and W
@@ -236,41 +276,55 @@ Builds
      - MAX_WIDTH
      - MAX_DISP
      - LANES
+     - SPK_ROWS
    * - w1024_d128_l16
      - 1024
      - 128
+     - 16
      - 16
    * - w256_d64_l8
      - 256
      - 64
      - 8
+     - 16
    * - w256_d128_l32
      - 256
      - 128
      - 32
+     - 16
    * - w512_d128_l32
      - 512
      - 128
      - 32
+     - 16
    * - w16_d8_l4
      - 16
      - 8
      - 4
+     - 16
    * - w256_d64_l16
      - 256
      - 64
+     - 16
      - 16
    * - w256_d128_l16
      - 256
      - 128
      - 16
+     - 16
+   * - w256_d64_l16_r8
+     - 256
+     - 64
+     - 16
+     - 8
 
 The first four builds cover both ends of MAX_WIDTH and MAX_DISP, the middle
 width of the lint sweep and every lane count while keeping the CI build time
 short. The fifth is the formal proof build, where one job shows that the small
 sizes still run jobs. The last two are the layout and power builds, whose
 tests are tagged long and run mainly on synthesized netlists (``make
-netlist-test``, ``make power``).
+netlist-test``, ``make power``). The last build holds 8 rows in the speckle
+filter in place of 16, for the filter's height limit and BUILD_SPK.
 
 Tests
 -----
@@ -507,6 +561,88 @@ Tests
    * - TOP-PWR-04, 05
      - TOP-PWR-01 and 02 with rectification (identity grid)
      - REQ-PWR-01, REQ-FUN-05
+   * - TOP-SPK-01
+     - 64x24, blobs, SPK_SIZE 100, SPK_DIFF 16, at least four regions removed
+     - REQ-SPK-01, 02
+   * - TOP-SPK-02, 03
+     - widths 333 (12 rows) and 1024 (8 rows, SPK_SIZE 255, a removed region
+       joining at least four pieces in one row)
+     - REQ-SPK-01, 04, REQ-FUN-02
+   * - TOP-SPK-04, 05
+     - SPK_SIZE 1 with SPK_DIFF 0 on a checkerboard scene (at least 20% of the
+       valid pixels are single-pixel regions), and SPK_SIZE 255 with SPK_DIFF
+       255
+     - REQ-SPK-01, 03
+   * - TOP-SPK-06 to 08
+     - combs (removed regions joining at least three pieces in one even and
+       one odd row), U shapes (pieces of a removed region meeting in its last
+       row) and spirals (a removed region merging in two rows), 64x32
+     - REQ-SPK-01, 04
+   * - TOP-SPK-09
+     - 64x40 slivers: regions of at most SPK_SIZE pixels exactly SPK_ROWS
+       (removed) and SPK_ROWS + 1 (kept) tall
+     - REQ-SPK-01, 03
+   * - TOP-SPK-10, 11
+     - removed regions on all four borders and the last row, and a
+       checkerboard scene at SPK_DIFF 0 in which at least 30% of the valid
+       pixels are single-pixel regions
+     - REQ-SPK-01, 04
+   * - TOP-SPK-12, 13
+     - SPK_SIZE set to an area that one short region has and another exceeds
+       by one, SPK_DIFF set to a difference that both joins at it and one
+       above it decide a removal
+     - REQ-SPK-01, 03
+   * - TOP-SPK-14
+     - dense tiles up to SPK_ROWS tall ending in the same rows, SPK_SIZE 255,
+       at least 20% of the pixels removed
+     - REQ-SPK-01, 05
+   * - TOP-SPK-15, 16
+     - rectified: radial grid at 8 bits, and identity grid at 12 bits with a
+       3x3 window
+     - REQ-SPK-01, REQ-FUN-03, 05
+   * - TOP-SPK-17 to 20
+     - heights 8, 15 and 21 with removed regions on all four borders, and 20,
+       the rows the filter holds
+     - REQ-SPK-01, 04
+   * - TOP-SPK-21, 22
+     - the SPK_ROWS 8 build: register reset values with BUILD_SPK 8, and
+       slivers of 8 (removed) and 9 rows (kept)
+     - REQ-SPK-01, 06, REQ-REG-01, REQ-BLD-01
+   * - TOP-SPK-23
+     - five jobs queued back to back with the filter on, off, on (SPK_SIZE and
+       SPK_DIFF 255), off (SPK_DIFF 42) and on (SPK_SIZE 1), SPECKLE written
+       with every bit set while they wait, reserved bits read 0
+     - REQ-SPK-01 to 03, REQ-JOB-01
+   * - TOP-SPK-24
+     - jobs with the filter on, off, on and off one at a time, CNT_SPECKLE and
+       every counter after each record, 0 after a job with the filter off
+     - REQ-SPK-01, 02, REQ-JOB-02
+   * - TOP-SPK-25, 26
+     - 200x40 job aborted once the output reaches row 4 (rows held, input
+       still read), and once 6 rows are left (held rows draining, a queued job
+       aborted too). ABORTING seen, records, no AR or AW after the abort, bytes
+       written before it as the model, CNT_SPECKLE bounded, next job exact
+     - REQ-SPK-01, 02, REQ-JOB-03
+   * - TOP-SPK-27, 28
+     - reset at the same two points, STATUS, SPECKLE and CNT_SPECKLE read in
+       the first cycle after it, next job exact with tag 0
+     - REQ-SPK-01, REQ-RST-02
+   * - TOP-SPK-29
+     - TOP-SPK-14 under beat interleaving, 30% ready drops and 20% valid gaps
+     - REQ-SPK-01, 05, REQ-MEM-04
+   * - TOP-SPK-PRF-11
+     - 64x240 dense scene at D = 32 and SPK_SIZE 255 under the throughput
+       memory, cycles per pixel printed with no limit
+     - REQ-SPK-01, 05
+   * - TOP-SPK-ACC-01 to 03
+     - TOP-ACC-01 to 03 with SPK_SIZE 100 and SPK_DIFF 16, same limits
+     - REQ-SPK-01, 05, REQ-ACC-01
+   * - TOP-SPK-PRF-03 to 07
+     - TOP-PRF-03 to 07 with SPK_SIZE 100 and SPK_DIFF 16, same limits
+     - REQ-SPK-01, 05, REQ-PERF-01, 02
+   * - TOP-SPK-PRF-12
+     - 640x480 dense scene at D = 32, SPK_SIZE 255, limit 2.3
+     - REQ-SPK-01, 05, REQ-PERF-02
 
 Requirement coverage
 --------------------
@@ -577,6 +713,22 @@ Requirement coverage
        test
    * - REQ-PWR-03
      - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02
+   * - REQ-SPK-01
+     - TOP-SPK-01 to 29, TOP-SPK-PRF-11; TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03
+       to 07 and 12 under ``make test-long``
+   * - REQ-SPK-02
+     - scoreboard in every test, TOP-SPK-01, 23 to 26
+   * - REQ-SPK-03
+     - TOP-SPK-04, 05, 09, 12, 13, 22, 23
+   * - REQ-SPK-04
+     - TOP-SPK-03, 06 to 08, 10, 11, 17 to 20
+   * - REQ-SPK-05
+     - TOP-SPK-14, 29, PRF-11; TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03 to 07 and
+       12 under ``make test-long``
+   * - REQ-SPK-06
+     - TOP-SPK-21, 22
+   * - REQ-SPK-07
+     - not yet written (see Speckle filter)
 
 Negative tests
 --------------
@@ -644,6 +796,19 @@ Negative tests
    * - unused prefetch answered 6,000 cycles after the last B
      - drain timeout, aborted record, HALTED, late beats as protocol errors
      - TOP-RCT-08
+   * - SPK_SIZE and SPK_DIFF at 0 and 255, SPK_SIZE 0 with SPK_DIFF not 0
+     - accepted (no refusal applies), filter off at SPK_SIZE 0
+     - TOP-SPK-04, 05, 23, 24
+   * - SPECKLE written with every bit set while jobs are queued
+     - reserved bits read 0, the queued jobs keep their own values
+     - TOP-SPK-23
+   * - a pixel written as disparity 0xFFFF with VALID set that the model keeps
+     - mismatch in ``check_output``, in the planes of aborted jobs too
+     - every test
+   * - abort and reset with rows held in the filter, and while they drain
+     - aborted records, no AR or AW after the abort, written bytes as the
+       model, next job exact
+     - TOP-SPK-25 to 28
 
 Checked counters
 ----------------
@@ -661,6 +826,17 @@ job test that completes normally: 0 without rectify, and the strip fills of
 both cameras that the model's cache replay allocates with it. After an abort
 it is only bounded, because the fills allocated before the stop depend on
 timing.
+
+The cases in which a job turns the speckle filter on also read CNT_SPECKLE
+and the class 6 ECC counters after each job, against the model: the removed
+pixels of the job, 0 after a job with the filter off. ``check_removed`` then
+requires CNT_SPECKLE to equal the removed pixels written. After an abort the
+count of a job depends on where it stopped, so the written removed pixels
+must not exceed CNT_SPECKLE, which must not exceed the model's count of the
+whole frame. With a queued job aborted as well, only the upper bound is
+checked, because the specification does not say whether the records of
+queued jobs load CNT_SPECKLE. The other cases leave these five registers
+alone (see Open points).
 
 The specification has STATUS.RUNNING high for CNT_CYCLES + 2 cycles of every
 job, so TOP-CNT-01 measures CNT_CYCLES against RUNNING. ``watch_job`` polls
@@ -951,6 +1127,69 @@ tests can fail, we moved each double flip to the next word and each single
 flip past the last write of the job. Every double-flip test then failed on
 its output or record, and every single-flip test failed on its ECC_CORR count.
 
+Speckle filter
+--------------
+
+The filter's tests use the stereo pairs of the model's speckle scene
+generator (``dv/tests/cases/gen_speckle.py``), whose true disparity holds the
+shapes of one family: blobs, combs, U shapes, spirals, slivers, border
+shapes, a checkerboard, limit pairs, dense tiles or noise. The census window,
+the aggregation and the median blur those shapes, so a generator cannot
+assume them. Each one runs the model, measures the regions of the median
+plane with the filter's own rule and requires the feature that the test is
+for, drawing a new pair up to 12 times until the plane has it. The measured
+regions are printed at the top of ``script.txt``. A labeller that sees one
+row at a time meets a merge wherever pieces of a region that are separate in
+the rows above join in a row, so the comb, U and spiral tests count those
+merges per region and row.
+
+A prong needs about three pixels to survive the matcher, so the combs at the
+top have fewer prongs than the generator's planes, which reach 64 and go to
+the filter's unit testbench directly. The regions of TOP-SPK-03, removed and
+kept, join up to 8 pieces in one row. The area and difference limits are chosen after the median plane
+is known, because the plane does not depend on SPK_SIZE or SPK_DIFF: SPK_SIZE
+is set to the area of a region that another short region exceeds by one, and
+SPK_DIFF to a difference at which both the joins at it and those one above it
+decide a removal.
+
+Removed pixels count as invalid in the accuracy figures of TOP-SPK-ACC-01 to
+03, as the specification makes them invalid, so density is that of the
+filtered plane. The model's figures with SPK_SIZE 100 and SPK_DIFF 16 are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Within 1 pixel
+     - Density
+     - Pixels removed
+   * - TOP-SPK-ACC-01, terrain, 8 bits
+     - 99.65%
+     - 99.07%
+     - 253
+   * - TOP-SPK-ACC-02, terrain, 12 bits
+     - 99.79%
+     - 97.73%
+     - 221
+   * - TOP-SPK-ACC-03, terrain, 8 bits, radial grid
+     - 99.59%
+     - 99.22%
+     - 111
+
+The dense scene packs tiles up to SPK_ROWS tall that end in the same rows, so
+regions complete in bursts. At 640x480 it removes 93,682 pixels (30%), so
+its run measures the walker against the 2.3 cycles per pixel of the
+requirements at D = 32. At width 64 the spare row is shortest, and
+TOP-SPK-PRF-11 prints its rate in the default set with no limit.
+
+SECDED injection into the filter's RAMs (REQ-SPK-07) is not written yet. The
+per-pixel RAM schedule of the unit note and the model's error schedule for
+class 6 do not exist yet, nor the RAM instance names for the flip sites.
+The tests are planned as TOP-SPK-ECC-nn, a single and a double flip each in
+the delay store, the marks, a link (one in a region being walked), a region
+record, the row-above line and each row line, mid-frame, with the counters
+and MEMERR checked as in TOP-ECC.
+
 Formal proofs
 -------------
 
@@ -1038,8 +1277,10 @@ The cover points are covergroups in ``dv/tb/tb_cover.sv``, which binds
 Most groups watch the ports: a register read samples the value that software
 sees, and the AXI handshakes give the bursts, responses and outstanding
 counts. Where an event cannot be seen at the ports, the group reads a wire of
-``asg_top``: the active descriptor at ``job_start``, the path gradients on the
-cost stream and the warped source coordinates. cg_path_banks reads the bank
+``asg_top``: the active descriptor at ``job_start`` (``par_spk_size`` and
+``par_spk_diff`` for the filter's groups), the path gradients on the cost
+stream and the warped source coordinates. The filter's groups are compiled
+when the register header defines ``ASG_REG_SPECKLE``. cg_path_banks reads the bank
 ports of the three row paths inside ``asg_sgm`` by hierarchical name.
 Verilator's ``get_coverage()`` returns 0, so the script reads every bin from
 the coverage database and lists it as hit, missed or known, named
@@ -1133,6 +1374,19 @@ the same way, named by checker and label.
        requested twice in a rectified job (a block fetched again after
        eviction)
      - REQ-FUN-05
+   * - cg_speckle_job
+     - ``job_start``
+     - filter on and off, on after off, off after on, on after on; with the
+       filter on, SPK_SIZE 1, 2 to 254 and 255, SPK_DIFF 0, 1 to 254 and 255,
+       8 rows, fewer rows than SPK_ROWS, SPK_ROWS to SPK_ROWS + 4 and more
+     - REQ-SPK-02 to 04
+   * - cg_speckle_event
+     - CNT_SPECKLE read, AW and W, CMD.ABORT write, ``rst_n`` asserted
+     - a removal counted, AW or W back-pressure while the held rows drain
+       (the disparity writes of a filter job in its last SPK_ROWS rows, when
+       every input row has been read), abort of a filter job with rows held
+       and while they drain, reset of a filter job
+     - REQ-SPK-02, REQ-JOB-03, REQ-RST-02
 
 A bin that cannot be hit is listed in ``dv/known_issues.txt`` as
 ``COVER-<bin>``, and a listed bin that is hit fails the run, so the list is
@@ -1194,6 +1448,19 @@ the same results: 100% of lines (690), 99.9% of branches (1121 of 1122) and
 equivalent, 2 waived). These ran in one ``.ci/run``. ``make test-long`` was
 run on the final RTL, and every throughput and accuracy test passed with the
 figures below.
+
+The speckle filter's tests were generated and run against the RTL without
+the filter (``python3 dv/run_tests.py "TOP-SPK-*" TOP-REG-01 TOP-APB-01``),
+where all 41 fail at their first write of SPECKLE or their first read of a
+new register, as listed. With those writes and reads removed and the filter
+off, TOP-SPK-25 to 28 passed, which exercises the abort and reset triggers on
+bytes written and ``check_partial``, and ``check_partial`` failed once one
+expected byte of the aborted job was changed. A small harness around the
+scoreboard showed that a kept pixel written as removed, and an invalid pixel
+written with VALID set, are both counted as mismatches, in partial planes
+too. Of the 99 tests that the default set held before the filter, 94 passed
+with the testbench changes at SPK_SIZE 0, TOP-PRF-09 failed as listed, and
+the four register tests that now expect the new register map failed.
 
 To show that the checks can fail, we edited single expectations of passing
 cases: CNT_MISSES one too high, one expected read burst moved by a beat,
@@ -1262,6 +1529,18 @@ the ideal 2 cycles per pixel. The requirements set no figure there.
 
 Open points
 -----------
+
+- The speckle filter's tests (TOP-SPK-01 to 29 and the long ones), TOP-REG-01
+  to 03 and TOP-APB-01 fail until the filter and its registers are in the
+  RTL, and are listed in ``dv/known_issues.txt``. On the RTL without the
+  filter, every TOP-SPK job that completes wrote exactly the model's planes
+  except the pixels the model removes, so the model's pipeline up to the
+  median matches the RTL on these scenes.
+- Only the cases that turn the filter on read CNT_SPECKLE and the class 6
+  ECC counters, because the RTL without the filter answers them with
+  PSLVERR. Once the filter is in the RTL, every job test should read them.
+- SECDED injection into the filter's RAMs is not written (see Speckle
+  filter).
 
 - TOP-PRF-09 fails. A rectified 64x240 job at D = 32 under a fixed 200-cycle
   latency takes 2.627 cycles per pixel against 2.3. The same job takes 2.060
