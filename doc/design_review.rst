@@ -191,6 +191,94 @@ are in the verification plan (Status) and in the synthesis and layout notes.
      - TOP-REF-01 to 03 (H = 2034 refused), the model validation tests (2033
        accepted)
 
+Speckle filter
+--------------
+
+The plan's section on the speckle filter got the same review before its
+design work, by a reviewer who had no part in it, and the plan was changed
+for every finding. The tests named below exist and generate their cases, but
+they fail until the filter is in the RTL and stand in ``dv/known_issues.txt``
+until then (see the verification plan, Open points).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 8 26 32
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-12
+     - A comb of three one-pixel prongs joined by a bar in rows 8 and 9,
+       labelled in raster order: row 8 merges A into B and then B into C, so
+       row 9 finds a record that was merged away. The region merges with
+       itself, counts its area twice and is kept, and its list joins itself,
+       so the walker loops.
+     - high
+     - Labelling runs one row behind the input in zig-zag order, odd rows
+       right to left, so the next row meets a row's merges in the reverse
+       order. No chain is followed and no end-of-row pass stalls the input.
+     - TOP-SPK-03 and 06 (removed regions joining at least four and three
+       pieces in one even and one odd row, at widths 1024 and 64), TOP-SPK-07
+       (pieces of a removed region meeting in its last row), TOP-SPK-08 (a
+       removed region merging in two rows). Combs of up to 64 prongs and the
+       proof that labelling never takes a merged-away record are left to the
+       unit's testbench and proofs.
+   * - DR-13
+     - A region on the last row never sees a row without its pixels and never
+       completes, so a small region there, or any small region of an 8-row
+       job, is written as it came.
+     - high
+     - After the last row one virtual row with no valid pixel is labelled,
+       then the held rows drain.
+     - TOP-SPK-03 and 17 (8 rows, at widths 1024 and 64), TOP-SPK-18 (15
+       rows), TOP-SPK-10, 17, 18 and 20 (removed regions on the last row
+       required by the generator)
+   * - DR-14
+     - The confidence byte has no spare code, so a removed pixel cannot be
+       told from one that failed uniqueness, the left-right check or the
+       median.
+     - medium
+     - A removed pixel keeps its confidence byte, VALID included, and is
+       written as disparity 0xFFFF, which marks it as removed.
+     - The scoreboard in every test: a pixel written as 0xFFFF with VALID set
+       must be one the model removes, in the planes of aborted jobs too.
+       ``check_removed`` in every job with the filter on: CNT_SPECKLE equals
+       the number written (bounded after an abort, TOP-SPK-25, 26).
+   * - DR-15
+     - A double error in a link of a U-shaped speckle while the walker has
+       marked part of it: the part depends on how the arms were joined, so
+       neither "nothing removed" nor an independent model holds. A flip in a
+       root record may be read or overwritten depending on the labeller's
+       caching, and join tests that read the delay store again change joins
+       before emission.
+     - high
+     - The walker reads a region's whole list into an address FIFO and marks
+       only after a clean walk, so a damaged word keeps its whole region.
+       Every read and write of each new RAM per pixel is specified, and the
+       model follows that schedule for errors. The row above has a line of
+       its own, so the delay store is read once, at emission.
+     - Not yet covered. TOP-SPK-ECC tests (single and double flips in every
+       RAM of the filter, a link of a region being walked and a root record
+       among them) wait for the RAM schedule of the unit note and the model's
+       error schedule.
+   * - DR-16
+     - The walker follows links with a two-cycle read, so one list advances
+       every second cycle. At width 1024 eight speckles of 255 pixels and 16
+       rows ending in one row need about 4,080 cycles against a spare row of
+       2,048, and at width 64 one needs 510 against 128.
+     - medium
+     - Two sublists per region, appended alternately and walked interleaved
+       at one slot a cycle, marking pipelined with the next walk, and links
+       and marks in banks of their own. A burst beyond the slack stalls the
+       input, and the README gives the worst case.
+     - TOP-SPK-PRF-11 (64x240 dense scene, rate printed, default set),
+       TOP-SPK-PRF-12 (640x480 dense scene at SPK_SIZE 255, 30% of the pixels
+       removed, limit 2.3 at D = 32) and TOP-SPK-PRF-03 to 07 (the 640x480
+       targets at SPK_SIZE 100) under ``make test-long``, TOP-SPK-14 and 29
+       (dense scenes, the second under back-pressure)
+
 Open findings
 -------------
 
