@@ -59,10 +59,8 @@ module tb_cover #(
     input logic [     `ASG_WIN_W-1:0]  par_window,
     input logic                        par_pix12,
     input logic                        par_rectify,
-`ifdef ASG_REG_SPECKLE
     input logic [`ASG_SPK_SIZE_W-1:0]  par_spk_size,
     input logic [`ASG_SPK_DIFF_W-1:0]  par_spk_diff,
-`endif
 
     // path gradients into the SGM unit
     input logic                        cost_valid,
@@ -326,7 +324,6 @@ module tb_cover #(
     cache: coverpoint refetch {bins refetch = {1};}
   endgroup
 
-`ifdef ASG_REG_SPECKLE
   // SPECKLE FILTER
   // The filter holds SPK_ROWS + 4 rows, so once the disparity writes of a job reach
   // its last SPK_ROWS rows, every input row has been read and the held rows drain.
@@ -368,7 +365,6 @@ module tb_cover #(
 
   cg_speckle_job   speckle_job_cover = new;
   cg_speckle_event speckle_event_cover = new;
-`endif
 
   cg_job        job_cover = new;
   cg_gradient   gradient_cover = new;
@@ -499,7 +495,6 @@ module tb_cover #(
     end
   end
 
-`ifdef ASG_REG_SPECKLE
   // SPECKLE FILTER TRACKING
   bit          filter_was_on = 0;
   bit          filter_on = 0;
@@ -552,7 +547,6 @@ module tb_cover #(
 
   always @(negedge rst_n) if (filter_on && job_active)
     speckle_event_cover.sample(1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
-`endif
 
   // JOB AND DATAPATH SAMPLING
   always @(posedge clk) begin
@@ -606,8 +600,6 @@ endmodule
 bind asg_top tb_cover #(
     .MAX_WIDTH(MAX_WIDTH),
     .MAX_DISP (MAX_DISP),
-`ifdef ASG_REG_SPECKLE
     .SPK_ROWS (SPK_ROWS),
-`endif
     .LANES    (LANES)
 ) u_cover (.*);

@@ -72,9 +72,7 @@ module tb_top #(
   asg_top #(
       .MAX_WIDTH(MAX_WIDTH),
       .MAX_DISP (MAX_DISP),
-`ifdef ASG_REG_BUILD_SPK
       .SPK_ROWS (SPK_ROWS),
-`endif
       .LANES    (LANES)
   ) u_dut (
 `endif

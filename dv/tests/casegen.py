@@ -81,11 +81,6 @@ class Case:
     jobs: list = field(default_factory=list)
     speckle_register: int = 0   # SPECKLE as the script has left it
 
-    @property
-    def filter_used(self):
-        """A job of the case turns the speckle filter on."""
-        return any(job.params.spk_size for job in self.jobs)
-
     # SCRIPT
     # Every number on a script line is hexadecimal without a prefix.
     def cmd(self, name, *args):
@@ -359,19 +354,16 @@ def add_job(case, job):
 def check_counters(case, engine, cycles_floor=None):
     """Counters against the register-level model, bus counters against the memory side.
 
-    The speckle filter's counters (CNT_SPECKLE and RAM class 6) are read in the
-    cases that turn the filter on.
     """
     case.read(CNT_DONE, engine.cnt_done)
     case.read(CNT_ABORTED, engine.cnt_aborted)
     case.cmd("check_counter", CNT_BUS_ERR, "bus")
     case.cmd("check_counter", CNT_PROT_ERR, "prot")
-    for k in range(RAM_CLASSES if case.filter_used else FILTER_CLASS):
+    for k in range(RAM_CLASSES):
         case.read(ECC_CORR + 4 * k, engine.ecc_corr[k])
         case.read(ECC_UNCORR + 4 * k, engine.ecc_uncorr[k])
     case.read(CNT_MISSES, engine.cnt_misses)
-    if case.filter_used:
-        case.read(CNT_SPECKLE, engine.cnt_speckle)
+    case.read(CNT_SPECKLE, engine.cnt_speckle)
     if cycles_floor is not None:
         case.cmd("read_ge", CNT_CYCLES, cycles_floor)
 
@@ -431,7 +423,6 @@ def single_job_case(test_id, build, job, memory=None, perf_limit=None, read_back
     if perf_limit is not None:
         case.cmd("perf", p.width * p.height, int(round(perf_limit * 1000)))
     case.cmd("check_output")
-    if case.filter_used:
-        check_removed(case, job)
+    check_removed(case, job)
     case.cmd("check_idle")
     return case

@@ -617,8 +617,7 @@ def next_job(case, engine, build, job, checks=()):
     case.cmd("record", engine.read_completion(), C.ALL, 0x1000)
     C.check_counters(case, engine)
     case.cmd("check_output")
-    if case.filter_used:
-        C.check_removed(case, job)
+    C.check_removed(case, job)
     if job.params.rectify:
         case.cmd("check_ar_order")
     case.cmd("check_idle")
