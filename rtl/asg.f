@@ -1,6 +1,7 @@
 rtl/asg_secded_enc.v
 rtl/asg_secded_dec.v
 rtl/asg_ram_array.v
+rtl/asg_ram_flops.v
 rtl/asg_ram_macro_1p_cell.v
 rtl/asg_ram_macro_2p_cell.v
 rtl/asg_ram_macro_1p.v

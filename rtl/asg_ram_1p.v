@@ -59,6 +59,7 @@ module asg_ram_1p #(
   endtask
 `else
   // Arrays over 4,096 stored bits go to SRAM macros, smaller ones to flops
+  // with a clock gate per word
   localparam MACRO_MIN_BITS = 4096;
   localparam USE_MACRO = (DEPTH * CODE_W > MACRO_MIN_BITS);
 
@@ -76,10 +77,10 @@ module asg_ram_1p #(
           .rdata(array_code)
       );
     end else begin : g_flops
-      asg_ram_array #(
+      asg_ram_flops #(
           .DEPTH(DEPTH),
           .WIDTH(CODE_W)
-      ) u_array (
+      ) u_flops (
           .clk  (clk),
           .wen  (en & we),
           .waddr(addr),
