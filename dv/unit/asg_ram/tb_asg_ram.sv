@@ -1,4 +1,4 @@
-// Unit testbench of the RAM wrappers at flop and macro sizes.
+// Unit testbench of the RAM wrappers at flop and macro sizes and of the gated flop array.
 module tb_asg_ram;
 
   localparam WATCHDOG_CYCLES = 200000;
@@ -6,8 +6,8 @@ module tb_asg_ram;
   reg           clk;
   reg           rst_n;
 
-  wire    [3:0] done;
-  integer       errors[0:3];
+  wire    [7:0] done;
+  integer       errors[0:7];
 
   initial begin
     clk = 1'b0;
@@ -67,6 +67,59 @@ module tb_asg_ram;
       .errors(errors[3])
   );
 
+  // GATED FLOP ARRAYS, AT THE SHAPES OF THE FLOP-MAPPED RAMS
+  tb_asg_ram_flops_bench #(
+      .NAME ("flops_1p_64x59"),
+      .PORTS(1),
+      .DEPTH(64),
+      .WIDTH(59),
+      .SEED (15)
+  ) u_flops_1p_64x59 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done[4]),
+      .errors(errors[4])
+  );
+
+  tb_asg_ram_flops_bench #(
+      .NAME ("flops_1p_51x72"),
+      .PORTS(1),
+      .DEPTH(51),
+      .WIDTH(72),
+      .SEED (16)
+  ) u_flops_1p_51x72 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done[5]),
+      .errors(errors[5])
+  );
+
+  tb_asg_ram_flops_bench #(
+      .NAME ("flops_2p_16x47"),
+      .PORTS(2),
+      .DEPTH(16),
+      .WIDTH(47),
+      .SEED (17)
+  ) u_flops_2p_16x47 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done[6]),
+      .errors(errors[6])
+  );
+
+  tb_asg_ram_flops_bench #(
+      .NAME ("flops_2p_6x72"),
+      .PORTS(2),
+      .DEPTH(6),
+      .WIDTH(72),
+      .SEED (18)
+  ) u_flops_2p_6x72 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done[7]),
+      .errors(errors[7])
+  );
+
   // RESET, END AND WATCHDOG
   initial begin
     integer total;
@@ -74,7 +127,8 @@ module tb_asg_ram;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     wait (&done);
-    total = errors[0] + errors[1] + errors[2] + errors[3];
+    total = 0;
+    for (int i = 0; i < 8; i++) total += errors[i];
     if (total != 0) $error("tb_asg_ram: %0d errors", total);
     else $display("PASS tb_asg_ram");
     $finish;
