@@ -1,4 +1,4 @@
-// RAM selects and unit clock enables while the engine is idle.
+// RAM selects, unit clock enables and word clock enables while the engine is idle.
 
 // Engine state shared with the RAM checkers. The RAM wrappers run on gated
 // clocks that stop while the engine is idle, so their checkers sample on the
@@ -9,6 +9,8 @@ package asg_idle_pkg;
   bit idle;
   int rams = 0;  // RAM checkers elaborated
   int select_samples = 0;  // RAM selects checked while idle
+  int flop_arrays = 0;  // gated flop arrays elaborated
+  int gate_samples = 0;  // word and read clock enables checked while idle
 endpackage
 
 module asg_idle_sva (
@@ -99,10 +101,12 @@ module asg_idle_sva (
 
   final
     $display(
-        "idle check: %0d idle cycles, %0d RAM selects checked in %0d RAMs, %0d gaps after reset and %0d between jobs",
+        "idle check: %0d idle cycles, %0d RAM selects checked in %0d RAMs, %0d clock enables checked in %0d flop arrays, %0d gaps after reset and %0d between jobs",
         idle_cycles,
         asg_idle_pkg::select_samples,
         asg_idle_pkg::rams,
+        asg_idle_pkg::gate_samples,
+        asg_idle_pkg::flop_arrays,
         gaps_after_reset,
         gaps_between_jobs
     );
@@ -121,6 +125,33 @@ module asg_ram_idle_sva (
 
   always @(posedge asg_idle_pkg::clk) begin
     if (asg_idle_pkg::idle) asg_idle_pkg::select_samples++;
+  end
+
+endmodule
+
+// The gated flop arrays exist only on the synthesis path of the RAM wrappers.
+// Each word clock gate and the read register gate must be closed while idle.
+module asg_ram_flops_idle_sva #(
+    parameter DEPTH = 64
+) (
+    input wire [DEPTH-1:0] word_enable,
+    input wire             read_enable
+);
+
+  initial asg_idle_pkg::flop_arrays++;
+
+  a_word_clocks_off_when_idle :
+  assert property (@(posedge asg_idle_pkg::clk) asg_idle_pkg::idle |->
+                   word_enable == '0 && !read_enable)
+  else
+    $error(
+        "%m: word clock enables 0x%0h, read clock enable %b while the engine is idle",
+        word_enable,
+        read_enable
+    );
+
+  always @(posedge asg_idle_pkg::clk) begin
+    if (asg_idle_pkg::idle) asg_idle_pkg::gate_samples += DEPTH + 1;
   end
 
 endmodule
@@ -148,3 +179,10 @@ bind asg_top asg_idle_sva u_idle_sva (
 bind asg_ram_1p asg_ram_idle_sva u_idle_sva (.select(en));
 
 bind asg_ram_2p asg_ram_idle_sva u_idle_sva (.select(wen | ren));
+
+bind asg_ram_flops asg_ram_flops_idle_sva #(
+    .DEPTH(DEPTH)
+) u_idle_sva (
+    .word_enable(word_enable),
+    .read_enable(ren)
+);
