@@ -40,6 +40,39 @@ def select(tests, patterns, run_long, run_all):
     return chosen
 
 
+def sram_models():
+    """The PDK's SRAM macro models, for runs on the synthesis path of the RAM wrappers."""
+    folder = Path(os.environ.get("PDK_ROOT", "/nonexistent")) / "ihp-sg13g2" / "libs.ref" / \
+        "sg13g2_sram" / "verilog"
+    cores = [folder / "RM_IHPSG13_1P_core_behavioral_bm_bist.v",
+             folder / "RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v"]
+    macros = sorted(folder.glob("RM_IHPSG13_*_c?_bm_bist.v"))
+    missing = [str(p) for p in cores if not p.is_file()]
+    if missing or not macros:
+        raise FileNotFoundError("no SRAM macro models under %s (check PDK_ROOT)" % folder)
+    return [str(p) for p in cores + macros]
+
+
+def rtl_defines(test):
+    """Defines of an RTL run: the behavioural array with injection sites, or the
+    synthesis path of the RAM wrappers with the functional macro models."""
+    if test.synthesis_rams:
+        return ["FUNCTIONAL"]
+    return ["ASG_BEHAVIOURAL_RAM", "ASG_TB_FLIP_SITES"]
+
+
+def rtl_options(test):
+    """Options of tools/simulate.py that select the RTL of a test."""
+    cmd = []
+    for define in rtl_defines(test):
+        cmd += ["--define", define]
+    cmd += ["--filelist", "rtl/asg.f"]
+    if test.synthesis_rams:
+        for model in sram_models():
+            cmd += ["--library", model]
+    return cmd
+
+
 def sim_command(config, test, case_dir, netlist=None):
     """The simulator command that compiles and runs one case of tb_top.
 
@@ -61,8 +94,7 @@ def sim_command(config, test, case_dir, netlist=None):
         return cmd + [netlist.path] + TB_FILES + ["+test=%s" % test.test_id,
                                                   "+case=%s" % case_dir]
     sva = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "sva").glob("*.sv"))
-    cmd += ["--define", "ASG_BEHAVIOURAL_RAM", "--define", "ASG_TB_FLIP_SITES",
-            "--filelist", "rtl/asg.f"]
+    cmd += rtl_options(test)
     if test.test_id not in X_START:
         cmd += ["--random-init", "asg_top"]
     return cmd + TB_FILES + sva + ["+test=%s" % test.test_id, "+case=%s" % case_dir]
@@ -79,24 +111,36 @@ class Netlist:
     activity_from: float = 0.0
 
 
-def build(config, out_dir, jobs, log, sim="verilator", coverage=None):
-    """Verilate tb_top for one build configuration; returns (ok, binary or message).
+def variant(test):
+    """Name of the Verilator build that runs a test: its build configuration, with
+    a suffix when it runs the synthesis path of the RAM wrappers."""
+    return test.build + ("_synthesis_rams" if test.synthesis_rams else "")
+
+
+def build(test, out_dir, jobs, log, sim="verilator", coverage=None):
+    """Verilate tb_top for the variant of a test; returns (ok, binary or message).
 
     The default simulator compiles each case itself, so nothing is built here.
     With a coverage folder, lines, branches and cover points are counted.
     """
     if sim != "verilator":
         return True, sim
+    config = test.build
     cfg = top_tests.BUILDS[config]
-    mdir = out_dir / config
+    mdir = out_dir / variant(test)
     filelist = ROOT / "rtl" / "asg.f"
     if not filelist.exists():
         return False, "rtl/asg.f missing"
     sva = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv" / "sva").glob("*.sv"))
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", str(jobs),
-           "--timescale", "1ns/1ps",
-           "+define+ASG_BEHAVIOURAL_RAM", "+define+ASG_TB_FLIP_SITES", "-Irtl", "-Idv/tb",
-            "-f", "rtl/asg.f"]
+           "--timescale", "1ns/1ps"]
+    cmd += ["+define+%s" % d for d in rtl_defines(test)] + ["-Irtl", "-Idv/tb", "-f", "rtl/asg.f"]
+    if test.synthesis_rams:
+        try:
+            for model in sram_models():
+                cmd += ["-v", model]
+        except FileNotFoundError as err:
+            return False, str(err)
     cmd += TB_FILES + sva
     cmd += ["--top-module", "tb_top", "-GMAX_WIDTH=%d" % cfg.max_width,
             "-GMAX_DISP=%d" % cfg.max_disp, "-GLANES=%d" % cfg.lanes, "-Mdir", str(mdir)]
@@ -216,25 +260,28 @@ def main():
         return 1
 
     out_dir = Path(args.out).resolve()
-    configs = sorted({t.build for t in tests})
+    firsts = {}
+    for t in tests:
+        firsts.setdefault(variant(t), t)
     binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(firsts)) as pool:
         # The default build runs most tests and takes longest, so it gets every job slot.
-        share = max(2, args.jobs // len(configs))
-        futures = {c: pool.submit(build, c, out_dir, args.jobs if c == top_tests.DEFAULT else share,
-                                  out_dir / c / "build.log", args.sim, coverage)
-                   for c in configs}
-        for config, future in futures.items():
+        share = max(2, args.jobs // len(firsts))
+        futures = {name: pool.submit(build, t, out_dir,
+                                     args.jobs if name == top_tests.DEFAULT else share,
+                                     out_dir / name / "build.log", args.sim, coverage)
+                   for name, t in sorted(firsts.items())}
+        for name, future in futures.items():
             ok, value = future.result()
-            binaries[config] = value if ok else None
-            print("build %-15s %s" % (config, "ok" if ok else value), flush=True)
+            binaries[name] = value if ok else None
+            print("build %-15s %s" % (name, "ok" if ok else value), flush=True)
 
     results = {}
 
     def task(test):
-        binary = binaries[test.build]
+        binary = binaries[variant(test)]
         if binary is None:
-            return test, False, "build %s failed" % test.build, 0.0
+            return test, False, "build %s failed" % variant(test), 0.0
         try:
             return (test,) + run_one(test, binary, out_dir, coverage, netlist, args.timeout)
         except Exception:

@@ -26,6 +26,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 from run_units import load_known  # noqa: E402
+from run_tests import rtl_options  # noqa: E402
+import top_tests  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 DIRECTED = ROOT / "dv" / "mutants" / "directed.tsv"
 WALL_TIMEOUT = 900
@@ -76,14 +78,15 @@ def make_copy(row, work):
     return copy
 
 
+def top_test(test_id):
+    return next(t for t in top_tests.TESTS if t.test_id == test_id)
+
+
 def top_case(test_id, cases):
     """Generate the case of a top-level test once, from the unmutated model."""
     folder = cases / test_id
     if not (folder / "script.txt").exists():
-        sys.path.insert(0, str(ROOT / "dv" / "tests"))
-        import top_tests  # noqa: E402
-        test = next(t for t in top_tests.TESTS if t.test_id == test_id)
-        test.generate().save(folder)
+        top_test(test_id).generate().save(folder)
     return folder
 
 
@@ -97,12 +100,15 @@ def run_test(test, tree, cases, log):
                "--seeds", "1", "-j", "2", "--out", str(log.parent / (log.stem + "_units"))]
     else:
         case = top_case(name, cases)
+        test_def = top_test(name)
+        build = top_tests.BUILDS[test_def.build]
         tb = ["dv/tb/tb_apb_host.sv", "dv/tb/tb_axi_mem.sv", "dv/tb/tb_scoreboard.sv",
               "dv/tb/tb_top.sv"]
         sva = sorted(str(p.relative_to(tree)) for p in (tree / "dv" / "sva").glob("*.sv"))
         cmd = [sys.executable, str(ROOT / "tools" / "simulate.py"), "--top", "tb_top",
-               "--define", "ASG_BEHAVIOURAL_RAM", "--define", "ASG_TB_FLIP_SITES",
-               "--incdir", "rtl", "--incdir", "dv/tb", "--filelist", "rtl/asg.f"] + \
+               "--incdir", "rtl", "--incdir", "dv/tb",
+               "--param=MAX_WIDTH=%d" % build.max_width, "--param=MAX_DISP=%d" % build.max_disp,
+               "--param=LANES=%d" % build.lanes] + rtl_options(test_def) + \
             tb + sva + ["+test=%s" % name, "+case=%s" % case]
     try:
         res = subprocess.run(cmd, cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,

@@ -51,6 +51,8 @@ class Test:
     tags: list = field(default_factory=list)
     seed: int = 1
     args: dict = field(default_factory=dict)
+    # the RAM wrappers as synthesis reads them, flop arrays and SRAM macro models
+    synthesis_rams: bool = False
 
     def generate(self):
         rng = np.random.default_rng(self.seed)
@@ -1467,6 +1469,37 @@ def gen_bus_error_at_end(test, build, rng):
     return case
 
 
+# FLOP-MAPPED RAMS
+
+def gen_flop_arrays(test, build, rng):
+    """An idle gap after reset, then a rectified and a bypass job, each followed by one.
+
+    Meant for the synthesis path of the RAM wrappers, where the small arrays of
+    the build are flops clocked word by word.
+    """
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    w = build.max_width
+    jobs = [C.make_job(rng, build, w, 10, build.max_disp, window=3, rectify=1, grid="radial",
+                       base=0x1000_0000),
+            C.make_job(rng, build, w, 12, build.max_disp, window=5, pix12=1, base=0x2000_0000)]
+    for job in jobs:
+        C.add_job(case, job)
+        C.compute(case, job)
+    case.memory_file()
+    for line in RANDOM_LATENCY:
+        case.cmd(*line)
+    case.comment("idle after reset")
+    case.cmd("wait", IDLE_GAP)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    for job in jobs:
+        next_job(case, engine, build, job)
+        case.comment("idle after the job")
+        case.cmd("wait", IDLE_GAP)
+    case.cmd("check_idle")
+    return case
+
+
 # THE LIST
 
 def _bypass(test_id, w, h, d, reqs, build=DEFAULT, tags=(), seed=1, **args):
@@ -1527,6 +1560,8 @@ TESTS = [
             ["bypass", "sweep"], seed=35),
     _bypass("TOP-BLD-06", 512, 8, 128, ["REQ-BLD-01", "REQ-FUN-01", "REQ-FUN-06"],
             "w512_d128_l32", ["bypass", "sweep"], seed=36),
+    Test("TOP-RAM-01", ["REQ-PWR-03", "REQ-BLD-01", "REQ-FUN-05"], gen_flop_arrays,
+         "w16_d8_l4", ["rectify", "sweep", "rams"], seed=37, synthesis_rams=True),
 
     Test("TOP-RST-01", ["REQ-RST-01", "REQ-RST-02"], gen_reset, tags=["reset"]),
     Test("TOP-RST-02", ["REQ-RST-02", "REQ-FUN-05"], gen_reset_rectify, tags=["reset", "rectify"],
