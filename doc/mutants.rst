@@ -58,6 +58,8 @@ check, as is a row without a check. The last line of the run is
 ``N passed, N failed``, where a row passes when it is killed or proved.
 ``run.py --find`` tries the unit testbench and then a fixed list of top-level
 tests on every row and writes the first that kills it into the table.
+A top-level check compiles the build parameters and the RAM path of its
+test, so TOP-RAM-01 runs on the synthesis path of the RAM wrappers.
 
 The copy must hold ``tools/``, because the unit runner reaches the simulator
 through the hook there. All 26 unit rows were run with the full copy, and
@@ -336,3 +338,8 @@ counted in the last line of the run with the drawn rows.
    * - D03
      - the asg_post clock enable is left on
      - ``a_units_off_when_idle`` in TOP-REG-01
+   * - D04
+     - the clock enable of word 0 is left on in every gated flop array
+       (``asg_ram_flops``)
+     - ``a_word_clocks_off_when_idle`` in TOP-RAM-01, which runs the
+       synthesis path of the RAM wrappers at the proof build
