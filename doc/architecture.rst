@@ -266,7 +266,8 @@ during the cycle after edge t + 1, for the consumer to sample at edge t + 2.
 rdata then holds until the next read. Arrays over 4,096 stored bits map to the
 IHP SG13G2 one-port or two-port SRAM macros, tiled in width and depth, with
 the macro output registered and decoded in the second cycle, A_DLY tied to 1
-and the BIST pins tied off. Smaller arrays are flops.
+and the BIST pins tied off. Smaller arrays are flops, and each word is
+clocked through its own clock gate, enabled only by the write of that word.
 
 The behavioural array under both wrappers, used in simulation, has a testbench
 task ``arm_flip(addr, writes, mask)``: after ``writes`` further writes to

@@ -38,8 +38,9 @@ Testbench
      - AXI4 and APB4 rules, bound to ``asg_top``
    * - idle checker
      - ``dv/sva/asg_idle_sva.sv``
-     - RAM selects and unit clock enables while the engine is idle, bound to
-       ``asg_top`` and to every RAM wrapper
+     - RAM selects, unit clock enables and the word clock enables of the flop
+       arrays while the engine is idle, bound to ``asg_top``, to every RAM
+       wrapper and to every gated flop array
    * - generators
      - ``dv/tests/casegen.py``, ``dv/tests/top_tests.py``
      - case folders and the test list
@@ -268,7 +269,9 @@ Builds
 The first four builds cover both ends of MAX_WIDTH and MAX_DISP, the middle
 width of the lint sweep and every lane count while keeping the CI build time
 short. The fifth is the formal proof build, where one job shows that the small
-sizes still run jobs. The last two are the layout and power builds, whose
+sizes still run jobs. Its small arrays are also the most that the RAM wrapper
+maps to flops in any build, so TOP-RAM-01 runs there on the synthesis path of
+the wrappers. The last two are the layout and power builds, whose
 tests are tagged long and run mainly on synthesized netlists (``make
 netlist-test``, ``make power``).
 
@@ -320,6 +323,14 @@ Tests
      - a 512x8 job with D = 128 (four lane groups of 32) and odd strides on
        the 512-pixel build
      - REQ-BLD-01, REQ-FUN-01, 06
+   * - TOP-RAM-01
+     - the RAM wrappers as synthesis reads them (``ASG_BEHAVIOURAL_RAM``
+       undefined), with the PDK's functional macro models, on the proof
+       build, where 28 of the 36 RAMs are gated flop arrays: 200 idle cycles
+       after reset, a rectified 16x10 job with a 3x3 window and a radial
+       grid, 200 idle cycles, a 12-bit 16x12 job with a 5x5 window, 200 idle
+       cycles
+     - REQ-PWR-03, REQ-BLD-01, REQ-FUN-05
    * - TOP-RST-01
      - reset after 20 bursts of a job, read in the first cycle after it; reset
        again, SUBMIT in the first cycle (refused, zero descriptor); then a
@@ -527,7 +538,8 @@ Requirement coverage
      - TOP-WIN-01 to 03
    * - REQ-FUN-05
      - TOP-RCT-01 to 09, TOP-ABT-04, TOP-RST-02, TOP-ECC-09, 10, 16 to 19,
-       TOP-PRF-09, 10; TOP-PRF-03 to 08 and TOP-ACC-03 under ``make test-long``
+       TOP-PRF-09, 10, TOP-RAM-01; TOP-PRF-03 to 08 and TOP-ACC-03 under
+       ``make test-long``
    * - REQ-FUN-06
      - TOP-BYP-05 to 09, TOP-BLD-04, 06
    * - REQ-MEM-01
@@ -567,7 +579,7 @@ Requirement coverage
    * - REQ-ACC-01, 02
      - TOP-ACC-01 to 04 under ``make test-long``
    * - REQ-BLD-01
-     - TOP-REG-02, 03, TOP-REF-02, 03, TOP-BLD-01 to 06
+     - TOP-REG-02, 03, TOP-REF-02, 03, TOP-BLD-01 to 06, TOP-RAM-01
    * - REQ-PWR-01
      - TOP-PWR-01, 02 (TOP-PWR-04, 05 with rectification) under ``make power``
    * - REQ-PWR-02
@@ -576,7 +588,8 @@ Requirement coverage
      - TOP-GLS-01 under ``make netlist-test``, control output check in every
        test
    * - REQ-PWR-03
-     - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02
+     - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02, TOP-RAM-01
+       (word clocks of the flop arrays)
 
 Negative tests
 --------------
@@ -749,9 +762,16 @@ state. A RAM wrapper added anywhere in the design is checked without further
 work. In a unit testbench nothing drives the package and the RAM checkers
 stay silent.
 
+On the synthesis path of the wrappers, the small arrays are ``asg_ram_flops``,
+which clocks each word through its own clock gate. A checker bound to that
+module asserts in every idle cycle that every word clock enable and the read
+clock enable are low. Only TOP-RAM-01 builds this path, since every other
+test uses the behavioural array, so the other runs report no flop arrays.
+
 Every top-level run prints one line with the idle cycles, the RAM selects
-checked and the idle gaps of 16 cycles or more that end in a SUBMIT, counted
-after reset and after a job. The cover points ``c_idle``,
+checked, the word and read clock enables checked in the flop arrays and the
+idle gaps of 16 cycles or more that end in a SUBMIT, counted after reset and
+after a job. The cover points ``c_idle``,
 ``c_gap_after_reset`` and ``c_gap_between_jobs`` count the same events for
 ``make coverage``. TOP-QUE-01 waits 200 cycles after reset, and TOP-ABT-01
 and 02 wait 200 cycles between the aborted and the next job. In the
@@ -785,12 +805,21 @@ simulator of ``make test-top`` these runs gave:
      - 11,016
      - 1
      - 1
+   * - TOP-RAM-01
+     - 749
+     - 26,964
+     - 1
+     - 1
 
 All 36 RAM wrappers are checked in every idle cycle, in every build of the
-default set. Over the 94 tests of ``make test-top`` the checker saw 92 idle
-gaps after reset and 19 between jobs, and it fired in none of the runs.
-The deliberate test bugs D01 to D03 of ``dv/mutants/directed.tsv`` show that
-the checker fires on a RAM select and on a unit enable left on while idle.
+default set. In TOP-RAM-01 the checker also saw 241,178 word and read clock
+enables low in the 28 flop arrays (the DEPTH word enables and the read enable
+of each array, in each idle cycle). Over the 100 tests of ``make test-top``
+on this RTL the checker saw 97 idle gaps after reset and 32 between jobs, and
+it fired in none of the runs. The deliberate test bugs D01 to D04 of
+``dv/mutants/directed.tsv`` show that the checker fires on a RAM select, a
+unit enable and a word clock enable left on while idle. D04 leaves word 0 of
+every flop array enabled and is caught by TOP-RAM-01.
 
 Rectification cache model
 -------------------------
@@ -1020,8 +1049,9 @@ the reason. An exclusion removes every point with a line in it. The annotated
 sources carry one extra line at the top, so their line numbers are one
 higher. The only exclusions are the four SRAM macro mapping files
 (``asg_ram_macro_1p``, ``asg_ram_macro_2p`` and their cell tilings), which
-simulation replaces with the behavioural array. No line of ``asg_rcache`` is
-excluded, its cache mode included.
+simulation replaces with the behavioural array. TOP-RAM-01 alone runs them,
+for the one-port cache banks of the proof build only. No line of
+``asg_rcache`` is excluded, its cache mode included.
 
 To keep the CI time down, the unit testbenches and the sweep builds of
 ``tb_top`` are compiled without C++ optimisation, which takes about a third

@@ -7,7 +7,9 @@ increment per RAM class for the ECC counters in asg_regs.
 
 ``asg_clock_gate`` is a latch that is transparent while ``clk`` is low,
 followed by an AND with ``clk``. It is the only intended latch of the design,
-and its Verilator LATCH warning is waived in that file alone.
+and its Verilator LATCH warning is waived in that file alone. The same gate
+also clocks the window and vertical-sum registers of asg_cost and each word
+of the flop arrays in the RAM wrappers (asg_ram), below the unit clocks.
 
 Ports
 -----

@@ -5,9 +5,10 @@ Every RAM of the engine is an ``asg_ram_1p`` (one port) or ``asg_ram_2p`` (one
 write port, one read port). Both wrappers add a SECDED code to each word,
 register the array output and decode in the following cycle, so every read
 has a latency of two cycles. Below the wrapper sits either a flop array
-(``asg_ram_array``) or a tiling of IHP SG13G2 SRAM macros
-(``asg_ram_macro_1p``, ``asg_ram_macro_2p``, with one macro type per
-``asg_ram_macro_*_cell``).
+with a clock gate per word (``asg_ram_flops``) or a tiling of IHP SG13G2 SRAM
+macros (``asg_ram_macro_1p``, ``asg_ram_macro_2p``, with one macro type per
+``asg_ram_macro_*_cell``). Simulation replaces both with the behavioural array
+``asg_ram_array``, which carries the fault injection.
 
 Ports
 -----
@@ -74,10 +75,67 @@ The memory is selected only in a cycle with ``en`` (or ``wen``, ``ren``).
 Each macro tile of a depth-tiled array is selected only when the address
 falls into its rows.
 
-The flop array (``asg_ram_array``) reads a stored word only when the address
-is below DEPTH and loads zero otherwise, so a depth that is not a power of
-two never gives an unknown word. The wrapper checkers assert that every
-selected address is in range, so the zero word is never used.
+Both flop arrays load zero for a read address at or above DEPTH, so a depth
+that is not a power of two never gives an unknown word. ``asg_ram_array``
+compares the address with DEPTH, and the read multiplexer of
+``asg_ram_flops`` has an input for every address, with those from DEPTH up
+tied to zero. The wrapper checkers assert that every selected address is in
+range, so the zero word is never used.
+
+Flop arrays
+-----------
+
+``asg_ram_flops`` clocks each word through its own ``asg_clock_gate``. The
+gate's enable is the write decoded for that word (``en & we``, or ``wen``,
+with the address equal to the word's), formed combinationally from the
+request of the same cycle. The latch of the gate is open while the clock is
+low and holds the enable through the high phase, so the word flops see one
+edge in the cycle of their write and none otherwise, and they have no hold
+multiplexer. The read register has a gate of its own, enabled by the read.
+The write lands at the same edge as in ``asg_ram_array``, and a read of the
+word written at that edge returns the old word in both.
+
+The wrapper's clock is already the gated unit clock, so the word gates are a
+second level of gating, as in the descriptor window of asg_cost. The decode
+from the unit's registers to the latch has the whole cycle, like any flop
+input. The clock gates are the only latches of the array.
+
+At most one word is written per cycle, so even an array written in every
+cycle clocks one word in place of DEPTH. Every flop-mapped array therefore
+uses the gated form, and none keeps a plain flop array with hold
+multiplexers. The form would only lose where every word is written in the
+same cycle, which the wrappers never do. The gate of the read register saves
+nothing on an array read in every cycle, but costs only one gate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Stored shape
+     - Builds where it is flops
+   * - census pixel lines, 6 per camera
+     - 64 x 59
+     - MAX_WIDTH 256
+   * - warp grid ring
+     - 51 x 72
+     - MAX_WIDTH 256
+   * - census pixel lines, 6 per camera
+     - 4 x 59
+     - proof build
+   * - descriptor lines, left and right, 4 each
+     - 16 x 119, 16 x 71
+     - proof build
+   * - path rows, 2 banks per path
+     - 16 x 39
+     - proof build
+   * - median lines (two-port)
+     - 16 x 47
+     - proof build
+   * - warp grid ring
+     - 6 x 72
+     - proof build
+
+The builds with MAX_WIDTH 512 and 1024 keep every array in macros.
 
 SECDED code
 -----------
@@ -114,10 +172,10 @@ The check width comes from ``ASG_SECDED_CHECK_W`` in ``rtl/asg_secded.vh``.
 Macro mapping
 -------------
 
-An array is built from flops when its stored size, DEPTH times (WIDTH plus
-check bits), is at most 4,096 bits. Larger arrays go to macros, unless
-``ASG_BEHAVIOURAL_RAM`` is defined, in which case the flop array with its
-injection hook is used for every size.
+An array is built from flops (``asg_ram_flops``) when its stored size,
+DEPTH times (WIDTH plus check bits), is at most 4,096 bits. Larger arrays go
+to macros, unless ``ASG_BEHAVIOURAL_RAM`` is defined, in which case the
+behavioural array with its injection hook is used for every size.
 
 One-port arrays are tiled as follows:
 
@@ -212,7 +270,8 @@ A testbench calls it by path, for example
 these calls, including through generate blocks, but it stopped with an
 internal fault when the call sat in a task declared inside a generate block,
 so testbenches call ``arm_flip`` directly. Without the define neither the
-task nor its state exists, and the flop array writes ``wdata`` unchanged.
+task nor its state exists, and the wrappers use ``asg_ram_flops`` or the
+macros, which have no injection hook.
 
 Assertions
 ----------
@@ -227,7 +286,9 @@ never together, and that ``rdata`` holds while ``rvalid`` is low.
 ``dv/sva/asg_idle_sva.sv`` binds a second checker to each wrapper, which
 asserts that the select (``en``, or ``wen`` and ``ren``) is low whenever the
 engine is idle. It samples on the free clock of ``asg_top``, because the
-wrapper's own clock is stopped while the engine is idle.
+wrapper's own clock is stopped while the engine is idle. A third checker,
+bound to each ``asg_ram_flops``, asserts in the same way that every word
+clock enable and the read clock enable are low while idle.
 
 Verification
 ------------
@@ -248,3 +309,24 @@ The same testbench also ran without the define against the PDK's functional
 macro models (``FUNCTIONAL``), at 2048 x 64 and 512 x 124 and again at
 4096 x 128 one-port and 3000 x 40 two-port, without the injection part. That
 run is not part of the unit target, because it needs the PDK models.
+
+The unit testbench also runs ``asg_ram_flops`` directly, beside an
+``asg_ram_array`` on the same inputs, at four shapes: 64 x 59 and 51 x 72
+used as one port (read or write in a cycle, one address), and 16 x 47 and
+6 x 72 used as two ports. Each gets a fill and read-back, 4,000 cycles of
+random traffic (for the two-port use, one cycle in five reads the address it
+writes), six back-to-back writes to one word, a write and read of one word in
+alternate cycles, the first and last word, reads of the addresses past DEPTH,
+and idle cycles with the address and data buses moving. The two-port use
+adds six cycles in a row that write and read one word, then single ones at
+random addresses. The bench checks:
+
+- ``rdata`` of both arrays against a model in every cycle after a read, the
+  old word for a read of the word being written;
+- every written word of ``asg_ram_flops`` against the model after each edge;
+- the edges of each word clock against the writes of that word, and of the
+  read clock against the reads.
+
+TOP-RAM-01 runs a rectified and a bypass job on the proof build without
+``ASG_BEHAVIOURAL_RAM``, with the PDK's functional macro models for the cache
+banks, so that 28 of its 36 RAMs are gated flop arrays.
