@@ -51,4 +51,6 @@ rtl/asg_select_right.v
 rtl/asg_select.v
 rtl/asg_post_median.v
 rtl/asg_post.v
+rtl/asg_spk_walk.v
+rtl/asg_spk.v
 rtl/asg_top.v
