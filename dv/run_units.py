@@ -4,6 +4,10 @@
 Each folder dv/unit/<unit>/ holds tb_<unit>.sv and tb.f. A test passes when the
 simulator exits 0 and prints "PASS"; a test named in dv/known_issues.txt that
 fails is reported as known. The last line is "N passed, N failed".
+
+A unit folder may also hold cases.py, which writes the unit's cases into a
+folder of the run's logs before the unit is built; the testbench gets that
+folder as +cases=DIR.
 """
 import argparse
 import concurrent.futures
@@ -35,7 +39,23 @@ def load_known():
     return known
 
 
-def sim_command(sim, unit, seed, root, params=(), coverage=None):
+def make_cases(unit, root, log_dir):
+    """Run the unit's case generator, if it has one; (folder or None, error or "")."""
+    script = root / "dv" / "unit" / unit / "cases.py"
+    if not script.exists():
+        return None, ""
+    out = (log_dir / ("%s_cases" % unit)).resolve()
+    res = subprocess.run([sys.executable, str(script), "--out", str(out)], cwd=root,
+                         stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    (log_dir / ("%s_cases.log" % unit)).write_text(res.stdout)
+    if res.returncode != 0:
+        lines = res.stdout.strip().splitlines()
+        return None, "case generation failed: %s" % (lines[-1] if lines else "exit code %d"
+                                                      % res.returncode)
+    return out, ""
+
+
+def sim_command(sim, unit, seed, root, params=(), coverage=None, cases=None):
     """The command that compiles and runs one unit testbench.
 
     With a coverage folder, the build counts lines, branches and cover points
@@ -45,11 +65,12 @@ def sim_command(sim, unit, seed, root, params=(), coverage=None):
                 if l.strip() and not l.startswith("#")]
     sva = sorted(str(p.relative_to(root)) for p in (root / "dv" / "sva").glob("*.sv"))
     top = "tb_%s" % unit
+    plusargs = ["+seed=%d" % seed] + (["+cases=%s" % cases] if cases else [])
     if sim == "default":
         cmd = [sys.executable, str(SIMULATE), "--top", top, "--seed", str(seed),
                "--define", "ASG_BEHAVIOURAL_RAM", "--incdir", "rtl", "--filelist", "rtl/asg.f"]
         cmd += ["--param=%s" % p for p in params]
-        return [cmd + tb_files + sva + ["+seed=%d" % seed]]
+        return [cmd + tb_files + sva + plusargs]
     mdir = root / "build" / "unit" / unit
     build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "4",
              "+define+ASG_BEHAVIOURAL_RAM", "-Irtl", "-f", "rtl/asg.f"] + tb_files + sva
@@ -60,18 +81,22 @@ def sim_command(sim, unit, seed, root, params=(), coverage=None):
         build += ["--coverage-line", "--coverage-user", "-MAKEFLAGS", UNOPTIMISED]
     build += ["--top-module", top, "-Mdir", str(mdir)] + ["-G%s" % p for p in params]
     run = [str(mdir / ("V" + top)), "+verilator+rand+reset+2",
-           "+verilator+seed+%d" % seed, "+seed=%d" % seed]
+           "+verilator+seed+%d" % seed] + plusargs
     if coverage:
         run.append("+verilator+coverage+file+%s" % (coverage / "data" /
                                                        ("unit_%s_seed%d.dat" % (unit, seed))))
     return [build, run]
 
 
-def run_unit(sim, unit, seed, root, log_dir, coverage=None):
+def run_unit(sim, unit, seed, root, log_dir, coverage=None, cases=(None, "")):
     start = time.time()
     log = log_dir / ("%s_seed%d.log" % (unit, seed))
+    if cases[1]:
+        log.write_text(cases[1] + "\n")
+        return False, cases[1], time.time() - start
     text = []
-    for step, cmd in enumerate(sim_command(sim, unit, seed, root, coverage=coverage)):
+    for step, cmd in enumerate(sim_command(sim, unit, seed, root, coverage=coverage,
+                                           cases=cases[0])):
         try:
             res = subprocess.run(cmd, cwd=root, stdout=subprocess.PIPE,
                                  stderr=subprocess.STDOUT, text=True, timeout=TIMEOUT)
@@ -126,12 +151,13 @@ def main():
     log_dir.mkdir(parents=True, exist_ok=True)
     known = load_known()
 
+    cases = {u: make_cases(u, root, log_dir) for u in units}
     jobs = [(u, s) for u in units for s in seeds]
     workers = 1 if args.sim == "verilator" else max(1, args.jobs // 2)
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        futures = {pool.submit(run_unit, args.sim, u, s, root, log_dir, coverage): (u, s)
-                   for u, s in jobs}
+        futures = {pool.submit(run_unit, args.sim, u, s, root, log_dir, coverage, cases[u]):
+                   (u, s) for u, s in jobs}
         for fut in concurrent.futures.as_completed(futures):
             unit, seed = futures[fut]
             ok, msg, secs = fut.result()

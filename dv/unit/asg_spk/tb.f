@@ -1,0 +1,1 @@
+dv/unit/asg_spk/tb_asg_spk.sv
