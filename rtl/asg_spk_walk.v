@@ -91,7 +91,6 @@ module asg_spk_walk #(
   wire [       1:0] cand_tail;
   wire [       1:0] cand_blocked;
   wire [       1:0] can_visit;
-  wire              fifo_room;
   wire              pick;
   wire              visit;
   wire [SLOT_W-1:0] visit_slot;
@@ -107,7 +106,7 @@ module asg_spk_walk #(
   assign cand_tail[1] = (cand_b == tail_b_reg);
   assign cand_blocked[0] = !cand_tail[0] && link_write && (link_write_row == cand_a[SLOT_W-1:COL_W]);
   assign cand_blocked[1] = !cand_tail[1] && link_write && (link_write_row == cand_b[SLOT_W-1:COL_W]);
-  assign can_visit = {2{walking_reg && fifo_room && !abandon}} & cand_valid & ~cand_blocked;
+  assign can_visit = {2{walking_reg && !abandon}} & cand_valid & ~cand_blocked;
 
   assign pick = (can_visit == 2'b11) ? !last_pick_reg : can_visit[1];
   assign visit = |can_visit;
@@ -193,19 +192,19 @@ module asg_spk_walk #(
   // ADDRESS FIFO
   // Entries from the committed pointer up belong to the walk in progress.
   // An abandoned walk moves the write pointer back and leaves one skip entry
-  // there, so regions still finish in the order they were taken.
+  // there, so regions still finish in the order they were taken. The FIFO
+  // never fills: a walk starts only after the previous one has committed, and
+  // from then on marking takes one entry a cycle while the walk pushes at most
+  // one, so at most 255 entries of one region and a skip entry are held.
   reg  [ENTRY_W-1:0] fifo_mem       [0:FIFO_DEPTH-1];
   reg  [  PTR_W-1:0] wr_ptr_reg;
   reg  [  PTR_W-1:0] commit_ptr_reg;
   reg  [  PTR_W-1:0] rd_ptr_reg;
-  wire [  PTR_W-1:0] used;
   wire               committed;
   wire               pop;
   wire [ENTRY_W-1:0] push_entry;
   wire [ENTRY_W-1:0] skip_entry;
 
-  assign used       = wr_ptr_reg - rd_ptr_reg;
-  assign fifo_room  = !used[INDEX_W];
   assign committed  = (rd_ptr_reg != commit_ptr_reg);
   assign pop        = committed;
   assign push_entry = {1'b0, visit_last, visit_slot};
