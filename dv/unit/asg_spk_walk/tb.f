@@ -1,0 +1,1 @@
+dv/unit/asg_spk_walk/tb_asg_spk_walk.sv
