@@ -79,6 +79,7 @@ def sim_command(sim, unit, seed, root, params=(), coverage=None, cases=None):
         # short unit runs lose less than that.
         mdir = coverage / "unit" / unit
         build += ["--coverage-line", "--coverage-user", "-MAKEFLAGS", UNOPTIMISED]
+    mdir.parent.mkdir(parents=True, exist_ok=True)
     build += ["--top-module", top, "-Mdir", str(mdir)] + ["-G%s" % p for p in params]
     run = [str(mdir / ("V" + top)), "+verilator+rand+reset+2",
            "+verilator+seed+%d" % seed] + plusargs
