@@ -90,15 +90,313 @@ list and ``link[tail of the loser] = head of the winner's list`` when it joins
 lists at a merge. The walker reads them. A link is read only after the region
 that owns it has completed, so no link is read while it may still be written.
 
-Marks: one word per slot with a removed bit and a flag bit. The input stage
-clears the word when the pixel is written, the walker sets removed on every
-slot of a removed region, the labeller and the walker set the flag bit of the
-slot that owns a damaged word, and emission reads the word once.
+Marks: one word per slot with a removed bit. The input stage clears the word
+when the pixel is written, the walker sets it on every slot of a removed
+region, and emission reads it once.
 
-RAMs
-----
+Flags (``flag_valid``, ``flag_ready``, ``flag_slot``): the labeller names the
+slot that owns a damaged word of its own RAMs, and the walker that of a
+damaged link word. The unit sets MEMERR in the delay-store word of that slot
+(see Flag write-back below). The flag is kept out of the mark word because
+the walker writes marks without reading them, so a flag set there earlier
+would be lost.
 
-The organisation of each RAM, its width and depth at the default build, and
-the reads and writes each pixel makes in it are given here by the designers
-of each part, together with the double-error rule of the interface
-specification that each word follows.
+The unit relies on three more properties of the labeller, which its bound
+checker asserts: ``rows_labelled`` steps by one, every slot of a region handed
+over lies in a labelled row, and a flag for a slot of row r is handed over
+before ``rows_labelled`` reaches r + SPK_ROWS + 2.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk, rst_n
+     - in
+     - 1, 1
+     - the unit's gated clock and unit reset (job_clear included, as for
+       asg_post)
+   * - job_start, job_clear
+     - in
+     - 1, 1
+     - start of a job, end or abort of a job, one cycle each
+   * - par_width, par_height
+     - in
+     - 16, 16
+     - job size, stable for the job
+   * - par_spk_size, par_spk_diff
+     - in
+     - 8, 8
+     - SPK_SIZE (0 selects the bypass) and SPK_DIFF, stable for the job
+   * - s_in_*
+     - in
+     - 16 + 8 + 2
+     - median disparity, confidence byte, eol, eof from asg_post
+   * - m_out_*
+     - out
+     - 16 + 8 + 2
+     - disparity, confidence byte, eol, eof to asg_wr
+   * - spk_removed
+     - out
+     - 1
+     - registered, one cycle per removed pixel accepted by asg_wr
+   * - ecc_corr_cnt, ecc_uncorr_cnt
+     - out
+     - 4, 4
+     - reads of every RAM of the unit (labeller included) that completed in
+       the previous cycle with that outcome, registered
+   * - ram_busy
+     - out
+     - 1
+     - some RAM of the unit is selected in this cycle
+
+Like the SECDED counts, ``spk_removed`` loads on every edge of the unit
+clock, so a consumer takes it only after an edge that reached the unit.
+
+Bypass
+------
+
+With SPK_SIZE = 0 the unit passes ``s_in_*`` to ``m_out_*`` and
+``m_out_ready`` to ``s_in_ready`` through a multiplexer. The input stage sees
+no valid pixel, the labeller sees no job start, no RAM is selected and
+``spk_removed`` stays low, even where the unit clock runs.
+
+RAM organisation
+----------------
+
+Every RAM of the unit except the labeller's is split into SPK_HELD banks, one
+per held row, so that the input, emission, walker and flag accesses of one
+cycle find their banks free (see Bank access below). Each bank is an
+``asg_ram_1p`` of MAX_WIDTH words addressed by the column. All of them count
+in RAM class 6.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Word
+     - Banks x depth x (data + check) at 1024 / 16
+     - Macros at 1024 / 16
+   * - delay store
+     - {confidence, disparity}
+     - 20 x 1024 x (24 + 6)
+     - 20 x 1024x32
+   * - marks
+     - removed
+     - 20 x 1024 x (1 + 3)
+     - 20 x 1024x8
+   * - links
+     - next slot of the list
+     - 20 x 1024 x (15 + 6)
+     - 20 x 1024x32
+
+The walker's address FIFO is 256 entries of flops, not a RAM, so it carries no
+SECDED code. Its contents depend on how the labeller built the lists, so the
+effect of a flip in it could not be modelled.
+
+Per-pixel schedule
+------------------
+
+These are all the reads and writes of the unit's RAMs for pixel (x, y), in
+bank y mod SPK_HELD at address x. The labeller's writes of links follow its
+own schedule.
+
+- Delay store: one write at input, one read at emission. For each flag on the
+  pixel, one read and one write-back between the two, always in that order.
+- Marks: one write of 0 at input. One write of 1 by the walker if the pixel's
+  region is removed, after the clean walk of that region. One read at
+  emission.
+- Links: for every region handed over for removal, the walker reads the link
+  word of each slot of the region once, except the tail of list A and the tail
+  of list B, until it meets an uncorrectable word. The link words of kept
+  regions are never read.
+
+Each read counts once in ECC_CORR or ECC_UNCORR of class 6. A flip armed on
+the input write of a mark word is replaced by the walker's write when the
+pixel is removed, and is then never read.
+
+Double errors
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word read
+     - Outcome
+   * - delay store, at emission
+     - the pixel leaves as 0xFFFF with confidence 0x40 and is not counted as
+       removed; it took part in the region search as it came, because the
+       labeller has its disparity from the stream
+   * - delay store, at a flag write-back
+     - the word is written back as {0x40, 0xFFFF}, so the pixel leaves as
+       above; the emission read is then clean
+   * - mark, at emission
+     - the pixel leaves as it came, with MEMERR set
+   * - link, by the walker
+     - the walk stops, no slot of the region is marked, so the whole region
+       leaves as it came, and the slot whose link word was read is flagged
+
+Input stage
+-----------
+
+The input stage counts columns and rows of the job itself; the bound checker
+compares ``s_in_eol`` and ``s_in_eof`` with that count. Pixel (x, y) is
+accepted when the labeller is ready and its slot is free, that is, when pixel
+(x, y - SPK_HELD) has been read for emission. The accepted pixel is written
+to the delay store, its mark is cleared and its disparity goes to the
+labeller in the same cycle.
+
+Emission
+--------
+
+Row e may leave once ``rows_labelled`` has reached e + SPK_ROWS + 2 and the
+walker has finished every region that it had taken when ``rows_labelled``
+reached that value. Each time ``rows_labelled`` reaches k >= SPK_ROWS + 2, the
+count of regions taken is queued (four entries, which the store size bounds).
+The head entry leaves, releasing one row, once the walker's count of finished
+regions has reached it and no flag write-back is pending or waiting. After
+``label_done``, with every region finished and no flag pending, all remaining
+rows are released.
+
+Emission reads the store word and the mark of each released pixel once, in
+raster order, and regenerates eol and eof from its own count. The words arrive
+two cycles later and go to an output queue of four entries. A read is issued
+only while the queue has room for it and the reads in flight, so
+back-pressure from asg_wr never repeats a read. Emission reads up to one pixel
+a cycle.
+
+Walker
+------
+
+The walker takes one region at a time. It visits one slot a cycle: it pushes
+the slot into the address FIFO and, unless the slot is the tail of its list,
+reads its link word. The word arrives two cycles later and names the next slot
+of the same list, which is visited in that cycle, so lists A and B alternate
+and keep one read a cycle. A list whose next read meets the labeller's link
+write in the same bank waits a cycle, and the other list goes first. The
+walk ends when both tails have been visited. A region takes its area plus one
+cycle to walk when nothing waits.
+
+Entries of the walk in progress lie above a commit pointer. A clean walk
+moves the pointer over them. An uncorrectable link read, or a walk that has
+visited as many slots as the area without reaching both tails, drops them
+and leaves one skip entry, so that regions finish in the order they were
+taken. After a damaged read the walker hands the owning slot to the flag
+write-back and takes no new region until it is accepted.
+
+Marking runs one stage behind the FIFO head at one slot a cycle, in parallel
+with the next walk. Each region's last entry, or its skip entry, counts the
+region as finished. The FIFO holds 256 entries and never fills: a walk starts
+only after the previous one has committed, and from then on marking takes one
+entry a cycle while the walk pushes at most one, so it holds at most the 255
+slots of one region and a skip entry. The checker asserts the bound.
+
+Flag write-back
+---------------
+
+A flag reads the slot's store word and writes it back with MEMERR set two
+cycles later (or as {0x40, 0xFFFF} when the read is uncorrectable). One flag
+is handled at a time. Walker flags go before labeller flags.
+
+Bank access
+-----------
+
+Every bank takes at most one access a cycle:
+
+- the input writes the store and mark banks of the input row;
+- emission reads the store and mark banks of the emission row;
+- flag write-backs use the store bank of the flagged row;
+- the walker writes marks in the banks of its region's rows and reads links;
+- the labeller writes links and goes first in a link bank.
+
+The input row and the emission row share a bank only when the input is
+SPK_HELD rows ahead, behind emission in the row. Emission then waits while
+an input pixel is offered. A flagged or marked row has been labelled and has
+not started to leave, so its bank is neither the input nor the emission bank.
+The bound checker asserts each of these.
+
+Flow control
+------------
+
+At one pixel every two cycles the input waits only when a row may not leave
+in time. Row e leaves during the input of row e + SPK_ROWS + 3, so the store
+has one row of slack. A walker burst beyond that slack stalls the input until
+the row is released. The output order never changes.
+
+Job start and job clear
+-----------------------
+
+job_start and job_clear return every part of the unit to idle and drop the
+rows held. The labeller gets job_start only with the filter on. A new job
+reads no RAM word before writing it: every store and mark word is written at
+input before emission reads it, flags and marks go only to labelled pixels,
+and links are read only for regions the labeller built in the job. A read in
+flight at job_clear is cut by the unit reset.
+
+Assertions
+----------
+
+``dv/sva/asg_spk_sva.sv`` binds one checker to ``asg_spk`` and one to
+``asg_spk_walk``. They check:
+
+- every handshake (input, output, labeller pixel, region and flag, walker
+  flag): valid held until ready, data stable;
+- the input markers against the own count, and each output pixel once in
+  raster order with its markers, nothing after the last;
+- emission never reaching a row before it is input, and the input never more
+  than SPK_HELD rows ahead;
+- ``rows_labelled`` stepping by one and never ahead of the input, the region
+  barrier never overflowing;
+- marks only in labelled rows that have not started to leave, flag
+  write-backs only in input rows that have not started to leave;
+- every RAM address inside the job width and the held banks, at most one
+  access a cycle per bank;
+- no RAM select and no output of the filter path in bypass;
+- the walker never reading the link word of a tail, visiting no slot twice
+  and exactly the area of a region in a clean walk, marking exactly the
+  slots of its clean walks in order and no slot of an abandoned walk, and
+  flagging the slot whose link word was damaged;
+- the address FIFO within 256 entries and its commit pointer between its read
+  and write pointers.
+
+Verification
+------------
+
+``dv/unit/asg_spk`` drives the unit with post-median planes and checks the
+output stream bit-exact against the speckle reference model. Its
+``cases.py`` writes the cases from the speckle case generator into the run's
+log folder before the build (``make test-unit``). The cases cover the bypass
+at widths 64 and 333, widths 16, 64 and 333, heights 8 and 12, SPK_SIZE 1, 100
+and 255, SPK_DIFF 0, 16 and 255, and the blob, comb, U, spiral, sliver,
+border, checkerboard, limit, dense and random scenes. Each job runs with
+random input gaps and output back-pressure, and checks the removed pulses
+against the model's count and the SECDED counts.
+
+After the cases the testbench runs one paced job (one pixel offered every
+second cycle, no back-pressure) and fails if the input needs more than two
+cycles a pixel plus one row. It then injects single and double flips into a
+store word and into the mark word of a kept pixel, and a double flip into the
+mark of a removed pixel, with the expected stream adjusted by the rules
+above. It also aborts a job and resets the unit in mid-frame with rows held,
+checks that nothing leaves afterwards, and runs the case again bit-exact.
+
+Link-word injection is not part of this testbench, because which slots of a
+region are list tails depends on the labeller.
+
+``dv/unit/asg_spk_walk`` runs the walker alone against a link RAM model with
+the wrapper's two-cycle read. It builds the two lists of each region itself,
+with a stale link in each tail, and hands over regions of 1 to 4 slots, of
+255 slots, and 300 random regions of which one in ten has an uncorrectable
+link word of a slot that is not a tail and one in ten is given an area one
+short of its slots. The labeller writes a random bank in 30% of the cycles
+of the random part. The testbench checks that every slot of a clean walk is
+marked once and no slot of an abandoned walk, that regions finish in order,
+and that each damaged walk flags its slot. It requires 8 regions of 255 slots
+back to back to take at most 256 cycles each plus the marking of the last,
+and 64 regions of one slot at most two cycles each. It also clears the walker
+in mid-walk and runs two more regions.
