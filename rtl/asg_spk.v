@@ -44,6 +44,7 @@ module asg_spk #(
   localparam DISP_W = `ASG_DISP_W;
   localparam CONF_W = `ASG_CONF_W;
   localparam STORE_W = DISP_W + CONF_W;
+  localparam MARK_W = 2;  // removed, and a zero pad bit
   localparam CNT_W = `ASG_ECC_CNT_W;
   localparam REGION_CNT_W = SLOT_W + 2;  // regions taken, compared modulo
   localparam BARRIER_DEPTH = 4;
@@ -167,16 +168,18 @@ module asg_spk #(
   );
 
   // WALKER
-  wire              walk_ren;
-  wire [SLOT_W-1:0] walk_raddr;
-  wire [SLOT_W-1:0] walk_rdata;
-  wire              walk_uncorr;
-  wire              walk_mark;
-  wire [SLOT_W-1:0] walk_mark_slot;
-  wire              walk_flag_valid;
-  wire              walk_flag_ready;
-  wire [SLOT_W-1:0] walk_flag_slot;
-  wire              region_done;
+  wire                    walk_ren;
+  wire [      SLOT_W-1:0] walk_raddr;
+  wire [      SLOT_W-1:0] walk_rdata;
+  wire                    walk_uncorr;
+  wire                    walk_mark;
+  wire [      SLOT_W-1:0] walk_mark_slot;
+  wire                    walk_flag_valid;
+  wire                    walk_flag_ready;
+  wire [      SLOT_W-1:0] walk_flag_slot;
+  wire                    walk_done;
+  wire [REGION_CNT_W-1:0] commit_count;
+  wire [REGION_CNT_W-1:0] mark_count;
 
   asg_spk_walk #(
       .MAX_WIDTH(MAX_WIDTH),
@@ -204,7 +207,9 @@ module asg_spk #(
       .flag_valid    (walk_flag_valid),
       .flag_ready    (walk_flag_ready),
       .flag_slot     (walk_flag_slot),
-      .region_done   (region_done)
+      .walk_done     (walk_done),
+      .commit_count  (commit_count),
+      .mark_count    (mark_count)
   );
 
   // FLAG WRITES
@@ -258,19 +263,25 @@ module asg_spk #(
 
   // REGION BARRIER
   // Each time rows_labelled reaches k >= SPK_ROWS + 2, the count of regions
-  // taken by the walker is queued. Row k - SPK_ROWS - 2 may leave once the
-  // walker has finished that many regions and no flag write is pending.
+  // taken by the walker is queued. At the head, once the walker has ended that
+  // many walks, the count of FIFO entries committed is latched. Row
+  // k - SPK_ROWS - 2 may leave once marking has taken that many entries and
+  // no flag write-back is pending.
   reg  [    ROW_CNT_W-1:0] rows_seen_reg;
   reg  [ REGION_CNT_W-1:0] regions_taken_reg;
-  reg  [ REGION_CNT_W-1:0] regions_done_reg;
+  reg  [ REGION_CNT_W-1:0] walks_done_reg;
+  reg                      latched_reg;
+  reg  [ REGION_CNT_W-1:0] target_reg;
   reg  [          Y_W-1:0] rows_released_reg;
   reg                      release_all_reg;
   wire                     region_take;
   wire [ REGION_CNT_W-1:0] regions_taken_now;
   wire                     barrier_push;
+  wire                     barrier_latch;
   wire                     barrier_pop;
   wire [ REGION_CNT_W-1:0] barrier_head;
-  wire [ REGION_CNT_W-1:0] barrier_gap;
+  wire [ REGION_CNT_W-1:0] walks_gap;
+  wire [ REGION_CNT_W-1:0] marks_gap;
   wire                     barrier_empty;
   // The queue holds at most four rows by the store size.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -281,8 +292,10 @@ module asg_spk #(
   assign region_take       = reg_valid && reg_ready;
   assign regions_taken_now = regions_taken_reg + {{(REGION_CNT_W - 1) {1'b0}}, region_take};
   assign barrier_push      = (rows_labelled != rows_seen_reg) && (rows_labelled >= LEAVE_LAG);
-  assign barrier_gap       = regions_done_reg - barrier_head;
-  assign barrier_pop       = !barrier_empty && !barrier_gap[REGION_CNT_W-1] && flags_idle;
+  assign walks_gap         = walks_done_reg - barrier_head;
+  assign marks_gap         = mark_count - target_reg;
+  assign barrier_latch     = !barrier_empty && !latched_reg && !walks_gap[REGION_CNT_W-1];
+  assign barrier_pop       = latched_reg && !marks_gap[REGION_CNT_W-1] && flags_idle;
 
   asg_fifo #(
       .WIDTH(REGION_CNT_W),
@@ -304,21 +317,34 @@ module asg_spk #(
     if (!rst_n || clear) begin
       rows_seen_reg     <= {ROW_CNT_W{1'b0}};
       regions_taken_reg <= {REGION_CNT_W{1'b0}};
-      regions_done_reg  <= {REGION_CNT_W{1'b0}};
+      walks_done_reg    <= {REGION_CNT_W{1'b0}};
+      latched_reg       <= 1'b0;
       rows_released_reg <= {Y_W{1'b0}};
       release_all_reg   <= 1'b0;
     end else begin
       rows_seen_reg     <= rows_labelled;
       regions_taken_reg <= regions_taken_now;
-      if (region_done) begin
-        regions_done_reg <= regions_done_reg + 1'b1;
+      if (walk_done) begin
+        walks_done_reg <= walks_done_reg + 1'b1;
+      end
+      if (barrier_latch) begin
+        latched_reg <= 1'b1;
+      end else if (barrier_pop) begin
+        latched_reg <= 1'b0;
       end
       if (barrier_pop) begin
         rows_released_reg <= rows_released_reg + 1'b1;
       end
-      if (label_done && (regions_done_reg == regions_taken_reg) && !reg_valid && flags_idle) begin
+      if (label_done && !reg_valid && (walks_done_reg == regions_taken_reg) &&
+          (mark_count == commit_count) && flags_idle) begin
         release_all_reg <= 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (barrier_latch) begin
+      target_reg <= commit_count;
     end
   end
 
@@ -456,25 +482,29 @@ module asg_spk #(
                                               walk_mark_slot[COL_W-1:0];
       /* verilator lint_off UNUSEDSIGNAL */
       wire mark_rvalid;
+      wire [MARK_W-1:0] mark_rdata;
       /* verilator lint_on UNUSEDSIGNAL */
 
+      // The word is padded with a zero bit, so that a bank of 1024 words
+      // stores 6 bits a word and maps to a macro instead of 4,096 flops.
       asg_ram_1p #(
           .DEPTH(MAX_WIDTH),
-          .WIDTH(1)
+          .WIDTH(MARK_W)
       ) u_mark (
           .clk   (clk),
           .rst_n (rst_n),
           .en    (mark_en),
           .we    (mark_we),
           .addr  (mark_addr),
-          .wdata (mark_walk),
-          .rdata (mark_rdata_all[bank+:1]),
+          .wdata ({1'b0, mark_walk}),
+          .rdata (mark_rdata),
           .rvalid(mark_rvalid),
           .corr  (mark_corr_all[bank]),
           .uncorr(mark_uncorr_all[bank])
       );
 
-      assign mark_en_all[bank] = mark_en;
+      assign mark_en_all[bank]    = mark_en;
+      assign mark_rdata_all[bank] = mark_rdata[0];
 
       // links
       wire             link_write = link_wen && (link_waddr[SLOT_W-1:COL_W] == bank);

@@ -4,45 +4,45 @@ module asg_spk_walk #(
     parameter SPK_ROWS  = 16,
     parameter ROW_W     = $clog2(SPK_ROWS + 4),
     parameter COL_W     = $clog2(MAX_WIDTH),
-    parameter SLOT_W    = ROW_W + COL_W
+    parameter SLOT_W    = ROW_W + COL_W,
+    parameter COUNT_W   = SLOT_W + 2
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              clear,
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               clear,
     // completed regions
-    input  wire              reg_valid,
-    output wire              reg_ready,
-    input  wire [SLOT_W-1:0] reg_root,
-    input  wire [SLOT_W-1:0] reg_tail_a,
-    input  wire [SLOT_W-1:0] reg_head_b,
-    input  wire [SLOT_W-1:0] reg_tail_b,
-    input  wire              reg_has_b,
-    input  wire [       8:0] reg_area,
+    input  wire               reg_valid,
+    output wire               reg_ready,
+    input  wire [ SLOT_W-1:0] reg_root,
+    input  wire [ SLOT_W-1:0] reg_tail_a,
+    input  wire [ SLOT_W-1:0] reg_head_b,
+    input  wire [ SLOT_W-1:0] reg_tail_b,
+    input  wire               reg_has_b,
+    input  wire [        8:0] reg_area,
     // labeller link write of this cycle, which takes the bank first
-    input  wire              link_write,
-    input  wire [ ROW_W-1:0] link_write_row,
+    input  wire               link_write,
+    input  wire [  ROW_W-1:0] link_write_row,
     // link reads
-    output wire              link_ren,
-    output wire [SLOT_W-1:0] link_raddr,
-    input  wire [SLOT_W-1:0] link_rdata,
-    input  wire              link_uncorr,
+    output wire               link_ren,
+    output wire [ SLOT_W-1:0] link_raddr,
+    input  wire [ SLOT_W-1:0] link_rdata,
+    input  wire               link_uncorr,
     // removed marks
-    output wire              mark_wen,
-    output wire [SLOT_W-1:0] mark_waddr,
+    output wire               mark_wen,
+    output wire [ SLOT_W-1:0] mark_waddr,
     // slot owning a damaged link word
-    output wire              flag_valid,
-    input  wire              flag_ready,
-    output wire [SLOT_W-1:0] flag_slot,
-    // one pulse per region, marked or abandoned, in the order taken
-    output wire              region_done
+    output wire               flag_valid,
+    input  wire               flag_ready,
+    output wire [ SLOT_W-1:0] flag_slot,
+    // progress: one pulse per walk ended, clean or abandoned, and the
+    // entries committed and taken for marking, counted modulo 2^COUNT_W
+    output wire               walk_done,
+    output wire [COUNT_W-1:0] commit_count,
+    output wire [COUNT_W-1:0] mark_count
 );
 
   localparam FIFO_DEPTH = 256;
   localparam INDEX_W = 8;
-  localparam PTR_W = INDEX_W + 1;  // index and lap bit
-  localparam ENTRY_W = SLOT_W + 2;
-  localparam ENTRY_LAST = SLOT_W;  // last slot of its region
-  localparam ENTRY_SKIP = SLOT_W + 1;  // abandoned region, nothing to mark
   localparam LIST_A = 1'b0;
   localparam LIST_B = 1'b1;
 
@@ -190,35 +190,29 @@ module asg_spk_walk #(
   assign flag_slot  = flag_slot_reg;
 
   // ADDRESS FIFO
-  // Entries from the committed pointer up belong to the walk in progress.
-  // An abandoned walk moves the write pointer back and leaves one skip entry
-  // there, so regions still finish in the order they were taken. The FIFO
-  // never fills: a walk starts only after the previous one has committed, and
-  // from then on marking takes one entry a cycle while the walk pushes at most
-  // one, so at most 255 entries of one region and a skip entry are held.
-  reg  [ENTRY_W-1:0] fifo_mem       [0:FIFO_DEPTH-1];
-  reg  [  PTR_W-1:0] wr_ptr_reg;
-  reg  [  PTR_W-1:0] commit_ptr_reg;
-  reg  [  PTR_W-1:0] rd_ptr_reg;
-  wire               committed;
+  // Entries from the committed pointer up belong to the walk in progress, and
+  // an abandoned walk moves the write pointer back to it. The pointers count
+  // entries over the job, so the unit can tell when the entries of a region
+  // have been marked. The FIFO never fills: a walk starts only after the
+  // previous one has committed, and from then on marking takes one entry a
+  // cycle while the walk pushes at most one, so at most the 255 entries of
+  // one region are held.
+  reg  [ SLOT_W-1:0] fifo_mem       [0:FIFO_DEPTH-1];
+  reg  [COUNT_W-1:0] wr_ptr_reg;
+  reg  [COUNT_W-1:0] commit_ptr_reg;
+  reg  [COUNT_W-1:0] rd_ptr_reg;
   wire               pop;
-  wire [ENTRY_W-1:0] push_entry;
-  wire [ENTRY_W-1:0] skip_entry;
 
-  assign committed  = (rd_ptr_reg != commit_ptr_reg);
-  assign pop        = committed;
-  assign push_entry = {1'b0, visit_last, visit_slot};
-  assign skip_entry = {1'b1, 1'b1, {SLOT_W{1'b0}}};
+  assign pop = (rd_ptr_reg != commit_ptr_reg);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      wr_ptr_reg     <= {PTR_W{1'b0}};
-      commit_ptr_reg <= {PTR_W{1'b0}};
-      rd_ptr_reg     <= {PTR_W{1'b0}};
+      wr_ptr_reg     <= {COUNT_W{1'b0}};
+      commit_ptr_reg <= {COUNT_W{1'b0}};
+      rd_ptr_reg     <= {COUNT_W{1'b0}};
     end else begin
       if (abandon) begin
-        wr_ptr_reg     <= commit_ptr_reg + 1'b1;
-        commit_ptr_reg <= commit_ptr_reg + 1'b1;
+        wr_ptr_reg <= commit_ptr_reg;
       end else if (visit) begin
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
         if (visit_last) begin
@@ -232,16 +226,16 @@ module asg_spk_walk #(
   end
 
   always @(posedge clk) begin
-    if (abandon) begin
-      fifo_mem[commit_ptr_reg[INDEX_W-1:0]] <= skip_entry;
-    end else if (visit) begin
-      fifo_mem[wr_ptr_reg[INDEX_W-1:0]] <= push_entry;
+    if (visit) begin
+      fifo_mem[wr_ptr_reg[INDEX_W-1:0]] <= visit_slot;
     end
   end
 
   // MARK STAGE
-  reg               mark_valid_reg;
-  reg [ENTRY_W-1:0] mark_entry_reg;
+  // An entry taken from the FIFO is written in the next cycle, so the
+  // emission read of its row comes after the write.
+  reg              mark_valid_reg;
+  reg [SLOT_W-1:0] mark_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -253,12 +247,14 @@ module asg_spk_walk #(
 
   always @(posedge clk) begin
     if (pop) begin
-      mark_entry_reg <= fifo_mem[rd_ptr_reg[INDEX_W-1:0]];
+      mark_slot_reg <= fifo_mem[rd_ptr_reg[INDEX_W-1:0]];
     end
   end
 
-  assign mark_wen    = mark_valid_reg && !mark_entry_reg[ENTRY_SKIP];
-  assign mark_waddr  = mark_entry_reg[SLOT_W-1:0];
-  assign region_done = mark_valid_reg && mark_entry_reg[ENTRY_LAST];
+  assign mark_wen     = mark_valid_reg;
+  assign mark_waddr   = mark_slot_reg;
+  assign walk_done    = abandon || visit_last;
+  assign commit_count = commit_ptr_reg;
+  assign mark_count   = rd_ptr_reg;
 
 endmodule

@@ -187,13 +187,16 @@ in RAM class 6.
      - 20 x 1024 x (24 + 6)
      - 20 x 1024x32
    * - marks
-     - removed
-     - 20 x 1024 x (1 + 3)
+     - {0, removed}
+     - 20 x 1024 x (2 + 4)
      - 20 x 1024x8
    * - links
      - next slot of the list
      - 20 x 1024 x (15 + 6)
      - 20 x 1024x32
+
+The mark word carries a zero pad bit. With one data bit a bank of 1024 words
+would store exactly 4,096 bits and be built from flops.
 
 The walker's address FIFO is 256 entries of flops, not a RAM, so it carries no
 SECDED code. Its contents depend on how the labeller built the lists, so the
@@ -258,10 +261,11 @@ Row e may leave once ``rows_labelled`` has reached e + SPK_ROWS + 2 and the
 walker has finished every region that it had taken when ``rows_labelled``
 reached that value. Each time ``rows_labelled`` reaches k >= SPK_ROWS + 2, the
 count of regions taken is queued (four entries, which the store size bounds).
-The head entry leaves, releasing one row, once the walker's count of finished
-regions has reached it and no flag write-back is pending or waiting. After
-``label_done``, with every region finished and no flag pending, all remaining
-rows are released.
+Once the walker has ended that many walks, the count of FIFO entries
+committed so far is latched for the head entry. The entry leaves, releasing
+one row, once marking has taken that many entries and no flag write-back is
+pending or waiting. After ``label_done``, with every walk ended, every entry
+marked and no flag pending, all remaining rows are released.
 
 Emission reads the store word and the mark of each released pixel once, in
 raster order, and regenerates eol and eof from its own count. The words arrive
@@ -284,17 +288,19 @@ cycle to walk when nothing waits.
 
 Entries of the walk in progress lie above a commit pointer. A clean walk
 moves the pointer over them. An uncorrectable link read, or a walk that has
-visited as many slots as the area without reaching both tails, drops them
-and leaves one skip entry, so that regions finish in the order they were
-taken. After a damaged read the walker hands the owning slot to the flag
-write-back and takes no new region until it is accepted.
+visited as many slots as the area without reaching both tails, drops them.
+After a damaged read the walker hands the owning slot to the flag write-back
+and takes no new region until it is accepted. The walker reports each walk
+that ends, and its FIFO pointers count entries over the job, which is what
+the region barrier compares.
 
 Marking runs one stage behind the FIFO head at one slot a cycle, in parallel
-with the next walk. Each region's last entry, or its skip entry, counts the
-region as finished. The FIFO holds 256 entries and never fills: a walk starts
+with the next walk. The FIFO holds 256 slots and never fills: a walk starts
 only after the previous one has committed, and from then on marking takes one
 entry a cycle while the walk pushes at most one, so it holds at most the 255
-slots of one region and a skip entry. The checker asserts the bound.
+slots of one region. The checker asserts the bound. At most 4,096 bits
+(SPK_ROWS 32 at MAX_WIDTH 1024), the FIFO stays within the size that
+synthesis accepts as flops.
 
 Flag write-back
 ---------------
@@ -395,8 +401,8 @@ with a stale link in each tail, and hands over regions of 1 to 4 slots, of
 link word of a slot that is not a tail and one in ten is given an area one
 short of its slots. The labeller writes a random bank in 30% of the cycles
 of the random part. The testbench checks that every slot of a clean walk is
-marked once and no slot of an abandoned walk, that regions finish in order,
-and that each damaged walk flags its slot. It requires 8 regions of 255 slots
+marked once and no slot of an abandoned walk, that walks end and are marked
+in order, and that each damaged walk flags its slot. It requires 8 regions of 255 slots
 back to back to take at most 256 cycles each plus the marking of the last,
 and 64 regions of one slot at most two cycles each. It also clears the walker
 in mid-walk and runs two more regions.

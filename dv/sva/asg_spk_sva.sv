@@ -253,7 +253,8 @@ module asg_spk_walk_sva #(
     parameter SPK_ROWS  = 16,
     parameter ROW_W     = $clog2(SPK_ROWS + 4),
     parameter COL_W     = $clog2(MAX_WIDTH),
-    parameter SLOT_W    = ROW_W + COL_W
+    parameter SLOT_W    = ROW_W + COL_W,
+    parameter COUNT_W   = SLOT_W + 2
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -274,10 +275,10 @@ module asg_spk_walk_sva #(
     input logic              damaged,
     input logic              mark_wen,
     input logic [SLOT_W-1:0] mark_waddr,
-    input logic              region_done,
-    input logic [       8:0] wr_ptr_reg,
-    input logic [       8:0] commit_ptr_reg,
-    input logic [       8:0] rd_ptr_reg,
+    input logic               walk_done,
+    input logic [COUNT_W-1:0] wr_ptr_reg,
+    input logic [COUNT_W-1:0] commit_ptr_reg,
+    input logic [COUNT_W-1:0] rd_ptr_reg,
     input logic              flag_valid,
     input logic [SLOT_W-1:0] flag_slot
 );
@@ -288,9 +289,11 @@ module asg_spk_walk_sva #(
 
   // ADDRESS FIFO
   a_fifo_used :
-  assert property (9'(wr_ptr_reg - rd_ptr_reg) <= 9'd256);
+  assert property (COUNT_W'(wr_ptr_reg - rd_ptr_reg) <= COUNT_W'(256));
   a_fifo_commit :
-  assert property (9'(commit_ptr_reg - rd_ptr_reg) <= 9'(wr_ptr_reg - rd_ptr_reg));
+  assert property (COUNT_W'(commit_ptr_reg - rd_ptr_reg) <= COUNT_W'(wr_ptr_reg - rd_ptr_reg));
+  a_walk_done :
+  assert property (walk_done |-> walking_reg);
 
   // WALK
   // Shadow of the region under walk: its tails, the slots visited so far, and
@@ -334,24 +337,15 @@ module asg_spk_walk_sva #(
             $error("walk of %0d slots for a region of area %0d", walk.size(), area);
           end
           foreach (walk[i]) to_mark.push_back(walk[i]);
-          to_mark.push_back(-1);
           walk.delete();
         end
       end
       if (abandon) begin
         walk.delete();
-        to_mark.push_back(-1);
       end
       if (mark_wen) begin
         if (to_mark.size() == 0 || to_mark[0] != int'(mark_waddr)) begin
           $error("mark of slot %h, which no finished walk visited", mark_waddr);
-        end else begin
-          void'(to_mark.pop_front());
-        end
-      end
-      if (region_done) begin
-        if (to_mark.size() == 0 || to_mark[0] != -1) begin
-          $error("region finished before all its slots were marked");
         end else begin
           void'(to_mark.pop_front());
         end

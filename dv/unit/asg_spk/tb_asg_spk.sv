@@ -9,7 +9,7 @@ module tb_asg_spk;
   localparam int HELD = SPK_ROWS + 4;
   localparam int COL_W = $clog2(MAX_WIDTH);
   localparam int STORE_CODE_W = 30;  // 24 data and 6 check bits
-  localparam int MARK_CODE_W = 4;  // 1 data and 3 check bits
+  localparam int MARK_CODE_W = 6;  // 2 data and 4 check bits
   localparam int JOB_CYCLES_PER_PIXEL = 40;  // watchdog of one job
 
   // DUT SIGNALS
@@ -280,7 +280,7 @@ module tb_asg_spk;
   task automatic arm_mark(input int pixel, input bit double_flip);
     int x = pixel % width;
     int y = pixel / width;
-    logic [MARK_CODE_W-1:0] mask = double_flip ? MARK_CODE_W'(5) : MARK_CODE_W'(1) << (x % 4);
+    logic [MARK_CODE_W-1:0] mask = double_flip ? MARK_CODE_W'(5) : MARK_CODE_W'(1) << (x % 6);
     case (y)
       0: dut.g_bank[0].u_mark.arm_flip(COL_W'(x), 1, mask);
       1: dut.g_bank[1].u_mark.arm_flip(COL_W'(x), 1, mask);

@@ -34,7 +34,9 @@ module tb_asg_spk_walk;
   logic              flag_valid;
   logic              flag_ready = 1'b0;
   logic [SLOT_W-1:0] flag_slot;
-  logic              region_done;
+  logic              walk_done;
+  logic [SLOT_W+1:0] commit_count;
+  logic [SLOT_W+1:0] mark_count;
 
   always #5 clk = ~clk;
 
@@ -64,7 +66,9 @@ module tb_asg_spk_walk;
       .flag_valid    (flag_valid),
       .flag_ready    (flag_ready),
       .flag_slot     (flag_slot),
-      .region_done   (region_done)
+      .walk_done     (walk_done),
+      .commit_count  (commit_count),
+      .mark_count    (mark_count)
   );
 
   // LINK RAM MODEL
@@ -109,56 +113,44 @@ module tb_asg_spk_walk;
     bit overrun;
   } region_t;
 
-  region_t expected         [$];
-  bit      marked           [int];
-  int      flags            [$];
+  region_t expected[$];  // handed over, walk not ended
+  bit      marking [$][int];  // slots of clean walks still to be marked, in order
+  int      flags   [$];
   int      regions_seen = 0;
   bit      checking = 1'b1;
 
   always @(posedge clk) begin
     if (rst_n && !clear && checking) begin
       if (mark_wen) begin
-        if (marked.exists(int'(mark_waddr))) begin
-          $error("slot %h marked twice", mark_waddr);
+        if (marking.size() == 0 || !marking[0].exists(int'(mark_waddr))) begin
+          $error("mark of slot %h, which is not a slot of the region being marked", mark_waddr);
           errors++;
+        end else begin
+          marking[0].delete(int'(mark_waddr));
+          if (marking[0].size() == 0) void'(marking.pop_front());
         end
-        marked[int'(mark_waddr)] = 1'b1;
       end
       if (flag_valid && flag_ready) flags.push_back(int'(flag_slot));
-      if (region_done) begin
-        check_region();
-        marked.delete();
-        regions_seen++;
+      if (walk_done) begin
+        if (expected.size() == 0) begin
+          $error("walk ended for a region never handed over");
+          errors++;
+        end else begin
+          automatic region_t r = expected.pop_front();
+          if (r.damaged_slot < 0 && !r.overrun) begin
+            automatic bit slots[int];
+            foreach (r.slots[i]) slots[r.slots[i]] = 1'b1;
+            marking.push_back(slots);
+          end
+          regions_seen++;
+        end
       end
     end
   end
 
-  task automatic check_region();
-    region_t r;
-    if (expected.size() == 0) begin
-      $error("region finished that was never handed over");
-      errors++;
-      return;
-    end
-    r = expected.pop_front();
-    if (r.damaged_slot >= 0 || r.overrun) begin
-      if (marked.size() != 0) begin
-        $error("abandoned region of %0d slots has %0d marks", r.slots.size(), marked.size());
-        errors++;
-      end
-    end else begin
-      if (marked.size() != r.slots.size()) begin
-        $error("region of %0d slots has %0d marks", r.slots.size(), marked.size());
-        errors++;
-      end
-      foreach (r.slots[i]) begin
-        if (!marked.exists(r.slots[i])) begin
-          $error("slot %h of a removed region not marked", r.slots[i]);
-          errors++;
-        end
-      end
-    end
-  endtask
+  function automatic bit idle();
+    return expected.size() == 0 && marking.size() == 0;
+  endfunction
 
   // REGION BUILDING
   // Slots are drawn from the held rows; list A takes the first, third ...
@@ -242,7 +234,7 @@ module tb_asg_spk_walk;
   task automatic hand_over(input int area, input bit damage, input bit overrun);
     region_t r;
     int lists[2][$];
-    while (expected.size() > 0) @(posedge clk);
+    while (!idle()) @(posedge clk);
     build(area, damage, overrun, -1, r, lists);
     if (r.damaged_slot >= 0) expect_flag.push_back(r.damaged_slot);
     queue(r, lists, overrun ? area - 1 : area);
@@ -255,14 +247,14 @@ module tb_asg_spk_walk;
     region_t r;
     int lists[2][$];
     int start;
-    while (expected.size() > 0) @(posedge clk);
+    while (!idle()) @(posedge clk);
     start = cycle;
     for (int k = 0; k < count; k++) begin
       while (to_send.size() > 0) @(posedge clk);
       build(area, 1'b0, 1'b0, k % 3, r, lists);
       queue(r, lists, area);
     end
-    while (expected.size() > 0) @(posedge clk);
+    while (!idle()) @(posedge clk);
     cycles = cycle - start;
   endtask
 
@@ -322,7 +314,7 @@ module tb_asg_spk_walk;
       kind = $urandom_range(9);
       hand_over(area, kind == 0, kind == 1 && area > 1);
     end
-    while (expected.size() > 0 || flag_valid) @(posedge clk);
+    while (!idle() || flag_valid) @(posedge clk);
     repeat (4) @(posedge clk);
     check_flags();
 
@@ -334,12 +326,12 @@ module tb_asg_spk_walk;
     @(posedge clk);
     clear <= 1'b0;
     expected.delete();
-    marked.delete();
+    marking.delete();
     @(posedge clk);
     checking = 1'b1;
     hand_over(100, 1'b0, 1'b0);
     hand_over(3, 1'b1, 1'b0);
-    while (expected.size() > 0 || flag_valid) @(posedge clk);
+    while (!idle() || flag_valid) @(posedge clk);
     repeat (4) @(posedge clk);
     check_flags();
 
