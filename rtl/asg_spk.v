@@ -440,14 +440,15 @@ module asg_spk #(
       wire store_in = take_in && (in_bank_reg == bank);
       wire store_em = em_read && (em_bank_reg == bank);
       wire store_flag_read = flag_read && (flag_bank == bank);
-      wire store_flag_write = flag_write && (flag_bank == bank);
+      wire store_flag_write = flag_write && (flag_slot_reg[SLOT_W-1:COL_W] == bank);
       wire store_en = store_in || store_em || store_flag_read || store_flag_write;
       wire store_we = store_in || store_flag_write;
       wire [ COL_W-1:0] store_addr = store_in ? in_x_reg[COL_W-1:0] :
                                      store_em ? em_x_reg[COL_W-1:0] :
                                      store_flag_read ? flag_take_slot[COL_W-1:0] :
                                                        flag_slot_reg[COL_W-1:0];
-      wire [STORE_W-1:0] store_wdata = store_in ? in_word : flag_wdata;
+      // The data select leaves out take_in, whose slot check is late.
+      wire [STORE_W-1:0] store_wdata = store_flag_write ? flag_wdata : in_word;
       // Read timing is checked by the bound assertions only.
       /* verilator lint_off UNUSEDSIGNAL */
       wire store_rvalid;
