@@ -174,34 +174,55 @@ module asg_spk_sva #(
 
   // HELD ROWS
   // The row of a slot is the held row that maps to its bank. A mark or flag
-  // may only go to a labelled row that has not started to leave.
-  function automatic int row_of(logic [ROW_W-1:0] bank);
-    int distance = (int'(bank) - int'(em_bank_reg) + HELD) % HELD;
-    return int'(em_y_reg) + distance;
+  // may only go to a labelled row that has not started to leave. The emission
+  // position is passed to the functions as arguments, because a signal that a
+  // function reads by name is not sampled and would show the value after the
+  // edge, when a row is released in the cycle of its last mark.
+  typedef struct packed {
+    logic [X_W-1:0]   x;
+    logic [10:0]      y;
+    logic [ROW_W-1:0] bank;
+    logic [10:0]      released;
+    logic             released_all;
+  } emission_t;
+
+  wire emission_t emission = '{
+      x: em_x_reg,
+      y: em_y_reg,
+      bank: em_bank_reg,
+      released: rows_released_reg,
+      released_all: release_all_reg
+  };
+
+  function automatic int row_of(logic [ROW_W-1:0] bank, emission_t em);
+    int distance = (int'(bank) - int'(em.bank) + HELD) % HELD;
+    return int'(em.y) + distance;
   endfunction
 
-  function automatic bit unreleased(int row);
-    return row > int'(em_y_reg) ||
-           (row == int'(em_y_reg) && em_x_reg == '0 && !release_all_reg &&
-            int'(em_y_reg) >= int'(rows_released_reg));
+  function automatic bit unreleased(int row, emission_t em);
+    return row > int'(em.y) ||
+           (row == int'(em.y) && em.x == '0 && !em.released_all &&
+            int'(em.y) >= int'(em.released));
   endfunction
 
   a_mark_held :
   assert property (walk_mark |-> row_of(
-      walk_mark_slot[SLOT_W-1:COL_W]
+      walk_mark_slot[SLOT_W-1:COL_W], emission
   ) < int'(rows_labelled) && unreleased(
-      row_of(walk_mark_slot[SLOT_W-1:COL_W])
+      row_of(walk_mark_slot[SLOT_W-1:COL_W], emission), emission
   ));
 
   a_flag_held :
   assert property (flag_read |-> row_of(
-      flag_take_slot[SLOT_W-1:COL_W]
+      flag_take_slot[SLOT_W-1:COL_W], emission
   ) < int'(in_y_reg) && unreleased(
-      row_of(flag_take_slot[SLOT_W-1:COL_W])
+      row_of(flag_take_slot[SLOT_W-1:COL_W], emission), emission
   ));
 
   a_flag_write_held :
-  assert property (flag_write |-> unreleased(row_of(flag_slot_reg[SLOT_W-1:COL_W])));
+  assert property (flag_write |-> unreleased(
+      row_of(flag_slot_reg[SLOT_W-1:COL_W], emission), emission
+  ));
 
   // RAM ADDRESSES AND BANK PORTS
   a_in_column :
