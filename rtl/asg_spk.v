@@ -60,15 +60,33 @@ module asg_spk #(
   localparam [CONF_W-1:0] MEMERR = 8'h40;
 
   // JOB PARAMETERS
+  // The size is copied at job_start, so that no path of a running job starts
+  // at the parameter ports. The bypass select stays on its port, because the
+  // unit clock does not run in a bypass job.
   wire           clear;
   wire           bypass;
   wire [X_W-1:0] width;
   wire [Y_W-1:0] height;
+  reg  [X_W-1:0] last_x_reg;
+  reg  [Y_W-1:0] last_y_reg;
+  reg  [Y_W-1:0] height_reg;
 
   assign clear  = job_clear || job_start;
   assign bypass = (par_spk_size == 8'd0);
   assign width  = par_width[X_W-1:0];
   assign height = par_height[Y_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_x_reg <= {X_W{1'b0}};
+      last_y_reg <= {Y_W{1'b0}};
+      height_reg <= {Y_W{1'b0}};
+    end else if (job_start) begin
+      last_x_reg <= width - 1'b1;
+      last_y_reg <= height - 1'b1;
+      height_reg <= height;
+    end
+  end
 
   // INPUT POSITION
   reg  [  X_W-1:0] in_x_reg;
@@ -88,11 +106,11 @@ module asg_spk #(
   // A slot is free once the pixel held there, SPK_HELD rows up, has been read
   // for emission.
   assign row_gap    = in_y_reg - em_y_reg;
-  assign in_open    = (in_y_reg < height);
+  assign in_open    = (in_y_reg < height_reg);
   assign slot_free  = (row_gap < HELD_ROWS) || ((row_gap == HELD_ROWS) && (in_x_reg < em_x_reg));
   assign in_offer   = !bypass && s_in_valid && in_open && slot_free;
   assign take_in    = in_offer && pix_ready;
-  assign in_row_end = (in_x_reg == width - 1'b1);
+  assign in_row_end = (in_x_reg == last_x_reg);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -365,15 +383,15 @@ module asg_spk #(
 
   // Emission yields the bank to an input pixel waiting for the same bank,
   // which is then SPK_HELD rows below it and behind it in the row.
-  assign em_open = (em_y_reg < height);
+  assign em_open = (em_y_reg < height_reg);
   assign em_allowed = em_open && ((em_y_reg < rows_released_reg) || release_all_reg);
   assign em_yield = in_offer && (in_bank_reg == em_bank_reg);
   assign out_reserved = {1'b0, out_count} + {{(OUT_CNT_W - 1) {1'b0}}, em_valid_reg[0]} +
                         {{(OUT_CNT_W - 1) {1'b0}}, em_valid_reg[1]};
   assign out_room = (out_reserved < OUT_DEPTH);
   assign em_read = em_allowed && out_room && !em_yield;
-  assign em_row_end = (em_x_reg == width - 1'b1);
-  assign em_frame_end = em_row_end && (em_y_reg == height - 1'b1);
+  assign em_row_end = (em_x_reg == last_x_reg);
+  assign em_frame_end = em_row_end && (em_y_reg == last_y_reg);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
