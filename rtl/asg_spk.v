@@ -438,15 +438,12 @@ module asg_spk #(
   wire [HELD*STORE_W-1:0] store_rdata_all;
   wire [        HELD-1:0] store_corr_all;
   wire [        HELD-1:0] store_uncorr_all;
-  wire [        HELD-1:0] store_en_all;
   wire [        HELD-1:0] mark_rdata_all;
   wire [        HELD-1:0] mark_corr_all;
   wire [        HELD-1:0] mark_uncorr_all;
-  wire [        HELD-1:0] mark_en_all;
   wire [ HELD*SLOT_W-1:0] link_rdata_all;
   wire [        HELD-1:0] link_corr_all;
   wire [        HELD-1:0] link_uncorr_all;
-  wire [        HELD-1:0] link_en_all;
   wire [     STORE_W-1:0] in_word;
 
   assign in_word = {s_in_conf, s_in_disp};
@@ -488,8 +485,6 @@ module asg_spk #(
           .uncorr(store_uncorr_all[bank])
       );
 
-      assign store_en_all[bank] = store_en;
-
       // removed marks
       wire mark_in = take_in && (in_bank_reg == bank);
       wire mark_em = em_read && (em_bank_reg == bank);
@@ -522,7 +517,6 @@ module asg_spk #(
           .uncorr(mark_uncorr_all[bank])
       );
 
-      assign mark_en_all[bank]    = mark_en;
       assign mark_rdata_all[bank] = mark_rdata[0];
 
       // links
@@ -549,8 +543,6 @@ module asg_spk #(
           .corr  (link_corr_all[bank]),
           .uncorr(link_uncorr_all[bank])
       );
-
-      assign link_en_all[bank] = link_en;
     end
   endgenerate
 
@@ -700,6 +692,14 @@ module asg_spk #(
   assign spk_removed    = removed_reg;
   assign ecc_corr_cnt   = corr_cnt_reg;
   assign ecc_uncorr_cnt = uncorr_cnt_reg;
-  assign ram_busy       = (|store_en_all) || (|mark_en_all) || (|link_en_all) || label_ram_busy;
+
+  // RAM SELECT SUMMARY
+  // Formed from the requests instead of the bank selects, which spares the
+  // walker's link read the bank decode and a wide OR. Every request names a
+  // bank below SPK_HELD, so the two agree. It stays combinational because the
+  // idle checker takes it as the select of this cycle; a register would show
+  // a select a cycle late and keep its value once the unit clock stops.
+  assign ram_busy = take_in || em_read || flag_read || flag_write || walk_mark || link_wen ||
+                    walk_ren || label_ram_busy;
 
 endmodule
