@@ -197,13 +197,18 @@ module asg_spk_walk #(
   // previous one has committed, and from then on marking takes one entry a
   // cycle while the walk pushes at most one, so at most the 255 entries of
   // one region are held.
-  reg  [ SLOT_W-1:0] fifo_mem       [0:FIFO_DEPTH-1];
+  reg  [ SLOT_W-1:0] fifo_mem           [0:FIFO_DEPTH-1];
   reg  [COUNT_W-1:0] wr_ptr_reg;
   reg  [COUNT_W-1:0] commit_ptr_reg;
   reg  [COUNT_W-1:0] rd_ptr_reg;
+  reg                push_valid_reg;
+  reg  [INDEX_W-1:0] push_index_reg;
+  reg  [ SLOT_W-1:0] push_slot_reg;
   wire               pop;
+  wire               pop_staged;
 
   assign pop = (rd_ptr_reg != commit_ptr_reg);
+  assign pop_staged = push_valid_reg && (push_index_reg == rd_ptr_reg[INDEX_W-1:0]);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -225,9 +230,25 @@ module asg_spk_walk #(
     end
   end
 
+  // Visits are written a cycle late, which keeps the visit decision off the
+  // enables of the 256 entries. Marking reads the entry still in the stage
+  // from the stage, which happens only for a region of one slot once marking
+  // has caught up with the walks.
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      push_valid_reg <= 1'b0;
+    end else begin
+      push_valid_reg <= visit;
+    end
+  end
+
   always @(posedge clk) begin
     if (visit) begin
-      fifo_mem[wr_ptr_reg[INDEX_W-1:0]] <= visit_slot;
+      push_index_reg <= wr_ptr_reg[INDEX_W-1:0];
+      push_slot_reg  <= visit_slot;
+    end
+    if (push_valid_reg) begin
+      fifo_mem[push_index_reg] <= push_slot_reg;
     end
   end
 
@@ -247,7 +268,7 @@ module asg_spk_walk #(
 
   always @(posedge clk) begin
     if (pop) begin
-      mark_slot_reg <= fifo_mem[rd_ptr_reg[INDEX_W-1:0]];
+      mark_slot_reg <= pop_staged ? push_slot_reg : fifo_mem[rd_ptr_reg[INDEX_W-1:0]];
     end
   end
 
