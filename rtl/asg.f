@@ -51,4 +51,7 @@ rtl/asg_select_right.v
 rtl/asg_select.v
 rtl/asg_post_median.v
 rtl/asg_post.v
+rtl/asg_spk_label_look.v
+rtl/asg_spk_label_exec.v
+rtl/asg_spk_label.v
 rtl/asg_top.v

@@ -1,0 +1,493 @@
+// One asg_spk_label under random frames, checked against a flood fill of the rule.
+module tb_spk_label_bench #(
+    parameter int MAX_WIDTH = 64,
+    parameter int SPK_ROWS  = 4,
+    parameter int JOBS      = 40,
+    parameter int SEED      = 1
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  localparam int HELD = SPK_ROWS + 4;
+  localparam int CW = $clog2(MAX_WIDTH);
+  localparam int RW = $clog2(HELD);
+  localparam int SW = RW + CW;
+  localparam int MAX_H = 30;
+  localparam int MAX_PIX = MAX_WIDTH * MAX_H;
+  localparam int INVALID = 16'hFFFF;
+
+  // DUT
+  logic          rst_n = 1'b0;
+  logic          job_start = 1'b0;
+  logic          job_clear = 1'b0;
+  logic [  15:0] par_width = '0;
+  logic [  15:0] par_height = '0;
+  logic [   7:0] par_spk_size = '0;
+  logic [   7:0] par_spk_diff = '0;
+  logic          pix_valid = 1'b0;
+  logic          pix_ready;
+  logic [  15:0] pix_disp = '0;
+  logic [  10:0] rows_labelled;
+  logic          label_done;
+  logic          reg_valid;
+  logic          reg_ready = 1'b0;
+  logic [SW-1:0] reg_root;
+  logic [SW-1:0] reg_tail_a;
+  logic [SW-1:0] reg_head_b;
+  logic [SW-1:0] reg_tail_b;
+  logic          reg_has_b;
+  logic [   8:0] reg_area;
+  logic          link_wen;
+  logic [SW-1:0] link_waddr;
+  logic [SW-1:0] link_wdata;
+  logic          flag_valid;
+  logic          flag_ready = 1'b0;
+  logic [SW-1:0] flag_slot;
+  logic [   3:0] ecc_corr_cnt;
+  logic [   3:0] ecc_uncorr_cnt;
+  logic          ram_busy;
+
+  asg_spk_label #(
+      .MAX_WIDTH(MAX_WIDTH),
+      .SPK_ROWS (SPK_ROWS)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_start     (job_start),
+      .job_clear     (job_clear),
+      .par_width     (par_width),
+      .par_height    (par_height),
+      .par_spk_size  (par_spk_size),
+      .par_spk_diff  (par_spk_diff),
+      .pix_valid     (pix_valid),
+      .pix_ready     (pix_ready),
+      .pix_disp      (pix_disp),
+      .rows_labelled (rows_labelled),
+      .label_done    (label_done),
+      .reg_valid     (reg_valid),
+      .reg_ready     (reg_ready),
+      .reg_root      (reg_root),
+      .reg_tail_a    (reg_tail_a),
+      .reg_head_b    (reg_head_b),
+      .reg_tail_b    (reg_tail_b),
+      .reg_has_b     (reg_has_b),
+      .reg_area      (reg_area),
+      .link_wen      (link_wen),
+      .link_waddr    (link_waddr),
+      .link_wdata    (link_wdata),
+      .flag_valid    (flag_valid),
+      .flag_ready    (flag_ready),
+      .flag_slot     (flag_slot),
+      .ecc_corr_cnt  (ecc_corr_cnt),
+      .ecc_uncorr_cnt(ecc_uncorr_cnt),
+      .ram_busy      (ram_busy)
+  );
+
+  // FRAME AND REFERENCE
+  int w;
+  int h;
+  int size;
+  int diff;
+  int disp            [MAX_PIX];
+  int region          [MAX_PIX];  // region number of each pixel, -1 if invalid
+  int n_regions;
+  int r_area          [MAX_PIX];
+  int r_first         [MAX_PIX];
+  int r_last          [MAX_PIX];
+  int r_root          [MAX_PIX];  // pixel index of the root
+  bit r_removed       [MAX_PIX];
+  bit r_handed        [MAX_PIX];
+  int handed_count;
+  int removable_count;
+  int links           [  1<<SW];
+  int queue           [MAX_PIX];
+
+  function automatic bit joined(int a, int b);
+    return disp[a] != INVALID && disp[b] != INVALID &&
+        ((disp[a] > disp[b]) ? disp[a] - disp[b] : disp[b] - disp[a]) <= diff;
+  endfunction
+
+  function automatic int slot_of(int p);
+    int y = p / w;
+    int x = p % w;
+    return ((y % HELD) << CW) | x;
+  endfunction
+
+  function automatic void flood();
+    int head;
+    int tail;
+    int p;
+    int q;
+    int y;
+    int x;
+    for (p = 0; p < w * h; p++) region[p] = -1;
+    n_regions = 0;
+    for (p = 0; p < w * h; p++) begin
+      if (disp[p] == INVALID || region[p] >= 0) continue;
+      head = 0;
+      tail = 0;
+      queue[tail++] = p;
+      region[p] = n_regions;
+      r_area[n_regions] = 0;
+      r_first[n_regions] = p / w;
+      r_last[n_regions] = p / w;
+      while (head < tail) begin
+        q = queue[head++];
+        y = q / w;
+        x = q % w;
+        r_area[n_regions]++;
+        if (y < r_first[n_regions]) r_first[n_regions] = y;
+        if (y > r_last[n_regions]) r_last[n_regions] = y;
+        if (x > 0 && region[q-1] < 0 && joined(q, q - 1)) begin
+          region[q-1]   = n_regions;
+          queue[tail++] = q - 1;
+        end
+        if (x < w - 1 && region[q+1] < 0 && joined(q, q + 1)) begin
+          region[q+1]   = n_regions;
+          queue[tail++] = q + 1;
+        end
+        if (y > 0 && region[q-w] < 0 && joined(q, q - w)) begin
+          region[q-w]   = n_regions;
+          queue[tail++] = q - w;
+        end
+        if (y < h - 1 && region[q+w] < 0 && joined(q, q + w)) begin
+          region[q+w]   = n_regions;
+          queue[tail++] = q + w;
+        end
+      end
+      n_regions++;
+    end
+    // root: first pixel of the first row in that row's scan order
+    for (int r = 0; r < n_regions; r++) r_root[r] = -1;
+    for (p = 0; p < w * h; p++) begin
+      if (region[p] < 0) continue;
+      y = p / w;
+      if (y != r_first[region[p]]) continue;
+      if (r_root[region[p]] < 0) r_root[region[p]] = p;
+      else if (y % 2 == 1) r_root[region[p]] = p;  // right to left: last in raster order
+    end
+    removable_count = 0;
+    for (int r = 0; r < n_regions; r++) begin
+      r_removed[r] = (r_area[r] <= size) && (r_last[r] - r_first[r] + 1 <= SPK_ROWS);
+      r_handed[r]  = 1'b0;
+      if (r_removed[r]) removable_count++;
+    end
+    handed_count = 0;
+  endfunction
+
+  // FRAME FAMILIES
+  // A generator of its own keeps the frames the same in every simulator.
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic int pick(int lo, int hi);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return lo + int'(rng_state % (hi - lo + 1));
+  endfunction
+
+  task automatic make_frame(int family);
+    int levels;
+    int step;
+    int holes;
+    int v;
+    int y;
+    int x;
+    int n;
+    for (int p = 0; p < w * h; p++) disp[p] = INVALID;
+    case (family)
+      0: begin  // dense small regions
+        levels = pick(2, 6);
+        step   = pick(0, 4) == 0 ? 1 : pick(2, 120);
+        holes  = pick(0, 50);
+        for (int p = 0; p < w * h; p++)
+        disp[p] = (pick(0, 99) < holes) ? INVALID : pick(0, levels - 1) * step;
+      end
+      1: begin  // random walks
+        n = pick(1, w * h / 4);
+        for (int b = 0; b < n; b++) begin
+          v = pick(0, 400);
+          y = pick(0, h - 1);
+          x = pick(0, w - 1);
+          for (int s = pick(1, 30); s > 0; s--) begin
+            disp[y*w+x] = v;
+            case (pick(
+                0, 3
+            ))
+              0: x = (x < w - 1) ? x + 1 : x;
+              1: x = (x > 0) ? x - 1 : x;
+              2: y = (y < h - 1) ? y + 1 : y;
+              default: y = (y > 0) ? y - 1 : y;
+            endcase
+          end
+        end
+      end
+      2: begin  // combs: prongs every second column from one bar, of staggered lengths
+        n = pick(1, 3);
+        for (int c = 0; c < n; c++) begin
+          int prongs = pick(2, (w + 1) / 2);
+          int len = pick(1, h - 2);
+          int top = pick(0, h - len - 1);
+          int stagger = pick(0, 2);
+          bit bar_below = pick(0, 1);
+          bit rising = pick(0, 1);
+          v = pick(0, 3) * 300 + 50;
+          for (int i = 0; i < prongs; i++) begin
+            int col = rising ? 2 * i : 2 * (prongs - 1 - i);
+            int plen = len - stagger * i;
+            if (plen < 1) plen = 1;
+            for (int k = 0; k < plen; k++) begin
+              y = bar_below ? top + len - 1 - k : top + 1 + k;
+              if (col < w && y >= 0 && y < h) disp[y*w+col] = v;
+            end
+          end
+          y = bar_below ? top + len : top;
+          for (x = 0; x < 2 * prongs - 1 && x < w; x++) disp[y*w+x] = v;
+        end
+        for (int s = pick(0, w); s > 0; s--) begin
+          int p = pick(0, w * h - 1);
+          if (disp[p] == INVALID) disp[p] = pick(0, 1) ? 50 : 1000;
+        end
+      end
+      3: begin  // ramps and noise, joins that do not chain
+        for (y = 0; y < h; y++)
+        for (x = 0; x < w; x++)
+        disp[y*w+x] = (pick(0, 3) == 0) ? INVALID : x * pick(0, 3) + 2 * y + pick(0, 4);
+      end
+      default: begin  // single pixels of alternating level
+        for (y = 0; y < h; y++)
+        for (x = 0; x < w; x++)
+        disp[y*w+x] = ((x + y) % 2 == 0) ? 100 : ((pick(0, 1) == 0) ? INVALID : 300);
+      end
+    endcase
+  endtask
+
+  // DRIVERS
+  int valid_pct;
+  int ready_pct;
+  bit running = 1'b0;
+
+  task automatic drive_pixels();
+    for (int p = 0; p < w * h; p++) begin
+      while (pick(
+          0, 99
+      ) >= valid_pct) begin
+        pix_valid <= 1'b0;
+        @(posedge clk);
+      end
+      pix_valid <= 1'b1;
+      pix_disp  <= disp[p][15:0];
+      @(posedge clk);
+      while (!pix_ready) @(posedge clk);
+    end
+    pix_valid <= 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (link_wen) links[link_waddr] = int'(link_wdata);
+  end
+
+  always @(posedge clk) begin
+    reg_ready  <= running && (pick(0, 99) < ready_pct);
+    flag_ready <= running && (pick(0, 99) < ready_pct);
+  end
+
+
+  // HAND-OVERS
+  always @(posedge clk) begin
+    if (rst_n && reg_valid && reg_ready) check_region();
+    if (rst_n && flag_valid && flag_ready) begin
+      $display("ERROR %m: flag for slot %0d without an injected error", flag_slot);
+      errors++;
+    end
+    if (rst_n && (ecc_corr_cnt != 0 || ecc_uncorr_cnt != 0)) begin
+      $display("ERROR %m: SECDED event without an injected error");
+      errors++;
+    end
+  end
+
+  task automatic check_region();
+    int slots [$];
+    int s;
+    int r;
+    int n;
+    bit found;
+    s = int'(reg_root);
+    n = 0;
+    forever begin
+      slots.push_back(s);
+      if (s == int'(reg_tail_a) || ++n > 600) break;
+      s = links[s];
+    end
+    if (reg_has_b) begin
+      s = int'(reg_head_b);
+      forever begin
+        slots.push_back(s);
+        if (s == int'(reg_tail_b) || ++n > 600) break;
+        s = links[s];
+      end
+    end
+    found = 1'b0;
+    for (r = 0; r < n_regions && !found; r++) begin
+      if (r_removed[r] && !r_handed[r] && slot_of(r_root[r]) == int'(reg_root)) found = 1'b1;
+    end
+    r--;
+    if (!found) begin
+      $display("ERROR %m: region with root slot %0d handed over, no removable region has it",
+               reg_root);
+      errors++;
+      return;
+    end
+    r_handed[r] = 1'b1;
+    handed_count++;
+    if (slots.size() != r_area[r] || int'(reg_area) != r_area[r] || reg_has_b != (r_area[r] >= 2))
+    begin
+      $display(
+          "ERROR %m: region %0d of area %0d handed with area %0d, has_b %0d, %0d slots in its lists",
+          r, r_area[r], reg_area, reg_has_b, slots.size());
+      errors++;
+      return;
+    end
+    for (int p = 0; p < w * h; p++) begin
+      if (region[p] == r) begin
+        found = 1'b0;
+        foreach (slots[i]) if (slots[i] == slot_of(p)) found = 1'b1;
+        if (!found) begin
+          $display("ERROR %m: pixel %0d,%0d of region %0d is not in its lists", p / w, p % w, r);
+          errors++;
+          return;
+        end
+      end
+    end
+  endtask
+
+  // every removable region that ends three rows before the count is handed over
+  int last_rows = 0;
+  always @(posedge clk) begin
+    if (running && int'(rows_labelled) != last_rows) begin
+      if (int'(rows_labelled) != last_rows + 1) begin
+        $display("ERROR %m: rows_labelled jumped from %0d to %0d", last_rows, rows_labelled);
+        errors++;
+      end
+      last_rows = int'(rows_labelled);
+      for (int r = 0; r < n_regions; r++) begin
+        if (r_removed[r] && !r_handed[r] && r_last[r] <= last_rows - 3) begin
+          $display("ERROR %m: rows_labelled %0d but region %0d ending on row %0d not handed over",
+                   last_rows, r, r_last[r]);
+          errors++;
+          r_handed[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+
+  // +frame4=<file> or +frame16=<file> replays a frame of a FRAME line, its
+  // numbers without the word FRAME.
+  function automatic bit load_frame();
+    string name;
+    int fd;
+    int rows;
+    int mw;
+    if (!$value$plusargs($sformatf("frame%0d=%%s", SPK_ROWS), name)) return 0;
+    fd = $fopen(name, "r");
+    void'($fscanf(fd, "%d %d %d %d %d %d", w, h, size, diff, rows, mw));
+    for (int p = 0; p < w * h; p++) void'($fscanf(fd, "%d", disp[p]));
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // A failing frame goes to the log, one FRAME line, for a replay with +frame4.
+  task automatic dump_frame();
+    string line;
+    line = $sformatf("FRAME %0d %0d %0d %0d %0d %0d", w, h, size, diff, SPK_ROWS, MAX_WIDTH);
+    for (int p = 0; p < w * h; p++) line = {line, $sformatf(" %0d", disp[p])};
+    $display("%s", line);
+  endtask
+
+  // JOBS
+  int jobs_run = 0;
+  int total_handed = 0;
+  int total_cycles = 0;
+
+  initial begin
+    int family;
+    int cycles;
+    int seed;
+    int jobs;
+    errors = 0;
+    done   = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("jobs=%d", jobs)) jobs = JOBS;
+    rng_state = 32'(SEED * 7919 + seed * 104729 + 1);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    for (int job = 0; job < jobs; job++) begin
+      w = pick(8, MAX_WIDTH);
+      h = pick(8, MAX_H);
+      size = (pick(0, 3) == 0) ? 255 : pick(1, 40);
+      diff = (pick(0, 3) == 0) ? 0 : pick(0, 255);
+      family = pick(0, 4);
+      valid_pct = pick(0, 1) ? 100 : pick(20, 100);
+      ready_pct = pick(0, 1) ? 100 : pick(5, 100);
+      make_frame(family);
+      if (load_frame()) job = jobs;
+      flood();
+      par_width <= 16'(w);
+      par_height <= 16'(h);
+      par_spk_size <= 8'(size);
+      par_spk_diff <= 8'(diff);
+      last_rows = 0;
+      @(posedge clk);
+      job_start <= 1'b1;
+      @(posedge clk);
+      job_start <= 1'b0;
+      running = 1'b1;
+      fork
+        drive_pixels();
+      join_none
+      cycles = 0;
+      while (!label_done && cycles < 40 * w * h + 20000) begin
+        @(posedge clk);
+        cycles++;
+      end
+      // the last hand-over may still be in the handshake
+      repeat (4) @(posedge clk);
+      disable fork;
+      pix_valid <= 1'b0;
+      running = 1'b0;
+      if (!label_done) begin
+        $display(
+            "DEBUG rows_labelled %0d front_y %0d in_y %0d marks empty %0d regcount %0d pend %0d",
+            rows_labelled, dut.front_y_reg, dut.in_y_reg, dut.mark_empty, dut.reg_count,
+            dut.flag_pend_v_reg);
+        $display("ERROR %m: job %0d (%0dx%0d, family %0d) did not finish", job, w, h, family);
+        errors++;
+      end
+      jobs_run++;
+      total_handed += handed_count;
+      total_cycles += cycles;
+      if (handed_count != removable_count) begin
+        $display(
+            "ERROR %m: job %0d (%0dx%0d, family %0d, size %0d, diff %0d): %0d of %0d regions handed",
+            job, w, h, family, size, diff, handed_count, removable_count);
+        errors++;
+      end
+      if (errors > 0) begin
+        dump_frame();
+        break;
+      end
+      @(posedge clk);
+      job_clear <= 1'b1;
+      @(posedge clk);
+      job_clear <= 1'b0;
+    end
+    $display("%m: %0d jobs, %0d regions handed over, %0d cycles", jobs_run, total_handed,
+             total_cycles);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,730 @@
+// Speckle labeller: zig-zag region labelling, completion and list building.
+`include "asg_defs.vh"
+`include "asg_spk_label.vh"
+
+module asg_spk_label #(
+    parameter MAX_WIDTH = 1024,
+    parameter SPK_ROWS  = 16,
+    parameter HELD      = SPK_ROWS + 4,
+    parameter CW        = $clog2(MAX_WIDTH),
+    parameter RW        = $clog2(HELD),
+    parameter SLOT_W    = RW + CW,
+    parameter ROW_CNT_W = 11
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      job_start,
+    input  wire                      job_clear,
+    // Register fields are wider than the validated ranges of width and height.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  `ASG_WIDTH_W-1:0] par_width,
+    input  wire [ `ASG_HEIGHT_W-1:0] par_height,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [               7:0] par_spk_size,
+    input  wire [               7:0] par_spk_diff,
+    input  wire                      pix_valid,
+    output wire                      pix_ready,
+    input  wire [   `ASG_DISP_W-1:0] pix_disp,
+    output wire [     ROW_CNT_W-1:0] rows_labelled,
+    output wire                      label_done,
+    output wire                      reg_valid,
+    input  wire                      reg_ready,
+    output wire [        SLOT_W-1:0] reg_root,
+    output wire [        SLOT_W-1:0] reg_tail_a,
+    output wire [        SLOT_W-1:0] reg_head_b,
+    output wire [        SLOT_W-1:0] reg_tail_b,
+    output wire                      reg_has_b,
+    output wire [               8:0] reg_area,
+    output wire                      link_wen,
+    output wire [        SLOT_W-1:0] link_waddr,
+    output wire [        SLOT_W-1:0] link_wdata,
+    output wire                      flag_valid,
+    input  wire                      flag_ready,
+    output wire [        SLOT_W-1:0] flag_slot,
+    output wire [`ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
+    output wire [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt,
+    output wire                      ram_busy
+);
+
+  localparam SW = SLOT_W;
+  localparam X_W = CW + 1;
+  localparam Y_W = 11;  // heights up to 2033
+  localparam SLOTS = HELD << CW;
+  localparam GAP_SLOTS = 7;  // empty slots before a row, so it reads the whole row above
+  localparam REG_DEPTH = 4;
+  localparam FLAG_DEPTH = 8;
+  localparam MARK_DEPTH = 4;
+  localparam REC_W = `ASG_SPK_REC_W(CW, SW);
+  localparam UP_W = `ASG_SPK_UP_W(SW);
+  localparam ENT_W = `ASG_SPK_ENT_W(SW);
+  localparam T_W = `ASG_SPK_TOKEN_W(CW, SW);
+  localparam EV_W = `ASG_SPK_EVENT_W(CW, SW);
+
+  `include "asg_spk_label_fields.vh"
+
+  // JOB PARAMETERS
+  wire           clear;
+  wire [X_W-1:0] width;
+  wire [Y_W-1:0] height;
+  reg            active_reg;
+  reg            phase_reg;  // 0 in the first cycle of a slot
+
+  assign clear  = job_clear || job_start;
+  assign width  = par_width[X_W-1:0];
+  assign height = par_height[Y_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      active_reg <= 1'b0;
+      phase_reg  <= 1'b0;
+    end else if (job_start) begin
+      active_reg <= 1'b1;
+      phase_reg  <= 1'b0;
+    end else if (active_reg) begin
+      phase_reg <= !phase_reg;
+    end
+  end
+
+  wire           ram_rst_n = rst_n && !clear;
+
+  // INPUT TO THE ROW LINES
+  reg  [X_W-1:0] in_x_reg;
+  reg  [Y_W-1:0] in_y_reg;
+  reg  [    1:0] in_buf_reg;  // row modulo 3
+  reg  [Y_W+1:0] front_y_reg;
+  wire           take_in;
+  wire           in_row_end;
+
+  // A row line is free once the front has read all of the row it held.
+  assign pix_ready = rst_n && !clear && active_reg && phase_reg && (in_y_reg < height) &&
+      ({2'b00, in_y_reg} <= front_y_reg + {{Y_W{1'b0}}, 2'd2});
+  assign take_in = pix_valid && pix_ready;
+  assign in_row_end = (in_x_reg == width - 1'b1);
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      in_x_reg   <= {X_W{1'b0}};
+      in_y_reg   <= {Y_W{1'b0}};
+      in_buf_reg <= 2'd0;
+    end else if (take_in) begin
+      in_x_reg <= in_row_end ? {X_W{1'b0}} : in_x_reg + 1'b1;
+      if (in_row_end) begin
+        in_y_reg   <= in_y_reg + 1'b1;
+        in_buf_reg <= (in_buf_reg == 2'd2) ? 2'd0 : in_buf_reg + 1'b1;
+      end
+    end
+  end
+
+  // SLOTS
+  // A slot is two cycles. Every RAM port of the pipeline has a fixed cycle in
+  // it, and the whole pipeline freezes in slot units, so no read is repeated.
+  wire go;
+  reg  run_b_reg;
+  wire slot_a = go;
+  wire slot_b = run_b_reg && phase_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      run_b_reg <= 1'b0;
+    end else begin
+      run_b_reg <= slot_a;
+    end
+  end
+
+  // FRONT
+  reg [X_W-1:0] front_i_reg;
+  reg front_on_reg;
+  reg [2:0] front_gap_reg;
+  reg [1:0] front_buf_reg;  // row modulo 3
+  reg [1:0] front_list_reg;  // row - 2 modulo 3
+  reg [T_W-1:0] front_token_reg;
+  wire [Y_W+1:0] rows_total = {2'b00, height} + {{Y_W{1'b0}}, 2'd2};
+  wire front_done = (front_y_reg >= rows_total);
+  wire front_lab = (front_y_reg < {2'b00, height});
+  wire front_ready = front_lab ? ({2'b00, in_y_reg} > front_y_reg) : 1'b1;
+  wire           front_issue = slot_a && !front_done && (front_on_reg ||
+                                                         (front_gap_reg == 3'd0 && front_ready));
+  wire front_last = (front_i_reg == width - 1'b1);
+  // The top bit of the column count is zero for every width up to MAX_WIDTH.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [X_W-1:0] front_x = front_y_reg[0] ? (width - 1'b1 - front_i_reg) : front_i_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CW-1:0] front_col = front_x[CW-1:0];
+  wire front_line = front_issue && front_lab;
+  wire front_up = front_line && (front_y_reg != {(Y_W + 2) {1'b0}});
+  wire front_list = front_issue && (front_y_reg >= {{Y_W{1'b0}}, 2'd2});
+  reg [T_W-1:0] token;
+
+  always @(*) begin
+    token = {T_W{1'b0}};
+    token[T_V] = front_issue;
+    token[T_LAB] = front_lab;
+    token[T_FIRST] = (front_i_reg == {X_W{1'b0}});
+    token[T_LAST] = front_last;
+    token[T_X+:CW] = front_col;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      front_y_reg     <= {(Y_W + 2) {1'b0}};
+      front_i_reg     <= {X_W{1'b0}};
+      front_on_reg    <= 1'b0;
+      front_gap_reg   <= 3'd0;
+      front_buf_reg   <= 2'd0;
+      front_list_reg  <= 2'd1;
+      front_token_reg <= {T_W{1'b0}};
+    end else if (slot_a) begin
+      front_token_reg <= token;
+      if (front_issue) begin
+        front_on_reg <= !front_last;
+        front_i_reg  <= front_last ? {X_W{1'b0}} : front_i_reg + 1'b1;
+        if (front_last) begin
+          front_y_reg    <= front_y_reg + 1'b1;
+          front_gap_reg  <= GAP_SLOTS[2:0];
+          front_buf_reg  <= (front_buf_reg == 2'd2) ? 2'd0 : front_buf_reg + 1'b1;
+          front_list_reg <= (front_list_reg == 2'd2) ? 2'd0 : front_list_reg + 1'b1;
+        end
+      end else if (front_gap_reg != 3'd0) begin
+        front_gap_reg <= front_gap_reg - 1'b1;
+      end
+    end
+  end
+
+  // ROW LINES
+  wire        line_en = take_in || front_line;
+  wire [15:0] line_rdata;
+  wire        line_rvalid;
+  wire        line_corr;
+  wire        line_uncorr;
+
+  asg_ram_1p #(
+      .DEPTH(3 * MAX_WIDTH),
+      .WIDTH(16)
+  ) u_lines (
+      .clk   (clk),
+      .rst_n (ram_rst_n),
+      .en    (line_en),
+      .we    (take_in),
+      .addr  (take_in ? {in_buf_reg, in_x_reg[CW-1:0]} : {front_buf_reg, front_col}),
+      .wdata (pix_disp),
+      .rdata (line_rdata),
+      .rvalid(line_rvalid),
+      .corr  (line_corr),
+      .uncorr(line_uncorr)
+  );
+
+  // DECISION OUTPUTS
+  wire             event_new;
+  wire [ EV_W-1:0] event_out;
+  wire [      2:0] exec_link_v;
+  wire [ 3*SW-1:0] exec_link_addr;
+  wire [ 3*SW-1:0] exec_link_data;
+  wire             up_wen;
+  wire [   CW-1:0] up_waddr;
+  wire [ UP_W-1:0] up_wdata;
+  wire             list_wen;
+  wire [   CW-1:0] list_waddr;
+  wire [      1:0] list_wrow;
+  wire [ENT_W-1:0] list_wdata;
+  wire             reg_push;
+  wire [ 4*SW+9:0] reg_data;
+  wire [      2:0] exec_flag_v;
+  wire [ 3*SW-1:0] exec_flag_slot;
+  wire [      3:0] exec_corr;
+  wire [      3:0] exec_uncorr;
+  wire             row_end;
+  reg              event_late_reg;  // second write cycle of the last decision
+  reg              up_late_reg;
+  reg              list_late_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      event_late_reg <= 1'b0;
+      up_late_reg    <= 1'b0;
+      list_late_reg  <= 1'b0;
+    end else begin
+      event_late_reg <= event_new;
+      up_late_reg    <= up_wen;
+      list_late_reg  <= list_wen;
+    end
+  end
+
+  // ROW-ABOVE LINE
+  wire [UP_W-1:0] up_rdata;
+  wire            up_rvalid;
+  wire            up_corr;
+  wire            up_uncorr;
+  wire            up_write = up_late_reg;
+
+  asg_ram_1p #(
+      .DEPTH(MAX_WIDTH),
+      .WIDTH(UP_W)
+  ) u_up (
+      .clk   (clk),
+      .rst_n (ram_rst_n),
+      .en    (front_up || up_write),
+      .we    (up_write),
+      .addr  (up_write ? up_waddr : front_col),
+      .wdata (up_wdata),
+      .rdata (up_rdata),
+      .rvalid(up_rvalid),
+      .corr  (up_corr),
+      .uncorr(up_uncorr)
+  );
+
+  // ROOT LISTS
+  wire [ENT_W-1:0] list_rdata;
+  wire             list_rvalid;
+  wire             list_corr;
+  wire             list_uncorr;
+  wire             list_write = list_late_reg;
+
+  asg_ram_1p #(
+      .DEPTH(3 * MAX_WIDTH),
+      .WIDTH(ENT_W)
+  ) u_list (
+      .clk   (clk),
+      .rst_n (ram_rst_n),
+      .en    (front_list || list_write),
+      .we    (list_write),
+      .addr  (list_write ? {list_wrow, list_waddr} : {front_list_reg, front_col}),
+      .wdata (list_wdata),
+      .rdata (list_rdata),
+      .rvalid(list_rvalid),
+      .corr  (list_corr),
+      .uncorr(list_uncorr)
+  );
+
+  // HISTORY OF WRITES
+  reg [EV_W-1:0] hist2_reg;
+  reg [EV_W-1:0] hist3_reg;
+  reg [EV_W-1:0] hist4_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      hist2_reg <= {EV_W{1'b0}};
+      hist3_reg <= {EV_W{1'b0}};
+      hist4_reg <= {EV_W{1'b0}};
+    end else if (slot_b) begin
+      hist2_reg <= event_out;
+      hist3_reg <= hist2_reg;
+      hist4_reg <= hist3_reg;
+    end
+  end
+
+  wire [4*EV_W-1:0] history = {hist4_reg, hist3_reg, hist2_reg, event_out};
+
+  // PARENT RAM
+  wire              hop1_ren;
+  wire [    SW-1:0] hop1_raddr;
+  wire              hop2_ren;
+  wire [    SW-1:0] hop2_raddr;
+  wire [    SW-1:0] parent_rdata;
+  wire              parent_rvalid;
+  wire              parent_corr;
+  wire              parent_uncorr;
+  reg  [       1:0] parent_tag_reg;  // hop of each read in flight, oldest in bit 1
+  wire [  PW_W-1:0] pw1 = event_out[EV_PW1+:PW_W];
+  wire [  PW_W-1:0] pw2 = event_out[EV_PW2+:PW_W];
+  wire              parent_wen = (event_new && pw1[0]) || (event_late_reg && pw2[0]);
+  wire [    SW-1:0] parent_waddr = event_new ? pw1[SW:1] : pw2[SW:1];
+  wire [    SW-1:0] parent_wdata = event_new ? pw1[2*SW:SW+1] : pw2[2*SW:SW+1];
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      parent_tag_reg <= 2'b00;
+    end else begin
+      parent_tag_reg <= {parent_tag_reg[0], hop2_ren};
+    end
+  end
+
+  asg_ram_2p #(
+      .DEPTH(SLOTS),
+      .WIDTH(SW)
+  ) u_parent (
+      .clk   (clk),
+      .rst_n (ram_rst_n),
+      .wen   (parent_wen),
+      .waddr (parent_waddr),
+      .wdata (parent_wdata),
+      .ren   (hop1_ren || hop2_ren),
+      .raddr (hop1_ren ? hop1_raddr : hop2_raddr),
+      .rdata (parent_rdata),
+      .rvalid(parent_rvalid),
+      .corr  (parent_corr),
+      .uncorr(parent_uncorr)
+  );
+
+  // FIELDS RAM
+  wire             ent_ren;
+  wire [   SW-1:0] ent_raddr;
+  wire             rec_ren;
+  wire [   SW-1:0] rec_raddr;
+  wire [REC_W-1:0] fields_rdata;
+  wire             fields_rvalid;
+  wire             fields_corr;
+  wire             fields_uncorr;
+  reg  [      1:0] fields_tag_reg;  // 1 for a root record read, oldest in bit 1
+  wire [ FW_W-1:0] fw1 = event_out[EV_FW1+:FW_W];
+  wire [ FW_W-1:0] fw2 = event_out[EV_FW2+:FW_W];
+  wire             fields_wen = (event_new && fw1[0]) || (event_late_reg && fw2[0]);
+  wire [   SW-1:0] fields_waddr = event_new ? fw1[SW:1] : fw2[SW:1];
+  wire [REC_W-1:0] fields_wdata = event_new ? fw1[SW+REC_W:SW+1] : fw2[SW+REC_W:SW+1];
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fields_tag_reg <= 2'b00;
+    end else begin
+      fields_tag_reg <= {fields_tag_reg[0], rec_ren};
+    end
+  end
+
+  asg_ram_2p #(
+      .DEPTH(SLOTS),
+      .WIDTH(REC_W)
+  ) u_fields (
+      .clk   (clk),
+      .rst_n (ram_rst_n),
+      .wen   (fields_wen),
+      .waddr (fields_waddr),
+      .wdata (fields_wdata),
+      .ren   (ent_ren || rec_ren),
+      .raddr (rec_ren ? rec_raddr : ent_raddr),
+      .rdata (fields_rdata),
+      .rvalid(fields_rvalid),
+      .corr  (fields_corr),
+      .uncorr(fields_uncorr)
+  );
+
+  // LOOKUP PIPELINE
+  wire [T_W-1:0] stage6;
+  wire [T_W-1:0] stage6_next;
+  wire [T_W-1:0] stage5;
+
+  asg_spk_label_look #(
+      .CW(CW),
+      .SW(SW)
+  ) u_look (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .slot_a       (slot_a),
+      .slot_b       (slot_b),
+      .diff         (par_spk_diff),
+      .front_token  (front_token_reg),
+      .line_rvalid  (line_rvalid),
+      .line_rdata   (line_rdata),
+      .line_corr    (line_corr),
+      .line_uncorr  (line_uncorr),
+      .up_rvalid    (up_rvalid),
+      .up_rdata     (up_rdata),
+      .up_corr      (up_corr),
+      .up_uncorr    (up_uncorr),
+      .list_rvalid  (list_rvalid),
+      .list_rdata   (list_rdata),
+      .list_corr    (list_corr),
+      .list_uncorr  (list_uncorr),
+      .hop1_ren     (hop1_ren),
+      .hop1_raddr   (hop1_raddr),
+      .hop2_ren     (hop2_ren),
+      .hop2_raddr   (hop2_raddr),
+      .hop1_rvalid  (parent_rvalid && !parent_tag_reg[1]),
+      .hop2_rvalid  (parent_rvalid && parent_tag_reg[1]),
+      .parent_rdata (parent_rdata),
+      .parent_corr  (parent_corr),
+      .parent_uncorr(parent_uncorr),
+      .ent_ren      (ent_ren),
+      .ent_raddr    (ent_raddr),
+      .rec_ren      (rec_ren),
+      .rec_raddr    (rec_raddr),
+      .ent_rvalid   (fields_rvalid && !fields_tag_reg[1]),
+      .rec_rvalid   (fields_rvalid && fields_tag_reg[1]),
+      .fields_rdata (fields_rdata),
+      .fields_corr  (fields_corr),
+      .fields_uncorr(fields_uncorr),
+      .event_new    (event_new),
+      .history      (history),
+      .fix_load     (1'b0),
+      .fix_token    ({T_W{1'b0}}),
+      .stage6       (stage6),
+      .stage6_next  (stage6_next),
+      .stage5       (stage5)
+  );
+
+  // DECISION
+  asg_spk_label_exec #(
+      .CW      (CW),
+      .RW      (RW),
+      .SW      (SW),
+      .HELD    (HELD),
+      .SPK_ROWS(SPK_ROWS)
+  ) u_exec (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .slot_a     (slot_a),
+      .slot_b     (slot_b),
+      .size       (par_spk_size),
+      .diff       (par_spk_diff),
+      .stage6     (stage6),
+      .stage6_next(stage6_next),
+      .stage5     (stage5),
+      .fix_kept   (1'b0),
+      .row_end    (row_end),
+      .event_new  (event_new),
+      .event_out  (event_out),
+      .link_v     (exec_link_v),
+      .link_addr  (exec_link_addr),
+      .link_data  (exec_link_data),
+      .up_wen     (up_wen),
+      .up_waddr   (up_waddr),
+      .up_wdata   (up_wdata),
+      .list_wen   (list_wen),
+      .list_waddr (list_waddr),
+      .list_wrow  (list_wrow),
+      .list_wdata (list_wdata),
+      .reg_push   (reg_push),
+      .reg_data   (reg_data),
+      .flag_v     (exec_flag_v),
+      .flag_slot  (exec_flag_slot),
+      .corr_cnt   (exec_corr),
+      .uncorr_cnt (exec_uncorr)
+  );
+
+  // LINK WRITES
+  // Up to three links a decision leave one a cycle. A decision with three
+  // freezes the next slot, so the third write never meets the next decision's.
+  reg     [     1:0] link_pend_v_reg;
+  reg     [2*SW-1:0] link_pend_addr_reg;
+  reg     [2*SW-1:0] link_pend_data_reg;
+  reg                link_now_v;
+  reg     [  SW-1:0] link_now_addr;
+  reg     [  SW-1:0] link_now_data;
+  reg     [     1:0] link_rest_v;
+  reg     [2*SW-1:0] link_rest_addr;
+  reg     [2*SW-1:0] link_rest_data;
+  integer            l;
+
+  always @(*) begin
+    link_now_v = 1'b0;
+    link_now_addr = {SW{1'b0}};
+    link_now_data = {SW{1'b0}};
+    link_rest_v = 2'b00;
+    link_rest_addr = {2 * SW{1'b0}};
+    link_rest_data = {2 * SW{1'b0}};
+    if (event_new) begin
+      for (l = 2; l >= 0; l = l - 1) begin
+        if (exec_link_v[l]) begin
+          link_rest_v = {link_rest_v[0], link_now_v};
+          link_rest_addr = {link_rest_addr[SW-1:0], link_now_addr};
+          link_rest_data = {link_rest_data[SW-1:0], link_now_data};
+          link_now_v = 1'b1;
+          link_now_addr = exec_link_addr[l*SW+:SW];
+          link_now_data = exec_link_data[l*SW+:SW];
+        end
+      end
+    end else begin
+      link_now_v = link_pend_v_reg[0];
+      link_now_addr = link_pend_addr_reg[SW-1:0];
+      link_now_data = link_pend_data_reg[SW-1:0];
+      link_rest_v = {1'b0, link_pend_v_reg[1]};
+      link_rest_addr = {{SW{1'b0}}, link_pend_addr_reg[2*SW-1:SW]};
+      link_rest_data = {{SW{1'b0}}, link_pend_data_reg[2*SW-1:SW]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      link_pend_v_reg <= 2'b00;
+    end else begin
+      link_pend_v_reg <= link_rest_v;
+    end
+  end
+
+  always @(posedge clk) begin
+    link_pend_addr_reg <= link_rest_addr;
+    link_pend_data_reg <= link_rest_data;
+  end
+
+  assign link_wen   = link_now_v;
+  assign link_waddr = link_now_addr;
+  assign link_wdata = link_now_data;
+
+  wire            link_hold = event_new && (exec_link_v == 3'b111);
+
+  // REGION HAND-OVER
+  wire [4*SW+9:0] reg_head;
+  wire            reg_empty;
+  wire            reg_full_unused;
+  wire [     2:0] reg_count;
+  wire            reg_pop = reg_valid && reg_ready;
+  reg  [     3:0] reg_pushed_reg;
+  reg  [     3:0] reg_popped_reg;
+
+  asg_fifo #(
+      .WIDTH(4 * SW + 10),
+      .DEPTH(REG_DEPTH)
+  ) u_regions (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (reg_push),
+      .push_data(reg_data),
+      .pop      (reg_pop),
+      .head_data(reg_head),
+      .empty    (reg_empty),
+      .full     (reg_full_unused),
+      .count    (reg_count)
+  );
+
+  assign reg_valid  = !reg_empty;
+  assign reg_root   = reg_head[0+:SW];
+  assign reg_tail_a = reg_head[SW+:SW];
+  assign reg_head_b = reg_head[2*SW+:SW];
+  assign reg_tail_b = reg_head[3*SW+:SW];
+  assign reg_has_b  = reg_head[4*SW];
+  assign reg_area   = reg_head[4*SW+1+:9];
+
+  wire reg_hold = ({1'b0, reg_count} + {3'b000, reg_push}) >= REG_DEPTH[3:0];
+
+  // FLAGS
+  reg [2:0] flag_pend_v_reg;
+  reg [3*SW-1:0] flag_pend_slot_reg;
+  wire [2:0] flag_src_v = event_new ? exec_flag_v : flag_pend_v_reg;
+  wire [3*SW-1:0] flag_src_slot = event_new ? exec_flag_slot : flag_pend_slot_reg;
+  wire [1:0] flag_pick = flag_src_v[0] ? 2'd0 : (flag_src_v[1] ? 2'd1 : 2'd2);
+  wire flag_fifo_full;
+  wire flag_push = (flag_src_v != 3'b000) && !flag_fifo_full;
+  wire flag_empty;
+  // The flag queue is bounded by the freeze on pending flags.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] flag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire flag_pop = flag_valid && flag_ready;
+  reg [3:0] flag_loaded_reg;
+  reg [3:0] flag_taken_reg;
+  wire [     3:0] flag_load_n = event_new ? ({3'd0, exec_flag_v[0]} + {3'd0, exec_flag_v[1]} +
+                                            {3'd0, exec_flag_v[2]}) : 4'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      flag_pend_v_reg <= 3'b000;
+    end else begin
+      flag_pend_v_reg <= flag_push ? (flag_src_v & ~(3'b001 << flag_pick)) : flag_src_v;
+    end
+  end
+
+  always @(posedge clk) begin
+    flag_pend_slot_reg <= flag_src_slot;
+  end
+
+  asg_fifo #(
+      .WIDTH(SW),
+      .DEPTH(FLAG_DEPTH)
+  ) u_flags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (flag_push),
+      .push_data(flag_src_slot[flag_pick*SW+:SW]),
+      .pop      (flag_pop),
+      .head_data(flag_slot),
+      .empty    (flag_empty),
+      .full     (flag_fifo_full),
+      .count    (flag_count)
+  );
+
+  assign flag_valid = !flag_empty;
+
+  wire flag_hold = (flag_pend_v_reg != 3'b000) || (event_new && exec_flag_v != 3'b000);
+
+  // ROWS LABELLED
+  // A row counts once its last pixel is decided and every region and flag it
+  // produced has been taken.
+  localparam MARK_W = 4 + 4 + 1;
+  wire [MARK_W-1:0] mark_head;
+  wire mark_empty;
+  wire mark_full;
+  wire [2:0] mark_count_unused;
+  reg row_end_reg;
+  reg row_drain_reg;
+  reg [ROW_CNT_W-1:0] rows_labelled_reg;
+  reg label_done_reg;
+  reg [Y_W+1:0] exec_y_reg;
+  // Pops never lead pushes by more than a FIFO, so the top bit of the
+  // difference tells whether a mark is reached.
+  wire              mark_ok = !mark_empty &&
+      (((reg_popped_reg - mark_head[3:0]) & 4'b1000) == 4'b0000) &&
+      (((flag_taken_reg - mark_head[7:4]) & 4'b1000) == 4'b0000);
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      row_end_reg   <= 1'b0;
+      row_drain_reg <= 1'b0;
+      exec_y_reg    <= {(Y_W + 2) {1'b0}};
+    end else begin
+      row_end_reg <= row_end;
+      if (row_end) begin
+        row_drain_reg <= (exec_y_reg == rows_total - 1'b1);
+        exec_y_reg    <= exec_y_reg + 1'b1;
+      end
+    end
+  end
+
+  // Marks are taken in the cycle after the decision, when its hand-over and
+  // flags are counted.
+  asg_fifo #(
+      .WIDTH(MARK_W),
+      .DEPTH(MARK_DEPTH)
+  ) u_marks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .push(row_end_reg),
+      .push_data({row_drain_reg, flag_loaded_reg + flag_load_n, reg_pushed_reg + {3'd0, reg_push}}),
+      .pop(mark_ok),
+      .head_data(mark_head),
+      .empty(mark_empty),
+      .full(mark_full),
+      .count(mark_count_unused)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      reg_pushed_reg    <= 4'd0;
+      reg_popped_reg    <= 4'd0;
+      flag_loaded_reg   <= 4'd0;
+      flag_taken_reg    <= 4'd0;
+      rows_labelled_reg <= {ROW_CNT_W{1'b0}};
+      label_done_reg    <= 1'b0;
+    end else begin
+      reg_pushed_reg  <= reg_pushed_reg + {3'd0, reg_push};
+      reg_popped_reg  <= reg_popped_reg + {3'd0, reg_pop};
+      flag_loaded_reg <= flag_loaded_reg + flag_load_n;
+      flag_taken_reg  <= flag_taken_reg + {3'd0, flag_pop};
+      if (mark_ok) begin
+        if (mark_head[8]) begin
+          label_done_reg <= 1'b1;
+        end else begin
+          rows_labelled_reg <= rows_labelled_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rows_labelled = rows_labelled_reg;
+  assign label_done    = label_done_reg;
+
+  // FREEZE
+  wire frozen = link_hold || reg_hold || flag_hold || mark_full || label_done_reg;
+
+  assign go = active_reg && !phase_reg && !frozen;
+
+  // SECDED EVENT COUNTS
+  assign ecc_corr_cnt = exec_corr;
+  assign ecc_uncorr_cnt = exec_uncorr;
+
+  assign ram_busy = line_en || front_up || up_write || front_list || list_write || parent_wen ||
+      hop1_ren || hop2_ren || fields_wen || ent_ren || rec_ren;
+
+endmodule

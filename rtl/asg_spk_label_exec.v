@@ -1,0 +1,496 @@
+// Labeller decision: run record, merges, list appends and the writes of each pixel.
+`include "asg_spk_label.vh"
+
+module asg_spk_label_exec #(
+    parameter CW       = 10,
+    parameter RW       = 5,
+    parameter SW       = 15,
+    parameter HELD     = 20,
+    parameter SPK_ROWS = 16,
+    parameter REC_W    = `ASG_SPK_REC_W(CW, SW),
+    parameter UP_W     = `ASG_SPK_UP_W(SW),
+    parameter ENT_W    = `ASG_SPK_ENT_W(SW),
+    parameter T_W      = `ASG_SPK_TOKEN_W(CW, SW),
+    parameter EV_W     = `ASG_SPK_EVENT_W(CW, SW)
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+    input wire slot_a,
+    input wire slot_b,
+    input wire [7:0] size,
+    input wire [7:0] diff,
+
+    // token about to be decided, before and after the writes of this cycle,
+    // and the token behind it
+    input wire [T_W-1:0] stage6,
+    input wire [T_W-1:0] stage6_next,
+    input wire [T_W-1:0] stage5,
+
+    // repair results
+    input wire fix_kept,  // region above is kept by a damaged word
+
+    // last pixel of a row decided
+    output wire row_end,
+
+    // writes of the decision, one slot wide, valid in the cycle after it
+    output reg             event_new,
+    output reg [ EV_W-1:0] event_out,
+    output reg [      2:0] link_v,
+    output reg [ 3*SW-1:0] link_addr,
+    output reg [ 3*SW-1:0] link_data,
+    output reg             up_wen,
+    output reg [   CW-1:0] up_waddr,
+    output reg [ UP_W-1:0] up_wdata,
+    output reg             list_wen,
+    output reg [   CW-1:0] list_waddr,
+    output reg [      1:0] list_wrow,   // row modulo 3
+    output reg [ENT_W-1:0] list_wdata,
+    output reg             reg_push,
+    output reg [ 4*SW+9:0] reg_data,    // {area, has_b, tail_b, head_b, tail_a, root}
+    output reg [      2:0] flag_v,      // row line, row above, root list
+    output reg [ 3*SW-1:0] flag_slot,
+    output reg [      3:0] corr_cnt,
+    output reg [      3:0] uncorr_cnt
+);
+
+  `include "asg_spk_label_fields.vh"
+
+  localparam [RW-1:0] HELD_LAST = HELD - 1;
+  localparam [RW:0] HELD_N = HELD;
+  localparam [RW:0] ROWS_N = SPK_ROWS;
+
+  // LIST HELPERS
+  // A record's lists are {tail_b, head_b, tail_a, has_b, bal, area} here.
+  function [1:0] bal_add;
+    input [1:0] a;
+    input [1:0] b;
+    begin
+      bal_add = a + b;
+    end
+  endfunction
+
+  function [RW:0] age_of;  // rows since a slot row, modulo HELD
+    input [RW-1:0] now;
+    input [RW-1:0] row;
+    reg [RW:0] d;
+    begin
+      d = {1'b0, now} - {1'b0, row};
+      age_of = d[RW] ? d + HELD_N : d;
+    end
+  endfunction
+
+  function [16:0] abs_diff;
+    input [15:0] a;
+    input [15:0] b;
+    begin
+      abs_diff = (a >= b) ? {1'b0, a - b} : {1'b0, b - a};
+    end
+  endfunction
+
+  function [RW-1:0] row_back2;  // slot row two rows up
+    input [RW-1:0] row;
+    begin
+      if (row >= 2) row_back2 = row - {{(RW - 2) {1'b0}}, 2'd2};
+      else row_back2 = row + HELD_LAST - 1'b1;
+    end
+  endfunction
+
+  // ROW OF THE DECIDED TOKEN
+  reg  [RW-1:0] row_n_reg;  // row modulo HELD
+  reg  [   1:0] row_4_reg;  // row modulo 4
+  reg  [   1:0] row_3_reg;  // row modulo 3
+  reg           row_odd_reg;
+
+  wire          decide = slot_b && stage6[T_V];
+  wire          last_decided = decide && stage6[T_LAST];
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      row_n_reg   <= {RW{1'b0}};
+      row_4_reg   <= 2'd0;
+      row_3_reg   <= 2'd0;
+      row_odd_reg <= 1'b0;
+    end else if (last_decided) begin
+      row_n_reg   <= (row_n_reg == HELD_LAST) ? {RW{1'b0}} : row_n_reg + 1'b1;
+      row_4_reg   <= row_4_reg + 1'b1;
+      row_3_reg   <= (row_3_reg == 2'd2) ? 2'd0 : row_3_reg + 1'b1;
+      row_odd_reg <= !row_odd_reg;
+    end
+  end
+
+  assign row_end = last_decided;
+
+  // RUN RECORD
+  reg run_v_reg;  // a run of valid pixels is open
+  reg run_kept_reg;
+  reg run_root_v_reg;  // the run has a record slot (not a kept label)
+  reg [SW-1:0] run_root_reg;
+  reg [REC_W-1:0] run_rec_reg;
+  reg [15:0] prev_disp_reg;
+  reg prev_v_reg;
+
+  // PRECOMPUTE (first cycle of the slot)
+  wire [T_W-1:0] tp = stage6_next;
+  wire [SW-1:0] p_root = tp[T_ROOT+:SW];
+  wire p_same = tp[T_UP_SLOT] && run_v_reg && run_root_v_reg && (p_root == run_root_reg);
+  wire [REC_W-1:0] p_rec = p_same ? run_rec_reg : tp[T_REC+:REC_W];
+  wire [RW:0] p_age_run = age_of(row_n_reg, run_root_reg[SW-1:CW]);
+  wire [RW:0] p_age_up = age_of(row_n_reg, p_root[SW-1:CW]);
+  wire p_first_odd = row_odd_reg ^ p_age_up[0];
+  wire p_left_col = run_root_reg[CW-1:0] < p_root[CW-1:0];
+  wire            p_run_wins = (p_age_run > p_age_up) ||
+      ((p_age_run == p_age_up) && (p_first_odd ? !p_left_col : p_left_col));
+  wire [9:0] p_area_merge = {1'b0, run_rec_reg[REC_AREA+:9]} + {1'b0, p_rec[REC_AREA+:9]} + 10'd1;
+  wire [9:0] p_area_app = {1'b0, run_rec_reg[REC_AREA+:9]} + 10'd1;
+  wire [9:0] p_area_adopt = {1'b0, p_rec[REC_AREA+:9]} + 10'd1;
+  wire [RW:0] p_age_win = p_run_wins ? p_age_run : p_age_up;
+  wire            p_next_join = stage5[T_V] && stage5[T_LAB] && !tp[T_LAST] && stage5[T_CUR_V] &&
+      tp[T_CUR_V] && (abs_diff(
+      stage5[T_CUR+:16], tp[T_CUR+:16]
+  ) <= {9'd0, diff});
+  wire p_jl = tp[T_CUR_V] && prev_v_reg && !tp[T_FIRST] && (abs_diff(
+      tp[T_CUR+:16], prev_disp_reg
+  ) <= {9'd0, diff});
+
+  reg pre_same_reg;
+  reg pre_run_wins_reg;
+  reg pre_kept_merge_reg;
+  reg pre_kept_app_reg;
+  reg pre_kept_adopt_reg;
+  reg pre_up_kept_reg;
+  reg pre_next_join_reg;
+  reg pre_jl_reg;
+  reg [REC_W-1:0] pre_rec_reg;
+
+  always @(posedge clk) begin
+    if (slot_a) begin
+      pre_same_reg <= p_same;
+      pre_run_wins_reg <= p_run_wins;
+      pre_kept_merge_reg <= (p_area_merge > {2'b00, size}) || (p_age_win >= ROWS_N);
+      pre_kept_app_reg <= (p_area_app > {2'b00, size}) || (p_age_run >= ROWS_N);
+      pre_kept_adopt_reg <= (p_area_adopt > {2'b00, size}) || (p_age_up >= ROWS_N);
+      pre_up_kept_reg    <= tp[T_UP_KEPT] || fix_kept ||
+          (tp[T_UP_SLOT] && !p_same && p_rec[REC_KIND+:2] == KIND_TOMB);
+      pre_next_join_reg <= p_next_join;
+      pre_jl_reg <= p_jl;
+      pre_rec_reg <= p_rec;
+    end
+  end
+
+  // DECISION (second cycle of the slot)
+  wire [  T_W-1:0] t = stage6;
+  wire [   SW-1:0] cur_slot = {row_n_reg, t[T_X+:CW]};
+  wire             lab = t[T_LAB];
+  wire             valid = lab && t[T_CUR_V];
+  wire             jl = pre_jl_reg;
+  wire             ju = t[T_JU];
+  wire [   SW-1:0] up_root = t[T_ROOT+:SW];
+  wire             up_kept = pre_up_kept_reg;
+  wire [REC_W-1:0] up_rec = pre_rec_reg;
+
+  wire             case_new = valid && !jl && !ju;
+  wire             case_adopt = valid && !jl && ju;
+  wire             case_same = valid && jl && (!ju || pre_same_reg);
+  wire             case_meet = valid && jl && ju && !pre_same_reg;
+  wire             case_absorb = case_meet && run_kept_reg && !up_kept;
+  wire             case_join_kept = case_meet && !run_kept_reg && up_kept;
+  wire             case_merge = case_meet && !run_kept_reg && !up_kept;
+
+  // winner and loser of a merge
+  wire [   SW-1:0] win_slot = pre_run_wins_reg ? run_root_reg : up_root;
+  wire [   SW-1:0] lose_slot = pre_run_wins_reg ? up_root : run_root_reg;
+  wire [REC_W-1:0] win_rec = pre_run_wins_reg ? run_rec_reg : up_rec;
+  wire [REC_W-1:0] lose_rec = pre_run_wins_reg ? up_rec : run_rec_reg;
+
+  // join the loser's lists onto the winner's, keeping the balance within one
+  wire [      1:0] w_bal = win_rec[REC_BAL+:2];
+  wire [      1:0] l_bal = lose_rec[REC_BAL+:2];
+  wire             swap = (w_bal == 2'b01 && l_bal == 2'b01) || (w_bal == 2'b11 && l_bal == 2'b11);
+  wire             onto_a_v = swap ? lose_rec[REC_HAS_B] : 1'b1;
+  wire [   SW-1:0] onto_a_head = swap ? lose_rec[REC_HEAD_B+:SW] : lose_slot;
+  wire [   SW-1:0] onto_a_tail = swap ? lose_rec[REC_TAIL_B+:SW] : lose_rec[REC_TAIL_A+:SW];
+  wire             onto_b_v = swap ? 1'b1 : lose_rec[REC_HAS_B];
+  wire [   SW-1:0] onto_b_head = swap ? lose_slot : lose_rec[REC_HEAD_B+:SW];
+  wire [   SW-1:0] onto_b_tail = swap ? lose_rec[REC_TAIL_A+:SW] : lose_rec[REC_TAIL_B+:SW];
+
+  reg  [REC_W-1:0] joined;
+  reg              join_a_v;
+  reg              join_b_v;
+
+  always @(*) begin
+    joined   = win_rec;
+    join_a_v = onto_a_v;
+    join_b_v = onto_b_v && win_rec[REC_HAS_B];
+    if (onto_a_v) begin
+      joined[REC_TAIL_A+:SW] = onto_a_tail;
+    end
+    if (onto_b_v) begin
+      if (!win_rec[REC_HAS_B]) begin
+        joined[REC_HAS_B]      = 1'b1;
+        joined[REC_HEAD_B+:SW] = onto_b_head;
+      end
+      joined[REC_TAIL_B+:SW] = onto_b_tail;
+    end
+    joined[REC_BAL+:2]  = swap ? w_bal - l_bal : bal_add(w_bal, l_bal);
+    joined[REC_AREA+:9] = win_rec[REC_AREA+:9] + lose_rec[REC_AREA+:9];
+  end
+
+  // record the pixel is appended to
+  reg [REC_W-1:0] base;
+  reg [REC_W-1:0] appended;
+  reg             app_v;
+  reg [   SW-1:0] app_at;
+
+  always @(*) begin
+    if (case_adopt) base = up_rec;
+    else if (case_merge) base = joined;
+    else base = run_rec_reg;
+    appended = base;
+    app_v = 1'b0;
+    app_at = base[REC_TAIL_A+:SW];
+    if (base[REC_BAL+1] || base[REC_BAL+:2] == 2'b00) begin
+      app_v = 1'b1;
+      app_at = base[REC_TAIL_A+:SW];
+      appended[REC_TAIL_A+:SW] = cur_slot;
+      appended[REC_BAL+:2] = base[REC_BAL+:2] + 2'b01;
+    end else begin
+      if (base[REC_HAS_B]) begin
+        app_v  = 1'b1;
+        app_at = base[REC_TAIL_B+:SW];
+      end else begin
+        appended[REC_HAS_B]      = 1'b1;
+        appended[REC_HEAD_B+:SW] = cur_slot;
+      end
+      appended[REC_TAIL_B+:SW] = cur_slot;
+      appended[REC_BAL+:2] = base[REC_BAL+:2] - 2'b01;
+    end
+    appended[REC_AREA+:9] = base[REC_AREA+:9] + 9'd1;
+  end
+
+  // next run record
+  reg             n_run_v;
+  reg             n_kept;
+  reg             n_root_v;
+  reg [   SW-1:0] n_root;
+  reg [REC_W-1:0] n_rec;
+  reg             n_append;
+
+  always @(*) begin
+    n_run_v  = valid;
+    n_kept   = run_kept_reg;
+    n_root_v = run_root_v_reg;
+    n_root   = run_root_reg;
+    n_rec    = run_rec_reg;
+    n_append = 1'b0;
+    if (case_new) begin
+      n_kept = 1'b0;
+      n_root_v = 1'b1;
+      n_root = cur_slot;
+      n_rec = {REC_W{1'b0}};
+      n_rec[REC_AREA+:9] = 9'd1;
+      n_rec[REC_BAL+:2] = 2'b01;
+      n_rec[REC_TAIL_A+:SW] = cur_slot;
+    end else if (case_adopt) begin
+      if (up_kept) begin
+        n_kept   = 1'b1;
+        n_root_v = 1'b0;
+      end else begin
+        n_kept   = pre_kept_adopt_reg;
+        n_root_v = 1'b1;
+        n_root   = up_root;
+        n_append = 1'b1;
+      end
+    end else if (case_same) begin
+      if (!run_kept_reg) begin
+        n_kept   = pre_kept_app_reg;
+        n_append = 1'b1;
+      end
+    end else if (case_join_kept) begin
+      n_kept = 1'b1;
+    end else if (case_merge) begin
+      n_kept   = pre_kept_merge_reg;
+      n_root   = win_slot;
+      n_append = 1'b1;
+    end
+    if (n_append) begin
+      n_rec = appended;
+    end
+  end
+
+  wire run_end = valid && !pre_next_join_reg;
+  wire up_damaged = lab && t[T_ECC+2*E_UP+1];
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      run_v_reg      <= 1'b0;
+      run_kept_reg   <= 1'b0;
+      run_root_v_reg <= 1'b0;
+      run_root_reg   <= {SW{1'b0}};
+      run_rec_reg    <= {REC_W{1'b0}};
+      prev_disp_reg  <= 16'hFFFF;
+      prev_v_reg     <= 1'b0;
+    end else if (decide && lab) begin
+      run_v_reg      <= n_run_v && !run_end;
+      run_kept_reg   <= n_kept;
+      run_root_v_reg <= n_root_v;
+      run_root_reg   <= n_root;
+      run_rec_reg    <= n_rec;
+      prev_disp_reg  <= t[T_CUR+:16];
+      prev_v_reg     <= valid && !t[T_LAST];
+    end
+  end
+
+  // WRITES OF THE DECISION
+  wire replay = t[T_NEED] && t[T_REP_V];
+  // The label's region after this pixel is the winner if it merged here.
+  wire [SW-1:0] replay_target = case_merge ? win_slot : up_root;
+  wire replay_rec_run = valid && n_root_v && (replay_target == n_root);
+
+  // root-list entry and hand-over
+  wire [REC_W-1:0] ent_rec = t[T_ENT_REC+:REC_W];
+  wire ent_done = t[T_ENT_V] && t[T_ENT_SRC+:2] != SRC_NONE && !t[T_ECC+2*E_ENT+1] &&
+      ent_rec[REC_KIND+:2] == KIND_LIVE && ent_rec[REC_LAST_ROW+:2] == row_4_reg + 2'd2 &&
+      ent_rec[REC_LAST_COL+:CW] == t[T_X+:CW];
+
+  reg [EV_W-1:0] ev;
+  reg [2:0] lv;
+  reg [3*SW-1:0] la;
+  reg [3*SW-1:0] ld;
+  reg [UP_W-1:0] upw;
+  reg [ENT_W-1:0] entw;
+  reg [REC_W-1:0] wb;
+  reg [3:0] ccount;
+  reg [3:0] ucount;
+  integer e;
+
+  always @(*) begin
+    ev = {EV_W{1'b0}};
+    lv = 3'b000;
+    la = {3 * SW{1'b0}};
+    ld = {3 * SW{1'b0}};
+    // parent writes: creation or loser, then the replay
+    if (case_new) begin
+      ev[EV_PW1+:PW_W] = {cur_slot, cur_slot, 1'b1};
+    end else if (case_merge) begin
+      ev[EV_PW1+:PW_W] = {win_slot, lose_slot, 1'b1};
+    end
+    if (replay) begin
+      ev[EV_PW2+:PW_W] = {replay_target, t[T_REP+:SW], 1'b1};
+      ev[EV_PREC_V] = 1'b1;
+      ev[EV_PREC+:REC_W] = replay_rec_run ? n_rec : up_rec;
+    end
+    // fields writes: loser or kept region above, then the run's record at its end
+    if (case_merge) begin
+      ev[EV_FW1+:FW_W] = {{(REC_W - SW - 2) {1'b0}}, win_slot, KIND_LOST, lose_slot, 1'b1};
+    end else if (case_absorb) begin
+      ev[EV_FW1+:FW_W] = {{(REC_W - 2) {1'b0}}, KIND_TOMB, up_root, 1'b1};
+    end
+    wb = n_rec;
+    wb[REC_KIND+:2] = n_kept ? KIND_TOMB : KIND_LIVE;
+    wb[REC_LAST_ROW+:2] = row_4_reg;
+    wb[REC_LAST_COL+:CW] = t[T_X+:CW];
+    if (n_kept) begin
+      wb = {REC_W{1'b0}};
+      wb[REC_KIND+:2] = KIND_TOMB;
+    end
+    if (run_end && n_root_v) begin
+      ev[EV_FW2+:FW_W] = {wb, n_root, 1'b1};
+    end
+    // links: joins of a merge, then the append
+    if (case_merge) begin
+      lv[0] = join_a_v;
+      la[0+:SW] = win_rec[REC_TAIL_A+:SW];
+      ld[0+:SW] = onto_a_head;
+      lv[1] = join_b_v;
+      la[SW+:SW] = win_rec[REC_TAIL_B+:SW];
+      ld[SW+:SW] = onto_b_head;
+    end
+    if (n_append && app_v) begin
+      lv[2] = 1'b1;
+      la[2*SW+:SW] = app_at;
+      ld[2*SW+:SW] = cur_slot;
+    end
+    // row-above word
+    upw = {UP_W{1'b0}};
+    upw[UP_DISP+:16] = valid ? t[T_CUR+:16] : 16'hFFFF;
+    if (valid) begin
+      upw[UP_KEPT] = n_kept;
+      upw[UP_LABEL+:SW] = n_kept ? {SW{1'b0}} : n_root;
+      upw[UP_REP_V] = case_merge && !n_kept;
+      upw[UP_REP+:SW] = (case_merge && !n_kept) ? lose_slot : {SW{1'b0}};
+    end
+    entw = {ENT_W{1'b0}};
+    if (run_end && !n_kept) begin
+      entw = {1'b1, n_root};
+    end
+    // SECDED events of the reads this token used
+    ccount = 4'd0;
+    ucount = 4'd0;
+    for (e = 0; e < ECC_N; e = e + 1) begin
+      if (e != E_REC || (t[T_REC_SRC+:2] == SRC_RAM && !pre_same_reg)) begin
+        ccount = ccount + {3'd0, t[T_ECC+2*e]};
+        ucount = ucount + {3'd0, t[T_ECC+2*e+1]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      event_new  <= 1'b0;
+      event_out  <= {EV_W{1'b0}};
+      link_v     <= 3'b000;
+      up_wen     <= 1'b0;
+      list_wen   <= 1'b0;
+      reg_push   <= 1'b0;
+      flag_v     <= 3'b000;
+      corr_cnt   <= 4'd0;
+      uncorr_cnt <= 4'd0;
+    end else begin
+      event_new  <= slot_b;
+      link_v     <= 3'b000;
+      up_wen     <= 1'b0;
+      list_wen   <= 1'b0;
+      reg_push   <= 1'b0;
+      flag_v     <= 3'b000;
+      corr_cnt   <= 4'd0;
+      uncorr_cnt <= 4'd0;
+      if (slot_b) begin
+        event_out <= (decide && lab) ? ev : {EV_W{1'b0}};
+      end
+      if (decide) begin
+        reg_push   <= ent_done;
+        corr_cnt   <= ccount;
+        uncorr_cnt <= ucount;
+        flag_v     <= {t[T_ECC+2*E_LIST+1], up_damaged, lab && t[T_ECC+2*E_LINE+1]};
+        if (lab) begin
+          link_v   <= lv;
+          up_wen   <= 1'b1;
+          list_wen <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (decide) begin
+      link_addr <= la;
+      link_data <= ld;
+      up_waddr <= t[T_X+:CW];
+      up_wdata <= upw;
+      list_waddr <= t[T_X+:CW];
+      list_wrow <= row_3_reg;
+      list_wdata <= entw;
+      reg_data <= {
+        ent_rec[REC_AREA+:9],
+        ent_rec[REC_HAS_B],
+        ent_rec[REC_TAIL_B+:SW],
+        ent_rec[REC_HEAD_B+:SW],
+        ent_rec[REC_TAIL_A+:SW],
+        t[T_ENT+:SW]
+      };
+      flag_slot <= {{row_back2(row_n_reg), t[T_X+:CW]}, cur_slot, cur_slot};
+    end
+  end
+
+endmodule
