@@ -128,7 +128,7 @@ Ports
    * - par_width, par_height
      - in
      - 16, 16
-     - job size, stable for the job
+     - job size, stable for the job and copied at job_start
    * - par_spk_size, par_spk_diff
      - in
      - 8, 8
@@ -153,7 +153,8 @@ Ports
    * - ram_busy
      - out
      - 1
-     - some RAM of the unit is selected in this cycle
+     - some RAM of the unit is selected in this cycle, combinational, for
+       the idle checker only
 
 Like the SECDED counts, ``spk_removed`` loads on every edge of the unit
 clock, so a consumer takes it only after an edge that reached the unit.
@@ -300,7 +301,9 @@ only after the previous one has committed, and from then on marking takes one
 entry a cycle while the walk pushes at most one, so it holds at most the 255
 slots of one region. The checker asserts the bound. At most 4,096 bits
 (SPK_ROWS 32 at MAX_WIDTH 1024), the FIFO stays within the size that
-synthesis accepts as flops.
+synthesis accepts as flops. A visit is written into the FIFO a cycle after it
+is made, and marking takes an entry that is still in that stage from the
+stage, which only a region of one slot needs.
 
 Flag write-back
 ---------------
@@ -343,6 +346,10 @@ reads no RAM word before writing it: every store and mark word is written at
 input before emission reads it, flags and marks go only to labelled pixels,
 and links are read only for regions the labeller built in the job. A read in
 flight at job_clear is cut by the unit reset.
+
+The width and height are copied at job_start, so the input takes no pixel
+between a reset and the first job_start. The bypass select is taken from
+``par_spk_size`` directly, because the unit clock does not run in a bypass job.
 
 Assertions
 ----------
@@ -406,3 +413,97 @@ in order, and that each damaged walk flags its slot. It requires 8 regions of 25
 back to back to take at most 256 cycles each plus the marking of the last,
 and 64 regions of one slot at most two cycles each. It also clears the walker
 in mid-walk and runs two more regions.
+
+Timing
+------
+
+We time the unit alone with ``make synth-unit UNIT=asg_spk`` at 1024/16 and
+the slow corner, against ``asg.sdc``, on 2 threads. The labeller is not in
+the tree yet, so ``RTL_F`` names ``rtl/asg.f`` plus a synthesis stand-in of
+``asg_spk_label``: a shift register of the pixel input whose taps drive every
+labeller output. Paths from the labeller therefore start at flops, and the
+labeller's own logic and RAMs are not counted. The stand-in is not part of
+the tree. Before is the RTL ahead of the timing pass, after is the current
+RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Cells
+     - 36,426
+     - 36,326
+   * - Registers
+     - 5,864
+     - 5,919
+   * - Macros
+     - 60
+     - 60
+   * - Area, macros included (mm2)
+     - 7.173
+     - 7.174
+   * - Setup slack, estimate (ns)
+     - -0.665, link word read by the walker to ``ram_busy``
+     - -0.147, link word read by the walker to ``ram_busy``
+   * - Setup slack, plain (ns)
+     - -1.271, ``par_width`` to ``em_bank_reg``
+     - -0.472, link word read by the walker to the link bank enables
+
+The pass made three changes:
+
+- ``width - 1``, ``height - 1`` and the height are copied at job_start. The
+  paths from ``par_width`` and ``par_height`` into the row counters (plain
+  -1.271 ns) now start at these copies.
+- ``ram_busy`` is formed from the RAM requests instead of the bank selects,
+  which takes the bank decode and a 60-input OR off the walker's link read.
+  Every request names a bank below SPK_HELD, so the two agree.
+- The walker writes its visits into the address FIFO a cycle late. The visit
+  decision had reached the enables of all 256 entries (plain -1.028 to
+  -1.347 ns during the pass).
+
+By the estimate, every path but one meets the clock. The worst of each kind:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Path
+     - Slack, estimate (ns)
+   * - register to port
+     - link word read by the walker to ``ram_busy``
+     - -0.147
+   * - port to port
+     - ``par_spk_size`` to ``m_out_disp`` (bypass)
+     - +0.070
+   * - port to register
+     - ``rst_n`` to a delay-store read register
+     - +0.459
+   * - register to register
+     - link word read by the walker to the FIFO write stage
+     - +0.675
+
+``ram_busy`` stays combinational. The idle checker takes it as the select of
+the same cycle, and a register would show a select a cycle late and keep its
+value while the unit clock is off. It is a summary for that checker only and
+not a port that leaves asg_top, so synthesis of the engine drops it and the
+output delay of the unit run does not apply to it. In front of it lies the
+walker's decision on the returned link word (SECDED decode, tail compare,
+list pick). With the same logic there, the estimate gave +0.027 ns before the
+FIFO change and -0.147 ns after it.
+
+The bypass multiplexer stays combinational too, since it passes the stream
+while the unit clock is off. Its paths are the only ones of the unit that
+run from port to port and so see both port delays. In the engine the select starts at the active parameter
+register of asg_regs and the data at the output queue of asg_post, and both
+end at the registered inputs of asg_wr (its pack registers and pixel
+counters). The ready runs from the run flag and FIFO flags of asg_wr back
+into the output queue of asg_post.
+
+The worst plain path is the walker's loop from the returned link word to the
+link bank enable of the next slot, which the estimate gives +0.74 ns. It is
+the loop that keeps one link read a cycle, so it is not cut. The input's slot
+check and the delay-store address multiplexer are on no failing path by
+either figure (plain +0.025 ns at worst, from the emission row into the
+selects of the delay-store banks), so they were left as they were.
