@@ -1130,9 +1130,11 @@ def gen_accuracy(test, build, rng, scene="terrain_320_8", limits=None, window=5,
 POWER_START = 0x400
 
 
-def gen_power_job(test, build, rng, w, h, d, rectify=0, grid="identity"):
+def gen_power_job(test, build, rng, w, h, d, rectify=0, grid="identity", spk_size=0,
+                  spk_diff=0):
     """One job under the throughput memory settings, submitted as the window opens."""
-    job = C.make_job(rng, build, w, h, d, rectify=rectify, odd=False, grid=grid)
+    job = C.make_job(rng, build, w, h, d, rectify=rectify, odd=False, grid=grid,
+                     spk_size=spk_size, spk_diff=spk_diff)
     case = C.Case(test.test_id, build)
     engine = M.Engine(build)
     C.add_job(case, job)
@@ -1150,9 +1152,10 @@ def gen_power_job(test, build, rng, w, h, d, rectify=0, grid="identity"):
     case.cmd("submit")
     case.cmd("wait_irq", C.job_timeout(job.params, build))
     case.cmd("show", C.CNT_CYCLES)
-    engine.job_end(C.DONE)
+    engine.job_end(C.DONE, removed=job.result.stats["speckle"])
     case.cmd("record", engine.read_completion(), C.ALL, 0x1000)
     case.cmd("check_output")
+    C.check_removed(case, job)
     case.cmd("check_idle")
     return case
 
@@ -2151,6 +2154,12 @@ TESTS = [
          ["power", "rectify", "long"], seed=144, args=dict(w=128, h=64, d=32, rectify=1)),
     Test("TOP-PWR-05", ["REQ-PWR-01", "REQ-FUN-05"], gen_power_job, POWER,
          ["power", "rectify", "long"], seed=145, args=dict(w=128, h=64, d=128, rectify=1)),
+    Test("TOP-PWR-06", ["REQ-PWR-01", "REQ-SPK-05"], gen_power_job, POWER,
+         ["power", "speckle", "long"], seed=146,
+         args=dict(w=128, h=64, d=32, spk_size=100, spk_diff=16)),
+    Test("TOP-PWR-07", ["REQ-PWR-01", "REQ-SPK-05"], gen_power_job, POWER,
+         ["power", "speckle", "long"], seed=147,
+         args=dict(w=128, h=64, d=128, spk_size=100, spk_diff=16)),
 ] + [
     Test("TOP-ACC-01", ["REQ-ACC-01"], gen_accuracy, tags=["accuracy", "long"], seed=121,
          args=dict(scene="terrain_320_8", limits=dict(within=0.95, density=0.90))),

@@ -26,8 +26,14 @@ ENERGY_RATIO_LIMIT = 0.35      # energy a frame at D = 32 over that at D = 128
 IDLE_RATIO_LIMIT = 0.05        # power with the queue empty over active power
 
 CASES = {
-    False: {"d32": "TOP-PWR-01", "d128": "TOP-PWR-02", "idle": "TOP-PWR-03"},
-    True: {"d32": "TOP-PWR-04", "d128": "TOP-PWR-05", "idle": "TOP-PWR-03"},
+    "bypass": {"d32": "TOP-PWR-01", "d128": "TOP-PWR-02", "idle": "TOP-PWR-03"},
+    "rectify": {"d32": "TOP-PWR-04", "d128": "TOP-PWR-05", "idle": "TOP-PWR-03"},
+    "speckle": {"d32": "TOP-PWR-06", "d128": "TOP-PWR-07", "idle": "TOP-PWR-03"},
+}
+TITLES = {
+    "bypass": "rectification bypassed",
+    "rectify": "rectified jobs",
+    "speckle": "speckle filter on, rectification bypassed",
 }
 
 
@@ -162,8 +168,7 @@ def report(runs, args):
     idle_ratio = idle["power"]["Total"][3] / active
 
     out = []
-    out.append("Power at the typical corner, %s" % ("rectified jobs" if args.rectify
-                                                    else "rectification bypassed"))
+    out.append("Power at the typical corner, %s" % TITLES[args.mode])
     out.append("")
     out.append("%-6s %-11s %10s %10s %10s %10s %10s %11s %11s" % (
         "case", "test", "window_us", "CNT_CYCLES", "total_mW", "internal", "switching",
@@ -173,7 +178,7 @@ def report(runs, args):
         internal, switching, leakage, total = run["power"]["Total"]
         energy = "%.4f" % (run["energy_j"] * 1e6) if "energy_j" in run else "-"
         out.append("%-6s %-11s %10.2f %10s %10s %10s %10s %11s %11s" % (
-            label, CASES[args.rectify][label], run["window_s"] * 1e6,
+            label, CASES[args.mode][label], run["window_s"] * 1e6,
             run["cycles"] if run["cycles"] is not None else "-", milli(total), milli(internal),
             milli(switching), milli(leakage), energy))
     out.append("")
@@ -222,8 +227,9 @@ def main():
                         help="Liberty files of the corner: cells first, then macros")
     parser.add_argument("--sdc", required=True)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--rectify", action="store_true",
-                        help="rectified jobs instead of bypassed rectification")
+    parser.add_argument("--mode", choices=sorted(CASES), default="bypass",
+                        help="the job cases: rectification bypassed, rectified, or the "
+                             "speckle filter on with rectification bypassed")
     parser.add_argument("--sta", default="sta", help="timing tool")
     parser.add_argument("-j", "--jobs", type=int, default=3, help="cases at once")
     parser.add_argument("--sim-threads", type=int, default=1)
@@ -236,7 +242,7 @@ def main():
 
     out_dir = Path(args.out).resolve()
     out_dir.mkdir(parents=True, exist_ok=True)
-    tests = {label: find_test(test_id) for label, test_id in CASES[args.rectify].items()}
+    tests = {label: find_test(test_id) for label, test_id in CASES[args.mode].items()}
     for test in tests.values():
         if test.build != top_tests.POWER:
             sys.exit("%s is not of the power build" % test.test_id)
