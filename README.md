@@ -100,8 +100,9 @@ requirement. The bypass figures are given for comparison only.
 | terrain 320x240, 12 bits, 5x5: within 1 px, density | 95%, 90% | 99.71%, 97.90% (TOP-ACC-02) | `make test-long` |
 | radially distorted terrain 320x240, 8 bits, 5x5, rectified: within 1 px, density | 95%, 90% | 99.55%, 99.29% (TOP-ACC-03) | `make test-long` |
 | slanted plane 320x240, 5x5: subpixel RMS | at most 0.3 px | 0.111 px (TOP-ACC-04) | `make test-long` |
-| energy per frame, 128x64, D = 32 against D = 128, typical corner, bypass and rectified | at most 35% | 27.3%, 27.8% | `make power`, `make power POWER_RECTIFY=1` |
-| power with the queue empty against active power, typical corner, bypass and rectified | at most 5% | 2.2%, 2.1% | `make power`, `make power POWER_RECTIFY=1` |
+| energy per frame, 128x64, D = 32 against D = 128, typical corner, bypass and rectified | at most 35% | 27.9%, 28.5% | `make power`, `make power POWER_RECTIFY=1` |
+| power with the queue empty against active power, typical corner, bypass and rectified | at most 5% | 3.3%, 3.2% | `make power`, `make power POWER_RECTIFY=1` |
+| active power, 128x64, D = 32 and 128, bypass and rectified (flop arrays clocked word by word) | none | 566, 533, 581, 546 mW, 31 to 34% below release 1.0 as first built | `make power`, `make power POWER_RECTIFY=1` |
 | SECDED single and double flips in every RAM class and every RAM of the classes with several, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-ECC-01 to 27) | `make test` |
 | abort with reads and writes outstanding, SLVERR, DECERR and illegal responses, full queue and completion FIFO | no write after the abort acknowledge, next job bit-exact, one record per accepted job | all pass (TOP-ABT-01 to 06, TOP-ERR-01 to 14, TOP-QUE-01, 02) | `make test` |
 | reset alone, in mid-traffic and with 8 reads and 8 writes outstanding, then an access in the first cycle | outputs low in reset, next job bit-exact | all pass (TOP-RST-01 to 04, TOP-APB-01) | `make test` |
@@ -113,7 +114,7 @@ requirement. The bypass figures are given for comparison only.
 | idle checker: deliberate RAM select and clock enable left on | fires | 3 of 3 caught | `make test-mutants` |
 | formal proofs at 16/8/4 | unbounded | all unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, write order and pixel bytes of asg_wr, cache set invariant (52 runs) | `make formal` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack by the synthesis estimate (the sign-off basis of `syn/README.rst`) | +0.027 ns (487,496 cells, 120 SRAM macros, 29.9 mm2); plain netlist timing, not the sign-off, -2.335 ns | `make synth` |
-| layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | 14 of 14: routed with no DRC violation, worst setup +0.074 ns and hold +0.154 ns, every routed netlist proved equal to its RTL (asg_select module by module) | `make pnr` |
+| layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | 14 of 14: routed with no DRC violation, worst setup +0.074 ns and hold +0.154 ns, every routed netlist proved equal to its RTL (asg_select module by module); the seven runs with RAMs laid out again with the word-gated flop arrays, of which the two that hold flop arrays (asg_census, asg_warp) changed and passed | `make pnr`, `make pnr-run-<run>` |
 | synthesized netlist: one bit-exact job from X, control outputs known after reset | pass | pass (TOP-GLS-01) | `make netlist-test` |
 
 The accuracy figures are those of the model's output, which the engine
@@ -122,9 +123,9 @@ With a 1x1 window the slanted plane gives 0.326 px. The power figures come
 from zero-delay gate-level activity on the synthesized netlist without a clock
 tree or wires, so they must be taken again on a routed netlist. Power is
 almost the same per cycle at both disparity ranges, so the energy ratio is met
-because a D = 32 frame is shorter. The flop-based census line stores take
-about a third of active power, because they are clocked on every cycle of a
-job (`syn/README.rst`, Power).
+because a D = 32 frame is shorter. Every word of a flop-mapped RAM has its
+own clock gate, which took the census line stores from about a third of
+active power to a tenth (`syn/README.rst`, Power).
 
 ## Status and known issues
 
@@ -163,8 +164,9 @@ points are:
   cover the restart on an uncorrectable word, which simulation checks.
 - Power (`make power`) is measured on the synthesized netlist without wires or
   clock tree. The cache address and lookup queue registers load in every
-  cycle of a job and add about 35 mW in bypass jobs, and the flop-based census
-  line stores take about a third of active power.
+  cycle of a job and add about 35 mW in bypass jobs. The register banks of
+  asg_sgm, asg_select and asg_wr, on unit clocks that run in every cycle of a
+  job, are now the largest part of active power.
 - The 1024-pixel 12-bit radial case of the design review (DR-08) needs 7.816
   cycles per pixel at D = 32, because the 16 KiB cache then refills each
   strip about 11 times. The requirements set no figure at this width.
