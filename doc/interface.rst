@@ -880,8 +880,9 @@ pixels belong to no region.
 Every pixel of a removed region is written with disparity 0xFFFF and its
 confidence byte unchanged, VALID included. Every other pixel is written with
 M(x, y) and its confidence byte. A removed pixel is therefore the only pair of
-disparity 0xFFFF with VALID set. CNT_SPECKLE counts the removed pixels of the
-job. With SPK_SIZE = 0 the planes written are exactly those of the rules
+disparity 0xFFFF with VALID set. CNT_SPECKLE counts the pixels written that
+way in the job, so a removed pixel that a memory error writes otherwise (see
+below) is not counted. With SPK_SIZE = 0 the planes written are exactly those of the rules
 above.
 
 The filter holds SPK_HELD rows, so the last pixels of a job are written about
@@ -963,7 +964,8 @@ without it, except through the joins that the rule for that RAM breaks:
   MEMERR set;
 - a row-above word: the pixel below it is not joined to it, and the pixel
   below has MEMERR set;
-- a region record or a link word: the whole region that holds the pixel owning
-  the word is kept, and that pixel has MEMERR set.
+- a region record, a root-list entry or a link word: the whole region that
+  holds the pixel owning the word is kept, and that pixel has MEMERR set;
+- a mark word: the pixel is written as it came, with MEMERR set.
 
 A pixel whose MEMERR is set by the filter keeps its other confidence bits.
