@@ -964,8 +964,11 @@ without it, except through the joins that the rule for that RAM breaks:
   MEMERR set;
 - a row-above word: the pixel below it is not joined to it, and the pixel
   below has MEMERR set;
-- a region record, a root-list entry or a link word: the whole region that
-  holds the pixel owning the word is kept, and that pixel has MEMERR set;
+- a region record or a link word: the whole region that holds the pixel
+  owning the word is kept, and that pixel has MEMERR set;
+- a root-list entry: the pixel owning the entry has MEMERR set, and when the
+  entry is the one that completes a region (the last pixel, in the order of
+  labelling, of the region's last row) that region is kept;
 - a mark word: the pixel is written as it came, with MEMERR set.
 
 A pixel whose MEMERR is set by the filter keeps its other confidence bits.
