@@ -228,22 +228,25 @@ module asg_spk_label #(
   wire [ENT_W-1:0] list_wdata;
   wire             reg_push;
   wire [ 4*SW+9:0] reg_data;
-  wire [      2:0] exec_flag_v;
-  wire [ 3*SW-1:0] exec_flag_slot;
+  wire [      4:0] exec_flag_v;
+  wire [ 5*SW-1:0] exec_flag_slot;
   wire [      3:0] exec_corr;
   wire [      3:0] exec_uncorr;
   wire             row_end;
   reg              event_late_reg;  // second write cycle of the last decision
+  reg              event_late2_reg;  // third write cycle, for a repair's write
   reg              up_late_reg;
   reg              list_late_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       event_late_reg <= 1'b0;
+      event_late2_reg <= 1'b0;
       up_late_reg    <= 1'b0;
       list_late_reg  <= 1'b0;
     end else begin
       event_late_reg <= event_new;
+      event_late2_reg <= event_late_reg;
       up_late_reg    <= up_wen;
       list_late_reg  <= list_wen;
     end
@@ -314,6 +317,28 @@ module asg_spk_label #(
 
   wire [4*EV_W-1:0] history = {hist4_reg, hist3_reg, hist2_reg, event_out};
 
+  // REPAIR REQUESTS
+  wire [   T_W-1:0] stage6;
+  wire [   T_W-1:0] stage6_next;
+  wire [   T_W-1:0] stage5;
+  wire              fix_busy;
+  wire              fix_parent_ren;
+  wire [    SW-1:0] fix_parent_raddr;
+  wire              fix_fields_ren;
+  wire [    SW-1:0] fix_fields_raddr;
+  wire              fix_load;
+  wire [   T_W-1:0] fix_token;
+  wire              fix_tomb_up;
+  wire              fix_run_kept;
+  wire              fix_tomb_v;
+  wire [    SW-1:0] fix_tomb_slot;
+  wire [       1:0] fix_flag_v;
+  wire [  2*SW-1:0] fix_flag_slot;
+  wire [       1:0] fix_corr;
+  wire [       1:0] fix_uncorr;
+  wire              run_open;
+  wire [    SW-1:0] run_root;
+
   // PARENT RAM
   wire              hop1_ren;
   wire [    SW-1:0] hop1_raddr;
@@ -323,7 +348,8 @@ module asg_spk_label #(
   wire              parent_rvalid;
   wire              parent_corr;
   wire              parent_uncorr;
-  reg  [       1:0] parent_tag_reg;  // hop of each read in flight, oldest in bit 1
+  reg  [       1:0] parent_tag_reg;  // hop 2 reads in flight, oldest in bit 1
+  reg  [       1:0] parent_fix_reg;  // repair reads in flight
   wire [  PW_W-1:0] pw1 = event_out[EV_PW1+:PW_W];
   wire [  PW_W-1:0] pw2 = event_out[EV_PW2+:PW_W];
   wire              parent_wen = (event_new && pw1[0]) || (event_late_reg && pw2[0]);
@@ -333,8 +359,10 @@ module asg_spk_label #(
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       parent_tag_reg <= 2'b00;
+      parent_fix_reg <= 2'b00;
     end else begin
       parent_tag_reg <= {parent_tag_reg[0], hop2_ren};
+      parent_fix_reg <= {parent_fix_reg[0], fix_parent_ren};
     end
   end
 
@@ -347,8 +375,8 @@ module asg_spk_label #(
       .wen   (parent_wen),
       .waddr (parent_waddr),
       .wdata (parent_wdata),
-      .ren   (hop1_ren || hop2_ren),
-      .raddr (hop1_ren ? hop1_raddr : hop2_raddr),
+      .ren   (hop1_ren || hop2_ren || fix_parent_ren),
+      .raddr (fix_parent_ren ? fix_parent_raddr : (hop1_ren ? hop1_raddr : hop2_raddr)),
       .rdata (parent_rdata),
       .rvalid(parent_rvalid),
       .corr  (parent_corr),
@@ -356,26 +384,32 @@ module asg_spk_label #(
   );
 
   // FIELDS RAM
-  wire             ent_ren;
-  wire [   SW-1:0] ent_raddr;
-  wire             rec_ren;
-  wire [   SW-1:0] rec_raddr;
+  wire ent_ren;
+  wire [SW-1:0] ent_raddr;
+  wire rec_ren;
+  wire [SW-1:0] rec_raddr;
   wire [REC_W-1:0] fields_rdata;
-  wire             fields_rvalid;
-  wire             fields_corr;
-  wire             fields_uncorr;
-  reg  [      1:0] fields_tag_reg;  // 1 for a root record read, oldest in bit 1
-  wire [ FW_W-1:0] fw1 = event_out[EV_FW1+:FW_W];
-  wire [ FW_W-1:0] fw2 = event_out[EV_FW2+:FW_W];
-  wire             fields_wen = (event_new && fw1[0]) || (event_late_reg && fw2[0]);
-  wire [   SW-1:0] fields_waddr = event_new ? fw1[SW:1] : fw2[SW:1];
-  wire [REC_W-1:0] fields_wdata = event_new ? fw1[SW+REC_W:SW+1] : fw2[SW+REC_W:SW+1];
+  wire fields_rvalid;
+  wire fields_corr;
+  wire fields_uncorr;
+  reg [1:0] fields_tag_reg;  // root record reads in flight, oldest in bit 1
+  reg [1:0] fields_fix_reg;  // repair reads in flight
+  wire [FW_W-1:0] fw1 = event_out[EV_FW1+:FW_W];
+  wire [FW_W-1:0] fw2 = event_out[EV_FW2+:FW_W];
+  wire [FW_W-1:0] fw3 = event_out[EV_FW3+:FW_W];
+  wire             fields_wen = (event_new && fw1[0]) || (event_late_reg && fw2[0]) ||
+      (event_late2_reg && fw3[0]);
+  wire [SW-1:0] fields_waddr = event_new ? fw1[SW:1] : (event_late_reg ? fw2[SW:1] : fw3[SW:1]);
+  wire [REC_W-1:0] fields_wdata = event_new ? fw1[SW+REC_W:SW+1] :
+      (event_late_reg ? fw2[SW+REC_W:SW+1] : fw3[SW+REC_W:SW+1]);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       fields_tag_reg <= 2'b00;
+      fields_fix_reg <= 2'b00;
     end else begin
       fields_tag_reg <= {fields_tag_reg[0], rec_ren};
+      fields_fix_reg <= {fields_fix_reg[0], fix_fields_ren};
     end
   end
 
@@ -388,18 +422,53 @@ module asg_spk_label #(
       .wen   (fields_wen),
       .waddr (fields_waddr),
       .wdata (fields_wdata),
-      .ren   (ent_ren || rec_ren),
-      .raddr (rec_ren ? rec_raddr : ent_raddr),
+      .ren   (ent_ren || rec_ren || fix_fields_ren),
+      .raddr (fix_fields_ren ? fix_fields_raddr : (rec_ren ? rec_raddr : ent_raddr)),
       .rdata (fields_rdata),
       .rvalid(fields_rvalid),
       .corr  (fields_corr),
       .uncorr(fields_uncorr)
   );
 
+  // REPAIR
+  asg_spk_label_fix #(
+      .CW(CW),
+      .SW(SW)
+  ) u_fix (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .check        (active_reg && !phase_reg && stage6[T_V]),
+      .decided      (slot_b && stage6[T_V]),
+      .stage6       (stage6),
+      .run_open     (run_open),
+      .run_root     (run_root),
+      .busy         (fix_busy),
+      .parent_ren   (fix_parent_ren),
+      .parent_raddr (fix_parent_raddr),
+      .parent_rvalid(parent_rvalid && parent_fix_reg[1]),
+      .parent_rdata (parent_rdata),
+      .parent_corr  (parent_corr),
+      .parent_uncorr(parent_uncorr),
+      .fields_ren   (fix_fields_ren),
+      .fields_raddr (fix_fields_raddr),
+      .fields_rvalid(fields_rvalid && fields_fix_reg[1]),
+      .fields_rdata (fields_rdata),
+      .fields_corr  (fields_corr),
+      .fields_uncorr(fields_uncorr),
+      .token_load   (fix_load),
+      .token        (fix_token),
+      .tomb_up      (fix_tomb_up),
+      .run_kept     (fix_run_kept),
+      .tomb_v       (fix_tomb_v),
+      .tomb_slot    (fix_tomb_slot),
+      .flag_v       (fix_flag_v),
+      .flag_slot    (fix_flag_slot),
+      .corr_cnt     (fix_corr),
+      .uncorr_cnt   (fix_uncorr)
+  );
+
   // LOOKUP PIPELINE
-  wire [T_W-1:0] stage6;
-  wire [T_W-1:0] stage6_next;
-  wire [T_W-1:0] stage5;
 
   asg_spk_label_look #(
       .CW(CW),
@@ -428,7 +497,7 @@ module asg_spk_label #(
       .hop1_raddr   (hop1_raddr),
       .hop2_ren     (hop2_ren),
       .hop2_raddr   (hop2_raddr),
-      .hop1_rvalid  (parent_rvalid && !parent_tag_reg[1]),
+      .hop1_rvalid  (parent_rvalid && !parent_tag_reg[1] && !parent_fix_reg[1]),
       .hop2_rvalid  (parent_rvalid && parent_tag_reg[1]),
       .parent_rdata (parent_rdata),
       .parent_corr  (parent_corr),
@@ -437,15 +506,15 @@ module asg_spk_label #(
       .ent_raddr    (ent_raddr),
       .rec_ren      (rec_ren),
       .rec_raddr    (rec_raddr),
-      .ent_rvalid   (fields_rvalid && !fields_tag_reg[1]),
+      .ent_rvalid   (fields_rvalid && !fields_tag_reg[1] && !fields_fix_reg[1]),
       .rec_rvalid   (fields_rvalid && fields_tag_reg[1]),
       .fields_rdata (fields_rdata),
       .fields_corr  (fields_corr),
       .fields_uncorr(fields_uncorr),
       .event_new    (event_new),
       .history      (history),
-      .fix_load     (1'b0),
-      .fix_token    ({T_W{1'b0}}),
+      .fix_load     (fix_load),
+      .fix_token    (fix_token),
       .stage6       (stage6),
       .stage6_next  (stage6_next),
       .stage5       (stage5)
@@ -459,36 +528,43 @@ module asg_spk_label #(
       .HELD    (HELD),
       .SPK_ROWS(SPK_ROWS)
   ) u_exec (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .slot_a     (slot_a),
-      .slot_b     (slot_b),
-      .size       (par_spk_size),
-      .diff       (par_spk_diff),
-      .stage6     (stage6),
-      .stage6_next(stage6_next),
-      .stage5     (stage5),
-      .fix_kept   (1'b0),
-      .row_end    (row_end),
-      .event_new  (event_new),
-      .event_out  (event_out),
-      .link_v     (exec_link_v),
-      .link_addr  (exec_link_addr),
-      .link_data  (exec_link_data),
-      .up_wen     (up_wen),
-      .up_waddr   (up_waddr),
-      .up_wdata   (up_wdata),
-      .list_wen   (list_wen),
-      .list_waddr (list_waddr),
-      .list_wrow  (list_wrow),
-      .list_wdata (list_wdata),
-      .reg_push   (reg_push),
-      .reg_data   (reg_data),
-      .flag_v     (exec_flag_v),
-      .flag_slot  (exec_flag_slot),
-      .corr_cnt   (exec_corr),
-      .uncorr_cnt (exec_uncorr)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .slot_a       (slot_a),
+      .slot_b       (slot_b),
+      .size         (par_spk_size),
+      .diff         (par_spk_diff),
+      .stage6       (stage6),
+      .stage6_next  (stage6_next),
+      .stage5       (stage5),
+      .fix_tomb_up  (fix_tomb_up),
+      .fix_run_kept (fix_run_kept),
+      .fix_tomb_v   (fix_tomb_v),
+      .fix_tomb_slot(fix_tomb_slot),
+      .fix_flag_v   (fix_flag_v),
+      .fix_flag_slot(fix_flag_slot),
+      .run_open     (run_open),
+      .run_root     (run_root),
+      .row_end      (row_end),
+      .event_new    (event_new),
+      .event_out    (event_out),
+      .link_v       (exec_link_v),
+      .link_addr    (exec_link_addr),
+      .link_data    (exec_link_data),
+      .up_wen       (up_wen),
+      .up_waddr     (up_waddr),
+      .up_wdata     (up_wdata),
+      .list_wen     (list_wen),
+      .list_waddr   (list_waddr),
+      .list_wrow    (list_wrow),
+      .list_wdata   (list_wdata),
+      .reg_push     (reg_push),
+      .reg_data     (reg_data),
+      .flag_v       (exec_flag_v),
+      .flag_slot    (exec_flag_slot),
+      .corr_cnt     (exec_corr),
+      .uncorr_cnt   (exec_uncorr)
   );
 
   // LINK WRITES
@@ -585,32 +661,43 @@ module asg_spk_label #(
   assign reg_has_b  = reg_head[4*SW];
   assign reg_area   = reg_head[4*SW+1+:9];
 
-  wire reg_hold = ({1'b0, reg_count} + {3'b000, reg_push}) >= REG_DEPTH[3:0];
+  wire               reg_hold = ({1'b0, reg_count} + {3'b000, reg_push}) >= REG_DEPTH[3:0];
 
   // FLAGS
-  reg [2:0] flag_pend_v_reg;
-  reg [3*SW-1:0] flag_pend_slot_reg;
-  wire [2:0] flag_src_v = event_new ? exec_flag_v : flag_pend_v_reg;
-  wire [3*SW-1:0] flag_src_slot = event_new ? exec_flag_slot : flag_pend_slot_reg;
-  wire [1:0] flag_pick = flag_src_v[0] ? 2'd0 : (flag_src_v[1] ? 2'd1 : 2'd2);
-  wire flag_fifo_full;
-  wire flag_push = (flag_src_v != 3'b000) && !flag_fifo_full;
-  wire flag_empty;
+  // A decision flags up to five pixels. Flags are rare, so the pipeline
+  // freezes while they enter the queue one a cycle.
+  reg     [     4:0] flag_pend_v_reg;
+  reg     [5*SW-1:0] flag_pend_slot_reg;
+  wire    [     4:0] flag_src_v = event_new ? exec_flag_v : flag_pend_v_reg;
+  wire    [5*SW-1:0] flag_src_slot = event_new ? exec_flag_slot : flag_pend_slot_reg;
+  reg     [     2:0] flag_pick;
+  wire               flag_fifo_full;
+  wire               flag_push = (flag_src_v != 5'b00000) && !flag_fifo_full;
+  wire               flag_empty;
   // The flag queue is bounded by the freeze on pending flags.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] flag_count;
+  wire    [     3:0] flag_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire flag_pop = flag_valid && flag_ready;
-  reg [3:0] flag_loaded_reg;
-  reg [3:0] flag_taken_reg;
-  wire [     3:0] flag_load_n = event_new ? ({3'd0, exec_flag_v[0]} + {3'd0, exec_flag_v[1]} +
-                                            {3'd0, exec_flag_v[2]}) : 4'd0;
+  wire               flag_pop = flag_valid && flag_ready;
+  reg     [     3:0] flag_loaded_reg;
+  reg     [     3:0] flag_taken_reg;
+  reg     [     3:0] flag_load_n;
+  integer            fl;
+
+  always @(*) begin
+    flag_pick   = 3'd0;
+    flag_load_n = 4'd0;
+    for (fl = 4; fl >= 0; fl = fl - 1) begin
+      if (flag_src_v[fl]) flag_pick = fl[2:0];
+      if (event_new && exec_flag_v[fl]) flag_load_n = flag_load_n + 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      flag_pend_v_reg <= 3'b000;
+      flag_pend_v_reg <= 5'b00000;
     end else begin
-      flag_pend_v_reg <= flag_push ? (flag_src_v & ~(3'b001 << flag_pick)) : flag_src_v;
+      flag_pend_v_reg <= flag_push ? (flag_src_v & ~(5'b00001 << flag_pick)) : flag_src_v;
     end
   end
 
@@ -636,7 +723,7 @@ module asg_spk_label #(
 
   assign flag_valid = !flag_empty;
 
-  wire flag_hold = (flag_pend_v_reg != 3'b000) || (event_new && exec_flag_v != 3'b000);
+  wire flag_hold = (flag_pend_v_reg != 5'b00000) || (event_new && exec_flag_v != 5'b00000);
 
   // ROWS LABELLED
   // A row counts once its last pixel is decided and every region and flag it
@@ -716,15 +803,18 @@ module asg_spk_label #(
   assign label_done    = label_done_reg;
 
   // FREEZE
-  wire frozen = link_hold || reg_hold || flag_hold || mark_full || label_done_reg;
+  // A repair's kept region is written in the third cycle after its decision.
+  wire w3_hold = event_new && fw3[0];
+  wire frozen = link_hold || w3_hold || reg_hold || flag_hold || mark_full || fix_busy ||
+      label_done_reg;
 
   assign go = active_reg && !phase_reg && !frozen;
 
   // SECDED EVENT COUNTS
-  assign ecc_corr_cnt = exec_corr;
-  assign ecc_uncorr_cnt = exec_uncorr;
+  assign ecc_corr_cnt = exec_corr + {2'b00, fix_corr};
+  assign ecc_uncorr_cnt = exec_uncorr + {2'b00, fix_uncorr};
 
   assign ram_busy = line_en || front_up || up_write || front_list || list_write || parent_wen ||
-      hop1_ren || hop2_ren || fields_wen || ent_ren || rec_ren;
+      hop1_ren || hop2_ren || fix_parent_ren || fields_wen || ent_ren || rec_ren || fix_fields_ren;
 
 endmodule

@@ -27,8 +27,17 @@ module asg_spk_label_exec #(
     input wire [T_W-1:0] stage6_next,
     input wire [T_W-1:0] stage5,
 
-    // repair results
-    input wire fix_kept,  // region above is kept by a damaged word
+    // repair of the token before its decision
+    input wire            fix_tomb_up,    // region above is kept by a damaged word
+    input wire            fix_run_kept,   // the open run is kept by a damaged word
+    input wire            fix_tomb_v,     // a kept region found from a damaged entry
+    input wire [  SW-1:0] fix_tomb_slot,
+    input wire [     1:0] fix_flag_v,
+    input wire [2*SW-1:0] fix_flag_slot,
+
+    // open run, for the repair
+    output wire          run_open,
+    output wire [SW-1:0] run_root,
 
     // last pixel of a row decided
     output wire row_end,
@@ -48,17 +57,18 @@ module asg_spk_label_exec #(
     output reg [ENT_W-1:0] list_wdata,
     output reg             reg_push,
     output reg [ 4*SW+9:0] reg_data,    // {area, has_b, tail_b, head_b, tail_a, root}
-    output reg [      2:0] flag_v,      // row line, row above, root list
-    output reg [ 3*SW-1:0] flag_slot,
+    output reg [      4:0] flag_v,      // row line, row above, root list, repair
+    output reg [ 5*SW-1:0] flag_slot,
     output reg [      3:0] corr_cnt,
     output reg [      3:0] uncorr_cnt
 );
 
   `include "asg_spk_label_fields.vh"
 
-  localparam [RW-1:0] HELD_LAST = HELD - 1;
-  localparam [RW:0] HELD_N = HELD;
-  localparam [RW:0] ROWS_N = SPK_ROWS;
+  localparam integer LAST_ROW = HELD - 1;
+  localparam [RW-1:0] HELD_LAST = LAST_ROW[RW-1:0];
+  localparam [RW:0] HELD_N = HELD[RW:0];
+  localparam [RW:0] ROWS_N = SPK_ROWS[RW:0];
 
   // LIST HELPERS
   // A record's lists are {tail_b, head_b, tail_a, has_b, bal, area} here.
@@ -170,7 +180,7 @@ module asg_spk_label_exec #(
       pre_kept_merge_reg <= (p_area_merge > {2'b00, size}) || (p_age_win >= ROWS_N);
       pre_kept_app_reg <= (p_area_app > {2'b00, size}) || (p_age_run >= ROWS_N);
       pre_kept_adopt_reg <= (p_area_adopt > {2'b00, size}) || (p_age_up >= ROWS_N);
-      pre_up_kept_reg    <= tp[T_UP_KEPT] || fix_kept ||
+      pre_up_kept_reg    <= tp[T_UP_KEPT] ||
           (tp[T_UP_SLOT] && !p_same && p_rec[REC_KIND+:2] == KIND_TOMB);
       pre_next_join_reg <= p_next_join;
       pre_jl_reg <= p_jl;
@@ -316,7 +326,13 @@ module asg_spk_label_exec #(
     if (n_append) begin
       n_rec = appended;
     end
+    if (valid && n_root_v && (fix_run_kept || (fix_tomb_up && pre_same_reg))) begin
+      n_kept = 1'b1;
+    end
   end
+
+  assign run_open = run_v_reg && run_root_v_reg;
+  assign run_root = run_root_reg;
 
   wire run_end = valid && !pre_next_join_reg;
   wire up_damaged = lab && t[T_ECC+2*E_UP+1];
@@ -383,8 +399,11 @@ module asg_spk_label_exec #(
     // fields writes: loser or kept region above, then the run's record at its end
     if (case_merge) begin
       ev[EV_FW1+:FW_W] = {{(REC_W - SW - 2) {1'b0}}, win_slot, KIND_LOST, lose_slot, 1'b1};
-    end else if (case_absorb) begin
+    end else if (case_absorb || (fix_tomb_up && !pre_same_reg)) begin
       ev[EV_FW1+:FW_W] = {{(REC_W - 2) {1'b0}}, KIND_TOMB, up_root, 1'b1};
+    end
+    if (fix_tomb_v) begin
+      ev[EV_FW3+:FW_W] = {{(REC_W - 2) {1'b0}}, KIND_TOMB, fix_tomb_slot, 1'b1};
     end
     wb = n_rec;
     wb[REC_KIND+:2] = n_kept ? KIND_TOMB : KIND_LIVE;
@@ -443,7 +462,7 @@ module asg_spk_label_exec #(
       up_wen     <= 1'b0;
       list_wen   <= 1'b0;
       reg_push   <= 1'b0;
-      flag_v     <= 3'b000;
+      flag_v     <= 5'b00000;
       corr_cnt   <= 4'd0;
       uncorr_cnt <= 4'd0;
     end else begin
@@ -452,17 +471,17 @@ module asg_spk_label_exec #(
       up_wen     <= 1'b0;
       list_wen   <= 1'b0;
       reg_push   <= 1'b0;
-      flag_v     <= 3'b000;
+      flag_v     <= 5'b00000;
       corr_cnt   <= 4'd0;
       uncorr_cnt <= 4'd0;
       if (slot_b) begin
-        event_out <= (decide && lab) ? ev : {EV_W{1'b0}};
+        event_out <= decide ? ev : {EV_W{1'b0}};
       end
       if (decide) begin
         reg_push   <= ent_done;
         corr_cnt   <= ccount;
         uncorr_cnt <= ucount;
-        flag_v     <= {t[T_ECC+2*E_LIST+1], up_damaged, lab && t[T_ECC+2*E_LINE+1]};
+        flag_v     <= {fix_flag_v, t[T_ECC+2*E_LIST+1], up_damaged, lab && t[T_ECC+2*E_LINE+1]};
         if (lab) begin
           link_v   <= lv;
           up_wen   <= 1'b1;
@@ -489,7 +508,7 @@ module asg_spk_label_exec #(
         ent_rec[REC_TAIL_A+:SW],
         t[T_ENT+:SW]
       };
-      flag_slot <= {{row_back2(row_n_reg), t[T_X+:CW]}, cur_slot, cur_slot};
+      flag_slot <= {fix_flag_slot, {row_back2(row_n_reg), t[T_X+:CW]}, cur_slot, cur_slot};
     end
   end
 

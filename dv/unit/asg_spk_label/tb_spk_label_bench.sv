@@ -103,8 +103,14 @@ module tb_spk_label_bench #(
   int removable_count;
   int links           [  1<<SW];
   int queue           [MAX_PIX];
+  bit dead            [MAX_PIX];  // row-line word lost: the pixel joins nothing
+  bit cut             [MAX_PIX];  // row-above word lost: no join to the pixel above
+  bit kept_root       [MAX_PIX];  // a record word of the region at this root is lost
 
   function automatic bit joined(int a, int b);
+    if (dead[a] || dead[b]) return 0;
+    if (b == a - w && cut[a]) return 0;
+    if (a == b - w && cut[b]) return 0;
     return disp[a] != INVALID && disp[b] != INVALID &&
         ((disp[a] > disp[b]) ? disp[a] - disp[b] : disp[b] - disp[a]) <= diff;
   endfunction
@@ -125,7 +131,7 @@ module tb_spk_label_bench #(
     for (p = 0; p < w * h; p++) region[p] = -1;
     n_regions = 0;
     for (p = 0; p < w * h; p++) begin
-      if (disp[p] == INVALID || region[p] >= 0) continue;
+      if (disp[p] == INVALID || dead[p] || region[p] >= 0) continue;
       head = 0;
       tail = 0;
       queue[tail++] = p;
@@ -170,8 +176,9 @@ module tb_spk_label_bench #(
     end
     removable_count = 0;
     for (int r = 0; r < n_regions; r++) begin
-      r_removed[r] = (r_area[r] <= size) && (r_last[r] - r_first[r] + 1 <= SPK_ROWS);
-      r_handed[r]  = 1'b0;
+      r_removed[r] = (r_area[r] <= size) && (r_last[r] - r_first[r] + 1 <= SPK_ROWS) &&
+          !kept_root[r_root[r]];
+      r_handed[r] = 1'b0;
       if (r_removed[r]) removable_count++;
     end
     handed_count = 0;
@@ -256,6 +263,18 @@ module tb_spk_label_bench #(
         for (x = 0; x < w; x++)
         disp[y*w+x] = (pick(0, 3) == 0) ? INVALID : x * pick(0, 3) + 2 * y + pick(0, 4);
       end
+      5: begin  // rectangles of one level each on a grid of pitch 7, never touching
+        for (y = 0; y < h; y += 7) begin
+          for (x = 0; x < w; x += 7) begin
+            int rw = pick(1, 5);
+            int rh = pick(1, 6);
+            if (pick(0, 3) == 0) continue;
+            v = pick(1, 60) * 10;
+            for (int yy = y; yy < y + rh && yy < h; yy++)
+            for (int xx = x; xx < x + rw && xx < w; xx++) disp[yy*w+xx] = v;
+          end
+        end
+      end
       default: begin  // single pixels of alternating level
         for (y = 0; y < h; y++)
         for (x = 0; x < w; x++)
@@ -295,16 +314,26 @@ module tb_spk_label_bench #(
   end
 
 
-  // HAND-OVERS
+  // HAND-OVERS, FLAGS AND SECDED COUNTS
+  bit exp_flag[1<<SW];
+  bit got_flag[1<<SW];
+  int exp_corr;
+  int exp_uncorr;
+  int got_corr;
+  int got_uncorr;
+
   always @(posedge clk) begin
     if (rst_n && reg_valid && reg_ready) check_region();
     if (rst_n && flag_valid && flag_ready) begin
-      $display("ERROR %m: flag for slot %0d without an injected error", flag_slot);
-      errors++;
+      got_flag[flag_slot] = 1'b1;
+      if (!exp_flag[flag_slot]) begin
+        $display("ERROR %m: flag for slot %0d that no injected error explains", flag_slot);
+        errors++;
+      end
     end
-    if (rst_n && (ecc_corr_cnt != 0 || ecc_uncorr_cnt != 0)) begin
-      $display("ERROR %m: SECDED event without an injected error");
-      errors++;
+    if (rst_n && running) begin
+      got_corr += int'(ecc_corr_cnt);
+      got_uncorr += int'(ecc_uncorr_cnt);
     end
   end
 
@@ -407,6 +436,365 @@ module tb_spk_label_bench #(
     $display("%s", line);
   endtask
 
+  // SECDED INJECTION
+  // One flip in one labeller RAM, at a word whose reads the frame fixes: a
+  // row-line pixel, a row-above word, the parent or fields word of a region
+  // root, or a root-list entry. Frames of separated rectangles have no
+  // merges, so every read of these words follows from the geometry.
+  localparam int INJ_LINE = 0;
+  localparam int INJ_UP = 1;
+  localparam int INJ_PARENT = 2;
+  localparam int INJ_FIELDS = 3;
+  localparam int INJ_LIST = 4;
+
+  int inj_kind;
+  bit inj_double;
+  int inj_region;
+  int inj_slot;
+
+  function automatic int region_pick(bit removable_only, int min_rows);
+    int tries = 0;
+    int r;
+    do begin
+      r = pick(0, n_regions - 1);
+      tries++;
+    end while (tries < 200 &&
+               ((removable_only && !r_removed[r]) || (r_last[r] - r_first[r] + 1 < min_rows)));
+    return (tries < 200) ? r : -1;
+  endfunction
+
+  function automatic int last_pixel(
+      int r
+  );  // last pixel of region r in its last row, in scan order
+    int y = r_last[r];
+    int found = -1;
+    for (int x = 0; x < w; x++) begin
+      if (region[y*w+x] == r && (found < 0 || y % 2 == 0)) found = y * w + x;
+    end
+    return found;
+  endfunction
+
+  // Plans the flip and the outcome it must have; returns 0 when the frame has
+  // no suitable word.
+  function automatic bit plan_injection();
+    int p;
+    int r;
+    int lookups;
+    exp_corr   = 0;
+    exp_uncorr = 0;
+    inj_kind   = pick(INJ_LINE, INJ_LIST);
+    inj_double = pick(0, 1);
+    inj_region = -1;
+    case (inj_kind)
+      INJ_LINE: begin
+        p = pick(0, w * h - 1);
+        inj_slot = p;
+        if (inj_double) begin
+          dead[p] = 1'b1;
+          exp_flag[slot_of(p)] = 1'b1;
+        end
+      end
+      INJ_UP: begin
+        p = pick(w, w * h - 1);
+        inj_slot = p;
+        if (inj_double) begin
+          cut[p] = 1'b1;
+          exp_flag[slot_of(p)] = 1'b1;
+        end
+      end
+      INJ_PARENT: begin
+        r = region_pick(1, 2);
+        if (r < 0) return 0;
+        inj_region = r;
+        // every pixel below a pixel of the region looks up its root
+        lookups = 0;
+        for (p = w; p < w * h; p++) begin
+          if (region[p] == r && region[p-w] == r && (!inj_double || p / w == r_first[r] + 1))
+            lookups++;
+        end
+        if (inj_double) begin
+          kept_root[r_root[r]] = 1'b1;
+          exp_flag[slot_of(r_root[r])] = 1'b1;
+          exp_uncorr = lookups;
+        end else begin
+          exp_corr = lookups;
+        end
+      end
+      default: begin  // INJ_FIELDS, INJ_LIST
+        r = region_pick(1, 1);
+        if (r < 0) return 0;
+        inj_region = r;
+        if (inj_double) begin
+          kept_root[r_root[r]] = 1'b1;
+          exp_flag[inj_kind==INJ_FIELDS?slot_of(r_root[r]) : slot_of(last_pixel(r))] = 1'b1;
+        end
+      end
+    endcase
+    if (inj_kind != INJ_PARENT) begin
+      if (inj_double) exp_uncorr = 1;
+      else exp_corr = 1;
+    end
+    // The root's fields word is read by the root-list checks of the region's
+    // last two rows; the first uncorrectable read rewrites it as kept.
+    if (inj_kind == INJ_FIELDS && !inj_double && r_last[inj_region] > r_first[inj_region])
+      exp_corr = 2;
+    return 1;
+  endfunction
+
+  // Arms the flip before the first pixel; the root's fields word is flipped
+  // in its last write, when the region's last row is decided.
+  task automatic arm_injection();
+    int mask = inj_double ? 3 : 1;
+    int y;
+    int x;
+    int p;
+    int writes;
+    case (inj_kind)
+      INJ_LINE: begin
+        y = inj_slot / w;
+        x = inj_slot % w;
+        dut.u_lines.arm_flip(((y % 3) << CW) | x, y / 3 + 1, mask);
+      end
+      INJ_UP: begin
+        y = inj_slot / w;
+        x = inj_slot % w;
+        dut.u_up.arm_flip(x, y, mask);
+      end
+      INJ_PARENT: begin
+        // the root's creation is the first write of its slot after any
+        // earlier root on the same slot
+        writes = 1;
+        for (int r = 0; r < n_regions; r++)
+        if (r_first[r] < r_first[inj_region] && slot_of(r_root[r]) == slot_of(r_root[inj_region]))
+          writes++;
+        dut.u_parent.arm_flip(slot_of(r_root[inj_region]), writes, mask);
+      end
+      INJ_LIST: begin
+        p = last_pixel(inj_region);
+        y = p / w;
+        x = p % w;
+        dut.u_list.arm_flip(((y % 3) << CW) | x, y / 3 + 1, mask);
+      end
+      default: begin
+        fork
+          begin
+            // the row before's last write lands two cycles after its decision
+            wait (int'(dut.exec_y_reg) == r_last[inj_region]);
+            repeat (3) @(posedge clk);
+            dut.u_fields.arm_flip(slot_of(r_root[inj_region]), 1, mask);
+          end
+        join_none
+      end
+    endcase
+  endtask
+
+  task automatic disarm();
+    dut.u_fields.arm_flip(0, 1 << 30, 0);
+    dut.u_lines.arm_flip(0, 1 << 30, 0);
+    dut.u_up.arm_flip(0, 1 << 30, 0);
+    dut.u_parent.arm_flip(0, 1 << 30, 0);
+    dut.u_list.arm_flip(0, 1 << 30, 0);
+  endtask
+
+  task automatic check_outcome(int job);
+    if (got_corr != exp_corr || got_uncorr != exp_uncorr) begin
+      $display(
+          "ERROR %m: job %0d (flip %0d, double %0d): %0d corrected and %0d uncorrectable reads, expected %0d and %0d",
+          job, inj_kind, inj_double, got_corr, got_uncorr, exp_corr, exp_uncorr);
+      errors++;
+    end
+    for (int sl = 0; sl < (1 << SW); sl++) begin
+      if (exp_flag[sl] && !got_flag[sl]) begin
+        $display("ERROR %m: job %0d: slot %0d not flagged", job, sl);
+        errors++;
+      end
+    end
+  endtask
+
+  // Without a damaged word no lookup needs the repair's third hop; the
+  // replays keep every chain within two.
+  int repairs;
+  always @(posedge clk) begin
+    if (job_start) repairs = 0;
+    else if (rst_n && dut.u_fix.state_reg == 4'd1) repairs++;
+  end
+
+  // DIRECTED FRAMES
+  // Chains of merges that need the second hop of a lookup, the comb of the
+  // design review, and a lost replay (row-above word of pixel 2,12 damaged)
+  // that needs the repair's third hop. Frames are padded to 8 rows.
+  localparam int DIRECTED = 5;
+
+  function automatic bit directed_frame(int k);
+    int rows  [$];
+    int lines;
+    for (int p = 0; p < MAX_PIX; p++) disp[p] = INVALID;
+    w = 16;
+    h = 8;
+    case (k)
+      0: begin
+        size  = 251;
+        diff  = 50;
+        rows  = '{3, 79, -1, -1, 3, 82, 57, 32, 12, 9, 10, 68};
+        lines = 4;
+      end
+      1: begin
+        size = 30;
+        diff = 201;
+        rows = '{
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            177,
+            -1,
+            -1,
+            -1,
+            -1,
+            177,
+            -1,
+            389,
+            -1,
+            -1,
+            323,
+            -1,
+            389,
+            265,
+            164,
+            158,
+            164,
+            164,
+            164,
+            164
+        };
+        lines = 5;
+      end
+      2: begin  // prongs at columns 0, 10, 20 from rows 6, 4, 2, bar on rows 8 and 9
+        if (MAX_WIDTH < 21) return 0;
+        w = 21;
+        h = 10;
+        size = 255;
+        diff = 0;
+        for (int y = 6; y < 8; y++) disp[y*w] = 5;
+        for (int y = 4; y < 8; y++) disp[y*w+10] = 5;
+        for (int y = 2; y < 8; y++) disp[y*w+20] = 5;
+        for (int x = 0; x < w; x++) begin
+          disp[8*w+x] = 5;
+          disp[9*w+x] = 5;
+        end
+        return 1;
+      end
+      3: begin
+        size = 255;
+        diff = 2;
+        rows = '{
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            0,
+            3,
+            -1,
+            1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            1,
+            4,
+            3,
+            1,
+            3,
+            3,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            0,
+            1,
+            2,
+            4,
+            -1,
+            2
+        };
+        lines = 15;
+      end
+      default: begin  // the same frame without damage
+        size = 255;
+        diff = 2;
+        rows = '{
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            0,
+            3,
+            -1,
+            1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            1,
+            4,
+            3,
+            1,
+            3,
+            3,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            0,
+            1,
+            2,
+            4,
+            -1,
+            2
+        };
+        lines = 15;
+      end
+    endcase
+    // rows holds lines values a row
+    for (int i = 0; i < rows.size(); i++) if (rows[i] >= 0) disp[(i/lines)*w+(i%lines)] = rows[i];
+    return 1;
+  endfunction
+
   // JOBS
   int jobs_run = 0;
   int total_handed = 0;
@@ -415,6 +803,7 @@ module tb_spk_label_bench #(
   initial begin
     int family;
     int cycles;
+    bit inject;
     int seed;
     int jobs;
     errors = 0;
@@ -433,9 +822,40 @@ module tb_spk_label_bench #(
       family = pick(0, 4);
       valid_pct = pick(0, 1) ? 100 : pick(20, 100);
       ready_pct = pick(0, 1) ? 100 : pick(5, 100);
+      inject = (job >= DIRECTED) && (job % 3 == 2);
+      if (inject) family = 5;
+      for (int p = 0; p < MAX_PIX; p++) begin
+        dead[p] = 1'b0;
+        cut[p] = 1'b0;
+        kept_root[p] = 1'b0;
+      end
+      for (int sl = 0; sl < (1 << SW); sl++) begin
+        exp_flag[sl] = 1'b0;
+        got_flag[sl] = 1'b0;
+      end
+      got_corr   = 0;
+      got_uncorr = 0;
+      exp_corr   = 0;
+      exp_uncorr = 0;
       make_frame(family);
+      if (job < DIRECTED && !directed_frame(job)) continue;
       if (load_frame()) job = jobs;
       flood();
+      if (inject) begin
+        if (plan_injection()) flood();
+        else inject = 1'b0;
+      end
+      if (job == 3) begin
+        // lost replay: the word row 1 writes at column 12 reaches row 2 damaged
+        inject = 1'b1;
+        inj_kind = INJ_UP;
+        inj_double = 1'b1;
+        inj_slot = 2 * w + 12;
+        cut[inj_slot] = 1'b1;
+        exp_flag[slot_of(inj_slot)] = 1'b1;
+        exp_uncorr = 1;
+        flood();
+      end
       par_width <= 16'(w);
       par_height <= 16'(h);
       par_spk_size <= 8'(size);
@@ -446,6 +866,7 @@ module tb_spk_label_bench #(
       @(posedge clk);
       job_start <= 1'b0;
       running = 1'b1;
+      if (inject) arm_injection();
       fork
         drive_pixels();
       join_none
@@ -467,6 +888,12 @@ module tb_spk_label_bench #(
         $display("ERROR %m: job %0d (%0dx%0d, family %0d) did not finish", job, w, h, family);
         errors++;
       end
+      check_outcome(job);
+      if (!inject && repairs != 0) begin
+        $display("ERROR %m: job %0d needed %0d repairs without a damaged word", job, repairs);
+        errors++;
+      end
+      disarm();
       jobs_run++;
       total_handed += handed_count;
       total_cycles += cycles;

@@ -1,0 +1,176 @@
+// Checker of the speckle labeller.
+`include "asg_spk_label.vh"
+
+module asg_spk_label_sva #(
+    parameter MAX_WIDTH = 1024,
+    parameter HELD      = 20,
+    parameter CW        = 10,
+    parameter SW        = 15,
+    parameter ROW_CNT_W = 11,
+    parameter REC_W     = `ASG_SPK_REC_W(CW, SW),
+    parameter T_W       = `ASG_SPK_TOKEN_W(CW, SW),
+    parameter EV_W      = `ASG_SPK_EVENT_W(CW, SW)
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 clear,
+    input logic                 job_start,
+    input logic [         15:0] par_width,
+    input logic                 pix_valid,
+    input logic                 pix_ready,
+    input logic                 reg_valid,
+    input logic                 reg_ready,
+    input logic [       SW-1:0] reg_root,
+    input logic [       SW-1:0] reg_tail_a,
+    input logic [       SW-1:0] reg_head_b,
+    input logic [       SW-1:0] reg_tail_b,
+    input logic                 reg_has_b,
+    input logic [          8:0] reg_area,
+    input logic                 link_wen,
+    input logic [       SW-1:0] link_waddr,
+    input logic [       SW-1:0] link_wdata,
+    input logic                 flag_valid,
+    input logic                 flag_ready,
+    input logic [       SW-1:0] flag_slot,
+    input logic [ROW_CNT_W-1:0] rows_labelled,
+    input logic                 label_done,
+    // internal state, connected by the bind
+    input logic                 slot_b,
+    input logic [      T_W-1:0] stage6,
+    input logic                 event_new,
+    input logic [     EV_W-1:0] event_out,
+    input logic                 run_open,
+    input logic [       SW-1:0] run_root,
+    input logic                 fix_busy,
+    input logic [          1:0] link_pend_v_reg,
+    input logic [          2:0] exec_link_v
+);
+
+  `include "asg_spk_label_fields.vh"
+
+  localparam int SLOTS = HELD << CW;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  // LAYOUT
+  // The widths of asg_spk_label.vh match the field offsets.
+  initial begin
+    if (T_W != T_ECC + 2 * ECC_N)
+      $fatal(1, "%m: token width %0d, layout %0d", T_W, T_ECC + 2 * ECC_N);
+    if (EV_W != EV_FW3 + FW_W) $fatal(1, "%m: event width %0d, layout %0d", EV_W, EV_FW3 + FW_W);
+  end
+
+  // HANDSHAKES
+  // disable iff takes current values, so a rule that spans a reset or clear
+  // edge also excludes it in its antecedent.
+  a_reg_stable :
+  assert property (rst_n && !clear && reg_valid && !reg_ready |=> reg_valid && $stable(
+      {reg_root, reg_tail_a, reg_head_b, reg_tail_b, reg_has_b, reg_area}
+  ));
+  a_flag_stable :
+  assert property (rst_n && !clear && flag_valid && !flag_ready |=> flag_valid && $stable(
+      flag_slot
+  ));
+  a_no_input_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) (!rst_n || clear) |-> !pix_ready);
+
+  // LINKS
+  // One link write a cycle, and a decision never finds links of the one
+  // before still waiting.
+  a_link_queue_free :
+  assert property (event_new && exec_link_v != 3'b000 |-> link_pend_v_reg == 2'b00);
+
+  // SLOTS IN RANGE
+  function automatic bit slot_ok(logic [SW-1:0] s);
+    return (s[SW-1:CW] < HELD) && (s[CW-1:0] < par_width);
+  endfunction
+
+  a_region_slots :
+  assert property (reg_valid |-> slot_ok(
+      reg_root
+  ) && slot_ok(
+      reg_tail_a
+  ) && (!reg_has_b || (slot_ok(
+      reg_head_b
+  ) && slot_ok(
+      reg_tail_b
+  ))));
+  a_region_area :
+  assert property (reg_valid |-> reg_area != 9'd0 && reg_has_b == (reg_area >= 9'd2));
+  a_link_slots :
+  assert property (link_wen |-> slot_ok(link_waddr) && slot_ok(link_wdata));
+  a_flag_slot :
+  assert property (flag_valid |-> slot_ok(flag_slot));
+
+  // PROGRESS
+  a_rows_monotonic :
+  assert property (rst_n && !clear ##1 rst_n && !clear |-> rows_labelled == $past(
+      rows_labelled
+  ) || rows_labelled == $past(
+      rows_labelled
+  ) + 1'b1);
+  a_done_holds :
+  assert property (rst_n && !clear && label_done |=> label_done);
+  a_no_decision_in_repair :
+  assert property (fix_busy |-> !slot_b || !stage6[T_V]);
+
+  // LOOKUP INVARIANT
+  // A shadow of the parent words, written as the decisions make them, tells
+  // which slots are roots. Every region a decision takes from a lookup is a
+  // root there, and its record was not merged away.
+  logic [  SW-1:0] parent_shadow                 [SLOTS];
+  bit              handed                        [SLOTS];
+
+  wire  [PW_W-1:0] pw1 = event_out[EV_PW1+:PW_W];
+  wire  [PW_W-1:0] pw2 = event_out[EV_PW2+:PW_W];
+
+  always @(posedge clk) begin
+    if (job_start) begin
+      foreach (handed[i]) handed[i] = 1'b0;
+    end
+    if (event_new) begin
+      if (pw1[0]) begin
+        parent_shadow[pw1[SW:1]] = pw1[2*SW:SW+1];
+        if (pw1[SW:1] == pw1[2*SW:SW+1]) handed[pw1[SW:1]] = 1'b0;
+      end
+      if (pw2[0]) parent_shadow[pw2[SW:1]] = pw2[2*SW:SW+1];
+    end
+  end
+
+  wire           looked_up = stage6[T_V] && stage6[T_LAB] && stage6[T_NEED] &&
+      stage6[T_ROOT_SRC+:2] != SRC_NONE && !stage6[T_ECC+2*E_HOP1+1] &&
+      !stage6[T_ECC+2*E_HOP2+1];
+  wire [SW-1:0] looked_root = stage6[T_ROOT+:SW];
+  wire from_run = run_open && looked_root == run_root;
+  wire [1:0] looked_kind = stage6[T_REC+REC_KIND+:2];
+
+  a_root_is_root :
+  assert property (slot_b && looked_up |-> parent_shadow[looked_root] == looked_root);
+  a_record_not_merged_away :
+  assert property (slot_b && looked_up && !from_run |->
+                   stage6[T_REC_SRC+:2] != SRC_NONE && looked_kind != KIND_LOST);
+
+  // NO REGION TWICE
+  always @(posedge clk) begin
+    if (rst_n && !clear && reg_valid && reg_ready) begin
+      a_handed_once :
+      assert (!handed[reg_root])
+      else $error("%m: region of root slot %0d handed over twice", reg_root);
+      handed[reg_root] = 1'b1;
+    end
+  end
+
+endmodule
+
+bind asg_spk_label asg_spk_label_sva #(
+    .MAX_WIDTH(MAX_WIDTH),
+    .HELD     (HELD),
+    .CW       (CW),
+    .SW       (SW),
+    .ROW_CNT_W(ROW_CNT_W)
+) u_sva (
+    .*,
+    .exec_link_v(exec_link_v)
+);
