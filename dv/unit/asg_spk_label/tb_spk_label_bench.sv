@@ -621,8 +621,9 @@ module tb_spk_label_bench #(
 
   // DIRECTED FRAMES
   // Chains of merges that need the second hop of a lookup, the comb of the
-  // design review, and a lost replay (row-above word of pixel 2,12 damaged)
-  // that needs the repair's third hop. Frames are padded to 8 rows.
+  // design review, and a lost replay (row-above word of pixel 2,8 damaged)
+  // whose chain was last changed seven pixels before, so that only the
+  // repair's third hop finds the root; then the same frame undamaged.
   localparam int DIRECTED = 5;
 
   function automatic bit directed_frame(int k);
@@ -685,109 +686,48 @@ module tb_spk_label_bench #(
         end
         return 1;
       end
-      3: begin
+      3, 4: begin
         size = 255;
         diff = 2;
         rows = '{
+            4,
+            -1,
+            2,
             -1,
             -1,
             -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
+            2,
+            0,
             0,
             3,
-            -1,
-            1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            1,
+            2,
+            3,
             4,
-            3,
-            1,
-            3,
-            3,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
             -1,
             0,
             1,
             2,
-            4,
-            -1,
-            2
-        };
-        lines = 15;
-      end
-      default: begin  // the same frame without damage
-        size = 255;
-        diff = 2;
-        rows = '{
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
+            1,
             0,
-            3,
             -1,
-            1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            1,
-            4,
-            3,
-            1,
-            3,
-            3,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            -1,
-            0,
-            1,
             2,
             4,
             -1,
-            2
+            2,
+            3,
+            4,
+            3,
+            4,
+            3,
+            -1,
+            -1,
+            -1,
+            4,
+            -1,
+            -1,
+            4
         };
-        lines = 15;
+        lines = 12;
       end
     endcase
     // rows holds lines values a row
@@ -846,11 +786,11 @@ module tb_spk_label_bench #(
         else inject = 1'b0;
       end
       if (job == 3) begin
-        // lost replay: the word row 1 writes at column 12 reaches row 2 damaged
+        // lost replay: the word row 1 writes at column 8 reaches row 2 damaged
         inject = 1'b1;
         inj_kind = INJ_UP;
         inj_double = 1'b1;
-        inj_slot = 2 * w + 12;
+        inj_slot = 2 * w + 8;
         cut[inj_slot] = 1'b1;
         exp_flag[slot_of(inj_slot)] = 1'b1;
         exp_uncorr = 1;
@@ -891,6 +831,10 @@ module tb_spk_label_bench #(
       check_outcome(job);
       if (!inject && repairs != 0) begin
         $display("ERROR %m: job %0d needed %0d repairs without a damaged word", job, repairs);
+        errors++;
+      end
+      if (job == 3 && repairs == 0) begin
+        $display("ERROR %m: the lost replay took no repair");
         errors++;
       end
       disarm();
