@@ -455,6 +455,7 @@ module tb_spk_label_bench #(
   function automatic int region_pick(bit removable_only, int min_rows);
     int tries = 0;
     int r;
+    if (n_regions == 0) return -1;
     do begin
       r = pick(0, n_regions - 1);
       tries++;
@@ -737,13 +738,16 @@ module tb_spk_label_bench #(
 
   // JOBS
   int jobs_run = 0;
+  int aborted = 0;
   int total_handed = 0;
   int total_cycles = 0;
 
   initial begin
     int family;
     int cycles;
+    int abort_at;
     bit inject;
+    bit abort;
     int seed;
     int jobs;
     errors = 0;
@@ -763,6 +767,7 @@ module tb_spk_label_bench #(
       valid_pct = pick(0, 1) ? 100 : pick(20, 100);
       ready_pct = pick(0, 1) ? 100 : pick(5, 100);
       inject = (job >= DIRECTED) && (job % 3 == 2);
+      abort = (job >= DIRECTED) && (job % 7 == 6) && !inject;
       if (inject) family = 5;
       for (int p = 0; p < MAX_PIX; p++) begin
         dead[p] = 1'b0;
@@ -810,10 +815,30 @@ module tb_spk_label_bench #(
       fork
         drive_pixels();
       join_none
-      cycles = 0;
-      while (!label_done && cycles < 40 * w * h + 20000) begin
+      cycles   = 0;
+      abort_at = abort ? pick(1, 4 * w * h) : -1;
+      while (!label_done && cycles < 40 * w * h + 20000 && cycles != abort_at) begin
         @(posedge clk);
         cycles++;
+      end
+      if (abort) begin
+        // a clear or a unit reset in mid-frame, then a job from its first cycle
+        disable fork;
+        pix_valid <= 1'b0;
+        if (job % 2 == 0) job_clear <= 1'b1;
+        else rst_n <= 1'b0;
+        @(posedge clk);
+        running = 1'b0;
+        repeat (job % 2 == 0 ? 1 : 3) @(posedge clk);
+        if (reg_valid || flag_valid || pix_ready) begin
+          $display("ERROR %m: job %0d: output or input open after the %s", job,
+                   job % 2 == 0 ? "clear" : "reset");
+          errors++;
+        end
+        job_clear <= 1'b0;
+        rst_n <= 1'b1;
+        aborted++;
+        continue;
       end
       // the last hand-over may still be in the handshake
       repeat (4) @(posedge clk);
@@ -856,8 +881,8 @@ module tb_spk_label_bench #(
       @(posedge clk);
       job_clear <= 1'b0;
     end
-    $display("%m: %0d jobs, %0d regions handed over, %0d cycles", jobs_run, total_handed,
-             total_cycles);
+    $display("%m: %0d jobs, %0d aborted, %0d regions handed over, %0d cycles", jobs_run, aborted,
+             total_handed, total_cycles);
     done = 1'b1;
   end
 
