@@ -814,7 +814,10 @@ module asg_spk_label #(
   assign ecc_corr_cnt = exec_corr + {2'b00, fix_corr};
   assign ecc_uncorr_cnt = exec_uncorr + {2'b00, fix_uncorr};
 
-  assign ram_busy = line_en || front_up || up_write || front_list || list_write || parent_wen ||
-      hop1_ren || hop2_ren || fix_parent_ren || fields_wen || ent_ren || rec_ren || fix_fields_ren;
+  // Every read is made in a running slot or by a repair, and every write in
+  // the three cycles after a decision or at the input, so this covers every
+  // select of the labeller's RAMs without the read enables' long paths.
+  assign ram_busy = take_in || slot_a || slot_b || fix_busy || event_new || event_late_reg ||
+      event_late2_reg || up_late_reg || list_late_reg;
 
 endmodule

@@ -373,9 +373,11 @@ module asg_spk_label_look #(
     end
     st4_upd = st4_mid;
     s4_rec  = 1'b0;
-    s4_hit  = fields_hit(st4_mid[T_ROOT+:SW], history, 4);
-    if (slot_b && st4_mid[T_V] && st4_mid[T_LAB] && st4_mid[T_NEED] &&
-        st4_mid[T_ROOT_SRC+:2] == SRC_RAM) begin
+    // In the second cycle of a running slot no read returns and no write is
+    // new, so the record read is formed from the register alone.
+    s4_hit  = fields_hit(st4_reg[T_ROOT+:SW], history, 4);
+    if (slot_b && st4_reg[T_V] && st4_reg[T_LAB] && st4_reg[T_NEED] &&
+        st4_reg[T_ROOT_SRC+:2] == SRC_RAM) begin
       if (s4_hit[REC_W]) begin
         st4_upd[T_REC+:REC_W] = s4_hit[REC_W-1:0];
         st4_upd[T_REC_SRC+:2] = SRC_PIPE;
@@ -386,7 +388,7 @@ module asg_spk_label_look #(
   end
 
   assign rec_ren   = s4_rec;
-  assign rec_raddr = st4_mid[T_ROOT+:SW];
+  assign rec_raddr = st4_reg[T_ROOT+:SW];
 
   // STAGE 5: root record returns
   always @(*) begin

@@ -43,7 +43,9 @@ module asg_spk_label_sva #(
     input logic [       SW-1:0] run_root,
     input logic                 fix_busy,
     input logic [          1:0] link_pend_v_reg,
-    input logic [          2:0] exec_link_v
+    input logic [          2:0] exec_link_v,
+    input logic                 selects,
+    input logic                 ram_busy
 );
 
   `include "asg_spk_label_fields.vh"
@@ -103,6 +105,10 @@ module asg_spk_label_sva #(
   assert property (link_wen |-> slot_ok(link_waddr) && slot_ok(link_wdata));
   a_flag_slot :
   assert property (flag_valid |-> slot_ok(flag_slot));
+
+  // RAM SELECTS
+  a_busy_covers_selects :
+  assert property (@(posedge clk) disable iff (!rst_n) selects |-> ram_busy);
 
   // PROGRESS
   a_rows_monotonic :
@@ -172,5 +178,7 @@ bind asg_spk_label asg_spk_label_sva #(
     .ROW_CNT_W(ROW_CNT_W)
 ) u_sva (
     .*,
-    .exec_link_v(exec_link_v)
+    .exec_link_v(exec_link_v),
+    .selects(line_en || front_up || up_write || front_list || list_write || parent_wen || hop1_ren ||
+             hop2_ren || fix_parent_ren || fields_wen || ent_ren || rec_ren || fix_fields_ren)
 );

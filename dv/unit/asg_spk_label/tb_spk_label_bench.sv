@@ -741,6 +741,7 @@ module tb_spk_label_bench #(
   int aborted = 0;
   int total_handed = 0;
   int total_cycles = 0;
+  int total_pixels = 0;
 
   initial begin
     int family;
@@ -766,8 +767,13 @@ module tb_spk_label_bench #(
       family = pick(0, 4);
       valid_pct = pick(0, 1) ? 100 : pick(20, 100);
       ready_pct = pick(0, 1) ? 100 : pick(5, 100);
+      // +full offers a pixel every cycle and takes every region at once
+      if ($test$plusargs("full")) begin
+        valid_pct = 100;
+        ready_pct = 100;
+      end
       inject = (job >= DIRECTED) && (job % 3 == 2);
-      abort = (job >= DIRECTED) && (job % 7 == 6) && !inject;
+      abort  = (job >= DIRECTED) && (job % 7 == 6) && !inject;
       if (inject) family = 5;
       for (int p = 0; p < MAX_PIX; p++) begin
         dead[p] = 1'b0;
@@ -866,6 +872,7 @@ module tb_spk_label_bench #(
       jobs_run++;
       total_handed += handed_count;
       total_cycles += cycles;
+      total_pixels += w * h;
       if (handed_count != removable_count) begin
         $display(
             "ERROR %m: job %0d (%0dx%0d, family %0d, size %0d, diff %0d): %0d of %0d regions handed",
@@ -881,8 +888,8 @@ module tb_spk_label_bench #(
       @(posedge clk);
       job_clear <= 1'b0;
     end
-    $display("%m: %0d jobs, %0d aborted, %0d regions handed over, %0d cycles", jobs_run, aborted,
-             total_handed, total_cycles);
+    $display("%m: %0d jobs, %0d aborted, %0d regions handed over, %0d cycles for %0d pixels",
+             jobs_run, aborted, total_handed, total_cycles, total_pixels);
     done = 1'b1;
   end
 
