@@ -345,6 +345,18 @@ Each read of a repair counts. A parent word stays damaged until it is written
 again, so every later lookup that reads it meets it once more, counts, and is
 repaired the same way.
 
+Outputs to the unit
+~~~~~~~~~~~~~~~~~~~
+
+The port list is the one of the interface above. ``rows_labelled`` steps by
+one, and counts row y only after every region and flag that the decisions of
+row y produced has been taken; a flag raised in row y names a slot of row
+y - SPK_ROWS - 1 or later. ``label_done`` follows the check of row H - 1.
+``ram_busy`` is high in every cycle in which a labeller RAM may be selected
+(the cycles of running slots and repairs, the three cycles after a decision
+and the input cycles), so it covers every select; the bound checker asserts
+this. It is low before ``job_start`` and after ``label_done``.
+
 Rate
 ~~~~
 
