@@ -814,10 +814,10 @@ module asg_spk_label #(
   assign ecc_corr_cnt = exec_corr + {2'b00, fix_corr};
   assign ecc_uncorr_cnt = exec_uncorr + {2'b00, fix_uncorr};
 
-  // Every read is made in a running slot or by a repair, and every write in
-  // the three cycles after a decision or at the input, so this covers every
-  // select of the labeller's RAMs without the read enables' long paths.
-  assign ram_busy = take_in || slot_a || slot_b || fix_busy || event_new || event_late_reg ||
-      event_late2_reg || up_late_reg || list_late_reg;
+  // Every read is made in a running slot or by a repair, so the slot and
+  // repair cycles with the writes cover every select without the read
+  // enables' long paths from the RAM outputs.
+  assign ram_busy = slot_a || slot_b || fix_busy || take_in || parent_wen || fields_wen ||
+      up_write || list_write;
 
 endmodule

@@ -352,10 +352,10 @@ The port list is the one of the interface above. ``rows_labelled`` steps by
 one, and counts row y only after every region and flag that the decisions of
 row y produced has been taken; a flag raised in row y names a slot of row
 y - SPK_ROWS - 1 or later. ``label_done`` follows the check of row H - 1.
-``ram_busy`` is high in every cycle in which a labeller RAM may be selected
-(the cycles of running slots and repairs, the three cycles after a decision
-and the input cycles), so it covers every select; the bound checker asserts
-this. It is low before ``job_start`` and after ``label_done``.
+``ram_busy`` is high in every cycle in which a labeller RAM may be read (the
+cycles of running slots and repairs) or is written, so it covers every
+select; the bound checker asserts this. It is low before ``job_start`` and
+from the second cycle after ``label_done``.
 
 Rate
 ~~~~

@@ -109,6 +109,9 @@ module asg_spk_label_sva #(
   // RAM SELECTS
   a_busy_covers_selects :
   assert property (@(posedge clk) disable iff (!rst_n) selects |-> ram_busy);
+  // The slot in flight when the last row is counted may still run.
+  a_quiet_when_done :
+  assert property (label_done && $past(label_done, 2) |-> !ram_busy);
 
   // PROGRESS
   a_rows_monotonic :
