@@ -54,5 +54,6 @@ rtl/asg_post.v
 rtl/asg_spk_label_look.v
 rtl/asg_spk_label_exec.v
 rtl/asg_spk_label_fix.v
+rtl/asg_spk_label_out.v
 rtl/asg_spk_label.v
 rtl/asg_top.v

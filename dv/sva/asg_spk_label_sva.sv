@@ -182,6 +182,7 @@ bind asg_spk_label asg_spk_label_sva #(
 ) u_sva (
     .*,
     .exec_link_v(exec_link_v),
+    .link_pend_v_reg(u_out.link_pend_v_reg),
     .selects(line_en || front_up || up_write || front_list || list_write || parent_wen || hop1_ren ||
              hop2_ren || fix_parent_ren || fields_wen || ent_ren || rec_ren || fix_fields_ren)
 );

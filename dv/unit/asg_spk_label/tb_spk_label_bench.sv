@@ -580,7 +580,7 @@ module tb_spk_label_bench #(
         fork
           begin
             // the row before's last write lands two cycles after its decision
-            wait (int'(dut.exec_y_reg) == r_last[inj_region]);
+            wait (int'(dut.u_out.exec_y_reg) == r_last[inj_region]);
             repeat (3) @(posedge clk);
             dut.u_fields.arm_flip(slot_of(r_root[inj_region]), 1, mask);
           end
@@ -854,8 +854,8 @@ module tb_spk_label_bench #(
       if (!label_done) begin
         $display(
             "DEBUG rows_labelled %0d front_y %0d in_y %0d marks empty %0d regcount %0d pend %0d",
-            rows_labelled, dut.front_y_reg, dut.in_y_reg, dut.mark_empty, dut.reg_count,
-            dut.flag_pend_v_reg);
+            rows_labelled, dut.front_y_reg, dut.in_y_reg, dut.u_out.mark_empty, dut.u_out.reg_count,
+            dut.u_out.flag_pend_v_reg);
         $display("ERROR %m: job %0d (%0dx%0d, family %0d) did not finish", job, w, h, family);
         errors++;
       end
