@@ -186,6 +186,19 @@ module asg_spk_label_out #(
     flag_pend_slot_reg <= flag_src_slot;
   end
 
+  // The pick only names one of the five flags.
+  reg [SW-1:0] flag_push_slot;
+
+  always @(*) begin
+    case (flag_pick)
+      3'd1: flag_push_slot = flag_src_slot[SW+:SW];
+      3'd2: flag_push_slot = flag_src_slot[2*SW+:SW];
+      3'd3: flag_push_slot = flag_src_slot[3*SW+:SW];
+      3'd4: flag_push_slot = flag_src_slot[4*SW+:SW];
+      default: flag_push_slot = flag_src_slot[0+:SW];
+    endcase
+  end
+
   asg_fifo #(
       .WIDTH(SW),
       .DEPTH(FLAG_DEPTH)
@@ -194,7 +207,7 @@ module asg_spk_label_out #(
       .rst_n    (rst_n),
       .clear    (clear),
       .push     (flag_push),
-      .push_data(flag_src_slot[flag_pick*SW+:SW]),
+      .push_data(flag_push_slot),
       .pop      (flag_pop),
       .head_data(flag_slot),
       .empty    (flag_empty),
