@@ -81,7 +81,8 @@ module asg_spk_label_fix #(
   reg [1:0] hops_reg;
   reg wait_fields_reg;
 
-  assign busy = (state_reg != S_IDLE) || (check && need && !done_reg);
+  // The slot after a repair starts once the repaired token is in its register.
+  assign busy = (state_reg != S_IDLE) || token_load || (check && need && !done_reg);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin

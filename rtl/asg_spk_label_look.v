@@ -405,7 +405,7 @@ module asg_spk_label_look #(
 
   // STAGE 6: the last writes before the decision
   always @(*) begin
-    st6_upd = fix_load ? fix_token : st6_reg;
+    st6_upd = st6_reg;
     if (event_new) begin
       st6_upd = snoop(st6_upd, 6, ev_now);
     end
@@ -433,7 +433,8 @@ module asg_spk_label_look #(
       st3_reg <= st3_upd;
       st4_reg <= st4_upd;
       st5_reg <= st5_upd;
-      st6_reg <= st6_upd;
+      // a repair loads its token while the pipeline is frozen
+      st6_reg <= fix_load ? fix_token : st6_upd;
     end
   end
 
