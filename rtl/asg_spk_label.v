@@ -51,9 +51,6 @@ module asg_spk_label #(
   localparam Y_W = 11;  // heights up to 2033
   localparam SLOTS = HELD << CW;
   localparam GAP_SLOTS = 7;  // empty slots before a row, so it reads the whole row above
-  localparam REG_DEPTH = 4;
-  localparam FLAG_DEPTH = 8;
-  localparam MARK_DEPTH = 4;
   localparam REC_W = `ASG_SPK_REC_W(CW, SW);
   localparam UP_W = `ASG_SPK_UP_W(SW);
   localparam ENT_W = `ASG_SPK_ENT_W(SW);
@@ -228,22 +225,25 @@ module asg_spk_label #(
   wire [ENT_W-1:0] list_wdata;
   wire             reg_push;
   wire [ 4*SW+9:0] reg_data;
-  wire [      2:0] exec_flag_v;
-  wire [ 3*SW-1:0] exec_flag_slot;
+  wire [      4:0] exec_flag_v;
+  wire [ 5*SW-1:0] exec_flag_slot;
   wire [      3:0] exec_corr;
   wire [      3:0] exec_uncorr;
   wire             row_end;
   reg              event_late_reg;  // second write cycle of the last decision
+  reg              event_late2_reg;  // third write cycle, for a repair's write
   reg              up_late_reg;
   reg              list_late_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       event_late_reg <= 1'b0;
+      event_late2_reg <= 1'b0;
       up_late_reg    <= 1'b0;
       list_late_reg  <= 1'b0;
     end else begin
       event_late_reg <= event_new;
+      event_late2_reg <= event_late_reg;
       up_late_reg    <= up_wen;
       list_late_reg  <= list_wen;
     end
@@ -314,6 +314,28 @@ module asg_spk_label #(
 
   wire [4*EV_W-1:0] history = {hist4_reg, hist3_reg, hist2_reg, event_out};
 
+  // REPAIR REQUESTS
+  wire [   T_W-1:0] stage6;
+  wire [   T_W-1:0] stage6_next;
+  wire [   T_W-1:0] stage5;
+  wire              fix_busy;
+  wire              fix_parent_ren;
+  wire [    SW-1:0] fix_parent_raddr;
+  wire              fix_fields_ren;
+  wire [    SW-1:0] fix_fields_raddr;
+  wire              fix_load;
+  wire [   T_W-1:0] fix_token;
+  wire              fix_tomb_up;
+  wire              fix_run_kept;
+  wire              fix_tomb_v;
+  wire [    SW-1:0] fix_tomb_slot;
+  wire [       1:0] fix_flag_v;
+  wire [  2*SW-1:0] fix_flag_slot;
+  wire [       1:0] fix_corr;
+  wire [       1:0] fix_uncorr;
+  wire              run_open;
+  wire [    SW-1:0] run_root;
+
   // PARENT RAM
   wire              hop1_ren;
   wire [    SW-1:0] hop1_raddr;
@@ -323,7 +345,8 @@ module asg_spk_label #(
   wire              parent_rvalid;
   wire              parent_corr;
   wire              parent_uncorr;
-  reg  [       1:0] parent_tag_reg;  // hop of each read in flight, oldest in bit 1
+  reg  [       1:0] parent_tag_reg;  // hop 2 reads in flight, oldest in bit 1
+  reg  [       1:0] parent_fix_reg;  // repair reads in flight
   wire [  PW_W-1:0] pw1 = event_out[EV_PW1+:PW_W];
   wire [  PW_W-1:0] pw2 = event_out[EV_PW2+:PW_W];
   wire              parent_wen = (event_new && pw1[0]) || (event_late_reg && pw2[0]);
@@ -333,8 +356,10 @@ module asg_spk_label #(
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       parent_tag_reg <= 2'b00;
+      parent_fix_reg <= 2'b00;
     end else begin
       parent_tag_reg <= {parent_tag_reg[0], hop2_ren};
+      parent_fix_reg <= {parent_fix_reg[0], fix_parent_ren};
     end
   end
 
@@ -347,8 +372,8 @@ module asg_spk_label #(
       .wen   (parent_wen),
       .waddr (parent_waddr),
       .wdata (parent_wdata),
-      .ren   (hop1_ren || hop2_ren),
-      .raddr (hop1_ren ? hop1_raddr : hop2_raddr),
+      .ren   (hop1_ren || hop2_ren || fix_parent_ren),
+      .raddr (fix_parent_ren ? fix_parent_raddr : (hop1_ren ? hop1_raddr : hop2_raddr)),
       .rdata (parent_rdata),
       .rvalid(parent_rvalid),
       .corr  (parent_corr),
@@ -356,26 +381,32 @@ module asg_spk_label #(
   );
 
   // FIELDS RAM
-  wire             ent_ren;
-  wire [   SW-1:0] ent_raddr;
-  wire             rec_ren;
-  wire [   SW-1:0] rec_raddr;
+  wire ent_ren;
+  wire [SW-1:0] ent_raddr;
+  wire rec_ren;
+  wire [SW-1:0] rec_raddr;
   wire [REC_W-1:0] fields_rdata;
-  wire             fields_rvalid;
-  wire             fields_corr;
-  wire             fields_uncorr;
-  reg  [      1:0] fields_tag_reg;  // 1 for a root record read, oldest in bit 1
-  wire [ FW_W-1:0] fw1 = event_out[EV_FW1+:FW_W];
-  wire [ FW_W-1:0] fw2 = event_out[EV_FW2+:FW_W];
-  wire             fields_wen = (event_new && fw1[0]) || (event_late_reg && fw2[0]);
-  wire [   SW-1:0] fields_waddr = event_new ? fw1[SW:1] : fw2[SW:1];
-  wire [REC_W-1:0] fields_wdata = event_new ? fw1[SW+REC_W:SW+1] : fw2[SW+REC_W:SW+1];
+  wire fields_rvalid;
+  wire fields_corr;
+  wire fields_uncorr;
+  reg [1:0] fields_tag_reg;  // root record reads in flight, oldest in bit 1
+  reg [1:0] fields_fix_reg;  // repair reads in flight
+  wire [FW_W-1:0] fw1 = event_out[EV_FW1+:FW_W];
+  wire [FW_W-1:0] fw2 = event_out[EV_FW2+:FW_W];
+  wire [FW_W-1:0] fw3 = event_out[EV_FW3+:FW_W];
+  wire             fields_wen = (event_new && fw1[0]) || (event_late_reg && fw2[0]) ||
+      (event_late2_reg && fw3[0]);
+  wire [SW-1:0] fields_waddr = event_new ? fw1[SW:1] : (event_late_reg ? fw2[SW:1] : fw3[SW:1]);
+  wire [REC_W-1:0] fields_wdata = event_new ? fw1[SW+REC_W:SW+1] :
+      (event_late_reg ? fw2[SW+REC_W:SW+1] : fw3[SW+REC_W:SW+1]);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       fields_tag_reg <= 2'b00;
+      fields_fix_reg <= 2'b00;
     end else begin
       fields_tag_reg <= {fields_tag_reg[0], rec_ren};
+      fields_fix_reg <= {fields_fix_reg[0], fix_fields_ren};
     end
   end
 
@@ -388,18 +419,53 @@ module asg_spk_label #(
       .wen   (fields_wen),
       .waddr (fields_waddr),
       .wdata (fields_wdata),
-      .ren   (ent_ren || rec_ren),
-      .raddr (rec_ren ? rec_raddr : ent_raddr),
+      .ren   (ent_ren || rec_ren || fix_fields_ren),
+      .raddr (fix_fields_ren ? fix_fields_raddr : (rec_ren ? rec_raddr : ent_raddr)),
       .rdata (fields_rdata),
       .rvalid(fields_rvalid),
       .corr  (fields_corr),
       .uncorr(fields_uncorr)
   );
 
+  // REPAIR
+  asg_spk_label_fix #(
+      .CW(CW),
+      .SW(SW)
+  ) u_fix (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .check        (active_reg && !phase_reg && stage6[T_V]),
+      .decided      (slot_b && stage6[T_V]),
+      .stage6       (stage6),
+      .run_open     (run_open),
+      .run_root     (run_root),
+      .busy         (fix_busy),
+      .parent_ren   (fix_parent_ren),
+      .parent_raddr (fix_parent_raddr),
+      .parent_rvalid(parent_rvalid && parent_fix_reg[1]),
+      .parent_rdata (parent_rdata),
+      .parent_corr  (parent_corr),
+      .parent_uncorr(parent_uncorr),
+      .fields_ren   (fix_fields_ren),
+      .fields_raddr (fix_fields_raddr),
+      .fields_rvalid(fields_rvalid && fields_fix_reg[1]),
+      .fields_rdata (fields_rdata),
+      .fields_corr  (fields_corr),
+      .fields_uncorr(fields_uncorr),
+      .token_load   (fix_load),
+      .token        (fix_token),
+      .tomb_up      (fix_tomb_up),
+      .run_kept     (fix_run_kept),
+      .tomb_v       (fix_tomb_v),
+      .tomb_slot    (fix_tomb_slot),
+      .flag_v       (fix_flag_v),
+      .flag_slot    (fix_flag_slot),
+      .corr_cnt     (fix_corr),
+      .uncorr_cnt   (fix_uncorr)
+  );
+
   // LOOKUP PIPELINE
-  wire [T_W-1:0] stage6;
-  wire [T_W-1:0] stage6_next;
-  wire [T_W-1:0] stage5;
 
   asg_spk_label_look #(
       .CW(CW),
@@ -428,7 +494,7 @@ module asg_spk_label #(
       .hop1_raddr   (hop1_raddr),
       .hop2_ren     (hop2_ren),
       .hop2_raddr   (hop2_raddr),
-      .hop1_rvalid  (parent_rvalid && !parent_tag_reg[1]),
+      .hop1_rvalid  (parent_rvalid && !parent_tag_reg[1] && !parent_fix_reg[1]),
       .hop2_rvalid  (parent_rvalid && parent_tag_reg[1]),
       .parent_rdata (parent_rdata),
       .parent_corr  (parent_corr),
@@ -437,15 +503,15 @@ module asg_spk_label #(
       .ent_raddr    (ent_raddr),
       .rec_ren      (rec_ren),
       .rec_raddr    (rec_raddr),
-      .ent_rvalid   (fields_rvalid && !fields_tag_reg[1]),
+      .ent_rvalid   (fields_rvalid && !fields_tag_reg[1] && !fields_fix_reg[1]),
       .rec_rvalid   (fields_rvalid && fields_tag_reg[1]),
       .fields_rdata (fields_rdata),
       .fields_corr  (fields_corr),
       .fields_uncorr(fields_uncorr),
       .event_new    (event_new),
       .history      (history),
-      .fix_load     (1'b0),
-      .fix_token    ({T_W{1'b0}}),
+      .fix_load     (fix_load),
+      .fix_token    (fix_token),
       .stage6       (stage6),
       .stage6_next  (stage6_next),
       .stage5       (stage5)
@@ -459,272 +525,107 @@ module asg_spk_label #(
       .HELD    (HELD),
       .SPK_ROWS(SPK_ROWS)
   ) u_exec (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .slot_a     (slot_a),
-      .slot_b     (slot_b),
-      .size       (par_spk_size),
-      .diff       (par_spk_diff),
-      .stage6     (stage6),
-      .stage6_next(stage6_next),
-      .stage5     (stage5),
-      .fix_kept   (1'b0),
-      .row_end    (row_end),
-      .event_new  (event_new),
-      .event_out  (event_out),
-      .link_v     (exec_link_v),
-      .link_addr  (exec_link_addr),
-      .link_data  (exec_link_data),
-      .up_wen     (up_wen),
-      .up_waddr   (up_waddr),
-      .up_wdata   (up_wdata),
-      .list_wen   (list_wen),
-      .list_waddr (list_waddr),
-      .list_wrow  (list_wrow),
-      .list_wdata (list_wdata),
-      .reg_push   (reg_push),
-      .reg_data   (reg_data),
-      .flag_v     (exec_flag_v),
-      .flag_slot  (exec_flag_slot),
-      .corr_cnt   (exec_corr),
-      .uncorr_cnt (exec_uncorr)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .slot_a       (slot_a),
+      .slot_b       (slot_b),
+      .size         (par_spk_size),
+      .diff         (par_spk_diff),
+      .stage6       (stage6),
+      .stage6_next  (stage6_next),
+      .stage5       (stage5),
+      .fix_tomb_up  (fix_tomb_up),
+      .fix_run_kept (fix_run_kept),
+      .fix_tomb_v   (fix_tomb_v),
+      .fix_tomb_slot(fix_tomb_slot),
+      .fix_flag_v   (fix_flag_v),
+      .fix_flag_slot(fix_flag_slot),
+      .run_open     (run_open),
+      .run_root     (run_root),
+      .row_end      (row_end),
+      .event_new    (event_new),
+      .event_out    (event_out),
+      .link_v       (exec_link_v),
+      .link_addr    (exec_link_addr),
+      .link_data    (exec_link_data),
+      .up_wen       (up_wen),
+      .up_waddr     (up_waddr),
+      .up_wdata     (up_wdata),
+      .list_wen     (list_wen),
+      .list_waddr   (list_waddr),
+      .list_wrow    (list_wrow),
+      .list_wdata   (list_wdata),
+      .reg_push     (reg_push),
+      .reg_data     (reg_data),
+      .flag_v       (exec_flag_v),
+      .flag_slot    (exec_flag_slot),
+      .corr_cnt     (exec_corr),
+      .uncorr_cnt   (exec_uncorr)
   );
 
-  // LINK WRITES
-  // Up to three links a decision leave one a cycle. A decision with three
-  // freezes the next slot, so the third write never meets the next decision's.
-  reg     [     1:0] link_pend_v_reg;
-  reg     [2*SW-1:0] link_pend_addr_reg;
-  reg     [2*SW-1:0] link_pend_data_reg;
-  reg                link_now_v;
-  reg     [  SW-1:0] link_now_addr;
-  reg     [  SW-1:0] link_now_data;
-  reg     [     1:0] link_rest_v;
-  reg     [2*SW-1:0] link_rest_addr;
-  reg     [2*SW-1:0] link_rest_data;
-  integer            l;
-
-  always @(*) begin
-    link_now_v = 1'b0;
-    link_now_addr = {SW{1'b0}};
-    link_now_data = {SW{1'b0}};
-    link_rest_v = 2'b00;
-    link_rest_addr = {2 * SW{1'b0}};
-    link_rest_data = {2 * SW{1'b0}};
-    if (event_new) begin
-      for (l = 2; l >= 0; l = l - 1) begin
-        if (exec_link_v[l]) begin
-          link_rest_v = {link_rest_v[0], link_now_v};
-          link_rest_addr = {link_rest_addr[SW-1:0], link_now_addr};
-          link_rest_data = {link_rest_data[SW-1:0], link_now_data};
-          link_now_v = 1'b1;
-          link_now_addr = exec_link_addr[l*SW+:SW];
-          link_now_data = exec_link_data[l*SW+:SW];
-        end
-      end
-    end else begin
-      link_now_v = link_pend_v_reg[0];
-      link_now_addr = link_pend_addr_reg[SW-1:0];
-      link_now_data = link_pend_data_reg[SW-1:0];
-      link_rest_v = {1'b0, link_pend_v_reg[1]};
-      link_rest_addr = {{SW{1'b0}}, link_pend_addr_reg[2*SW-1:SW]};
-      link_rest_data = {{SW{1'b0}}, link_pend_data_reg[2*SW-1:SW]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      link_pend_v_reg <= 2'b00;
-    end else begin
-      link_pend_v_reg <= link_rest_v;
-    end
-  end
-
-  always @(posedge clk) begin
-    link_pend_addr_reg <= link_rest_addr;
-    link_pend_data_reg <= link_rest_data;
-  end
-
-  assign link_wen   = link_now_v;
-  assign link_waddr = link_now_addr;
-  assign link_wdata = link_now_data;
-
-  wire            link_hold = event_new && (exec_link_v == 3'b111);
-
-  // REGION HAND-OVER
-  wire [4*SW+9:0] reg_head;
-  wire            reg_empty;
-  wire            reg_full_unused;
-  wire [     2:0] reg_count;
-  wire            reg_pop = reg_valid && reg_ready;
-  reg  [     3:0] reg_pushed_reg;
-  reg  [     3:0] reg_popped_reg;
-
-  asg_fifo #(
-      .WIDTH(4 * SW + 10),
-      .DEPTH(REG_DEPTH)
-  ) u_regions (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .push     (reg_push),
-      .push_data(reg_data),
-      .pop      (reg_pop),
-      .head_data(reg_head),
-      .empty    (reg_empty),
-      .full     (reg_full_unused),
-      .count    (reg_count)
-  );
-
-  assign reg_valid  = !reg_empty;
-  assign reg_root   = reg_head[0+:SW];
-  assign reg_tail_a = reg_head[SW+:SW];
-  assign reg_head_b = reg_head[2*SW+:SW];
-  assign reg_tail_b = reg_head[3*SW+:SW];
-  assign reg_has_b  = reg_head[4*SW];
-  assign reg_area   = reg_head[4*SW+1+:9];
-
-  wire reg_hold = ({1'b0, reg_count} + {3'b000, reg_push}) >= REG_DEPTH[3:0];
-
-  // FLAGS
-  reg [2:0] flag_pend_v_reg;
-  reg [3*SW-1:0] flag_pend_slot_reg;
-  wire [2:0] flag_src_v = event_new ? exec_flag_v : flag_pend_v_reg;
-  wire [3*SW-1:0] flag_src_slot = event_new ? exec_flag_slot : flag_pend_slot_reg;
-  wire [1:0] flag_pick = flag_src_v[0] ? 2'd0 : (flag_src_v[1] ? 2'd1 : 2'd2);
-  wire flag_fifo_full;
-  wire flag_push = (flag_src_v != 3'b000) && !flag_fifo_full;
-  wire flag_empty;
-  // The flag queue is bounded by the freeze on pending flags.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] flag_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire flag_pop = flag_valid && flag_ready;
-  reg [3:0] flag_loaded_reg;
-  reg [3:0] flag_taken_reg;
-  wire [     3:0] flag_load_n = event_new ? ({3'd0, exec_flag_v[0]} + {3'd0, exec_flag_v[1]} +
-                                            {3'd0, exec_flag_v[2]}) : 4'd0;
-
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      flag_pend_v_reg <= 3'b000;
-    end else begin
-      flag_pend_v_reg <= flag_push ? (flag_src_v & ~(3'b001 << flag_pick)) : flag_src_v;
-    end
-  end
-
-  always @(posedge clk) begin
-    flag_pend_slot_reg <= flag_src_slot;
-  end
-
-  asg_fifo #(
-      .WIDTH(SW),
-      .DEPTH(FLAG_DEPTH)
-  ) u_flags (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .push     (flag_push),
-      .push_data(flag_src_slot[flag_pick*SW+:SW]),
-      .pop      (flag_pop),
-      .head_data(flag_slot),
-      .empty    (flag_empty),
-      .full     (flag_fifo_full),
-      .count    (flag_count)
-  );
-
-  assign flag_valid = !flag_empty;
-
-  wire flag_hold = (flag_pend_v_reg != 3'b000) || (event_new && exec_flag_v != 3'b000);
-
-  // ROWS LABELLED
-  // A row counts once its last pixel is decided and every region and flag it
-  // produced has been taken.
-  localparam MARK_W = 4 + 4 + 1;
-  wire [MARK_W-1:0] mark_head;
-  wire mark_empty;
+  // OUTPUTS
+  wire link_hold;
+  wire reg_hold;
+  wire flag_hold;
   wire mark_full;
-  wire [2:0] mark_count_unused;
-  reg row_end_reg;
-  reg row_drain_reg;
-  reg [ROW_CNT_W-1:0] rows_labelled_reg;
-  reg label_done_reg;
-  reg [Y_W+1:0] exec_y_reg;
-  // Pops never lead pushes by more than a FIFO, so the top bit of the
-  // difference tells whether a mark is reached.
-  wire              mark_ok = !mark_empty &&
-      (((reg_popped_reg - mark_head[3:0]) & 4'b1000) == 4'b0000) &&
-      (((flag_taken_reg - mark_head[7:4]) & 4'b1000) == 4'b0000);
 
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      row_end_reg   <= 1'b0;
-      row_drain_reg <= 1'b0;
-      exec_y_reg    <= {(Y_W + 2) {1'b0}};
-    end else begin
-      row_end_reg <= row_end;
-      if (row_end) begin
-        row_drain_reg <= (exec_y_reg == rows_total - 1'b1);
-        exec_y_reg    <= exec_y_reg + 1'b1;
-      end
-    end
-  end
-
-  // Marks are taken in the cycle after the decision, when its hand-over and
-  // flags are counted.
-  asg_fifo #(
-      .WIDTH(MARK_W),
-      .DEPTH(MARK_DEPTH)
-  ) u_marks (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .push(row_end_reg),
-      .push_data({row_drain_reg, flag_loaded_reg + flag_load_n, reg_pushed_reg + {3'd0, reg_push}}),
-      .pop(mark_ok),
-      .head_data(mark_head),
-      .empty(mark_empty),
-      .full(mark_full),
-      .count(mark_count_unused)
+  asg_spk_label_out #(
+      .SW       (SW),
+      .Y_W      (Y_W),
+      .ROW_CNT_W(ROW_CNT_W)
+  ) u_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .event_new     (event_new),
+      .exec_link_v   (exec_link_v),
+      .exec_link_addr(exec_link_addr),
+      .exec_link_data(exec_link_data),
+      .reg_push      (reg_push),
+      .reg_data      (reg_data),
+      .exec_flag_v   (exec_flag_v),
+      .exec_flag_slot(exec_flag_slot),
+      .row_end       (row_end),
+      .rows_total    (rows_total),
+      .link_wen      (link_wen),
+      .link_waddr    (link_waddr),
+      .link_wdata    (link_wdata),
+      .reg_valid     (reg_valid),
+      .reg_ready     (reg_ready),
+      .reg_root      (reg_root),
+      .reg_tail_a    (reg_tail_a),
+      .reg_head_b    (reg_head_b),
+      .reg_tail_b    (reg_tail_b),
+      .reg_has_b     (reg_has_b),
+      .reg_area      (reg_area),
+      .flag_valid    (flag_valid),
+      .flag_ready    (flag_ready),
+      .flag_slot     (flag_slot),
+      .rows_labelled (rows_labelled),
+      .label_done    (label_done),
+      .link_hold     (link_hold),
+      .reg_hold      (reg_hold),
+      .flag_hold     (flag_hold),
+      .mark_full     (mark_full)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      reg_pushed_reg    <= 4'd0;
-      reg_popped_reg    <= 4'd0;
-      flag_loaded_reg   <= 4'd0;
-      flag_taken_reg    <= 4'd0;
-      rows_labelled_reg <= {ROW_CNT_W{1'b0}};
-      label_done_reg    <= 1'b0;
-    end else begin
-      reg_pushed_reg  <= reg_pushed_reg + {3'd0, reg_push};
-      reg_popped_reg  <= reg_popped_reg + {3'd0, reg_pop};
-      flag_loaded_reg <= flag_loaded_reg + flag_load_n;
-      flag_taken_reg  <= flag_taken_reg + {3'd0, flag_pop};
-      if (mark_ok) begin
-        if (mark_head[8]) begin
-          label_done_reg <= 1'b1;
-        end else begin
-          rows_labelled_reg <= rows_labelled_reg + 1'b1;
-        end
-      end
-    end
-  end
-
-  assign rows_labelled = rows_labelled_reg;
-  assign label_done    = label_done_reg;
 
   // FREEZE
-  wire frozen = link_hold || reg_hold || flag_hold || mark_full || label_done_reg;
+  // A repair's kept region is written in the third cycle after its decision.
+  wire w3_hold = event_new && fw3[0];
+  wire frozen = link_hold || w3_hold || reg_hold || flag_hold || mark_full || fix_busy ||
+      label_done;
 
   assign go = active_reg && !phase_reg && !frozen;
 
   // SECDED EVENT COUNTS
-  assign ecc_corr_cnt = exec_corr;
-  assign ecc_uncorr_cnt = exec_uncorr;
+  assign ecc_corr_cnt = exec_corr + {2'b00, fix_corr};
+  assign ecc_uncorr_cnt = exec_uncorr + {2'b00, fix_uncorr};
 
-  assign ram_busy = line_en || front_up || up_write || front_list || list_write || parent_wen ||
-      hop1_ren || hop2_ren || fields_wen || ent_ren || rec_ren;
+  // Every read is made in a running slot or by a repair, so the slot and
+  // repair cycles with the writes cover every select without the read
+  // enables' long paths from the RAM outputs.
+  assign ram_busy = slot_a || slot_b || fix_busy || take_in || parent_wen || fields_wen ||
+      up_write || list_write;
 
 endmodule
