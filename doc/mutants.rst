@@ -16,8 +16,12 @@ event counters of asg_regs were rebuilt for timing and its line was gone.
 M08, M15 and M27 left it when the timing cuts of asg_sgm rewrote the lines of
 the row-path window and the neighbour terms. M36 to M38 were then drawn on
 ``asg_sgm_hpath.v`` and ``asg_sgm_rpath.v`` with the seed ``asg-mutants-3``,
-and the table was committed before they were run. A row whose line has moved
-keeps its id with the line number of today's RTL.
+and the table was committed before they were run. M39 to M46 were drawn with
+the seed ``asg-mutants-4`` on the files of the speckle filter
+(``asg_spk.v``, ``asg_spk_walk.v`` and the five ``asg_spk_label*.v``), four in
+control logic and four in the datapath, and the table was committed before
+they were run. A row whose line has moved keeps its id with the line number
+of today's RTL.
 
 A file given to ``draw.py`` as ``file:first-last`` (spans separated by
 commas) is drawn from those lines only. The cache-mode draw used the seed

@@ -32,7 +32,7 @@ ASSIGN = re.compile(r"(<=|=)")
 def unit_of(path):
     stem = path.stem
     for unit in ("regs", "rd", "wr", "rcache", "census", "cost", "sgm", "select",
-                 "post", "pwr", "warp", "ram", "secded", "clock_gate"):
+                 "post", "pwr", "warp", "ram", "secded", "clock_gate", "spk"):
         if stem == f"asg_{unit}" or stem.startswith(f"asg_{unit}_"):
             return unit
     return stem
