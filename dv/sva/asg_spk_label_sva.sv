@@ -39,13 +39,18 @@ module asg_spk_label_sva #(
     input logic [      T_W-1:0] stage6,
     input logic                 event_new,
     input logic [     EV_W-1:0] event_out,
+    input logic [     EV_W-1:0] hist2_reg,
+    input logic [     EV_W-1:0] hist3_reg,
+    input logic [     EV_W-1:0] hist4_reg,
     input logic                 run_open,
     input logic [       SW-1:0] run_root,
     input logic                 fix_busy,
     input logic [          1:0] link_pend_v_reg,
     input logic [          2:0] exec_link_v,
     input logic                 selects,
-    input logic                 ram_busy
+    input logic                 ram_busy,
+    input logic                 fields_wen,
+    input logic [    REC_W-1:0] fields_wdata
 );
 
   `include "asg_spk_label_fields.vh"
@@ -105,6 +110,25 @@ module asg_spk_label_sva #(
   assert property (link_wen |-> slot_ok(link_waddr) && slot_ok(link_wdata));
   a_flag_slot :
   assert property (flag_valid |-> slot_ok(flag_slot));
+
+  // WRITE HISTORY
+  // The window takes record words from the writes of the slots before, so
+  // every write it holds names a slot of the held rows.
+  function automatic bit event_ok(logic [EV_W-1:0] e);
+    return (!e[EV_PW1] || slot_ok(e[EV_PW1+1+:SW])) && (!e[EV_PW2] || slot_ok(e[EV_PW2+1+:SW])) &&
+        (!e[EV_FW1] || slot_ok(e[EV_FW1+1+:SW])) && (!e[EV_FW2] || slot_ok(e[EV_FW2+1+:SW])) &&
+        (!e[EV_FW3] || slot_ok(e[EV_FW3+1+:SW]));
+  endfunction
+
+  a_history_slots :
+  assert property (event_ok(hist2_reg) && event_ok(hist3_reg) && event_ok(hist4_reg));
+
+  // LIST BALANCE
+  // List A is never more than one slot longer or shorter than list B, which
+  // lets the walker read one link a cycle from the two lists in turn.
+  a_balance_within_one :
+  assert property (fields_wen && fields_wdata[REC_KIND+:2] == KIND_LIVE |->
+                   fields_wdata[REC_BAL+:2] != 2'b10);
 
   // RAM SELECTS
   a_busy_covers_selects :

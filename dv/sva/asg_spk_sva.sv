@@ -28,6 +28,7 @@ module asg_spk_sva #(
     input logic              m_out_eol,
     input logic              m_out_eof,
     input logic              ram_busy,
+    input logic [   X_W-1:0] last_x_reg,
     // input and emission positions
     input logic [   X_W-1:0] in_x_reg,
     input logic [      10:0] in_y_reg,
@@ -122,6 +123,12 @@ module asg_spk_sva #(
   assert property (bypass |-> !ram_busy);
   a_bypass_no_emission :
   assert property (bypass |-> out_empty && !em_read && !take_in);
+
+  // JOB CONSTANTS
+  // The last column closes every row of input and emission, so it is always a
+  // column of the build.
+  a_last_x_in_range :
+  assert property (last_x_reg < X_W'(MAX_WIDTH));
 
   // INPUT MARKERS AGAINST THE OWN POSITION COUNT
   a_in_eol :
@@ -329,6 +336,7 @@ module asg_spk_walk_sva #(
   logic [SLOT_W-1:0] read_slot1;
   logic [SLOT_W-1:0] read_slot2;
   logic [SLOT_W-1:0] return_slot;
+  int                on_list     [2];
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -346,8 +354,11 @@ module asg_spk_walk_sva #(
         area   <= int'(reg_area);
         seen.delete();
         walk.delete();
+        on_list[0] = 0;
+        on_list[1] = 0;
       end
       if (visit) begin
+        on_list[pick] = on_list[pick] + 1;
         if (seen.exists(int'(visit_slot))) begin
           $error("walker visits slot %h twice in one walk", visit_slot);
         end
@@ -356,6 +367,11 @@ module asg_spk_walk_sva #(
         if (visit_last) begin
           if (walk.size() != area) begin
             $error("walk of %0d slots for a region of area %0d", walk.size(), area);
+          end
+          // The labeller keeps list A at most one slot longer or shorter than
+          // list B, so that a walk takes one slot a cycle.
+          if (on_list[0] - on_list[1] > 1 || on_list[1] - on_list[0] > 1) begin
+            $error("walk of %0d slots on list A and %0d on list B", on_list[0], on_list[1]);
           end
           foreach (walk[i]) to_mark.push_back(walk[i]);
           walk.delete();

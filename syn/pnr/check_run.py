@@ -48,22 +48,28 @@ def check_timing(reports, corner, check, result, faults):
     if text is None:
         faults.append(f"{check} report of corner {corner} missing")
         return
-    worst = SLACK_LINE.search(text)
-    if worst is None:
+    # The report holds one worst path a group (ports, register to register),
+    # so the worst slack is the smallest of them, not the first.
+    paths = list(SLACK_LINE.finditer(text))
+    if not paths:
         faults.append(f"{check} report of corner {corner} holds no path")
         return
+    worst = min(paths, key=lambda m: float(m.group(1)))
     slack = float(worst.group(1))
     total = sum(float(s) for s in END_LINE.findall(text))
     result[f"wns_{key}"] = f"{slack:.3f}"
     result[f"tns_{key}"] = f"{total:.3f}"
     if slack < 0 and total > slack + 0.0005:
         faults.append(f"{check} endpoints of corner {corner} unreadable")
+    if total < 0 and slack >= 0:
+        faults.append(f"{check} endpoints of corner {corner} violate with no violating path")
     if slack < 0:
-        start = PATH_START.search(text)
-        end = PATH_END.search(text)
+        head = text[:worst.start()]
+        start = list(PATH_START.finditer(head))
+        end = list(PATH_END.finditer(head))
         faults.append(
             f"{check} at {corner}: {slack:.3f} ns from "
-            f"{start.group(1) if start else '?'} to {end.group(1) if end else '?'}"
+            f"{start[-1].group(1) if start else '?'} to {end[-1].group(1) if end else '?'}"
         )
 
 
