@@ -555,17 +555,193 @@ def test_descriptor_register_and_counters():
     assert e.read(0x15C) == (0, True)
 
 
-def test_speckle_ram_errors_wait_for_their_schedule():
-    p = job()
+def test_speckle_flips_go_through_run_job():
+    p = job(spk_size=100, spk_diff=16)
     mem = loaded(p)
-    with pytest.raises(NotImplementedError):
-        run_job(p, mem, Build(), inject=Inject(speckle=[[(0, 0)]]), write=False)
+    plain = run_job(p, mem, Build(), write=False)
     inj = Inject()
     inj.corr[CLASS_SPECKLE] = 2
     res = run_job(p, mem, Build(), inject=inj, write=False)
     assert res.stats["ecc_corr"] == [0] * 6 + [2] and res.stats["ecc_uncorr"] == [0] * 7
-    with pytest.raises(NotImplementedError):
-        ram_map_mod.reads(ram_map_mod.Flip(CLASS_SPECKLE, None, 0, 1, 1), p, Build())
+    with pytest.raises(ValueError):
+        ram_map_mod.reads(ram_map_mod.Flip(CLASS_SPECKLE, ("store", 0), 0, 1, 1), p, Build())
+
+    # a double flip in the store word of a removed pixel, on its input write
+    y, x = [int(v) for v in np.argwhere(plain.removed)[0]]
+    flip = ram_map_mod.speckle_flip("store", x, y, 1, Build())
+    flip.mask = 0b101
+    inj = ram_map_mod.inject([flip], p, Build())
+    assert ram_map_mod.counts(inj) == ([0] * 7, [0] * 7)
+    res = run_job(p, mem, Build(), inject=inj, write=False)
+    assert res.stats["ecc_uncorr"] == [0] * 6 + [1] and res.stats["memerr"]
+    assert res.stats["speckle"] == plain.stats["speckle"] - 1
+    assert (res.disp[y, x], res.conf[y, x]) == (INVALID, 0x40) and res.memerr_bit[y, x]
+    changed = (res.disp != plain.disp) | (res.conf != plain.conf)
+    assert changed.sum() == 1 and not res.removed[y, x]
+
+
+# SPECKLE RAM ERRORS
+# Hand-worked schedules at SPK_ROWS 4, so eight rows are held and rows y and y + 8
+# share a bank.
+
+ROWS = 4
+
+
+def flip(ram, x, y, writes, bits=2):
+    return ram_map_mod.Flip(CLASS_SPECKLE, (ram, y % S.held_rows(ROWS)), x, writes,
+                            (1 << bits) - 1)
+
+
+def errors(disp, size, flips, diff=0):
+    conf = np.full(disp.shape, 0x85, np.uint8)
+    return S.speckle_errors(disp, conf, size, diff, ROWS, flips)
+
+
+def test_labelling_order_and_link_writes():
+    text = """
+        aaa....b..c.
+        aaa...bb..cc
+        .......b...c
+        .......b....
+        dd..d.......
+        .ddd........
+    """
+    disp, _ = picture(text, dict(a=10, b=20, c=30, d=40))
+    rank = S.labelling_order(*disp.shape)
+    assert rank[0].tolist() == list(range(12)) and rank[1].tolist() == list(range(23, 11, -1))
+    labels = S.regions(disp, 0)
+    names = S.region_table(labels)[0]
+    writes = S.link_writes(disp, 0, labels, names)
+    # a: labelled (0,0) (0,1) (0,2) then (1,2) (1,1) (1,0); the last two are the tails
+    assert writes[0, 0:3].tolist() == [1, 1, 1] and writes[1, 0:3].tolist() == [0, 0, 1]
+    # b: (0,7), then row 1 from the right (1,7) joins up, (1,6) joins it; then (2,7), (3,7)
+    assert writes[0:4, 7].tolist() == [1, 1, 0, 0] and writes[1, 6] == 1
+    # c: row 1 from the right meets (1,11) before (1,10), which joins (0,10) above: the
+    # labeller starts a second record at (1,11), so only the order decides what follows
+    assert (writes[labels == labels[0, 10]] == -1).all()
+    # d: two pieces in row 4 joined in row 5, and the root (4,0) is followed by (4,1):
+    # the third pixel (4,4) starts a record of its own, so nothing is decided
+    assert (writes[labels == labels[4, 0]] == -1).all()
+    assert (writes[disp == INVALID] == 0).all()
+    # a region that is not walked (kept) leaves its links to the labeller
+    kept = S.link_writes(disp, 0, labels, names[names != labels[0, 0]])
+    assert (kept[0:2, 0:3] == -1).all() and np.array_equal(kept[:, 4:], writes[:, 4:])
+
+
+def test_lead_example_is_not_enough():
+    # a root alone on its top row with three pixels in all: (1,6) is labelled before
+    # (1,5), has no join yet and starts a record, so the merge order decides the tails
+    text = """
+        .....a.
+        .....aa
+    """
+    disp, _ = picture(text, dict(a=10))
+    labels = S.regions(disp, 0)
+    writes = S.link_writes(disp, 0, labels, S.region_table(labels)[0])
+    assert writes[0, 5] == -1
+
+
+BLOCKS = """
+    aaa.....
+    aaa.....
+    ........
+    ..bbbbbb
+    ..bbbbbb
+    ..bbbbbb
+    ........
+    ...c....
+    ...c....
+    ........
+"""
+
+
+def test_store_word_errors():
+    disp, _ = picture(BLOCKS, dict(a=10, b=20, c=30))
+    removed = (disp == 10) | (disp == 30)
+    clean = errors(disp, 6, [])
+    assert np.array_equal(clean["removed_mask"], removed) and clean["removed"] == 8
+    # every pixel, valid or not, is written, so bank 0 takes rows 0 and 8, and a flip
+    # past the last write is lost
+    for writes, count in ((1, 1), (2, 1), (3, 0)):
+        res = errors(disp, 6, [flip("store", 1, 0, writes, 1)])
+        assert (res["corr"], res["uncorr"]) == (count, 0)
+        assert np.array_equal(res["disp"], clean["disp"]) and res["removed"] == 8
+    # rows 0 and 8 share bank 0: the second write of word 3 is pixel (3, 8) of region c
+    res = errors(disp, 6, [flip("store", 3, 0, 2)])
+    assert (res["corr"], res["uncorr"]) == (0, 1) and res["removed"] == 7
+    assert (res["disp"][8, 3], res["conf"][8, 3]) == (INVALID, 0x40)
+    assert res["disp"][0, 3] == INVALID and res["conf"][0, 3] == 0x85
+    # a kept pixel leaves as 0xFFFF with MEMERR alone too
+    res = errors(disp, 6, [flip("store", 4, 4, 1)])
+    assert (res["disp"][4, 4], res["conf"][4, 4]) == (INVALID, 0x40) and res["removed"] == 8
+    # the filter off selects no RAM
+    res = errors(disp, 0, [flip("store", 4, 4, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 0, 0)
+
+
+def test_mark_word_errors():
+    disp, _ = picture(BLOCKS, dict(a=10, b=20, c=30))
+    clean = errors(disp, 6, [])
+    # the input write of a removed pixel's mark is overwritten by the walker
+    res = errors(disp, 6, [flip("mark", 1, 1, 1)])
+    assert (res["corr"], res["uncorr"]) == (0, 0) and np.array_equal(res["disp"], clean["disp"])
+    # the walker's write is read at emission
+    res = errors(disp, 6, [flip("mark", 1, 1, 2)])
+    assert (res["corr"], res["uncorr"]) == (0, 1) and res["removed"] == 7
+    assert (res["disp"][1, 1], res["conf"][1, 1]) == (10, 0x85 | 0x40)
+    res = errors(disp, 6, [flip("mark", 1, 1, 2, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (1, 0, 8)
+    # a kept pixel has one write, and its second write is the next row of the bank
+    res = errors(disp, 6, [flip("mark", 5, 3, 1)])
+    assert (res["uncorr"], res["disp"][3, 5], res["conf"][3, 5]) == (1, 20, 0xC5)
+    assert errors(disp, 6, [flip("mark", 5, 3, 2)])["uncorr"] == 0
+    # pixel (3, 0) has one write in bank 0, so the third write is the walker's at (3, 8)
+    res = errors(disp, 6, [flip("mark", 3, 0, 3)])
+    assert res["uncorr"] == 1 and (res["disp"][8, 3], res["disp"][0, 3]) == (30, INVALID)
+
+
+def test_link_word_errors():
+    disp, _ = picture(BLOCKS, dict(a=10, b=20, c=30))
+    clean = errors(disp, 6, [])
+    # a: (0,0) (0,1) (0,2) (1,2) (1,1) (1,0), tails (1,1) and (1,0)
+    res = errors(disp, 6, [flip("link", 2, 0, 1, 1)])
+    assert (res["corr"], res["uncorr"]) == (1, 0) and np.array_equal(res["disp"], clean["disp"])
+    res = errors(disp, 6, [flip("link", 2, 0, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 2)
+    region = disp == 10
+    assert np.array_equal(res["disp"][region], disp[region])
+    assert res["conf"][0, 2] == 0xC5 and (res["conf"] == 0xC5).sum() == 1
+    # a tail's link is never written, so its first write in bank 1 is none
+    for x in (0, 1):
+        assert errors(disp, 6, [flip("link", x, 1, 1)])["uncorr"] == 0
+    # both pixels of c are tails, so word 3 of bank 7 takes no link write
+    assert errors(disp, 6, [flip("link", 3, 7, 1)])["uncorr"] == 0
+    # a flag also reads and writes back the store word, which meets a flip on its input write
+    for bits, expect in ((1, (10, 0xC5, 1, 1)), (2, (INVALID, 0x40, 0, 2))):
+        res = errors(disp, 6, [flip("link", 2, 0, 1), flip("store", 2, 0, 1, bits)])
+        assert (res["disp"][0, 2], res["conf"][0, 2], res["corr"], res["uncorr"]) == expect
+    # and a flip on the write-back is read at emission
+    res = errors(disp, 6, [flip("link", 2, 0, 1), flip("store", 2, 0, 2)])
+    assert (res["disp"][0, 2], res["conf"][0, 2], res["uncorr"]) == (INVALID, 0x40, 2)
+    # the marks of the kept region keep their input write
+    res = errors(disp, 6, [flip("link", 2, 0, 1), flip("mark", 1, 1, 1)])
+    assert res["uncorr"] == 2 and res["conf"][1, 1] == 0xC5 and res["disp"][1, 1] == 10
+
+
+def test_link_flips_that_the_labeller_decides():
+    disp, _ = picture(BLOCKS, dict(a=10, b=20, c=30))
+    # region b is kept: whether its pixels write links is the labeller's business
+    with pytest.raises(S.Undecided):
+        errors(disp, 6, [flip("link", 4, 4, 1)])
+    # two link flips in one region, one of them double: the walker's order decides
+    with pytest.raises(S.Undecided):
+        errors(disp, 6, [flip("link", 0, 0, 1), flip("link", 2, 1, 1, 1)])
+    res = errors(disp, 6, [flip("link", 0, 0, 1, 1), flip("link", 2, 1, 1, 1)])
+    assert (res["corr"], res["uncorr"]) == (2, 0)
+    with pytest.raises(ValueError):
+        errors(disp, 6, [flip("link", 0, 0, 1), flip("link", 1, 0, 1)])
+    with pytest.raises(ValueError):
+        errors(disp, 6, [flip("rows", 0, 0, 1)])
 
 
 if __name__ == "__main__":

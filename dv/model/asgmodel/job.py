@@ -12,7 +12,7 @@ from . import sgm as sgm_mod
 from . import speckle as speckle_mod
 from . import warp as warp_mod
 from .params import Build, validate
-from .secded import CAMERA_LEFT, CAMERA_RIGHT, CLASSES, Inject
+from .secded import CAMERA_LEFT, CAMERA_RIGHT, CLASS_SPECKLE, CLASSES, Inject
 
 
 @dataclass
@@ -68,7 +68,9 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
 
     params: Params (register field values; they are truncated to the field
     widths). mem: Memory holding the inputs. inject: optional Inject with
-    the effects of SECDED events. keep_paths keeps the four Lr planes.
+    the effects of SECDED events; flips in the speckle filter's RAMs that the
+    specification leaves to the labeller's order raise speckle.Undecided.
+    keep_paths keeps the four Lr planes.
     write=False leaves mem untouched. Raises ValueError for a descriptor the
     engine would refuse. stats holds ecc_corr and ecc_uncorr (one count
     per RAM class), memerr (the record's MEMERR bit), misses (the CNT_MISSES
@@ -80,8 +82,6 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
     if refused:
         raise ValueError('descriptor refused, REFUSE bits %s' % sorted(refused))
     inj = inject or Inject()
-    if inj.speckle:
-        raise NotImplementedError('speckle RAM errors have no specified effect yet')
     w, h, nd = p.width, p.height, p.ndisp
     res = JobResult()
 
@@ -199,13 +199,17 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
 
     # SPECKLE FILTER
     res.median = res.disp
-    res.disp, res.conf, removed = speckle_mod.speckle(
-        res.median, res.conf, p.spk_size, p.spk_diff, build.spk_rows)
-    res.removed = res.disp != res.median
+    spk = speckle_mod.speckle_errors(res.median, res.conf, p.spk_size, p.spk_diff,
+                                     build.spk_rows, inj.speckle)
+    res.disp, res.conf, removed = spk['disp'], spk['conf'], spk['removed']
+    res.removed = spk['removed_mask']
+    res.memerr_bit = (res.conf & speckle_mod.MEMERR) != 0
 
     # STATISTICS
     uncorr = inj.uncorr_counts()
+    uncorr[CLASS_SPECKLE] += spk['uncorr']
     corr = list(inj.corr) + [0] * (CLASSES - len(inj.corr))
+    corr[CLASS_SPECKLE] += spk['corr']
     res.stats = dict(ecc_corr=corr[:CLASSES], ecc_uncorr=uncorr,
                      memerr=any(uncorr), misses=misses, speckle=removed)
 

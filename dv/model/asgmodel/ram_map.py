@@ -1,9 +1,10 @@
 from dataclasses import dataclass
 
 from . import rcache as rcache_mod
+from . import speckle as speckle_mod
 from . import warp as warp_mod
 from .secded import (CLASS_CACHE, CLASS_DESC, CLASS_GRID, CLASS_MEDIAN,
-                     CLASS_PATH, CLASS_PIXLINE, CLASSES, Inject, outcome)
+                     CLASS_PATH, CLASS_PIXLINE, CLASS_SPECKLE, CLASSES, Inject, outcome)
 
 CACHE_WORDS = 2048
 CACHE_BANKS = 4
@@ -21,8 +22,9 @@ class Flip:
     """One armed flip: RAM class, instance, word address, write count and stored-bit mask.
 
     instance per class: cache (camera, bank), pixline (camera, line), desc
-    (camera, line), path (path number, bank), grid None, median None. writes
-    is the arm_flip argument, counted from an arm before job_start.
+    (camera, line), path (path number, bank), grid None, median None, speckle
+    (RAM name, bank). writes is the arm_flip argument, counted from an arm
+    before job_start.
     """
 
     ram: int
@@ -43,6 +45,9 @@ def reads(flip, params, build, mem=None, coords=None):
     w, h = p.width, p.height
     kind = {CLASS_CACHE: _cache, CLASS_PIXLINE: _pixline, CLASS_DESC: _desc,
             CLASS_PATH: _path, CLASS_GRID: _grid, CLASS_MEDIAN: _median}
+    if flip.ram == CLASS_SPECKLE:
+        raise ValueError("the reads of a speckle RAM word follow from the median plane: "
+                         "pass the flip to inject and run_job")
     if flip.ram not in kind:
         raise NotImplementedError("RAM class %d has no word map" % flip.ram)
     if flip.writes < 1:
@@ -67,7 +72,8 @@ def inject(flips, params, build, mem=None):
     """Inject of the model for a list of flips, with the counter increments per class.
 
     Grid flips are mapped first, because the coordinates that the cache sees
-    are computed with their zeroed nodes.
+    are computed with their zeroed nodes. Flips in the speckle filter's RAMs
+    are passed on as they are, for run_job to resolve and count.
     """
     inj = Inject()
     names = {CLASS_CACHE: "cache", CLASS_PIXLINE: "pixline", CLASS_DESC: "desc",
@@ -76,6 +82,9 @@ def inject(flips, params, build, mem=None):
     coords = None
     order = sorted(flips, key=lambda flip: flip.ram != CLASS_GRID)
     for flip in order:
+        if flip.ram == CLASS_SPECKLE:
+            inj.speckle.append(flip)
+            continue
         kind = outcome(bin(flip.mask).count("1"))
         if flip.ram == CLASS_CACHE and p.rectify and coords is None:
             coords = job_coords(p, mem, inj.items("grid"))
@@ -88,7 +97,11 @@ def inject(flips, params, build, mem=None):
 
 
 def counts(inj):
-    """(ECC_CORR, ECC_UNCORR) increments of an Inject, one per class."""
+    """(ECC_CORR, ECC_UNCORR) increments of an Inject, one per class.
+
+    Class 6 holds only what was set by hand: the speckle filter's flips are
+    counted by run_job, in its stats.
+    """
     return list(inj.corr[:CLASSES]), inj.uncorr_counts()
 
 
@@ -232,6 +245,14 @@ def _median(flip, p, build, w, h):
     if row + 1 <= h - 1:
         items.append((column, row, row + 1))
     return [items]
+
+
+# SPECKLE FILTER
+
+def speckle_flip(ram, x, y, writes, build):
+    """Flip of the word of pixel (x, y) in a filter RAM ('store', 'mark' or 'link'):
+    bank y mod SPK_HELD, address x, after the given write of that word in the job."""
+    return Flip(CLASS_SPECKLE, (ram, y % speckle_mod.held_rows(build.spk_rows)), x, writes, 0)
 
 
 def bit_mask(bits):

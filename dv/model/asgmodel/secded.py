@@ -48,9 +48,10 @@ class Inject:
     median:  (x, y) E(x, y) read as 0xFFFF in every median window, or
              (x, y, yo) only in the windows of output row yo. The margin of
              pixel (x, y) reads as 0 when yo is y or absent.
-    speckle: reads of the speckle filter's RAMs. Their effects wait on the
-             filter's RAM schedule, which is not yet specified, so a job
-             with an entry here is refused by run_job.
+    speckle: flips armed in the speckle filter's RAMs, as ram_map.Flip of
+             class 6. Which reads meet them follows from the median plane,
+             so run_job resolves them against the filter's schedule and
+             counts them itself (speckle.speckle_errors).
 
     corr holds the corrected reads per class, which have no other effect.
     A poisoned pixel reads as 0 in interpolation. A left descriptor taken
@@ -69,9 +70,9 @@ class Inject:
     corr: list = field(default_factory=lambda: [0] * CLASSES)
 
     def uncorr_counts(self):
-        """ECC_UNCORR increments per class."""
+        """ECC_UNCORR increments per class, without the speckle filter's, which run_job counts."""
         return [len(self.cache), len(self.pixline), len(self.desc),
-                len(self.path), len(self.grid), len(self.median), len(self.speckle)]
+                len(self.path), len(self.grid), len(self.median), 0]
 
     def items(self, name):
         """Every item of one class, flattened over its reads."""
