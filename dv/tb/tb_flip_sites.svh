@@ -1,6 +1,6 @@
 // SECDED FLIP SITES
 // Sites are named by class, camera or path, and line or bank: cache_l2, pix_r3,
-// desc_l0, path_upleft1, grid, median. The request is posted to always blocks inside
+// desc_l0, path_upleft1, grid, median, spk_store5, spk_mark5, spk_link5. The request is posted to always blocks inside
 // generate blocks, because a hierarchical call from a task declared inside a
 // generate block stopped Verilator, and the descriptor lines exist as one-port
 // or two-port RAMs depending on the build.
@@ -135,5 +135,25 @@ always @(flip_request) begin
   if (flip_site == "median") begin
     u_dut.u_post.u_lines.arm_flip(flip_addr, flip_writes, flip_mask);
     flip_taken++;
+  end
+end
+
+// SPECKLE FILTER
+// spk_store<k>, spk_mark<k> and spk_link<k> name the bank of held row k (row mod
+// SPK_ROWS + 4) of the delay store, the marks and the links, addressed by the column.
+for (genvar k = 0; k < SPK_ROWS + 4; k++) begin : g_flip_spk
+  always @(flip_request) begin
+    if (flip_site == $sformatf("spk_store%0d", k)) begin
+      u_dut.u_spk.g_bank[k].u_store.arm_flip(flip_addr, flip_writes, flip_mask);
+      flip_taken++;
+    end
+    if (flip_site == $sformatf("spk_mark%0d", k)) begin
+      u_dut.u_spk.g_bank[k].u_mark.arm_flip(flip_addr, flip_writes, flip_mask);
+      flip_taken++;
+    end
+    if (flip_site == $sformatf("spk_link%0d", k)) begin
+      u_dut.u_spk.g_bank[k].u_link.arm_flip(flip_addr, flip_writes, flip_mask);
+      flip_taken++;
+    end
   end
 end

@@ -1901,6 +1901,212 @@ def gen_speckle_reset(test, build, rng, rows_left=None, rows_done=4, size=(200, 
     return case
 
 
+# SPECKLE FILTER SECDED
+# Flips go into the delay store, the marks and the links, armed before SUBMIT on the
+# write of a chosen pixel's word. Each target is drawn from the median plane of a
+# speckle scene: a pixel of a removed or a kept region, and for the links a slot
+# whose link write and read the model decides from the labelling order alone (see
+# speckle.link_writes); the labeller's own RAMs have no flip site yet.
+
+def spk_data_bits(ram, build):
+    held = M.speckle.held_rows(build.spk_rows)
+    slot = int(np.ceil(np.log2(held))) + int(np.ceil(np.log2(build.max_width)))
+    return dict(store=24, mark=2, link=slot)[ram]
+
+
+def spk_order(f):
+    """Per pixel of a removed region: (index in labelling order, area, joined prefix)."""
+    S = M.speckle
+    median, labels = f["median"], f["labels"]
+    h, w = median.shape
+    rank = S.labelling_order(h, w)
+    earlier = S.joined_earlier(median, f["diff"])
+    order = {}
+    for name in f["names"][f["removed"]].tolist():
+        ys, xs = np.nonzero(labels == name)
+        sequence = sorted(zip(rank[ys, xs].tolist(), ys.tolist(), xs.tolist()))
+        prefix = len(sequence)
+        for k, (_, y, x) in enumerate(sequence[1:], 1):
+            if not earlier[y, x]:
+                prefix = k
+                break
+        for k, (_, y, x) in enumerate(sequence):
+            order[(y, x)] = (k, len(sequence), prefix)
+    return order
+
+
+def spk_link_writes(f):
+    if "link_writes" not in f:
+        f["link_writes"] = M.speckle.link_writes(f["median"], f["diff"], f["labels"],
+                                                 f["names"][f["removed"]])
+    return f["link_writes"]
+
+
+def spk_candidates(f, build, kind, anywhere=False):
+    """Pixels (y, x) that fit a kind of target, in the middle rows unless anywhere."""
+    median, labels = f["median"], f["labels"]
+    h, w = median.shape
+    held = M.speckle.held_rows(build.spk_rows)
+    removed = np.isin(labels, f["names"][f["removed"]])
+    kept = (median != 0xFFFF) & ~removed
+    middle = np.zeros((h, w), bool)
+    middle[h // 3:h - h // 3] = True
+    middle |= anywhere
+    if kind in ("removed", "removed_input"):
+        return list(zip(*np.nonzero(removed & middle)))
+    if kind == "kept":
+        return list(zip(*np.nonzero(kept & middle)))
+    if kind == "kept_reuse":
+        return [(y, x) for y, x in zip(*np.nonzero(kept)) if y >= held]
+    writes = spk_link_writes(f)
+    order = spk_order(f)
+    out = []
+    for y, x in zip(*np.nonzero(writes == 1)):
+        if (writes[y % held:y:held, x] < 0).any():
+            continue
+        k, area, prefix = order[(y, x)]
+        if kind == "root" and k == 0:
+            out.append((y, x))
+        elif kind == "mid_walk" and prefix == area >= 12 and area // 3 <= k <= 2 * area // 3:
+            out.append((y, x))
+        elif kind == "before_merge" and prefix < area and k >= 4:
+            out.append((y, x))
+        elif kind == "reuse" and y >= held:
+            out.append((y, x))
+        elif kind == "link":
+            out.append((y, x))
+    return out
+
+
+def spk_writes(ram, y, x, f, build, kind, flagged=()):
+    """Write count that lands a flip on the write of pixel (x, y) that the kind names."""
+    held = M.speckle.held_rows(build.spk_rows)
+    earlier = list(range(y % held, y, held))
+    removed = np.isin(f["labels"], f["names"][f["removed"]])
+    if ram == "store":
+        return sum(1 + ((yy, x) in flagged) for yy in earlier) + 1
+    if ram == "mark":
+        walker = kind in ("removed",)
+        return sum(1 + int(removed[yy, x]) for yy in earlier) + 1 + int(walker)
+    writes = spk_link_writes(f)
+    assert (writes[earlier, x] >= 0).all() and writes[y, x] == 1
+    return int(writes[earlier, x].sum()) + 1
+
+
+def spk_choose(found, f, build, ram, count, used, regions, rng, tries=40):
+    """Targets of one pick, each in a bank not yet used in its RAM and, for a link, in a
+    region of its own; count "every" takes every bank left. used and regions are
+    updated. Returns None when no draw fits (rng None: one pass in raster order)."""
+    held = M.speckle.held_rows(build.spk_rows)
+    for _ in range(tries if rng is not None else 1):
+        order = found if rng is None else [found[i] for i in rng.permutation(len(found))]
+        chosen, banks, names = [], set(), set()
+        for y, x in order:
+            region = int(f["labels"][y, x])
+            if (ram, y % held) in used | banks or (ram == "link" and region in regions | names):
+                continue
+            chosen.append((y, x))
+            banks.add((ram, y % held))
+            names.add(region)
+            if count != "every" and len(chosen) == count:
+                break
+        left = [b for b in range(held) if (ram, b) not in used | banks]
+        if (count == "every" and not left) or len(chosen) == count:
+            used |= banks
+            if ram == "link":
+                regions |= names
+            return chosen
+    return None
+
+
+def spk_picks_fit(picks, build):
+    """require() of a scene: every pick finds targets, each in a bank of its own per RAM."""
+    def check(f, p):
+        used, regions = set(), set()
+        for ram, kind, flips, count in picks:
+            found = spk_candidates(f, build, kind, count == "every")
+            chosen = spk_choose(found, f, build, ram, count, used, regions, None)
+            if chosen is None:
+                return "too few %s targets for the %s in banks and regions of their own" % (
+                    kind, ram)
+        return None
+    return check
+
+
+def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", size=255,
+                       diff=16, same_pixel=False):
+    """Flips armed before SUBMIT in the filter's RAMs; bit-exact with the model's outcome.
+
+    picks: (RAM, kind of target, bits per flip, count or "every" bank left). Each
+    flip sits in a bank of its own, a link flip in a region of its own. With
+    same_pixel, the second pick flips the store word of the pixel whose link the
+    first damages, on the input write (kind "flag_read") or on the write-back
+    (kind "write_back"). Every flip is checked to be read exactly once in the
+    model (none for a mark's input write of a removed pixel, which the walker
+    overwrites), so that none can pass unread.
+    """
+    held = M.speckle.held_rows(build.spk_rows)
+    fits = [pick for pick in picks if pick[1] not in ("flag_read", "write_back")]
+    job, f = speckle_scene_job(rng, build, w, h, 32, family,
+                               all_of(needs_removals(), spk_picks_fit(fits, build)),
+                               spk_size=size, spk_diff=diff)
+    armed = []
+    lines = []
+    used = set()
+    regions = set()
+    expect = [0, 0]
+    flagged = {}
+    for ram, kind, bits_set, count in picks:
+        if kind in ("flag_read", "write_back"):
+            y, x = armed[0][1]
+            chosen = [(y, x)]
+        else:
+            found = spk_candidates(f, build, kind, count == "every")
+            chosen = spk_choose(found, f, build, ram, count, used, regions, rng)
+            assert chosen is not None, "no draw of %s targets for the %s" % (kind, ram)
+        for y, x in chosen:
+            if kind == "write_back":
+                writes = spk_writes("store", y, x, f, build, kind, flagged) + 1
+            else:
+                writes = spk_writes(ram, y, x, f, build, kind, flagged)
+            if ram == "link" and bits_set == 2:
+                flagged[(y, x)] = 1
+            flip = R.speckle_flip(ram, x, y, writes, build)
+            stored = secded_code_width(spk_data_bits(ram, build))
+            bits = sorted(int(b) for b in rng.choice(stored, bits_set, replace=False))
+            flip.mask = R.bit_mask(bits)
+            armed.append((flip, (y, x), kind))
+            if kind != "removed_input":
+                expect[bits_set - 1] += 1
+            lines.append("flip spk_%s%d %x %x %s" % (ram, flip.instance[1], x, writes,
+                                                     " ".join("%x" % b for b in bits)))
+            lines.insert(len(lines) - 1, "# %s %s word of pixel (%d, %d), write %d" %
+                         (kind, ram, x, y, writes))
+
+    job.inject = R.inject([flip for flip, _, _ in armed], job.params, build)
+    scratch = C.Case(test.test_id, build)
+    C.add_job(scratch, job)
+    damaged = M.run_job(job.params, scratch.mem.copy(), build, inject=job.inject, write=False)
+    clean = M.run_job(job.params, scratch.mem.copy(), build, write=False)
+    corr = damaged.stats["ecc_corr"][R.CLASS_SPECKLE]
+    uncorr = damaged.stats["ecc_uncorr"][R.CLASS_SPECKLE]
+    assert [corr, uncorr] == expect, ([corr, uncorr], expect)
+    if expect[1] == 0:
+        assert np.array_equal(damaged.disp, clean.disp)
+        assert np.array_equal(damaged.conf, clean.conf)
+    else:
+        assert damaged.memerr_bit.sum() > clean.memerr_bit.sum(), "the flips leave no flag"
+
+    case = C.single_job_case(test.test_id, build, job, memory=RANDOM_LATENCY)
+    at = case.lines.index("submit")
+    case.lines[at:at] = [
+        "# %s scene: %s" % (family, feature_summary(f)),
+        "# class 6: corr %d uncorr %d, CNT_SPECKLE %d (%d without the flips), %d pixels changed"
+        % (corr, uncorr, damaged.stats["speckle"], clean.stats["speckle"],
+           int(((damaged.disp != clean.disp) | (damaged.conf != clean.conf)).sum()))] + lines
+    return case
+
+
 # FLOP-MAPPED RAMS
 
 def gen_flop_arrays(test, build, rng):
@@ -2261,4 +2467,45 @@ TESTS += [
          tags=["speckle", "perf", "long"], seed=242,
          args=dict(w=640, h=480, family="dense", size=255, step=4, memory=THROUGHPUT,
                    perf=2.3, odd=False, require=needs_removals(400, 0.2))),
+]
+
+# SECDED injection into the filter's delay store, marks and links
+SPK_ECC = SPK + ["REQ-SPK-07"]
+TESTS += [
+    Test("TOP-SPK-ECC-%02d" % k, SPK_ECC + ["REQ-ECC-0%d" % (1 if picks[0][2] == 1 else 2)],
+         gen_speckle_secded, tags=["speckle", "secded"] + (["negative"] if picks[0][2] == 2
+                                                           else []),
+         seed=300 + k, args=dict(picks=picks, **extra))
+    for k, picks, extra in (
+        (1, [("store", "removed", 1, 1)], {}),
+        (2, [("store", "removed", 2, 1)], {}),
+        (3, [("store", "kept_reuse", 2, 1)], dict(h=32)),
+        (4, [("mark", "removed", 1, 1)], {}),
+        (5, [("mark", "removed", 2, 1)], {}),
+        (6, [("mark", "kept", 2, 1)], {}),
+        (7, [("mark", "removed_input", 2, 1)], {}),
+        (8, [("link", "root", 1, 1)], {}),
+        (9, [("link", "root", 2, 1)], {}),
+        (10, [("link", "mid_walk", 2, 1)], {}),
+        (11, [("link", "before_merge", 2, 1)], dict(family="limits", size=100)),
+        (12, [("link", "link", 2, 1), ("store", "flag_read", 1, 1)], dict(same_pixel=True)),
+        (13, [("link", "link", 2, 1), ("store", "flag_read", 2, 1)], dict(same_pixel=True)),
+        (14, [("link", "link", 2, 1), ("store", "write_back", 2, 1)], dict(same_pixel=True)),
+        (15, [("store", "removed", 1, 4), ("store", "kept", 1, "every")], dict(h=32)),
+        (16, [("store", "removed", 2, 4), ("store", "kept", 2, "every")], dict(h=32)),
+        (17, [("mark", "removed", 1, 4), ("mark", "kept", 1, "every")], dict(h=32)),
+        (18, [("mark", "removed", 2, 4), ("mark", "kept", 2, "every")], dict(h=32)),
+        (19, [("link", "link", 1, 6)], {}),
+        (20, [("link", "link", 2, 6)], {}),
+    )
+] + [
+    # rows held 12: the second use of a bank, after a first use whose writes are known
+    Test("TOP-SPK-ECC-21", SPK_ECC + ["REQ-ECC-02", "REQ-BLD-01"], gen_speckle_secded,
+         SHORT_ROWS, ["speckle", "secded", "negative", "sweep"], seed=321,
+         args=dict(picks=[("link", "reuse", 2, 1), ("store", "kept_reuse", 2, 1),
+                          ("mark", "kept_reuse", 2, 1)], h=24)),
+    Test("TOP-SPK-ECC-22", SPK_ECC + ["REQ-ECC-01", "REQ-FUN-02"], gen_speckle_secded,
+         tags=["speckle", "secded"], seed=322,
+         args=dict(picks=[("store", "removed", 1, 2), ("mark", "removed", 1, 2),
+                          ("link", "link", 1, 2)], w=333, h=20, family="random", size=100)),
 ]
