@@ -259,10 +259,13 @@ until then (see the verification plan, Open points).
        Every read and write of each new RAM per pixel is specified, and the
        model follows that schedule for errors. The row above has a line of
        its own, so the delay store is read once, at emission.
-     - Not yet covered. TOP-SPK-ECC tests (single and double flips in every
-       RAM of the filter, a link of a region being walked and a root record
-       among them) wait for the RAM schedule of the unit note and the model's
-       error schedule.
+     - TOP-SPK-ECC-01 to 22: single and double flips in the delay store, the
+       marks and the links, bit-exact with exact class 6 counters, MEMERR
+       and CNT_SPECKLE. TOP-SPK-ECC-10 damages a link in the middle of the
+       walk of a region of 12 pixels or more, and TOP-SPK-ECC-11 one read
+       before pieces of its region that join it later. A region record, the
+       row-above line and the row lines are not covered yet: their schedule
+       is not written.
    * - DR-16
      - The walker follows links with a two-cycle read, so one list advances
        every second cycle. At width 1024 eight speckles of 255 pixels and 16

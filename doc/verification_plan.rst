@@ -641,6 +641,40 @@ Tests
    * - TOP-SPK-29
      - TOP-SPK-14 under beat interleaving, 30% ready drops and 20% valid gaps
      - REQ-SPK-01, 05, REQ-MEM-04
+   * - TOP-SPK-ECC-01 to 07
+     - single and double flips, mid-frame, in the store word of a removed
+       pixel and of a kept pixel in the second use of its bank, in the
+       walker's mark write of a removed pixel, in a kept pixel's mark, and
+       in the input write of a removed pixel's mark, which the walker
+       overwrites before any read
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-08 to 11
+     - single and double flips in link words that the walker reads: the
+       first slot of a removed region, a slot in the middle of the walk of a
+       region of 12 pixels or more whose whole labelling order is fixed, and
+       a slot read before pieces of its region that join it later
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-12 to 14
+     - a damaged link with a single or a double flip in the flagged pixel's
+       store word, met by the flag's read, and a double flip on the flag's
+       write-back, met at emission
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-15 to 18
+     - a single (odd IDs) or double (even IDs) flip in every bank of the
+       delay store and of the marks, in one 64x32 job each
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-19, 20
+     - six single or six double link flips, each in a bank and a region of
+       its own
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-21
+     - the SPK_ROWS 8 build: double flips in the second use of a link, a
+       store and a mark bank
+     - REQ-SPK-01, 07, REQ-ECC-02, REQ-BLD-01
+   * - TOP-SPK-ECC-22
+     - width 333: two single flips each in the delay store, the marks and
+       the links
+     - REQ-SPK-01, 07, REQ-ECC-01, REQ-FUN-02
    * - TOP-SPK-PRF-11
      - 64x240 dense scene at D = 32 and SPK_SIZE 255 under the throughput
        memory, cycles per pixel printed with no limit
@@ -709,13 +743,14 @@ Requirement coverage
    * - REQ-RST-02
      - TOP-RST-01 to 04, TOP-APB-01
    * - REQ-ECC-01, 02
-     - TOP-ECC-01 to 27, TOP-CNT-02
+     - TOP-ECC-01 to 27, TOP-CNT-02, TOP-SPK-ECC-01 to 22
    * - REQ-PERF-01, 02
      - TOP-PRF-01 to 07 under ``make test-long``
    * - REQ-ACC-01, 02
      - TOP-ACC-01 to 04 under ``make test-long``
    * - REQ-BLD-01
-     - TOP-REG-02, 03, TOP-REF-02, 03, TOP-BLD-01 to 06, TOP-RAM-01
+     - TOP-REG-02, 03, TOP-REF-02, 03, TOP-BLD-01 to 06, TOP-RAM-01,
+       TOP-SPK-21, 22, TOP-SPK-ECC-21
    * - REQ-PWR-01
      - TOP-PWR-01, 02 (TOP-PWR-04, 05 with rectification) under ``make power``
    * - REQ-PWR-02
@@ -727,7 +762,7 @@ Requirement coverage
      - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02, TOP-RAM-01
        (word clocks of the flop arrays)
    * - REQ-SPK-01
-     - TOP-SPK-01 to 29, TOP-SPK-PRF-11; TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03
+     - TOP-SPK-01 to 29, TOP-SPK-ECC-01 to 22, TOP-SPK-PRF-11; TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03
        to 07 and 12 under ``make test-long``
    * - REQ-SPK-02
      - scoreboard in every test, TOP-SPK-01, 23 to 26
@@ -741,7 +776,8 @@ Requirement coverage
    * - REQ-SPK-06
      - TOP-SPK-21, 22
    * - REQ-SPK-07
-     - not yet written (see Speckle filter)
+     - TOP-SPK-ECC-01 to 22 for the delay store, the marks and the links; the
+       labeller's RAMs have no test yet (see Speckle filter)
 
 Negative tests
 --------------
@@ -797,6 +833,14 @@ Negative tests
    * - single and double SECDED flips
      - class rule, counts, MEMERR
      - TOP-ECC-01 to 27
+   * - double flips in the filter's store, mark and link words
+     - pixel written as 0xFFFF with 0x40, pixel written as it came with
+       MEMERR, region kept with the owner of the link flagged; counts,
+       MEMERR in the record, CNT_SPECKLE
+     - TOP-SPK-ECC-02, 03, 05, 06, 09 to 14, 16, 18, 20, 21
+   * - flip on a mark word that the walker writes again
+     - never read, nothing counted, output exact
+     - TOP-SPK-ECC-07
    * - uncorrectable grid node
      - node taken as zero, lookups moved, pixels of both cameras poisoned
      - TOP-ECC-10
@@ -1035,7 +1079,9 @@ testbench include ``dv/tb/tb_flip_sites.svh`` (compiled with
 address, the write count and a mask of the named stored bits to the
 ``arm_flip`` task of one behavioural RAM array. Site names give the class, the
 camera or path and the line or bank: ``cache_l2``, ``pix_r3``, ``desc_l0``,
-``path_upleft1``, ``grid``, ``median``. An unknown site fails the test.
+``path_upleft1``, ``grid``, ``median``, and for the speckle filter the RAM and
+the bank of a held row: ``spk_store5``, ``spk_mark5``, ``spk_link5``. An
+unknown site fails the test.
 
 Each test arms its flip before SUBMIT with a write count that makes it land
 on the write of the word in row H/2, so the damage appears mid-frame and at a
@@ -1087,8 +1133,15 @@ vacuously.
      - 1, in row r + 1 or the flush
      - (x, r - 1) and (x, r) as 0xFFFF in output row r, (x, r) in row r + 1,
        margin of (x, r) zero
+   * - 6 delay store, marks, links
+     - bank r mod SPK_HELD, address of the column, write counted over the
+       earlier uses of the bank (see Speckle filter)
+     - 1 (store: at a flag or at emission; marks: at emission, none when the
+       walker writes again; links: by the walker), or 0
+     - store: pixel written as 0xFFFF with 0x40 and not removed; mark: pixel
+       written as it came with MEMERR; link: region kept, owner flagged
 
-Every test runs one job of width 64 to 100, height 12 to 16 and D = 32 with
+Every TOP-ECC test runs one job of width 64 to 100, height 12 to 16 and D = 32 with
 window 1 (TOP-ECC-18 and 19 run 256x40 to make lines refill), random memory
 latency and a random start state, and checks the output planes byte for
 byte, all twelve ECC counters, CNT_MISSES, the record with its MEMERR bit and
@@ -1132,6 +1185,21 @@ IRQ_STATUS.ECC.
      - TOP-ECC-11
      - TOP-ECC-12
      -
+   * - 6 delay store
+     - SPK_HELD banks
+     - TOP-SPK-ECC-01
+     - TOP-SPK-ECC-02, 03
+     - TOP-SPK-ECC-15, 16
+   * - 6 marks
+     - SPK_HELD banks
+     - TOP-SPK-ECC-04
+     - TOP-SPK-ECC-05 to 07
+     - TOP-SPK-ECC-17, 18
+   * - 6 links
+     - SPK_HELD banks
+     - TOP-SPK-ECC-08
+     - TOP-SPK-ECC-09 to 14
+     - six banks in TOP-SPK-ECC-19, 20
 
 TOP-ECC-20 to 27 arm one flip, single or double, in a word of every RAM of a
 class before SUBMIT, in the rows around H/2 that reach each line, so all 36
@@ -1211,13 +1279,50 @@ its run measures the walker against the 2.3 cycles per pixel of the
 requirements at D = 32. At width 64 the spare row is shortest, and
 TOP-SPK-PRF-11 prints its rate in the default set with no limit.
 
-SECDED injection into the filter's RAMs (REQ-SPK-07) is not written yet. The
-per-pixel RAM schedule of the unit note and the model's error schedule for
-class 6 do not exist yet, nor the RAM instance names for the flip sites.
-The tests are planned as TOP-SPK-ECC-nn, a single and a double flip each in
-the delay store, the marks, a link (one in a region being walked), a region
-record, the row-above line and each row line, mid-frame, with the counters
-and MEMERR checked as in TOP-ECC.
+SECDED injection into the filter's RAMs (REQ-SPK-07) follows the per-pixel
+schedule of the unit note. Pixel (x, y) owns word x of bank y mod SPK_HELD
+in the delay store, the marks and the links, and each use of a bank is one
+row. The model (``speckle.speckle_errors``) counts the writes of every earlier
+use of the bank to find the write that a flip lands on, and the next read of
+that word before its next write meets it:
+
+- delay store: one write at input, one read and one write-back for a flag on
+  the pixel, then the read at emission;
+- marks: one write at input, a second by the walker when the region is
+  removed, then the read at emission, so a flip on the input write of a
+  removed pixel is never read;
+- links: one write when the slot stops being a list tail, and one read by
+  the walker for each slot of a removed region that is not a tail.
+
+Which slots are tails, and whether a slot of a kept region writes its link,
+depend on the labeller's order, which the specification does not fix. The
+model decides a link only from the rules that it does fix: a region's first
+labelled pixel starts its record and list A, the second starts list B, and
+the others are appended to A and B in turn. Where the first k + 2 pixels of a
+region in labelling order (zig-zag) each join a pixel labelled before them,
+the link of the k-th is written once and read once, whatever merges come
+later. Where every pixel of the region does so, its last two pixels are the
+tails. Every other link flip raises ``Undecided``, and so does a region with
+a damaged link and another link flip, because the walker's order between its
+two lists decides which word it meets first. The generators only draw link
+targets that the model decides, in slots whose earlier uses it decides too.
+A region whose top row has one piece of fewer than three pixels is not
+enough: its third pixel in labelling order can start a record of its own.
+
+The tests run jobs of 64x24 or 64x32 (333x20 for TOP-SPK-ECC-22) on the
+spiral, limit and random scenes at D = 32, with the flips armed before
+SUBMIT, mostly in the middle third of the rows. Each checks the planes, the
+class 6 counters, MEMERR in the record, IRQ_STATUS.ECC and CNT_SPECKLE with
+``check_removed``. The generator requires every flip to be read exactly once
+in the model (none for TOP-SPK-ECC-07), so a flip that misses its word fails
+generation. To show that the tests can fail, we moved each double flip to the
+next column, each single flip four writes later and the flip of
+TOP-SPK-ECC-07 onto the walker's write. Every test then failed on its
+output, its counters or its record.
+
+The labeller's RAMs (row lines, row-above line, region records) have no flip
+site and no test yet, because their per-pixel schedule is not written in the
+unit note. The address FIFO of the walker is flops without a code.
 
 Formal proofs
 -------------
