@@ -1986,7 +1986,7 @@ def spk_writes(ram, y, x, f, build, kind, flagged=()):
     if ram == "store":
         return sum(1 + ((yy, x) in flagged) for yy in earlier) + 1
     if ram == "mark":
-        walker = kind in ("removed",)
+        walker = kind == "removed"
         return sum(1 + int(removed[yy, x]) for yy in earlier) + 1 + int(walker)
     writes = spk_link_writes(f)
     assert (writes[earlier, x] >= 0).all() and writes[y, x] == 1
@@ -2034,14 +2034,14 @@ def spk_picks_fit(picks, build):
 
 
 def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", size=255,
-                       diff=16, same_pixel=False):
+                       diff=16):
     """Flips armed before SUBMIT in the filter's RAMs; bit-exact with the model's outcome.
 
     picks: (RAM, kind of target, bits per flip, count or "every" bank left). Each
-    flip sits in a bank of its own, a link flip in a region of its own. With
-    same_pixel, the second pick flips the store word of the pixel whose link the
-    first damages, on the input write (kind "flag_read") or on the write-back
-    (kind "write_back"). Every flip is checked to be read exactly once in the
+    flip sits in a bank of its own, a link flip in a region of its own. A pick of
+    kind "flag_read" or "write_back" flips the store word of the pixel whose link
+    the first pick damages, on its input write or on the flag's write-back.
+    Every flip is checked to be read exactly once in the
     model (none for a mark's input write of a removed pixel, which the walker
     overwrites), so that none can pass unread.
     """
@@ -2488,9 +2488,9 @@ TESTS += [
         (9, [("link", "root", 2, 1)], {}),
         (10, [("link", "mid_walk", 2, 1)], {}),
         (11, [("link", "before_merge", 2, 1)], dict(family="limits", size=100)),
-        (12, [("link", "link", 2, 1), ("store", "flag_read", 1, 1)], dict(same_pixel=True)),
-        (13, [("link", "link", 2, 1), ("store", "flag_read", 2, 1)], dict(same_pixel=True)),
-        (14, [("link", "link", 2, 1), ("store", "write_back", 2, 1)], dict(same_pixel=True)),
+        (12, [("link", "link", 2, 1), ("store", "flag_read", 1, 1)], {}),
+        (13, [("link", "link", 2, 1), ("store", "flag_read", 2, 1)], {}),
+        (14, [("link", "link", 2, 1), ("store", "write_back", 2, 1)], {}),
         (15, [("store", "removed", 1, 4), ("store", "kept", 1, "every")], dict(h=32)),
         (16, [("store", "removed", 2, 4), ("store", "kept", 2, "every")], dict(h=32)),
         (17, [("mark", "removed", 1, 4), ("mark", "kept", 1, "every")], dict(h=32)),
