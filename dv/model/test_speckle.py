@@ -744,5 +744,176 @@ def test_link_flips_that_the_labeller_decides():
         errors(disp, 6, [flip("rows", 0, 0, 1)])
 
 
+# LABELLER RAM ERRORS
+# Row lines and root lists at {row mod 3, column}, the row-above line at the column,
+# parent and fields words at the slot; rows 0 to 7 are the first use of each slot.
+
+def lflip(ram, x, y, writes, bits=2):
+    address = S.labeller_address(ram, x, y, 1024, ROWS)
+    return ram_map_mod.Flip(CLASS_SPECKLE, (ram, None), address, writes, (1 << bits) - 1)
+
+
+def test_labelling_walk():
+    # every region starts once more than it merges, and its last pixel ends a run of its root
+    rng = np.random.default_rng(11)
+    for _ in range(200):
+        h, w = (int(v) for v in rng.integers(2, 12, 2))
+        disp = rng.integers(0, 4, (h, w)).astype(np.uint16)
+        disp[rng.random((h, w)) < 0.3] = INVALID
+        right, down = S.joins(disp, 0)
+        lab = S.Labelling(disp != INVALID, right, down, 255, 32)
+        assert np.array_equal(lab.labels, S.regions(disp, 0))
+        earlier = S.joined_earlier(disp, 0)
+        for name in lab.names.tolist():
+            region = lab.labels == name
+            assert (region & ~earlier).sum() - (region & lab.merge).sum() == 1
+            y, x = lab.completion(name)
+            root_y, root_x = lab.root(name)
+            assert lab.run_root[y, x] == root_y * w + root_x
+            assert lab.rank[root_y, root_x] == lab.rank[region].min()
+
+
+def test_row_line_errors():
+    disp, _ = picture(BLOCKS, dict(a=10, b=20, c=30))
+    clean = errors(disp, 6, [])
+    # pixel (1, 1) is the first write of word {1, 1}
+    res = errors(disp, 6, [lflip("lines", 1, 1, 1, 1)])
+    assert (res["corr"], res["uncorr"]) == (1, 0) and np.array_equal(res["disp"], clean["disp"])
+    res = errors(disp, 6, [lflip("lines", 1, 1, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 7)
+    assert (res["disp"][1, 1], res["conf"][1, 1]) == (10, 0xC5)
+    assert (res["conf"] == 0xC5).sum() == 1
+    # word {2, 3} is written by rows 2 and 5 and 8: the third write is pixel (3, 8) of c
+    res = errors(disp, 6, [lflip("lines", 3, 8, 3)])
+    assert res["uncorr"] == 1 and res["disp"][8, 3] == 30 and res["disp"][7, 3] == INVALID
+    assert errors(disp, 6, [lflip("lines", 3, 8, 4)])["uncorr"] == 0
+    # an invalid pixel is read and flagged too
+    res = errors(disp, 6, [lflip("lines", 0, 2, 1)])
+    assert res["uncorr"] == 1 and res["conf"][2, 0] == 0xC5 and res["removed"] == 8
+    # a dead pixel splits a kept bar of seven into two removed pieces
+    bar, _ = picture("""
+        ddddddd
+        .......
+    """, dict(d=10))
+    assert errors(bar, 6, [])["removed"] == 0
+    res = errors(bar, 6, [lflip("lines", 3, 0, 1)])
+    assert res["removed"] == 6 and res["disp"][0, 3] == 10 and res["conf"][0, 3] == 0xC5
+    # the flag's store read meets a flip on the store word's input write
+    res = errors(disp, 6, [lflip("lines", 1, 1, 1), flip("store", 1, 1, 1)])
+    assert (res["uncorr"], res["disp"][1, 1], res["conf"][1, 1]) == (2, INVALID, 0x40)
+
+
+def test_row_above_errors():
+    column, _ = picture("""
+        ...e....
+        ...e....
+        ...e....
+        ...e....
+        ...e....
+        ...e....
+        ...e....
+        ...e....
+    """, dict(e=10))
+    assert errors(column, 6, [])["removed"] == 0
+    # write 4 is row 3's, read by pixel (3, 4): the column splits into two of four rows
+    res = errors(column, 6, [lflip("up", 3, 4, 4)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 8)
+    assert res["conf"][4, 3] == 0xC5 and (res["conf"] == 0xC5).sum() == 1
+    res = errors(column, 6, [lflip("up", 3, 4, 4, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (1, 0, 0)
+    # the last row's write is never read, and an invalid pixel above is read all the same
+    assert errors(column, 6, [lflip("up", 3, 8, 8)])["uncorr"] == 0
+    res = errors(column, 6, [lflip("up", 2, 4, 4)])
+    assert res["uncorr"] == 1 and res["conf"][4, 2] == 0xC5 and res["removed"] == 0
+    # a cut that leaves the region in one piece changes nothing but the flag
+    disp, _ = picture(BLOCKS, dict(a=10, b=20, c=30))
+    res = errors(disp, 6, [lflip("up", 1, 1, 1)])
+    assert res["removed"] == 8 and res["conf"][1, 1] == 0xC5 and res["disp"][1, 1] == INVALID
+
+
+def test_root_list_errors():
+    disp, _ = picture(BLOCKS, dict(a=10, b=20, c=30))
+    # a ends at (0, 1) in labelling order, its completion entry, read in row 3
+    res = errors(disp, 6, [lflip("list", 0, 1, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 2)
+    assert res["conf"][1, 0] == 0xC5 and (res["disp"][0:2, 0:3] == 10).all()
+    assert errors(disp, 6, [lflip("list", 0, 1, 1, 1)])["corr"] == 1
+    # c completes at (3, 8), the third write of word {2, 3}
+    res = errors(disp, 6, [lflip("list", 3, 8, 3)])
+    assert res["removed"] == 6 and res["disp"][7, 3] == 30
+    # entries of an invalid pixel and of a kept region have no other effect
+    for x, y in ((0, 2), (4, 4)):
+        res = errors(disp, 6, [lflip("list", x, y, 1 + y // 3)])
+        assert res["uncorr"] == 1 and res["removed"] == 8 and res["conf"][y, x] == 0xC5
+    # any other entry of a region to be removed has no rule in the interface
+    with pytest.raises(S.Undecided):
+        errors(disp, 6, [lflip("list", 2, 0, 1)])
+
+
+def test_parent_word_errors():
+    disp, _ = picture(BLOCKS, dict(a=10, b=20, c=30))
+    # a never merges: its three vertical joins each look up the root (0, 0)
+    res = errors(disp, 6, [lflip("parent", 0, 0, 1, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (3, 0, 8)
+    res = errors(disp, 6, [lflip("parent", 0, 0, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 3, 2)
+    assert res["conf"][0, 0] == 0xC5 and (res["conf"] == 0xC5).sum() == 1
+    # c: root (3, 7), one vertical join
+    res = errors(disp, 6, [lflip("parent", 3, 7, 1)])
+    assert (res["uncorr"], res["removed"]) == (1, 6)
+    # a U merges, so its lookups depend on the labeller; so do a later write and a non-root
+    cup, _ = picture("""
+        e.e.
+        eee.
+    """, dict(e=10))
+    with pytest.raises(S.Undecided):
+        errors(cup, 6, [lflip("parent", 0, 0, 1)])
+    for case in (lflip("parent", 0, 0, 2), lflip("parent", 1, 0, 1)):
+        with pytest.raises(S.Undecided):
+            errors(disp, 6, [case])
+    # a lost replay may add repair reads
+    with pytest.raises(S.Undecided):
+        errors(disp, 6, [lflip("parent", 0, 0, 1), lflip("up", 4, 4, 4)])
+
+
+def test_fields_word_errors():
+    disp, _ = picture(BLOCKS, dict(a=10, b=20, c=30))
+    # a has run ends (2, 0) and (0, 1), both of root (0, 0); the last is read by the
+    # checks of rows 2 and 3
+    res = errors(disp, 6, [lflip("fields", 0, 0, 2, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (2, 0, 8)
+    res = errors(disp, 6, [lflip("fields", 0, 0, 2)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 2)
+    assert res["conf"][0, 0] == 0xC5 and (res["conf"] == 0xC5).sum() == 1
+    with pytest.raises(S.Undecided):
+        errors(disp, 6, [lflip("fields", 0, 0, 1)])
+    # row 0 ends nine columns after the last pixel (1, 2), outside the window
+    wide, _ = picture("""
+        ffffffffff
+        f.........
+        ff........
+    """, dict(f=10))
+    res = errors(wide, 13, [lflip("fields", 0, 0, 3, 1)])
+    assert (res["corr"], res["uncorr"]) == (3, 0)
+    res = errors(wide, 13, [lflip("fields", 0, 0, 3)])
+    assert (res["uncorr"], res["removed"]) == (1, 0)
+    near, _ = picture("""
+        ffffff
+        f.....
+        ff....
+    """, dict(f=10))
+    with pytest.raises(S.Undecided):
+        errors(near, 13, [lflip("fields", 0, 0, 3)])
+    # a merge in the last row adds a replay lookup
+    cup, _ = picture("""
+        e.e.
+        eee.
+    """, dict(e=10))
+    with pytest.raises(S.Undecided):
+        errors(cup, 6, [lflip("fields", 0, 0, 3)])
+    with pytest.raises(S.Undecided):
+        errors(disp, 6, [lflip("fields", 0, 0, 2), lflip("list", 0, 1, 1)])
+
+
 if __name__ == "__main__":
     sys.exit(pytest.main([os.path.abspath(__file__), "-q"]))

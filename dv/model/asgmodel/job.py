@@ -200,7 +200,7 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
     # SPECKLE FILTER
     res.median = res.disp
     spk = speckle_mod.speckle_errors(res.median, res.conf, p.spk_size, p.spk_diff,
-                                     build.spk_rows, inj.speckle)
+                                     build.spk_rows, inj.speckle, build.max_width)
     res.disp, res.conf, removed = spk['disp'], spk['conf'], spk['removed']
     res.removed = spk['removed_mask']
     res.memerr_bit = (res.conf & speckle_mod.MEMERR) != 0

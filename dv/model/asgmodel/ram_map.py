@@ -255,6 +255,13 @@ def speckle_flip(ram, x, y, writes, build):
     return Flip(CLASS_SPECKLE, (ram, y % speckle_mod.held_rows(build.spk_rows)), x, writes, 0)
 
 
+def labeller_flip(ram, x, y, writes, build):
+    """Flip of the word of pixel (x, y) in a labeller RAM ('lines', 'up', 'list', 'parent'
+    or 'fields'), after the given write of that word in the job."""
+    address = speckle_mod.labeller_address(ram, x, y, build.max_width, build.spk_rows)
+    return Flip(CLASS_SPECKLE, (ram, None), address, writes, 0)
+
+
 def bit_mask(bits):
     """Stored-word mask of a list of bit positions."""
     mask = 0

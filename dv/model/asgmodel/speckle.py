@@ -66,13 +66,18 @@ def regions(disp, diff):
     A label is the raster index y * W + x of the first pixel of its region.
     """
     disp = np.asarray(disp, np.uint16)
-    h, w = disp.shape
-    index = np.arange(h * w, dtype=np.int64).reshape(h, w)
     right, down = joins(disp, diff)
+    return regions_of(disp != INVALID, right, down)
+
+
+def regions_of(valid, right, down):
+    """Region labels as regions() gives them, from validity and join masks."""
+    h, w = valid.shape
+    index = np.arange(h * w, dtype=np.int64).reshape(h, w)
     first = np.concatenate([index[:, :-1][right], index[:-1, :][down]])
     second = np.concatenate([index[:, 1:][right], index[1:, :][down]])
     labels = _roots(h * w, first, second).reshape(h, w)
-    return np.where(disp != INVALID, labels, -1)
+    return np.where(valid, labels, -1)
 
 
 def region_table(labels):
@@ -135,6 +140,18 @@ LINK = 'link'
 RAMS = (STORE, MARK, LINK)
 MEMERR = 0x40
 
+# The labeller's RAMs are single instances: the row lines and root lists at
+# {row mod 3, column}, the row-above line at the column, the parent and fields
+# words at the slot {row mod SPK_HELD, column}.
+LINES = 'lines'
+UP = 'up'
+LIST = 'list'
+PARENT = 'parent'
+FIELDS = 'fields'
+LABELLER_RAMS = (LINES, UP, LIST, PARENT, FIELDS)
+LINE_ROWS = 3
+WINDOW_SLOTS = 6
+
 
 class Undecided(ValueError):
     """A flip whose reads depend on an order that the specification leaves to the labeller."""
@@ -153,9 +170,12 @@ def labelling_order(h, w):
     return np.arange(h)[:, None] * w + np.where(odd, w - 1 - column, column)
 
 
-def joined_earlier(disp, diff):
-    """Pixels joined to the pixel labelled just before them in their row or to the one above."""
-    right, down = joins(disp, diff)
+def joined_earlier(disp, diff, masks=None):
+    """Pixels joined to the pixel labelled just before them in their row or to the one above.
+
+    masks, a pair (right, down) as joins() gives it, replaces the joins of disp.
+    """
+    right, down = joins(disp, diff) if masks is None else masks
     h, w = right.shape[0], right.shape[1] + 1
     earlier = np.zeros((h, w), bool)
     earlier[0::2, 1:] |= right[0::2]
@@ -164,7 +184,7 @@ def joined_earlier(disp, diff):
     return earlier
 
 
-def link_writes(disp, diff, labels, walked):
+def link_writes(disp, diff, labels, walked, masks=None):
     """Link writes of each pixel's slot use: 1, 0, or -1 where the labeller's order decides.
 
     walked holds the regions handed to the walker (to be removed). A pixel
@@ -176,11 +196,12 @@ def link_writes(disp, diff, labels, walked):
     is written once, when the (k + 2)-th is appended, stays written through
     any later merge and is read by the walker. Where every pixel of the region
     does so, its last two pixels are the tails, whose links are neither written
-    nor read. A slot of an invalid pixel has no link write.
+    nor read. A slot of an invalid pixel has no link write. masks replaces the
+    joins of disp, as in joined_earlier.
     """
     h, w = labels.shape
     out = np.where(labels < 0, 0, -1).astype(np.int64)
-    earlier = joined_earlier(disp, diff).ravel()
+    earlier = joined_earlier(disp, diff, masks).ravel()
     rank = labelling_order(h, w).ravel()
     flat = labels.ravel()
     members = np.nonzero(np.isin(flat, walked))[0]
@@ -204,6 +225,168 @@ def link_writes(disp, diff, labels, walked):
     return values.reshape(h, w)
 
 
+def column_bits(max_width):
+    """Address bits of a column: clog2(MAX_WIDTH)."""
+    return int(max_width - 1).bit_length()
+
+
+def labeller_address(ram, x, y, max_width, rows):
+    """Word of pixel (x, y) in a RAM of the labeller."""
+    bits = column_bits(max_width)
+    if ram in (LINES, LIST):
+        return ((y % LINE_ROWS) << bits) | x
+    if ram == UP:
+        return x
+    if ram in (PARENT, FIELDS):
+        return ((y % held_rows(rows)) << bits) | x
+    raise ValueError('no labeller RAM %r' % (ram,))
+
+
+def scan_position(y, x, w):
+    """Position of column x in the labelling order of row y."""
+    return x if y % 2 == 0 else w - 1 - x
+
+
+class Labelling:
+    """Regions of a plane as the labeller meets them, from the joins that it sees.
+
+    Pixels are taken in labelling order (zig-zag). At every pixel the regions
+    of the pixels taken so far are the connected parts of the joins among them,
+    and each is named by its oldest pixel, the first of its first row in that
+    row's order, which is the root that the specification gives the labeller.
+    The walk records what follows from that alone:
+
+    - merge: pixels that join the pixel before them in their row and the pixel
+      above while the two lie in different regions;
+    - run_root: at the last pixel of a run (pixels of a row joined one to the
+      next), the raster index of the root of its region at that point, else -1.
+    """
+
+    def __init__(self, valid, right, down, size, rows):
+        self.valid, self.right, self.down = valid, right, down
+        h, w = valid.shape
+        self.shape = (h, w)
+        self.labels = regions_of(valid, right, down)
+        names, area, top, bottom = region_table(self.labels)
+        self.names = names
+        self.removable = set(names[(area <= int(size))
+                                   & (bottom - top + 1 <= int(rows))].tolist())
+        self.rank = labelling_order(h, w)
+        self.merge = np.zeros((h, w), bool)
+        self.run_root = np.full((h, w), -1, np.int64)
+        parent = {}
+
+        def find(a):
+            while parent[a] != a:
+                parent[a] = parent[parent[a]]
+                a = parent[a]
+            return a
+
+        def join(a, b):
+            a, b = find(a), find(b)
+            if a != b:
+                older, younger = (a, b) if self.rank.flat[a] < self.rank.flat[b] else (b, a)
+                parent[younger] = older
+
+        def joined_row(y, a, b):
+            return bool(right[y, min(a, b)])
+
+        for y in range(h):
+            order = range(w) if y % 2 == 0 else range(w - 1, -1, -1)
+            previous = None
+            for x in order:
+                if valid[y, x]:
+                    here = y * w + x
+                    parent[here] = here
+                    left = previous is not None and joined_row(y, previous, x)
+                    up = y > 0 and bool(down[y - 1, x])
+                    if left and up and find(y * w + previous) != find(here - w):
+                        self.merge[y, x] = True
+                    if left:
+                        join(here, y * w + previous)
+                    if up:
+                        join(here, here - w)
+                    following = x + 1 if y % 2 == 0 else x - 1
+                    if not (0 <= following < w and joined_row(y, x, following)):
+                        self.run_root[y, x] = find(here)
+                previous = x
+
+    def pixels(self, name):
+        return list(zip(*np.nonzero(self.labels == name)))
+
+    def root(self, name):
+        """The root of a region: its first pixel in labelling order."""
+        ys, xs = np.nonzero(self.labels == name)
+        k = int(np.argmin(self.rank[ys, xs]))
+        return int(ys[k]), int(xs[k])
+
+    def completion(self, name):
+        """The last pixel of a region in labelling order, whose root-list entry completes it."""
+        ys, xs = np.nonzero(self.labels == name)
+        k = int(np.argmax(self.rank[ys, xs]))
+        return int(ys[k]), int(xs[k])
+
+
+def parent_reads(lab, name):
+    """Reads of the parent word of a region's root after its creation: (all, first row).
+
+    The root's slot names itself from the creation on. Where every other pixel
+    of the region joins a pixel labelled before it, the region never merges, so
+    every label that its pixels leave is the root and no other parent word
+    names it. Every pixel that joins the pixel above then looks the root up with
+    one parent read, and nothing in the same row writes the word. all counts
+    those lookups, first those of the row below the root, after which a damaged
+    word has kept the region and the labels above carry the kept mark.
+    Anything else raises Undecided.
+    """
+    h, w = lab.shape
+    region = lab.labels == name
+    earlier = joined_earlier(None, None, (lab.right, lab.down))
+    root = lab.root(name)
+    region_earlier = earlier & region
+    region_earlier[root] = True
+    if not region_earlier[region].all():
+        raise Undecided('region of pixel index %d merges pieces, so the lookups of its root '
+                        'depend on the labeller' % name)
+    vertical = lab.down & region[:-1] & region[1:]
+    return int(vertical.sum()), int(vertical[root[0]].sum())
+
+
+def fields_reads(lab, name):
+    """(writes, reads) of the fields word of a region's root, from its last write on.
+
+    Every run end of a region whose root it is writes the record there, and no
+    merge writes it, because the root is older than every piece that it meets.
+    The last write is at the region's last pixel (row y). The root-list checks
+    then read it for each entry of the root in row y - 2 checked after that
+    pixel and outside the window, in row y - 1 and in row y. A merge in rows
+    y - 1 or y would add replay lookups after the last write, and an entry of
+    row y - 2 within the window of the last pixel depends on frozen slots, so
+    both raise Undecided.
+    """
+    h, w = lab.shape
+    region = lab.labels == name
+    y, x = lab.completion(name)
+    root_y, root_x = lab.root(name)
+    root = root_y * w + root_x
+    if (lab.merge & region)[max(y - 1, 0):y + 1].any():
+        raise Undecided('region of pixel index %d merges in its last two rows, so replay '
+                        'lookups may read its root record' % name)
+    entries = lab.run_root == root
+    writes = int(entries.sum())
+    reads = int(entries[y].sum()) + (int(entries[y - 1].sum()) if y >= 1 else 0)
+    if y >= 2:
+        last = scan_position(y, x, w)
+        for column in np.nonzero(entries[y - 2])[0].tolist():
+            distance = scan_position(y, column, w) - last
+            if distance > WINDOW_SLOTS:
+                reads += 1
+            elif distance > 0:
+                raise Undecided('an entry of row %d is checked %d slots after the last write of '
+                                'its root record' % (y - 2, distance))
+    return writes, reads
+
+
 def _bits(flip):
     return outcome(bin(int(flip.mask)).count('1'))
 
@@ -218,14 +401,18 @@ def _landing(counts, writes):
     return None
 
 
-def speckle_errors(disp, conf, size, diff, rows, flips):
+def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
     """Speckle filter of a post-median plane with flips armed in its RAMs.
 
-    flips are ram_map.Flip entries of class 6 with instance (RAM, bank), RAM
-    one of 'store', 'mark' and 'link', address the column, and writes counted
-    from the start of the job. A RAM holds one armed flip per bank. Returns a
-    dict with disp, conf, removed (the CNT_SPECKLE value), removed_mask (the
-    pixels written as removed), corr and uncorr (class 6 reads).
+    flips are ram_map.Flip entries of class 6 with instance (RAM, bank) and
+    writes counted from the start of the job. For the delay store, the marks
+    and the links ('store', 'mark', 'link') the bank is the held row and the
+    address the column, and a RAM holds one armed flip per bank. The labeller's
+    RAMs ('lines', 'up', 'list', 'parent', 'fields') have bank None, the word
+    address of labeller_address for a build of max_width, and one armed flip
+    each. Returns a dict with disp, conf, removed (the CNT_SPECKLE value),
+    removed_mask (the pixels written as removed), corr and uncorr (class 6
+    reads).
 
     Each slot use is the pixel of a row in that bank, and its accesses run
     in this order:
@@ -238,23 +425,60 @@ def speckle_errors(disp, conf, size, diff, rows, flips):
       of every slot of a removed region except the two list tails, until it
       meets an uncorrectable word.
 
+    The labeller's words follow its per-pixel schedule:
+
+    - row lines: word {y mod 3, x} is written by pixel (x, y) and read once
+      at its first slot;
+    - row-above line: word x is written by every row and read by the next,
+      so its n-th write (row n - 1) is met at pixel (x, n);
+    - root lists: word {y mod 3, x} is written after the decision of pixel
+      (x, y) and read once in row y + 2;
+    - parent and fields words of a region's root, where parent_reads and
+      fields_reads decide them (see the restrictions below).
+
     A flip lands on the given write and is met by the next read before the
-    next write, if any. An uncorrectable read has these outcomes:
+    next write, if any; a word that is read several times before it is
+    written again counts at each read. An uncorrectable read has these
+    outcomes, and every flag sets MEMERR through a read and a write-back of the
+    flagged pixel's store word:
 
     - delay store: the pixel is written as 0xFFFF with confidence 0x40 and
       is not counted as removed; at a flag read the word is written back that
       way;
     - mark: the pixel is written as it came with MEMERR set;
     - link: the walk stops, the whole region is kept and the pixel that owns
-      the word is flagged (a read and a write-back of its store word that set
-      MEMERR).
+      the word is flagged;
+    - row line: the pixel is invalid for the region search and joins nothing,
+      and is flagged;
+    - row-above word: the pixel below is not joined to the pixel above, and
+      is flagged;
+    - root-list entry: the entry is dropped and its pixel flagged; a region
+      whose completion entry it was (its last pixel in labelling order) is
+      kept;
+    - parent word of a root: its region is kept, and the root is flagged at
+      each read;
+    - fields word of a root: its region is kept, and the root is flagged.
+
+    The regions are those of the joins left by the row lines and the row-above
+    line, so a dead pixel or a broken vertical join can split a region, and
+    the removal follows from the split parts.
 
     Restrictions, where the labeller's order decides rather than the
     specification: a link flip must land in a use whose link writes
     link_writes decides, after uses that it decides, and a region whose links
     take an uncorrectable flip holds no other link flip, because the walker's
-    order between its two lists decides which damaged word it meets first.
-    Such a flip raises Undecided. The labeller's own RAMs are not modelled.
+    order between its two lists decides which damaged word it meets first. A
+    parent flip must land on the creation write of the root of a region to be
+    removed, in the first use of its bank, in a region that never merges. A
+    fields flip must land on the last record write of such a root, where
+    fields_reads decides its reads. An uncorrectable root-list flip on an entry
+    of a region to be removed other than its completion entry has no outcome
+    in the interface specification, which names no rule for the root lists,
+    and the two readings (the note's "no effect" and the record rule's "region
+    kept") differ there. Parent and fields flips do not go with an
+    uncorrectable row-above flip, whose lost replay may add repair reads, nor
+    two record flips (parent, fields, uncorrectable root list) with one
+    region. Each such flip raises Undecided.
     """
     disp = np.asarray(disp, np.uint16)
     conf = np.asarray(conf, np.uint8)
@@ -263,6 +487,14 @@ def speckle_errors(disp, conf, size, diff, rows, flips):
     armed = set()
     for flip in flips:
         ram, bank = flip.instance
+        if ram in LABELLER_RAMS:
+            if bank is not None or flip.writes < 1:
+                raise ValueError('labeller flip with a bank or before the first write: %r'
+                                 % (flip,))
+            if ram in armed:
+                raise ValueError('one armed flip per labeller RAM: %s' % ram)
+            armed.add(ram)
+            continue
         if ram not in RAMS:
             raise ValueError('no error schedule for the speckle RAM %r' % (ram,))
         if not 0 <= bank < held or flip.writes < 1:
@@ -278,19 +510,126 @@ def speckle_errors(disp, conf, size, diff, rows, flips):
     if int(size) == 0 or not flips:
         return result
 
-    labels = regions(disp, diff)
-    names, area, top, bottom = region_table(labels)
-    walked = names[(area <= int(size)) & (bottom - top + 1 <= int(rows))]
+    def of(ram):
+        return [f for f in flips if f.instance[0] == ram]
 
     def uses(flip):
         bank, column = flip.instance[1], int(flip.address)
         return [(y, column) for y in range(bank, h, held)] if column < w else []
 
-    # LINKS
     corr = uncorr = 0
-    writes = link_writes(disp, diff, labels, walked)
+    flagged = {}
+
+    def flag(pixel, times=1):
+        flagged[pixel] = flagged.get(pixel, 0) + times
+
+    bits = column_bits(max_width)
+    column_mask = (1 << bits) - 1
+
+    # ROW LINES
+    dead = np.zeros((h, w), bool)
+    for flip in of(LINES):
+        line, x = int(flip.address) >> bits, int(flip.address) & column_mask
+        y = line + LINE_ROWS * (flip.writes - 1)
+        if line >= LINE_ROWS or x >= w or y >= h:
+            continue
+        if _bits(flip) == 'corr':
+            corr += 1
+        else:
+            uncorr += 1
+            dead[y, x] = True
+            flag((y, x))
+
+    # ROW-ABOVE LINE
+    cut = np.zeros((h, w), bool)
+    for flip in of(UP):
+        x, y = int(flip.address), flip.writes
+        if x >= w or y >= h:
+            continue
+        if _bits(flip) == 'corr':
+            corr += 1
+        else:
+            uncorr += 1
+            cut[y, x] = True
+            flag((y, x))
+
+    valid = (disp != INVALID) & ~dead
+    right, down = joins(disp, diff)
+    right = right & valid[:, :-1] & valid[:, 1:]
+    down = down & valid[:-1] & valid[1:] & ~cut[1:]
+    lab = Labelling(valid, right, down, size, rows)
+    labels = lab.labels
+
+    # REGION RECORDS AND ROOT LISTS
+    kept = set()
+    owners = set()
+
+    def owner(name):
+        if name in owners:
+            raise Undecided('two record flips in the region of pixel index %d' % name)
+        owners.add(name)
+
+    records = of(PARENT) + of(FIELDS)
+    if records and cut.any():
+        raise Undecided('a record flip with an uncorrectable row-above word')
+    for flip in of(LIST):
+        line, x = int(flip.address) >> bits, int(flip.address) & column_mask
+        y = line + LINE_ROWS * (flip.writes - 1)
+        if line >= LINE_ROWS or x >= w or y >= h:
+            continue
+        if _bits(flip) == 'corr':
+            corr += 1
+            continue
+        uncorr += 1
+        flag((y, x))
+        name = int(labels[y, x])
+        if name < 0 or name not in lab.removable:
+            continue
+        if lab.completion(name) != (y, x):
+            raise Undecided('root-list entry of pixel (%d, %d) in a region to be removed is not '
+                            'its completion entry' % (x, y))
+        owner(name)
+        kept.add(name)
+    for flip in records:
+        ram = flip.instance[0]
+        slot = int(flip.address)
+        y, x = slot >> bits, slot & column_mask
+        if y >= held:
+            raise ValueError('slot outside the held rows: %r' % (flip,))
+        if x >= w or y >= h:
+            continue
+        name = int(labels[y, x])
+        if name < 0 or name not in lab.removable or lab.root(name) != (y, x):
+            raise Undecided('%s word of pixel (%d, %d), which is not the root of a region to '
+                            'be removed' % (ram, x, y))
+        owner(name)
+        if ram == PARENT:
+            if flip.writes != 1:
+                raise Undecided('parent flip after write %d of a root' % flip.writes)
+            every, first = parent_reads(lab, name)
+            if _bits(flip) == 'corr':
+                corr += every
+            elif first:
+                uncorr += first
+                flag((y, x), first)
+                kept.add(name)
+        else:
+            writes, reads = fields_reads(lab, name)
+            if flip.writes != writes:
+                raise Undecided('fields flip after write %d of %d of a root' % (flip.writes,
+                                                                                writes))
+            if _bits(flip) == 'corr':
+                corr += reads
+            elif reads:
+                uncorr += 1
+                flag((y, x))
+                kept.add(name)
+    walked = np.array(sorted(lab.removable - kept), np.int64)
+
+    # LINKS
+    writes = link_writes(disp, diff, labels, walked, (right, down))
     met = {}
-    for flip in [f for f in flips if f.instance[0] == LINK]:
+    for flip in of(LINK):
         done = 0
         for y, x in uses(flip):
             if writes[y, x] < 0:
@@ -300,8 +639,7 @@ def speckle_errors(disp, conf, size, diff, rows, flips):
             if writes[y, x] and done == flip.writes:
                 met.setdefault(int(labels[y, x]), []).append(((y, x), _bits(flip)))
                 break
-    kept = []
-    flagged = {}
+    walk_damaged = []
     for region, reads in met.items():
         damaged = [pixel for pixel, kind in reads if kind == 'uncorr']
         if damaged and len(reads) > 1:
@@ -310,13 +648,13 @@ def speckle_errors(disp, conf, size, diff, rows, flips):
         corr += len(reads) - len(damaged)
         uncorr += len(damaged)
         if damaged:
-            kept.append(region)
-            flagged[damaged[0]] = flagged.get(damaged[0], 0) + 1
-    marked = np.isin(labels, walked) & ~np.isin(labels, kept)
+            walk_damaged.append(region)
+            flag(damaged[0])
+    marked = np.isin(labels, walked) & ~np.isin(labels, walk_damaged)
 
     # DELAY STORE
     store_lost = np.zeros((h, w), bool)
-    for flip in [f for f in flips if f.instance[0] == STORE]:
+    for flip in of(STORE):
         slots = uses(flip)
         landing = _landing([1 + flagged.get(slot, 0) for slot in slots], flip.writes)
         if landing is None:
@@ -330,7 +668,7 @@ def speckle_errors(disp, conf, size, diff, rows, flips):
 
     # MARKS
     mark_lost = np.zeros((h, w), bool)
-    for flip in [f for f in flips if f.instance[0] == MARK]:
+    for flip in of(MARK):
         slots = uses(flip)
         counts = [1 + int(marked[slot]) for slot in slots]
         landing = _landing(counts, flip.writes)
