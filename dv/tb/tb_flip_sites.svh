@@ -1,9 +1,10 @@
 // SECDED FLIP SITES
 // Sites are named by class, camera or path, and line or bank: cache_l2, pix_r3,
-// desc_l0, path_upleft1, grid, median, spk_store5, spk_mark5, spk_link5. The request is posted to always blocks inside
-// generate blocks, because a hierarchical call from a task declared inside a
-// generate block stopped Verilator, and the descriptor lines exist as one-port
-// or two-port RAMs depending on the build.
+// desc_l0, path_upleft1, grid, median, spk_store5, spk_mark5, spk_link5, spk_up.
+// The request is posted to always blocks inside generate blocks, because a
+// hierarchical call from a task declared inside a generate block stopped
+// Verilator, and the descriptor lines exist as one-port or two-port RAMs
+// depending on the build.
 
 localparam int FLIP_MASK_W = 512;
 localparam int FLIP_MIN_DISP = MAX_DISP < 32 ? MAX_DISP : 32;
@@ -155,5 +156,31 @@ for (genvar k = 0; k < SPK_ROWS + 4; k++) begin : g_flip_spk
       u_dut.u_spk.g_bank[k].u_link.arm_flip(flip_addr, flip_writes, flip_mask);
       flip_taken++;
     end
+  end
+end
+
+// SPECKLE LABELLER
+// spk_lines, spk_up, spk_list, spk_parent and spk_fields name the labeller's row
+// lines, row-above line, root lists, parent words and fields words, addressed by word.
+always @(flip_request) begin
+  if (flip_site == "spk_lines") begin
+    u_dut.u_spk.u_label.u_lines.arm_flip(flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
+  if (flip_site == "spk_up") begin
+    u_dut.u_spk.u_label.u_up.arm_flip(flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
+  if (flip_site == "spk_list") begin
+    u_dut.u_spk.u_label.u_list.arm_flip(flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
+  if (flip_site == "spk_parent") begin
+    u_dut.u_spk.u_label.u_parent.arm_flip(flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
+  if (flip_site == "spk_fields") begin
+    u_dut.u_spk.u_label.u_fields.arm_flip(flip_addr, flip_writes, flip_mask);
+    flip_taken++;
   end
 end

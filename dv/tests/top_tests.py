@@ -1513,8 +1513,8 @@ def region_features(median, size, diff, rows):
     names, area, top, bottom = S.region_table(labels)
     height = bottom - top + 1
     removed = (area <= size) & (height <= rows)
-    return dict(median=median, diff=diff, labels=labels, names=names, area=area, top=top,
-                bottom=bottom, height=height, removed=removed,
+    return dict(median=median, size=size, diff=diff, labels=labels, names=names, area=area,
+                top=top, bottom=bottom, height=height, removed=removed,
                 valid=int((median != 0xFFFF).sum()))
 
 
@@ -1559,13 +1559,14 @@ def feature_summary(f):
     return text
 
 
-def speckle_scene_job(rng, build, w, h, d, family, require, unit=2, step=None, **extra):
+def speckle_scene_job(rng, build, w, h, d, family, require, unit=2, step=None,
+                      tries=SCENE_TRIES, **extra):
     """A job on a speckle scene whose median plane passes require(features, params).
 
     require returns None when the plane has what the test needs, else the reason.
     """
     reason = None
-    for _ in range(SCENE_TRIES):
+    for _ in range(tries):
         job = C.make_job(rng, build, w, h, d, **extra)
         speckle_pair(job, family, rng, unit, build.spk_rows, step)
         scratch = C.Case("scratch", build)
@@ -1576,7 +1577,7 @@ def speckle_scene_job(rng, build, w, h, d, family, require, unit=2, step=None, *
         reason = require(features, p)
         if reason is None:
             return job, features
-    raise AssertionError("no %s scene in %d tries: %s" % (family, SCENE_TRIES, reason))
+    raise AssertionError("no %s scene in %d tries: %s" % (family, tries, reason))
 
 
 # SCENE REQUIREMENTS
@@ -1906,12 +1907,169 @@ def gen_speckle_reset(test, build, rng, rows_left=None, rows_done=4, size=(200, 
 # write of a chosen pixel's word. Each target is drawn from the median plane of a
 # speckle scene: a pixel of a removed or a kept region, and for the links a slot
 # whose link write and read the model decides from the labelling order alone (see
-# speckle.link_writes); the labeller's own RAMs have no flip site yet.
+# speckle.link_writes). The labeller's RAMs take one flip each: a row-line word, a
+# row-above word, a root-list entry, and the parent or fields word of the root of a
+# region whose reads speckle.parent_reads and speckle.fields_reads decide.
+SPK_LABELLER = M.speckle.LABELLER_RAMS
+# double flips that change CNT_SPECKLE, with every parent and fields target
+SPK_DECIDING = {("lines", "removed"), ("lines", "split"), ("lines", "merge"), ("up", "split"),
+                ("list", "completion")}
+
 
 def spk_data_bits(ram, build):
     held = M.speckle.held_rows(build.spk_rows)
-    slot = int(np.ceil(np.log2(held))) + int(np.ceil(np.log2(build.max_width)))
-    return dict(store=24, mark=2, link=slot)[ram]
+    column = int(np.ceil(np.log2(build.max_width)))
+    slot = int(np.ceil(np.log2(held))) + column
+    # the fields record is 71 bits at the default build
+    return dict(store=24, mark=2, link=slot, lines=16, up=18 + 2 * slot, list=slot + 1,
+                parent=slot, fields=16 + column + 3 * slot)[ram]
+
+
+def spk_labelling(f, build):
+    """The model's walk of the plane in labelling order, with the joins of the plane."""
+    if "labelling" not in f:
+        S = M.speckle
+        right, down = S.joins(f["median"], f["diff"])
+        f["labelling"] = S.Labelling(f["median"] != 0xFFFF, right, down, f["size"],
+                                     build.spk_rows)
+    return f["labelling"]
+
+
+def spk_removal_changes(f, build, dead=None, cut=None):
+    """Whether a dead pixel (y, x) or a cut join above pixel (y, x) changes the removal of
+    a pixel other than that one."""
+    S = M.speckle
+    median = f["median"]
+    valid = median != 0xFFFF
+    right, down = S.joins(median, f["diff"])
+    if dead is not None:
+        valid = valid.copy()
+        valid[dead] = False
+        right = right & valid[:, :-1] & valid[:, 1:]
+        down = down & valid[:-1] & valid[1:]
+    if cut is not None:
+        down = down.copy()
+        down[cut[0] - 1, cut[1]] = False
+    labels = S.regions_of(valid, right, down)
+    names, area, top, bottom = S.region_table(labels)
+    small = names[(area <= f["size"]) & (bottom - top + 1 <= build.spk_rows)]
+    now = np.isin(labels, small)
+    before = np.isin(f["labels"], f["names"][f["removed"]])
+    if dead is not None:
+        before = before.copy()
+        before[dead] = False
+    return not np.array_equal(now, before)
+
+
+def spk_label_candidates(f, build, ram, kind):
+    """Pixels (y, x) that fit a kind of labeller target, in the middle rows.
+
+    The pixel is the owner of the word: the pixel read from the row line, the
+    pixel below the row-above word, the pixel of the root-list entry, and the
+    root for the parent and fields words.
+    """
+    S = M.speckle
+    median, labels = f["median"], f["labels"]
+    h, w = median.shape
+    held = S.held_rows(build.spk_rows)
+    removed = np.isin(labels, f["names"][f["removed"]])
+    valid = median != 0xFFFF
+    kept = valid & ~removed
+    middle = np.zeros((h, w), bool)
+    middle[h // 3:h - h // 3] = True
+    lab = spk_labelling(f, build)
+    _, down = S.joins(median, f["diff"])
+    joined_up = np.zeros((h, w), bool)
+    joined_up[1:] = down
+    edge = np.zeros((h, w), bool)
+    edge[[0, h - 1]] = True
+    if kind == "edge":
+        # the first and last rows, and for the root lists and records the regions
+        # that the two rows after the last complete
+        if ram == "lines":
+            return list(zip(*np.nonzero(removed & edge)))
+        if ram == "up":
+            below = np.zeros((h, w), bool)
+            below[[1, h - 1]] = True
+            return list(zip(*np.nonzero(joined_up & below)))
+        ends = [int(n) for n in f["names"][f["removed"]]
+                if lab.completion(int(n))[0] >= h - 2]
+        if ram == "list":
+            return [lab.completion(n) for n in ends]
+    if ram == "up" and kind == "last_write":
+        return [(h - 1, x) for x in range(w)]
+    if kind == "merge":
+        # the pixel that joins two pieces of a removed region, whose join above or whose
+        # own word is damaged
+        return list(zip(*np.nonzero(lab.merge & removed & middle)))
+    if ram == "lines":
+        if kind == "split":
+            return [(y, x) for y, x in zip(*np.nonzero(kept & middle))
+                    if spk_removal_changes(f, build, dead=(y, x))]
+        return list(zip(*np.nonzero((removed if kind == "removed" else kept) & middle)))
+    if ram == "up":
+        if kind == "split":
+            return [(y, x) for y, x in zip(*np.nonzero(kept & joined_up & middle))
+                    if spk_removal_changes(f, build, cut=(y, x))]
+        if kind == "replay":
+            replay = np.zeros((h, w), bool)
+            replay[1:] = lab.merge[:-1]
+            return list(zip(*np.nonzero(replay & joined_up & middle)))
+        return list(zip(*np.nonzero((removed if kind == "removed" else kept) & joined_up
+                                    & middle)))
+    if ram == "list":
+        if kind == "completion":
+            return [lab.completion(int(n)) for n in f["names"][f["removed"]]
+                    if middle[lab.completion(int(n))]]
+        if kind == "empty":
+            return list(zip(*np.nonzero((~valid | kept) & middle)))
+        return list(zip(*np.nonzero(middle)))
+    # a root in the first use of its bank, where its slot has no earlier writes
+    out = []
+    for name in f["names"][f["removed"]].tolist():
+        root = lab.root(name)
+        if root[0] >= held or (name not in ends if kind == "edge" else root[0] < 2):
+            continue
+        try:
+            if ram == "parent":
+                every, first = S.parent_reads(lab, name)
+                fits = first >= 1 if kind == "root" else first >= 2 and every >= 4
+            else:
+                writes, reads = S.fields_reads(lab, name)
+                fits = reads >= 1 if kind in ("root", "edge") else writes >= 3 and reads >= 2
+                if kind == "late_entry":
+                    fits = reads > spk_last_rows_entries(lab, name)
+        except S.Undecided:
+            continue
+        if fits:
+            out.append(root)
+    return out
+
+
+def spk_last_rows_entries(lab, name):
+    """Root-list entries of a region's root in its last two rows."""
+    y, _ = lab.completion(name)
+    root = lab.root(name)
+    entries = lab.run_root == root[0] * lab.shape[1] + root[1]
+    return int(entries[max(y - 1, 0):y + 1].sum())
+
+
+def spk_label_schedule(ram, y, x, f, build):
+    """(write count, reads of a single flip, reads of a double flip) of the word owned by
+    pixel (x, y)."""
+    S = M.speckle
+    if ram in ("lines", "list"):
+        return y // S.LINE_ROWS + 1, 1, 1
+    if ram == "up":
+        # the last row's write is never read
+        return (y, 1, 1) if y < f["median"].shape[0] - 1 else (y + 1, 0, 0)
+    lab = spk_labelling(f, build)
+    name = int(f["labels"][y, x])
+    if ram == "parent":
+        every, first = S.parent_reads(lab, name)
+        return 1, every, first
+    writes, reads = S.fields_reads(lab, name)
+    return writes, reads, 1
 
 
 def spk_order(f):
@@ -1994,29 +2152,39 @@ def spk_writes(ram, y, x, f, build, kind, flagged=()):
 
 
 def spk_choose(found, f, build, ram, count, used, regions, rng, tries=40):
-    """Targets of one pick, each in a bank not yet used in its RAM and, for a link, in a
-    region of its own; count "every" takes every bank left. used and regions are
-    updated. Returns None when no draw fits (rng None: one pass in raster order)."""
+    """Targets of one pick, each in a bank not yet used in its RAM (a labeller RAM has
+    one) and, for a link or a labeller word, in a region of its own; count "every"
+    takes every bank left. used and regions are updated. Returns None when no draw
+    fits (rng None: one pass in raster order)."""
     held = M.speckle.held_rows(build.spk_rows)
+    own_region = ram == "link" or ram in SPK_LABELLER
     for _ in range(tries if rng is not None else 1):
         order = found if rng is None else [found[i] for i in rng.permutation(len(found))]
         chosen, banks, names = [], set(), set()
         for y, x in order:
             region = int(f["labels"][y, x])
-            if (ram, y % held) in used | banks or (ram == "link" and region in regions | names):
+            bank = (ram, None if ram in SPK_LABELLER else y % held)
+            if bank in used | banks or (own_region and region >= 0
+                                        and region in regions | names):
                 continue
             chosen.append((y, x))
-            banks.add((ram, y % held))
+            banks.add(bank)
             names.add(region)
             if count != "every" and len(chosen) == count:
                 break
         left = [b for b in range(held) if (ram, b) not in used | banks]
         if (count == "every" and not left) or len(chosen) == count:
             used |= banks
-            if ram == "link":
-                regions |= names
+            if own_region:
+                regions |= names - {-1}
             return chosen
     return None
+
+
+def spk_targets(f, build, ram, kind, count):
+    if ram in SPK_LABELLER:
+        return spk_label_candidates(f, build, ram, kind)
+    return spk_candidates(f, build, kind, count == "every")
 
 
 def spk_picks_fit(picks, build):
@@ -2024,7 +2192,7 @@ def spk_picks_fit(picks, build):
     def check(f, p):
         used, regions = set(), set()
         for ram, kind, flips, count in picks:
-            found = spk_candidates(f, build, kind, count == "every")
+            found = spk_targets(f, build, ram, kind, count)
             chosen = spk_choose(found, f, build, ram, count, used, regions, None)
             if chosen is None:
                 return "too few %s targets for the %s in banks and regions of their own" % (
@@ -2034,54 +2202,69 @@ def spk_picks_fit(picks, build):
 
 
 def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", size=255,
-                       diff=16):
+                       diff=16, tries=SCENE_TRIES):
     """Flips armed before SUBMIT in the filter's RAMs; bit-exact with the model's outcome.
 
     picks: (RAM, kind of target, bits per flip, count or "every" bank left). Each
-    flip sits in a bank of its own, a link flip in a region of its own. A pick of
-    kind "flag_read" or "write_back" flips the store word of the pixel whose link
-    the first pick damages, on its input write or on the flag's write-back.
-    Every flip is checked to be read exactly once in the
-    model (none for a mark's input write of a removed pixel, which the walker
-    overwrites), so that none can pass unread.
+    flip sits in a bank of its own, a link or labeller flip in a region of its own.
+    A pick of kind "flag_read" or "write_back" flips the store word of the pixel
+    that the first pick flags, on its input write or on the flag's write-back.
+    Every flip is checked to be read exactly once in the model (none for a mark's
+    input write of a removed pixel, which the walker overwrites), or for a parent
+    or fields word as often as its schedule gives, so that none can pass unread.
+    A double flip in a labeller word that decides a removal must change the
+    pixels removed.
     """
     held = M.speckle.held_rows(build.spk_rows)
     fits = [pick for pick in picks if pick[1] not in ("flag_read", "write_back")]
     job, f = speckle_scene_job(rng, build, w, h, 32, family,
                                all_of(needs_removals(), spk_picks_fit(fits, build)),
-                               spk_size=size, spk_diff=diff)
+                               tries=tries, spk_size=size, spk_diff=diff)
     armed = []
     lines = []
     used = set()
     regions = set()
     expect = [0, 0]
     flagged = {}
+    changes = False
     for ram, kind, bits_set, count in picks:
         if kind in ("flag_read", "write_back"):
             y, x = armed[0][1]
             chosen = [(y, x)]
         else:
-            found = spk_candidates(f, build, kind, count == "every")
+            found = spk_targets(f, build, ram, kind, count)
             chosen = spk_choose(found, f, build, ram, count, used, regions, rng)
             assert chosen is not None, "no draw of %s targets for the %s" % (kind, ram)
         for y, x in chosen:
-            if kind == "write_back":
-                writes = spk_writes("store", y, x, f, build, kind, flagged) + 1
+            reads = 1 if kind != "removed_input" else 0
+            if ram in SPK_LABELLER:
+                writes, single, double = spk_label_schedule(ram, y, x, f, build)
+                reads = (single, double)[bits_set - 1]
+                flip = R.labeller_flip(ram, x, y, writes, build)
+                site, address = "spk_%s" % ram, flip.address
+                assert reads or kind == "last_write", "the %s word of pixel (%d, %d) is never " \
+                    "read" % (ram, x, y)
+                if bits_set == 2 and reads:
+                    flagged[(y, x)] = reads
+                    changes |= (ram, kind) in SPK_DECIDING or ram in ("parent", "fields")
             else:
-                writes = spk_writes(ram, y, x, f, build, kind, flagged)
-            if ram == "link" and bits_set == 2:
-                flagged[(y, x)] = 1
-            flip = R.speckle_flip(ram, x, y, writes, build)
+                if kind == "write_back":
+                    writes = spk_writes("store", y, x, f, build, kind, flagged) + 1
+                else:
+                    writes = spk_writes(ram, y, x, f, build, kind, flagged)
+                if ram == "link" and bits_set == 2:
+                    flagged[(y, x)] = 1
+                flip = R.speckle_flip(ram, x, y, writes, build)
+                site, address = "spk_%s%d" % (ram, flip.instance[1]), x
             stored = secded_code_width(spk_data_bits(ram, build))
             bits = sorted(int(b) for b in rng.choice(stored, bits_set, replace=False))
             flip.mask = R.bit_mask(bits)
             armed.append((flip, (y, x), kind))
-            if kind != "removed_input":
-                expect[bits_set - 1] += 1
-            lines.append("flip spk_%s%d %x %x %s" % (ram, flip.instance[1], x, writes,
-                                                     " ".join("%x" % b for b in bits)))
-            lines.insert(len(lines) - 1, "# %s %s word of pixel (%d, %d), write %d" %
-                         (kind, ram, x, y, writes))
+            expect[bits_set - 1] += reads
+            lines.append("flip %s %x %x %s" % (site, address, writes,
+                                               " ".join("%x" % b for b in bits)))
+            lines.insert(len(lines) - 1, "# %s %s word of pixel (%d, %d), write %d, %d %s" %
+                         (kind, ram, x, y, writes, reads, "read" if reads == 1 else "reads"))
 
     job.inject = R.inject([flip for flip, _, _ in armed], job.params, build)
     scratch = C.Case(test.test_id, build)
@@ -2096,6 +2279,8 @@ def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", siz
         assert np.array_equal(damaged.conf, clean.conf)
     else:
         assert damaged.memerr_bit.sum() > clean.memerr_bit.sum(), "the flips leave no flag"
+    if changes:
+        assert not np.array_equal(damaged.removed, clean.removed), "the removal is unchanged"
 
     case = C.single_job_case(test.test_id, build, job, memory=RANDOM_LATENCY)
     at = case.lines.index("submit")
@@ -2508,4 +2693,56 @@ TESTS += [
          tags=["speckle", "secded"], seed=322,
          args=dict(picks=[("store", "removed", 1, 2), ("mark", "removed", 1, 2),
                           ("link", "link", 1, 2)], w=333, h=20, family="random", size=100)),
+]
+
+# SECDED injection into the labeller's row lines, row-above line, root lists and
+# the parent and fields words of region roots
+TESTS += [
+    Test("TOP-SPK-ECC-%02d" % k,
+         SPK_ECC + sorted({"REQ-ECC-0%d" % pick[2] for pick in picks}),
+         gen_speckle_secded,
+         tags=["speckle", "secded"] + (["negative"] if any(p[2] == 2 for p in picks) else []),
+         seed=300 + k, args=dict(picks=picks, **extra))
+    for k, picks, extra in (
+        (23, [("lines", "removed", 1, 1)], {}),
+        (24, [("lines", "removed", 2, 1)], {}),
+        (25, [("lines", "split", 2, 1)], {}),
+        (26, [("up", "removed", 1, 1)], {}),
+        (27, [("up", "removed", 2, 1)], {}),
+        (28, [("up", "split", 2, 1)], {}),
+        (29, [("up", "replay", 2, 1)], {}),
+        (30, [("list", "any", 1, 1)], {}),
+        (31, [("list", "completion", 2, 1)], {}),
+        (32, [("list", "empty", 2, 1)], {}),
+        (33, [("parent", "lookups", 1, 1)], {}),
+        (34, [("parent", "lookups", 2, 1)], {}),
+        (35, [("fields", "rows", 1, 1)], {}),
+        (36, [("fields", "rows", 2, 1)], {}),
+        (37, [("lines", "removed", 2, 1), ("store", "flag_read", 2, 1)], {}),
+        (38, [("parent", "lookups", 2, 1), ("store", "write_back", 2, 1)], {}),
+        (39, [("lines", "removed", 1, 1), ("up", "removed", 1, 1), ("list", "any", 1, 1),
+              ("parent", "root", 1, 1), ("fields", "root", 1, 1)], dict(h=32)),
+        (40, [("lines", "split", 2, 1), ("up", "replay", 2, 1), ("list", "completion", 2, 1),
+              ("link", "link", 2, 1)], dict(h=32)),
+        (41, [("lines", "removed", 1, 1), ("up", "split", 2, 1), ("list", "completion", 2, 1)],
+         dict(w=333, h=20, family="random", size=100)),
+        # an entry of the row two above the last, checked after the last record write
+        (43, [("fields", "late_entry", 1, 1)], dict(family="u", tries=40)),
+        (44, [("fields", "late_entry", 2, 1)], dict(family="u", tries=40)),
+        # the first and last rows, the checks of the two rows after the last, and the
+        # last row's row-above write, which is never read
+        (45, [("lines", "edge", 1, 1), ("up", "edge", 1, 1), ("list", "edge", 1, 1),
+              ("fields", "edge", 1, 1)], dict(family="border", tries=40)),
+        (46, [("lines", "edge", 2, 1), ("up", "last_write", 2, 1), ("list", "edge", 2, 1),
+              ("fields", "edge", 2, 1)], dict(family="border", tries=40)),
+        # the pixel of a merge, dead or cut from the pixel above
+        (47, [("lines", "merge", 2, 1)], dict(family="u")),
+        (48, [("up", "merge", 2, 1)], dict(family="u")),
+    )
+] + [
+    # rows held 12: the root's record in the first use of a bank of the short build
+    Test("TOP-SPK-ECC-42", SPK_ECC + ["REQ-ECC-02", "REQ-BLD-01"], gen_speckle_secded,
+         SHORT_ROWS, ["speckle", "secded", "negative", "sweep"], seed=342,
+         args=dict(picks=[("lines", "removed", 2, 1), ("list", "completion", 2, 1),
+                          ("fields", "root", 2, 1)], h=24)),
 ]
