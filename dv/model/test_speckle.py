@@ -861,6 +861,9 @@ def test_parent_word_errors():
     # c: root (3, 7), one vertical join
     res = errors(disp, 6, [lflip("parent", 3, 7, 1)])
     assert (res["uncorr"], res["removed"]) == (1, 6)
+    # a root on the last row is never looked up
+    res = errors(disp[:8], 6, [lflip("parent", 3, 7, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 0, 7)
     # a U merges, so its lookups depend on the labeller; so do a later write and a non-root
     cup, _ = picture("""
         e.e.

@@ -2054,15 +2054,15 @@ def spk_last_rows_entries(lab, name):
     return int(entries[max(y - 1, 0):y + 1].sum())
 
 
-def spk_label_schedule(ram, y, x, f, build):
+def spk_label_schedule(ram, kind, y, x, f, build):
     """(write count, reads of a single flip, reads of a double flip) of the word owned by
-    pixel (x, y)."""
+    pixel (x, y). Kind "last_write" names the row-above word that a pixel of the last row
+    writes, which no row reads."""
     S = M.speckle
     if ram in ("lines", "list"):
         return y // S.LINE_ROWS + 1, 1, 1
     if ram == "up":
-        # the last row's write is never read
-        return (y, 1, 1) if y < f["median"].shape[0] - 1 else (y + 1, 0, 0)
+        return (y + 1, 0, 0) if kind == "last_write" else (y, 1, 1)
     lab = spk_labelling(f, build)
     name = int(f["labels"][y, x])
     if ram == "parent":
@@ -2238,7 +2238,7 @@ def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", siz
         for y, x in chosen:
             reads = 1 if kind != "removed_input" else 0
             if ram in SPK_LABELLER:
-                writes, single, double = spk_label_schedule(ram, y, x, f, build)
+                writes, single, double = spk_label_schedule(ram, kind, y, x, f, build)
                 reads = (single, double)[bits_set - 1]
                 flip = R.labeller_flip(ram, x, y, writes, build)
                 site, address = "spk_%s" % ram, flip.address

@@ -349,7 +349,8 @@ def parent_reads(lab, name):
         raise Undecided('region of pixel index %d merges pieces, so the lookups of its root '
                         'depend on the labeller' % name)
     vertical = lab.down & region[:-1] & region[1:]
-    return int(vertical.sum()), int(vertical[root[0]].sum())
+    first = int(vertical[root[0]].sum()) if root[0] < h - 1 else 0
+    return int(vertical.sum()), first
 
 
 def fields_reads(lab, name):
