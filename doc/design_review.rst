@@ -263,9 +263,15 @@ until then (see the verification plan, Open points).
        marks and the links, bit-exact with exact class 6 counters, MEMERR
        and CNT_SPECKLE. TOP-SPK-ECC-10 damages a link in the middle of the
        walk of a region of 12 pixels or more, and TOP-SPK-ECC-11 one read
-       before pieces of its region that join it later. A region record, the
-       row-above line and the row lines are not covered yet: their schedule
-       is not written.
+       before pieces of its region that join it later. TOP-SPK-ECC-23 to 48
+       do the same for the row lines, the row-above line and the root lists,
+       and for the parent and fields words of roots whose reads the
+       specification fixes, including a root record read by the root-list
+       checks after its last write. Parent words of regions that merge,
+       fields words of regions that merge in their last two rows, and record
+       words in a later use of their bank are not covered, because their
+       reads follow the labeller's order of merges or writes that the unit
+       note leaves open.
    * - DR-16
      - The walker follows links with a two-cycle read, so one list advances
        every second cycle. At width 1024 eight speckles of 255 pixels and 16

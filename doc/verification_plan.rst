@@ -675,6 +675,63 @@ Tests
      - width 333: two single flips each in the delay store, the marks and
        the links
      - REQ-SPK-01, 07, REQ-ECC-01, REQ-FUN-02
+   * - TOP-SPK-ECC-23 to 25
+     - single and double flips in the row-line word of a pixel of a removed
+       region, and a double flip in that of a kept pixel whose loss splits
+       its region into parts that are removed
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-26 to 29
+     - single and double flips in the row-above word over a join of a
+       removed region, a double flip over a join whose loss splits a kept
+       region into removed parts, and one over a pixel that merged, whose
+       replay is lost
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-30 to 32
+     - a single flip in a root-list entry, and double flips in the completion
+       entry of a removed region and in an empty entry
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-33, 34
+     - single and double flips in the parent word of the root of a removed
+       region that never merges, met by four or more lookups (single) and by
+       the two or more lookups of the row below the root (double)
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-35, 36
+     - single and double flips in the last record write of a root with three
+       or more writes, met by the root-list checks of the last two rows
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-37, 38
+     - a damaged row-line word with a double flip in the flagged pixel's
+       store word, met by the flag's read, and a damaged root parent word
+       with a double flip on the first of its flag write-backs
+     - REQ-SPK-01, 07, REQ-ECC-02
+   * - TOP-SPK-ECC-39, 40
+     - a single flip in each of the five labeller RAMs in one 64x32 job, and
+       double flips in the row lines, the row-above line, the root lists and
+       a link in another
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-41
+     - width 333: a single row-line flip and double flips in the row-above
+       line and a completion entry
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-42
+     - the SPK_ROWS 8 build: double flips in the row lines, a completion
+       entry and a root record
+     - REQ-SPK-01, 07, REQ-ECC-02, REQ-BLD-01
+   * - TOP-SPK-ECC-43, 44
+     - single and double flips in a root record that the check of an entry
+       two rows above the last reads, seven or more slots after the last
+       write
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-45, 46
+     - single and double flips in rows 0 and H - 1: row-line words, row-above
+       words read by row 1 or H - 1, completion entries and records of regions
+       that the two extra rows complete, and the row-above word that the last
+       row writes and no row reads
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-47, 48
+     - double flips in the row-line word and the row-above word of the pixel
+       that merges two pieces of a removed region
+     - REQ-SPK-01, 07, REQ-ECC-02
    * - TOP-SPK-PRF-11
      - 64x240 dense scene at D = 32 and SPK_SIZE 255 under the throughput
        memory, cycles per pixel printed with no limit
@@ -743,14 +800,14 @@ Requirement coverage
    * - REQ-RST-02
      - TOP-RST-01 to 04, TOP-APB-01
    * - REQ-ECC-01, 02
-     - TOP-ECC-01 to 27, TOP-CNT-02, TOP-SPK-ECC-01 to 22
+     - TOP-ECC-01 to 27, TOP-CNT-02, TOP-SPK-ECC-01 to 48
    * - REQ-PERF-01, 02
      - TOP-PRF-01 to 07 under ``make test-long``
    * - REQ-ACC-01, 02
      - TOP-ACC-01 to 04 under ``make test-long``
    * - REQ-BLD-01
      - TOP-REG-02, 03, TOP-REF-02, 03, TOP-BLD-01 to 06, TOP-RAM-01,
-       TOP-SPK-21, 22, TOP-SPK-ECC-21
+       TOP-SPK-21, 22, TOP-SPK-ECC-21, 42
    * - REQ-PWR-01
      - TOP-PWR-01, 02 (TOP-PWR-04, 05 with rectification) under ``make power``
    * - REQ-PWR-02
@@ -762,7 +819,7 @@ Requirement coverage
      - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02, TOP-RAM-01
        (word clocks of the flop arrays)
    * - REQ-SPK-01
-     - TOP-SPK-01 to 29, TOP-SPK-ECC-01 to 22, TOP-SPK-PRF-11; TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03
+     - TOP-SPK-01 to 29, TOP-SPK-ECC-01 to 48, TOP-SPK-PRF-11; TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03
        to 07 and 12 under ``make test-long``
    * - REQ-SPK-02
      - scoreboard in every test, TOP-SPK-01, 23 to 26
@@ -776,8 +833,9 @@ Requirement coverage
    * - REQ-SPK-06
      - TOP-SPK-21, 22
    * - REQ-SPK-07
-     - TOP-SPK-ECC-01 to 22 for the delay store, the marks and the links; the
-       labeller's RAMs have no test yet (see Speckle filter)
+     - TOP-SPK-ECC-01 to 22 for the delay store, the marks and the links,
+       TOP-SPK-ECC-23 to 48 for the labeller's RAMs, within the model's
+       restrictions (see Speckle filter)
 
 Negative tests
 --------------
@@ -841,6 +899,16 @@ Negative tests
    * - flip on a mark word that the walker writes again
      - never read, nothing counted, output exact
      - TOP-SPK-ECC-07
+   * - double flips in the labeller's row lines, row-above line, root lists
+       and root parent and fields words
+     - pixel invalid for the region search, vertical join broken or region
+       kept, removal recomputed, owner flagged, counts, MEMERR in the
+       record, CNT_SPECKLE
+     - TOP-SPK-ECC-24, 25, 27 to 29, 31, 32, 34, 36 to 38, 40 to 42, 44, 46
+       to 48
+   * - flip on the row-above word that the last row writes
+     - never read, nothing counted
+     - TOP-SPK-ECC-46
    * - uncorrectable grid node
      - node taken as zero, lookups moved, pixels of both cameras poisoned
      - TOP-ECC-10
@@ -1080,8 +1148,9 @@ address, the write count and a mask of the named stored bits to the
 ``arm_flip`` task of one behavioural RAM array. Site names give the class, the
 camera or path and the line or bank: ``cache_l2``, ``pix_r3``, ``desc_l0``,
 ``path_upleft1``, ``grid``, ``median``, and for the speckle filter the RAM and
-the bank of a held row: ``spk_store5``, ``spk_mark5``, ``spk_link5``. An
-unknown site fails the test.
+the bank of a held row: ``spk_store5``, ``spk_mark5``, ``spk_link5``, or the
+labeller's RAM alone, addressed by word: ``spk_lines``, ``spk_up``,
+``spk_list``, ``spk_parent``, ``spk_fields``. An unknown site fails the test.
 
 Each test arms its flip before SUBMIT with a write count that makes it land
 on the write of the word in row H/2, so the damage appears mid-frame and at a
@@ -1200,6 +1269,31 @@ IRQ_STATUS.ECC.
      - TOP-SPK-ECC-08
      - TOP-SPK-ECC-09 to 14
      - six banks in TOP-SPK-ECC-19, 20
+   * - 6 row lines
+     - 1
+     - TOP-SPK-ECC-23
+     - TOP-SPK-ECC-24, 25, 47
+     - TOP-SPK-ECC-39, 45, 46
+   * - 6 row-above line
+     - 1
+     - TOP-SPK-ECC-26
+     - TOP-SPK-ECC-27 to 29, 48
+     - TOP-SPK-ECC-39, 45
+   * - 6 root lists
+     - 1
+     - TOP-SPK-ECC-30
+     - TOP-SPK-ECC-31, 32
+     - TOP-SPK-ECC-39, 45, 46
+   * - 6 parent words
+     - 1
+     - TOP-SPK-ECC-33
+     - TOP-SPK-ECC-34, 38
+     - TOP-SPK-ECC-39
+   * - 6 fields words
+     - 1
+     - TOP-SPK-ECC-35, 43
+     - TOP-SPK-ECC-36, 44
+     - TOP-SPK-ECC-39, 45, 46
 
 TOP-ECC-20 to 27 arm one flip, single or double, in a word of every RAM of a
 class before SUBMIT, in the rows around H/2 that reach each line, so all 36
@@ -1320,9 +1414,84 @@ next column, each single flip four writes later and the flip of
 TOP-SPK-ECC-07 onto the walker's write. Every test then failed on its
 output, its counters or its record.
 
-The labeller's RAMs (row lines, row-above line, region records) have no flip
-site and no test yet, because their per-pixel schedule is not written in the
-unit note. The address FIFO of the walker is flops without a code.
+The labeller's RAMs are single instances, and the model walks the plane in
+labelling order to apply the labeller's per-pixel schedule of the unit note.
+A flip is met by every read of its word before the next write:
+
+- row lines: word {y mod 3, x} is written by pixel (x, y) and read once at
+  its first slot;
+- row-above line: word x is written by every row and read by the next, so
+  its n-th write is met by pixel (x, n) and the last row's write is never
+  read;
+- root lists: word {y mod 3, x} is written after the decision of pixel
+  (x, y) and read once in row y + 2, the two extra rows included;
+- parent word of a root: written at the root's creation and read by every
+  lookup whose label names the root;
+- fields word of a root: written at each run end of its region while the
+  root heads that run's region, and read by lookups and by the root-list
+  check of each entry that names the root.
+
+A double error in a row line takes the pixel as invalid for the region
+search, and one in the row-above line drops the join into the pixel below.
+The model forms the regions from the joins that are left, so a dead pixel or
+a broken join can split a kept region into parts that are removed
+(TOP-SPK-ECC-25, 28). A damaged completion entry, root parent word or root
+fields word keeps its region. The pixel that owns the damaged word is
+flagged, a root parent word at every damaged read, and each flag reads and
+writes back the store word as for a link.
+
+Row-line, row-above and root-list words are decided everywhere, since each
+is read once. The region records are decided only where the specification
+fixes every read without the labeller's own order of merges:
+
+- the parent word of the root of a region to be removed, on its creation in
+  the first use of its bank, where every other pixel of the region joins a
+  pixel labelled before it. That region never merges, so every label it
+  leaves is the root, no other parent word names the root's slot and every
+  pixel joined to the pixel above makes one lookup with one parent read.
+  After a double error the region is kept and the row below the root
+  carries the kept mark, so the damaged reads are the lookups of that row;
+- the fields word of the root of a region to be removed, on its last write
+  (the record of the region's last pixel, in row y), in the first use of its
+  bank, where no pixel of the region merges in rows y - 1 and y. The root
+  never loses a merge, so the writes are the run ends that the regions of
+  the pixels labelled so far give it. After the last write only the
+  root-list checks read the word: the entries of rows y - 1 and y, and those
+  of row y - 2 checked more than six slots after the last pixel.
+
+Every other record flip raises ``Undecided`` and is not generated. That
+covers the record words of regions that merge (for a fields word, in their
+last two rows), whose lookups, hops, replays and window hits follow the
+labeller's order of merges, and the fields writes before the last one, which
+lookups of the rows below read under the window and run exceptions. It also
+covers any record word in a later use of its bank, whose earlier writes
+include those of kept runs, and an entry of row y - 2 checked one to six
+slots after the last pixel, because the window counts slots and a frozen
+slot may or may not count as one (see Open points). A double flip in a
+root-list entry of a region to be removed other than its completion entry is
+refused too, because the interface specification gives no rule for the root
+lists. Record flips do not go with a damaged row-above word, whose lost
+replay can add repair reads, and take a region each.
+
+TOP-SPK-ECC-23 to 48 draw their targets from the model's walk: a pixel of a
+removed or a kept region, a pixel or join whose loss changes the removal, a
+pixel that merges, a word carrying a replay, completion and empty entries,
+roots with several lookups or record writes, and the first and last rows.
+The generator requires every flip to be read as often as the schedule gives
+(never, for the last row's row-above write in TOP-SPK-ECC-46), and a double
+flip that decides a removal to change the pixels removed. To show that the
+tests can fail, we edited a copy of each case script, one flip at a time:
+each double flip moved to the next word, each single flip past the last
+write of the job, and the row-above flip of TOP-SPK-ECC-46 one write
+earlier. All 43 edited copies failed on the output, a counter, CNT_SPECKLE
+or the record. Beyond the listed tests we ran 80 jobs of one flip over every
+kind of target and seven scene families, and 60 jobs of two or three flips
+at widths 64, 128 and 333 and in the SPK_ROWS 8 build. All 127 jobs that
+could be generated matched the model. The other 13 found no scene with their
+targets within 30 draws, or asked for a root-list double that the model
+refuses.
+
+The address FIFO of the walker is flops without a code.
 
 Formal proofs
 -------------
@@ -1674,8 +1843,19 @@ Open points
 - Only the cases that turn the filter on read CNT_SPECKLE and the class 6
   ECC counters, because the RTL without the filter answers them with
   PSLVERR. Once the filter is in the RTL, every job test should read them.
-- SECDED injection into the filter's RAMs is not written (see Speckle
-  filter).
+- SECDED injection into the labeller's region records covers only the
+  roots that the model decides (see Speckle filter). Three points of the
+  specifications are open. The interface specification gives no rule for a
+  root-list word, and its rule for a region record, read for an entry,
+  would keep a region that the unit note leaves alone. The unit note's
+  window counts slots without saying whether a frozen slot is one. The
+  note does not say whether a pixel joined only to a kept label starts a
+  region (a creation write), nor which slot the run end of such a run
+  writes its kept mark to, so the writes of a record slot in a kept region,
+  and with them the earlier uses of a bank, cannot be counted. Also,
+  the interface specification says that every word is read exactly once
+  per use, which does not hold for the labeller's parent and fields words.
+  The model counts each read as the note gives it.
 
 - TOP-PRF-09 fails. A rectified 64x240 job at D = 32 under a fixed 200-cycle
   latency takes 2.627 cycles per pixel against 2.3. The same job takes 2.060
