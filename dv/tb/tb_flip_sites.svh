@@ -3,8 +3,8 @@
 // desc_l0, path_upleft1, grid, median, spk_store5, spk_mark5, spk_link5, spk_up.
 // The request is posted to always blocks inside generate blocks, because a
 // hierarchical call from a task declared inside a generate block stopped
-// Verilator, and the descriptor lines exist as one-port or two-port RAMs
-// depending on the build.
+// the build in Verilator, and the descriptor lines exist as one-port or
+// two-port RAMs depending on the build.
 
 localparam int FLIP_MASK_W = 512;
 localparam int FLIP_MIN_DISP = MAX_DISP < 32 ? MAX_DISP : 32;
