@@ -259,10 +259,19 @@ until then (see the verification plan, Open points).
        Every read and write of each new RAM per pixel is specified, and the
        model follows that schedule for errors. The row above has a line of
        its own, so the delay store is read once, at emission.
-     - Not yet covered. TOP-SPK-ECC tests (single and double flips in every
-       RAM of the filter, a link of a region being walked and a root record
-       among them) wait for the RAM schedule of the unit note and the model's
-       error schedule.
+     - TOP-SPK-ECC-01 to 22: single and double flips in the delay store, the
+       marks and the links, bit-exact with exact class 6 counters, MEMERR
+       and CNT_SPECKLE. TOP-SPK-ECC-10 damages a link in the middle of the
+       walk of a region of 12 pixels or more, and TOP-SPK-ECC-11 one read
+       before pieces of its region that join it later. TOP-SPK-ECC-23 to 48
+       do the same for the row lines, the row-above line and the root lists,
+       and for the parent and fields words of roots whose reads the
+       specification fixes, including a root record read by the root-list
+       checks after its last write. Parent words of regions that merge,
+       fields words of regions that merge in their last two rows, and record
+       words in a later use of their bank are not covered, because their
+       reads follow the labeller's order of merges or writes that the unit
+       note leaves open.
    * - DR-16
      - The walker follows links with a two-cycle read, so one list advances
        every second cycle. At width 1024 eight speckles of 255 pixels and 16
