@@ -898,7 +898,9 @@ of any two stored bits of one word is detected as uncorrectable. Each read that
 detects an error adds one to ECC_CORR or ECC_UNCORR of its RAM class, and an
 uncorrectable count also sets IRQ_STATUS.ECC. Every word that a unit reads is
 read exactly once per use, so the counts follow from the injection point and
-the RAM organisation given in the architecture notes.
+the RAM organisation given in the architecture notes. The region records of
+the speckle filter are the exception: a record word is read at every lookup
+and every root-list check that names it, as the notes of the filter give.
 
 A corrected read has no other effect. An uncorrectable read applies the rule
 of its class and sets the memory-error flag of the pixels named here:
