@@ -30,8 +30,7 @@ module asg_spk #(
     output wire                      m_out_eof,
     output wire                      spk_removed,
     output wire [`ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
-    output wire [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt,
-    output wire                      ram_busy
+    output wire [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
 );
 
   localparam HELD = SPK_ROWS + 4;  // rows held, one bank each
@@ -694,11 +693,12 @@ module asg_spk #(
   assign ecc_uncorr_cnt = uncorr_cnt_reg;
 
   // RAM SELECT SUMMARY
-  // Formed from the requests instead of the bank selects, which spares the
-  // walker's link read the bank decode and a wide OR. Every request names a
-  // bank below SPK_HELD, so the two agree. It stays combinational because the
-  // idle checker takes it as the select of this cycle; a register would show
-  // a select a cycle late and keep its value once the unit clock stops.
+  // For the bound checkers only: every request of the unit and the labeller's
+  // own summary, which the checker of the labeller holds to its selects.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ram_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign ram_busy = take_in || em_read || flag_read || flag_write || walk_mark || link_wen ||
                     walk_ren || label_ram_busy;
 

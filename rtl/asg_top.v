@@ -151,10 +151,6 @@ module asg_top #(
   wire [  `ASG_ECC_CNT_W-1:0]  post_uncorr_cnt;
   wire [  `ASG_ECC_CNT_W-1:0]  spk_corr_cnt;
   wire [  `ASG_ECC_CNT_W-1:0]  spk_uncorr_cnt;
-  // The RAM select summary of the speckle filter feeds the idle checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                         spk_ram_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // READ CLIENTS
   wire                         req_l_valid;
@@ -775,8 +771,7 @@ module asg_top #(
       .m_out_eof     (out_eof),
       .spk_removed   (spk_removed),
       .ecc_corr_cnt  (spk_corr_cnt),
-      .ecc_uncorr_cnt(spk_uncorr_cnt),
-      .ram_busy      (spk_ram_busy)
+      .ecc_uncorr_cnt(spk_uncorr_cnt)
   );
 
   // AXI WRITE MANAGER

@@ -415,11 +415,6 @@ Ports
      - 4, 4
      - reads of every RAM of the unit (labeller included) that completed in
        the previous cycle with that outcome, registered
-   * - ram_busy
-     - out
-     - 1
-     - some RAM of the unit is selected in this cycle, combinational, for
-       the idle checker only
 
 Like the SECDED counts, ``spk_removed`` loads on every edge of the unit
 clock, so a consumer takes it only after an edge that reached the unit.
@@ -749,14 +744,11 @@ By the estimate, every path but one meets the clock. The worst of each kind:
      - link word read by the walker to the FIFO write stage
      - +0.675
 
-``ram_busy`` stays combinational. The idle checker takes it as the select of
-the same cycle, and a register would show a select a cycle late and keep its
-value while the unit clock is off. It is a summary for that checker only and
-not a port that leaves asg_top, so synthesis of the engine drops it and the
-output delay of the unit run does not apply to it. In front of it lies the
-walker's decision on the returned link word (SECDED decode, tail compare,
-list pick). With the same logic there, the estimate gave +0.027 ns before the
-FIFO change and -0.147 ns after it.
+The unit top had a ``ram_busy`` output, a summary of its RAM selects for the
+idle checker, and the path into it was the only one that missed by the
+estimate. The idle checker holds every RAM wrapper to the idle rule by
+itself, so the port was taken out. The summary stays inside the unit for the
+bound checkers, and the figures above were taken before that change.
 
 The bypass multiplexer stays combinational too, since it passes the stream
 while the unit clock is off. Its paths are the only ones of the unit that

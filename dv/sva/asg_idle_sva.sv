@@ -185,9 +185,6 @@ bind asg_ram_1p asg_ram_idle_sva u_idle_sva (.select(en));
 
 bind asg_ram_2p asg_ram_idle_sva u_idle_sva (.select(wen | ren));
 
-// The speckle filter also reports its RAM selects as one summary
-bind asg_top asg_ram_idle_sva u_spk_idle_sva (.select(spk_ram_busy));
-
 bind asg_ram_flops asg_ram_flops_idle_sva #(
     .DEPTH(DEPTH)
 ) u_idle_sva (

@@ -36,7 +36,6 @@ module tb_asg_spk;
   logic                      spk_removed;
   logic [`ASG_ECC_CNT_W-1:0] ecc_corr_cnt;
   logic [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt;
-  logic                      ram_busy;
 
   always #5 clk = ~clk;
 
@@ -66,8 +65,7 @@ module tb_asg_spk;
       .m_out_eof     (m_out_eof),
       .spk_removed   (spk_removed),
       .ecc_corr_cnt  (ecc_corr_cnt),
-      .ecc_uncorr_cnt(ecc_uncorr_cnt),
-      .ram_busy      (ram_busy)
+      .ecc_uncorr_cnt(ecc_uncorr_cnt)
   );
 
   // CASE DATA
@@ -178,7 +176,7 @@ module tb_asg_spk;
       corr_seen   <= corr_seen + ecc_corr_cnt;
       uncorr_seen <= uncorr_seen + ecc_uncorr_cnt;
       if (spk_removed) removed_seen <= removed_seen + 1;
-      if (par_spk_size == 0 && ram_busy) busy_in_bypass <= busy_in_bypass + 1;
+      if (par_spk_size == 0 && dut.ram_busy) busy_in_bypass <= busy_in_bypass + 1;
       if (m_out_valid && m_out_ready) begin
         if (received >= width * height) begin
           $error("pixel %0d after the end of the frame", received);
