@@ -4,9 +4,9 @@ Ansbach-SGM is a memory-to-memory stereo depth engine for rover navigation
 cameras. It reads a left and a right image (8 or 12 bits, up to 1024 pixels
 wide), runs a 9x7 census, Hamming costs with a 1x1, 3x3 or 5x5 box, four-path
 semi-global matching over up to 128 disparities, winner selection with
-uniqueness, parabola subpixel and a left-right check, and a 3x3 median. It
-writes a 12.4 disparity plane and a confidence plane over a 64-bit AXI4
-manager. An APB4 port holds the registers and a four-entry job queue. Every
+uniqueness, parabola subpixel and a left-right check, a 3x3 median and a
+speckle filter. It writes a 12.4 disparity plane and a confidence plane over a
+64-bit AXI4 manager. An APB4 port holds the registers and a four-entry job queue. Every
 RAM carries SECDED and every unit has its own clock enable. The target is IHP
 SG13G2 at 96 MHz.
 
@@ -38,6 +38,17 @@ SG13G2 at 96 MHz.
   bypass mode streams raster rows instead.
 - AXI4 reads and writes in bursts of up to 16 beats, eight in flight each
   way, never across 4 KiB, with unaligned rows and strides.
+- Speckle filter: regions of the median plane whose 4-neighbours differ by at
+  most SPK_DIFF (12.4) are removed when they hold at most SPK_SIZE pixels
+  (1 to 255, 0 turns the filter off) and span at most SPK_ROWS rows (a build
+  parameter, 16 by default). A removed pixel is written as 0xFFFF and keeps
+  its confidence byte, VALID included. The filter holds SPK_ROWS + 4 rows,
+  labels them one row behind the input in alternating directions, and marks a
+  small region through its linked slot lists once it is complete. It takes a
+  pixel every two cycles, so at one group a pixel (LANES = D) it sets the
+  rate of the engine to two cycles a pixel. Its RAMs hold 3.4 Mbit with check
+  bits at the default build (delay store, marks and links 1.17 Mbit, the
+  labeller's lines, root lists and region records 2.24 Mbit).
 - SECDED on every RAM with per-class counters and fixed double-error rules.
 - One clock-gate wrapper per unit clock. With the queue empty every unit clock
   and every RAM select is off.
@@ -117,6 +128,19 @@ requirement. The bypass figures are given for comparison only.
 | layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | 14 of 14: routed with no DRC violation, worst setup +0.074 ns and hold +0.154 ns, every routed netlist proved equal to its RTL (asg_select module by module); the seven runs with RAMs laid out again with the word-gated flop arrays, of which the two that hold flop arrays (asg_census, asg_warp) changed and passed | `make pnr`, `make pnr-run-<run>` |
 | synthesized netlist: one bit-exact job from X, control outputs known after reset | pass | pass (TOP-GLS-01) | `make netlist-test` |
 
+Speckle filter, measured on the RTL with the filter:
+
+| Figure | Requirement | Result | Make target |
+|---|---|---|---|
+| bit-exact jobs with the filter on: widths 64, 333, 1024, SPK_SIZE 1, 100, 255, SPK_DIFF 0, 16, 255, heights 8 to 21, rectified and bypassed, combs, U shapes, spirals, slivers, borders, checkerboard, limits, dense scenes, SPK_ROWS 8 build | exact, CNT_SPECKLE exact, no 0xFFFF with VALID but removed pixels | all pass (TOP-SPK-01 to 29) | `make test` |
+| SECDED single and double flips in every RAM of the filter, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-SPK-ECC-01 to 48), with the records of merging regions left out (see below) | `make test` |
+| cycles per pixel, 640x480, 16 lanes, rectified, filter on (SPK_SIZE 100, SPK_DIFF 16), D = 128: radial 8-bit, identity 12-bit | at most 8.5 | 8.235, 8.234 (TOP-SPK-PRF-04, 07) | `make test-long` |
+| cycles per pixel, 640x480, 16 lanes, rectified, filter on, D = 32: identity 8-bit, identity 12-bit, radial 8-bit | at most 2.3 | 2.096, 2.093, 2.103 (TOP-SPK-PRF-05, 03, 06) | `make test-long` |
+| cycles per pixel, scene dense in removals, D = 32: 64x240 and 640x480 (SPK_SIZE 255) | none | 2.521, 2.221 (TOP-SPK-PRF-11, 12) | `make test`, `make test-long` |
+| terrain 320x240 with the filter on, 8 bits, 12 bits, radial 8-bit rectified: within 1 px, density | 95%, 90% | 99.65%, 99.07%; 99.79%, 97.73%; 99.59%, 99.22% (TOP-SPK-ACC-01 to 03) | `make test-long` |
+| mutants on the filter, M39 to M46 | killed or proved | 8 killed | `make test-mutants` |
+| synthesis, default build with the filter, slow corner, 96 MHz | no negative slack by the estimate | +0.017 ns (550,970 cells, 267 macros, 57.6 mm2); plain -21.3 ns | `make synth` |
+
 The accuracy figures are those of the model's output, which the engine
 matched bit for bit in the same runs. The accuracy runs use the 5x5 window.
 With a 1x1 window the slanted plane gives 0.326 px. The power figures come
@@ -129,15 +153,44 @@ active power to a tenth (`syn/README.rst`, Power).
 
 ## Status and known issues
 
-This is release 1.0. Every unit of the plan is built and runs at the top
-level, rectified jobs included, and every gate of the requirements passed on
-the final RTL: CI (lint, elab, test with the mutants, coverage and formal),
-full-size synthesis on the sign-off basis below, every layout run routed,
-timed at both corners and proved equal to its RTL, the power targets with and
-without rectification, the netlist run and the long throughput and accuracy
-runs. `dv/known_issues.txt` lists every test that fails today, with its
-reason, and CI passes with it. None of the known issues is a gate. The open
-points are:
+This is release 1.0 with the speckle filter added. Every unit of the first
+release is built and runs at the top level, and every gate of the
+requirements passed on the RTL of release 1.0. The speckle filter (asg_spk)
+is built, runs at the top level in every job and passes CI (lint, elab, the
+tests with its mutants, coverage and formal), the long throughput and
+accuracy runs with the filter on, and full-size synthesis by the estimate.
+With the filter off the planes are those of release 1.0, and every test of
+release 1.0 passes. The filter is not yet part of a release, because these
+gates are not passed for it:
+
+- Layout. The one run of asg_spk at the layout build (256 wide, SPK_ROWS 16,
+  `make pnr-run-asg_spk`) routed with no DRC violation, met hold at both
+  corners and setup at the fast one, and its routed netlist was proved equal
+  to the RTL, but it has 83,379 cells, over the 40,000 of one run, and it
+  missed setup at the slow corner by 2.106 ns on a RAM select summary that
+  was an output port then and has since been taken out. The split into runs
+  under 40,000 cells is not made. asg_regs and asg_pwr, which gained the
+  filter's registers, counter and clock enable, were not laid out again.
+- Timing. The estimate meets the clock at the default build (+0.017 ns), but
+  plain netlist timing gives -21.3 ns, from the write addresses of the
+  labeller's record RAMs, which fan out to 60 two-port macros at the default
+  build.
+- Area. The region records that the plan places in every slot of the held
+  rows take 2.24 Mbit in two-port macros, because each needs two reads and
+  two writes a pixel. The labeller alone is 20.5 mm2 and the engine with the
+  filter 57.6 mm2 at the default build, against 29.9 mm2 without it.
+- Power with the filter on and with it off on the RTL with the filter
+  (`make power POWER_SPECKLE=1`, `make power`) is being measured and not yet
+  given here. The netlist run (`make netlist-test`) was made before the
+  filter was added.
+- SECDED. The tests inject into every RAM of the filter, but the model
+  predicts the reads of a region record only where the rule decides them,
+  so records of regions that merge are not injected. The interface
+  specification names the records as the words that are read more than once.
+
+`dv/known_issues.txt` lists every test that fails today, with its reason, and
+CI passes with it. None of the known issues is a gate of release 1.0. The open
+points of release 1.0 are:
 
 - Timing sign-off basis (`syn/README.rst`, Timing sign-off). Full-size timing
   is signed off on the synthesis estimate of the default build together with
