@@ -156,13 +156,18 @@ active power to a tenth (`syn/README.rst`, Power).
 This is release 1.0 with the speckle filter added. Every unit of the first
 release is built and runs at the top level, and every gate of the
 requirements passed on the RTL of release 1.0. The speckle filter (asg_spk)
-is built, runs at the top level in every job and passes CI (lint, elab, the
-tests with its mutants, coverage and formal), the long throughput and
-accuracy runs with the filter on, and full-size synthesis by the estimate.
+is built, runs at the top level in every job and passes the stages of CI
+(lint, elab, the tests with its mutants and coverage), the long throughput
+and accuracy runs with the filter on, and full-size synthesis by the
+estimate.
 With the filter off the planes are those of release 1.0, and every test of
 release 1.0 passes. The filter is not yet part of a release, because these
 gates are not passed for it:
 
+- Formal. No proof of the filter is in `make formal`: that each pixel
+  leaves once and in raster order, that the walker marks only slots of its
+  own region and that labelling never takes a record that was merged away
+  are checked by the bound checkers in simulation only.
 - Layout. The one run of asg_spk at the layout build (256 wide, SPK_ROWS 16,
   `make pnr-run-asg_spk`) routed with no DRC violation, met hold at both
   corners and setup at the fast one, and its routed netlist was proved equal
