@@ -88,9 +88,9 @@ The tools behind these targets, their versions and options are listed in
 `tools/README.rst`. `.ci/run` installs what the checks need and runs
 `make ci`: the formal proofs beside lint, elab, the tests and coverage, then
 the mutants, with a log and a verdict for each stage. On a clean clone it
-took 18 minutes on an 8-core machine, and 19 minutes with two power runs
-beside it. It was not timed on a 2-core machine, which will take several
-times as long. Layout, power and the
+took 32 minutes on an 8-core machine shared with two power runs and a
+proof. It was not timed on a 2-core machine, which will take several times
+as long. Layout, power and the
 netlist run are release gates outside CI.
 
 ## Measured results
@@ -119,10 +119,10 @@ requirement. The bypass figures are given for comparison only.
 | reset alone, in mid-traffic and with 8 reads and 8 writes outstanding, then an access in the first cycle | outputs low in reset, next job bit-exact | all pass (TOP-RST-01 to 04, TOP-APB-01) | `make test` |
 | APB transfers back to back, refused descriptors, counters read right after each record | as specified | all pass (TOP-APB-01, 02, TOP-REF-01 to 03, TOP-CNT-01 to 03) | `make test` |
 | cycles per pixel, rectified 64x240 and 1024x480, D = 32, fixed 200-cycle latency (design review DR-05) | none (the test uses 2.3) | 2.627 (TOP-PRF-09, known issue), 2.194 (TOP-PRF-10) | `make test` |
-| line and branch coverage of the RTL (Verilator points, 120 runs) | 90% | 100% lines (684/684), 100% branches (1168/1168) | `make coverage` |
-| cover points of the verification plan | all hit | 169 of 169 | `make coverage` |
-| mutants (deliberate test bugs on copies), 33 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units | killed or proved, at most 2 waived | 24 killed, 7 proved equivalent, 2 waived (M21, M23) | `make test-mutants` |
-| idle checker: deliberate RAM select and clock enable left on | fires | 3 of 3 caught | `make test-mutants` |
+| line and branch coverage of the RTL with the speckle filter (Verilator points) | 90% | 99.6% lines (821/824), 99.6% branches (1573/1580) | `make coverage` |
+| cover points of the verification plan | all hit | 189 of 189 | `make coverage` |
+| mutants (deliberate test bugs on copies), 41 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 8 on the speckle filter | killed or proved, at most 2 waived | 32 killed, 7 proved equivalent, 2 waived (M21, M23) | `make test-mutants` |
+| idle checker: deliberate RAM select, clock enable and flop-array word enable left on | fires | 4 of 4 caught | `make test-mutants` |
 | formal proofs at 16/8/4 | unbounded | all unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, write order and pixel bytes of asg_wr, cache set invariant (52 runs) | `make formal` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack by the synthesis estimate (the sign-off basis of `syn/README.rst`) | +0.027 ns (487,496 cells, 120 SRAM macros, 29.9 mm2); plain netlist timing, not the sign-off, -2.335 ns | `make synth` |
 | layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | 14 of 14 on release 1.0 with the word-gated flop arrays: routed with no DRC violation, worst setup 0.000 ns (a clock-gate enable latch borrowing) and +0.022 ns elsewhere, hold +0.154 ns, every routed netlist proved equal to its RTL (asg_select module by module) | `make pnr` |
