@@ -196,9 +196,7 @@ Speckle filter
 
 The plan's section on the speckle filter got the same review before its
 design work, by a reviewer who had no part in it, and the plan was changed
-for every finding. The tests named below exist and generate their cases, but
-they fail until the filter is in the RTL and stand in ``dv/known_issues.txt``
-until then (see the verification plan, Open points).
+for every finding. The tests named below pass on the RTL with the filter.
 
 .. list-table::
    :header-rows: 1

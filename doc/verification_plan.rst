@@ -1834,15 +1834,8 @@ the ideal 2 cycles per pixel. The requirements set no figure there.
 Open points
 -----------
 
-- The speckle filter's tests (TOP-SPK-01 to 29 and the long ones), TOP-REG-01
-  to 03 and TOP-APB-01 fail until the filter and its registers are in the
-  RTL, and are listed in ``dv/known_issues.txt``. On the RTL without the
-  filter, every TOP-SPK job that completes wrote exactly the model's planes
-  except the pixels the model removes, so the model's pipeline up to the
-  median matches the RTL on these scenes.
-- Only the cases that turn the filter on read CNT_SPECKLE and the class 6
-  ECC counters, because the RTL without the filter answers them with
-  PSLVERR. Once the filter is in the RTL, every job test should read them.
+- The speckle filter's tests pass on the RTL with the filter, and every job
+  test reads CNT_SPECKLE and the class 6 ECC counters.
 - SECDED injection into the labeller's region records covers only the
   roots that the model decides (see Speckle filter). Three points of the
   specifications are open. The interface specification gives no rule for a
@@ -1853,9 +1846,9 @@ Open points
   region (a creation write), nor which slot the run end of such a run
   writes its kept mark to, so the writes of a record slot in a kept region,
   and with them the earlier uses of a bank, cannot be counted. Also,
-  the interface specification says that every word is read exactly once
-  per use, which does not hold for the labeller's parent and fields words.
-  The model counts each read as the note gives it.
+  the interface specification now names the region records as the words
+  that are read more than once, and gives the rule of a root-list entry as
+  the labeller applies it. The model counts each read as the note gives it.
 
 - TOP-PRF-09 fails. A rectified 64x240 job at D = 32 under a fixed 200-cycle
   latency takes 2.627 cycles per pixel against 2.3. The same job takes 2.060
@@ -1870,6 +1863,10 @@ Open points
   low for several cycles while the address changes). APB4 does not allow it
   and the interface specification defines no outcome for it.
 - ``make test-long``, ``make netlist-test``, ``make synth``, ``make pnr`` and
-  ``make power`` run outside CI. They were run on the final RTL, except
-  ``make synth`` and ``make power``, which predate the last one-entry change
-  to asg_select_right.
+  ``make power`` run outside CI. ``make pnr`` and ``make netlist-test`` were
+  last run on the RTL before the speckle filter, and the filter's layout run
+  does not pass (see the README). The long runs with the filter on and
+  ``make synth`` were run on the RTL with the filter.
+- No formal proof of the speckle filter is in ``make formal``. Its order,
+  walker and labelling properties are checked by the bound checkers in
+  simulation.
