@@ -220,9 +220,11 @@ for every finding. The tests named below pass on the RTL with the filter.
      - TOP-SPK-03 and 06 (removed regions joining at least four and three
        pieces in one even and one odd row, at widths 1024 and 64), TOP-SPK-07
        (pieces of a removed region meeting in its last row), TOP-SPK-08 (a
-       removed region merging in two rows). Combs of up to 64 prongs and the
-       proof that labelling never takes a merged-away record are left to the
-       unit's testbench and proofs.
+       removed region merging in two rows). The asg_spk_label and asg_spk
+       unit testbenches run combs of 2 to 64 prongs in both directions and
+       the two-hop counter-examples, and the labeller's bound checker asserts
+       in every test that no lookup takes a merged-away record. No formal
+       proof of it is in ``make formal``.
    * - DR-13
      - A region on the last row never sees a row without its pixels and never
        completes, so a small region there, or any small region of an 8-row
