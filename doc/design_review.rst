@@ -221,8 +221,8 @@ for every finding. The tests named below pass on the RTL with the filter.
        pieces in one even and one odd row, at widths 1024 and 64), TOP-SPK-07
        (pieces of a removed region meeting in its last row), TOP-SPK-08 (a
        removed region merging in two rows). The asg_spk_label and asg_spk
-       unit testbenches run combs of 2 to 64 prongs in both directions and
-       the two-hop counter-examples, and the labeller's bound checker asserts
+       unit testbenches run random combs of staggered prongs rising and
+       falling, the comb of this row and the two-hop counter-examples, and the labeller's bound checker asserts
        in every test that no lookup takes a merged-away record. No formal
        proof of it is in ``make formal``.
    * - DR-13
