@@ -114,6 +114,8 @@ requirement. The bypass figures are given for comparison only.
 | energy per frame, 128x64, D = 32 against D = 128, typical corner, bypass and rectified | at most 35% | 27.9%, 28.5% | `make power`, `make power POWER_RECTIFY=1` |
 | power with the queue empty against active power, typical corner, bypass and rectified | at most 5% | 3.3%, 3.2% | `make power`, `make power POWER_RECTIFY=1` |
 | active power, 128x64, D = 32 and 128, bypass and rectified (flop arrays clocked word by word) | none | 566, 533, 581, 546 mW, 31 to 34% below release 1.0 as first built | `make power`, `make power POWER_RECTIFY=1` |
+| with the speckle filter in the RTL, filter off: energy per frame D = 32 against D = 128, queue empty against active power | at most 35%, at most 5% | 27.9%, 3.5% (568.8 and 534.3 mW, 18.95 mW queue empty) | `make power` |
+| with the speckle filter on (SPK_SIZE 100, SPK_DIFF 16): energy per frame D = 32 against D = 128, queue empty against active power | at most 35%, at most 5% | 29.4%, 3.2% (630.8 and 601.5 mW) | `make power POWER_SPECKLE=1` |
 | SECDED single and double flips in every RAM class and every RAM of the classes with several, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-ECC-01 to 27) | `make test` |
 | abort with reads and writes outstanding, SLVERR, DECERR and illegal responses, full queue and completion FIFO | no write after the abort acknowledge, next job bit-exact, one record per accepted job | all pass (TOP-ABT-01 to 06, TOP-ERR-01 to 14, TOP-QUE-01, 02) | `make test` |
 | reset alone, in mid-traffic and with 8 reads and 8 writes outstanding, then an access in the first cycle | outputs low in reset, next job bit-exact | all pass (TOP-RST-01 to 04, TOP-APB-01) | `make test` |
@@ -184,10 +186,14 @@ gates are not passed for it:
   rows take 2.24 Mbit in two-port macros, because each needs two reads and
   two writes a pixel. The labeller alone is 20.5 mm2 and the engine with the
   filter 57.6 mm2 at the default build, against 29.9 mm2 without it.
-- Power with the filter on and with it off on the RTL with the filter
-  (`make power POWER_SPECKLE=1`, `make power`) is being measured and not yet
-  given here. The netlist run (`make netlist-test`) was made before the
-  filter was added.
+- Power. With the filter in the RTL and off, and with it on, both ratios are
+  met (`make power`, `make power POWER_SPECKLE=1`), but the runs that gave
+  them were each cut short by the machine's memory in one case, which was
+  run again alone on the same netlist, so no single make run printed them.
+  The filter draws 97 mW at D = 32 with the filter on, and its marks, kept as
+  word-gated flop arrays at the power build, and the address FIFO are most of
+  it. The netlist run (`make netlist-test`) was made before the filter was
+  added.
 - SECDED. The tests inject into every RAM of the filter, but the model
   predicts the reads of a region record only where the rule decides them,
   so records of regions that merge are not injected. The interface
