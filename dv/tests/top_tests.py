@@ -2536,6 +2536,8 @@ TESTS = [
 ] + [
     # the netlist run and the power cases, which also run on the RTL
     _bypass("TOP-GLS-01", 64, 8, 32, ["REQ-NET-01"], LAYOUT, ["netlist", "long"], seed=140),
+    Test("TOP-GLS-02", ["REQ-NET-01", "REQ-SPK-01"], gen_speckle, LAYOUT, ["netlist", "long"],
+         seed=240, args=dict(w=64, h=24, family="blobs", require=needs_removals(4))),
     Test("TOP-PWR-01", ["REQ-PWR-01"], gen_power_job, POWER, ["power", "long"], seed=141,
          args=dict(w=128, h=64, d=32)),
     Test("TOP-PWR-02", ["REQ-PWR-01"], gen_power_job, POWER, ["power", "long"], seed=142,
