@@ -21,7 +21,8 @@ the seed ``asg-mutants-4`` on the files of the speckle filter
 (``asg_spk.v``, ``asg_spk_walk.v`` and the five ``asg_spk_label*.v``), four in
 control logic and four in the datapath, and the table was committed before
 they were run. A row whose line has moved keeps its id with the line number
-of today's RTL.
+of today's RTL. M39 and M44 moved with their lines to ``asg_spk_rows.v`` when
+the delay store and emission left the unit top.
 
 A file given to ``draw.py`` as ``file:first-last`` (spans separated by
 commas) is drawn from those lines only. The cache-mode draw used the seed

@@ -58,5 +58,6 @@ rtl/asg_spk_label_fix.v
 rtl/asg_spk_label_out.v
 rtl/asg_spk_label.v
 rtl/asg_spk_walk.v
+rtl/asg_spk_rows.v
 rtl/asg_spk.v
 rtl/asg_top.v

@@ -18,7 +18,7 @@ Structure
      - Module
      - Job
    * - input and delay store
-     - asg_spk
+     - asg_spk_rows
      - writes each pixel into the delay store at (row mod SPK_HELD, column),
        clears its mark and hands its disparity to the labeller
    * - labeller
@@ -30,9 +30,18 @@ Structure
      - reads the list of a completed small region into the address FIFO and
        marks its slots after a clean walk
    * - emission
-     - asg_spk
+     - asg_spk_rows
      - reads the delay store and the mark of each pixel once, in raster order,
        when its row may leave
+
+``asg_spk`` holds only the three instances (``u_rows``, ``u_label`` and
+``u_walk``) and the wires between them, which keep the names used below.
+``asg_spk_rows`` holds everything else: the job parameters, input position,
+flag write-backs, region barrier, emission, the store, mark and link banks,
+the output queue, the bypass multiplexer and the SECDED counts. Its ports are
+those of ``asg_spk`` without ``par_spk_diff``, plus the labeller and walker
+interfaces below. The split lets the layout take the rows block apart from the
+labeller and the walker.
 
 A slot is the position of a held pixel, ``{row mod SPK_HELD, column}``. The
 records, links and marks are addressed by slot, and a region is named by the
@@ -427,8 +436,8 @@ With SPK_SIZE = 0 the unit passes ``s_in_*`` to ``m_out_*`` and
 no valid pixel, the labeller sees no job start, no RAM is selected and
 ``spk_removed`` stays low, even where the unit clock runs.
 
-RAMs of the unit top
---------------------
+RAMs of the rows block
+----------------------
 
 Every RAM of the unit except the labeller's is split into SPK_HELD banks, one
 per held row, so that the input, emission, walker and flag accesses of one
@@ -463,8 +472,8 @@ The walker's address FIFO is 256 entries of flops, not a RAM, so it carries no
 SECDED code. Its contents depend on how the labeller built the lists, so the
 effect of a flip in it could not be modelled.
 
-Schedule of the unit top
-------------------------
+Schedule of the rows block
+--------------------------
 
 These are all the reads and writes of the unit's RAMs for pixel (x, y), in
 bank y mod SPK_HELD at address x. The labeller's writes of links follow its
@@ -484,8 +493,8 @@ Each read counts once in ECC_CORR or ECC_UNCORR of class 6. A flip armed on
 the input write of a mark word is replaced by the walker's write when the
 pixel is removed, and is then never read.
 
-Double errors in the unit top
------------------------------
+Double errors in the rows block
+-------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -614,8 +623,9 @@ between a reset and the first job_start. The bypass select is taken from
 Assertions
 ----------
 
-``dv/sva/asg_spk_sva.sv`` binds one checker to ``asg_spk`` and one to
-``asg_spk_walk``. They check:
+``dv/sva/asg_spk_sva.sv`` binds one checker to ``asg_spk_rows``, one to the
+region hand-over between the labeller and the walker in ``asg_spk``, and one
+to ``asg_spk_walk``. They check:
 
 - every handshake (input, output, labeller pixel, region and flag, walker
   flag): valid held until ready, data stable;
@@ -747,8 +757,8 @@ By the estimate, every path but one meets the clock. The worst of each kind:
 The unit top had a ``ram_busy`` output, a summary of its RAM selects for the
 idle checker, and the path into it was the only one that missed by the
 estimate. The idle checker holds every RAM wrapper to the idle rule by
-itself, so the port was taken out. The summary stays inside the unit for the
-bound checkers, and the figures above were taken before that change.
+itself, so the port was taken out. The summary stays inside the rows block
+for the bound checkers, and the figures above were taken before that change.
 
 The bypass multiplexer stays combinational too, since it passes the stream
 while the unit clock is off. Its paths are the only ones of the unit that

@@ -1,4 +1,4 @@
-// Bound checkers of asg_spk and its walker.
+// Bound checkers of the speckle filter: rows block, region handshake and walker.
 
 module asg_spk_sva #(
     parameter MAX_WIDTH = 1024,
@@ -45,14 +45,6 @@ module asg_spk_sva #(
     // labeller
     input logic [      10:0] rows_labelled,
     input logic              label_done,
-    input logic              reg_valid,
-    input logic              reg_ready,
-    input logic [SLOT_W-1:0] reg_root,
-    input logic [SLOT_W-1:0] reg_tail_a,
-    input logic [SLOT_W-1:0] reg_head_b,
-    input logic [SLOT_W-1:0] reg_tail_b,
-    input logic              reg_has_b,
-    input logic [       8:0] reg_area,
     input logic              link_wen,
     input logic [SLOT_W-1:0] link_waddr,
     input logic              label_flag_valid,
@@ -100,11 +92,6 @@ module asg_spk_sva #(
   a_pix_stable :
   assert property (live && in_offer && !pix_ready |=> in_offer && $stable(s_in_disp));
 
-  a_reg_stable :
-  assert property (live && reg_valid && !reg_ready |=> reg_valid && $stable(
-      {reg_root, reg_tail_a, reg_head_b, reg_tail_b, reg_has_b, reg_area}
-  ));
-
   a_label_flag_stable :
   assert property (live && label_flag_valid && !label_flag_ready |=> label_flag_valid && $stable(
       label_flag_slot
@@ -114,9 +101,6 @@ module asg_spk_sva #(
   assert property (live && walk_flag_valid && !walk_flag_ready |=> walk_flag_valid && $stable(
       walk_flag_slot
   ));
-
-  a_region_area :
-  assert property (reg_valid |-> reg_area != 9'd0 && reg_has_b == (reg_area > 9'd1));
 
   // BYPASS
   a_bypass_no_ram :
@@ -271,10 +255,50 @@ module asg_spk_sva #(
 
 endmodule
 
-bind asg_spk asg_spk_sva #(
+bind asg_spk_rows asg_spk_sva #(
     .MAX_WIDTH(MAX_WIDTH),
     .SPK_ROWS (SPK_ROWS)
 ) u_sva (.*);
+
+// Completed regions from the labeller to the walker.
+module asg_spk_region_sva #(
+    parameter MAX_WIDTH = 1024,
+    parameter SPK_ROWS  = 16,
+    parameter SLOT_W    = $clog2(SPK_ROWS + 4) + $clog2(MAX_WIDTH)
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              clear,
+    input logic              reg_valid,
+    input logic              reg_ready,
+    input logic [SLOT_W-1:0] reg_root,
+    input logic [SLOT_W-1:0] reg_tail_a,
+    input logic [SLOT_W-1:0] reg_head_b,
+    input logic [SLOT_W-1:0] reg_tail_b,
+    input logic              reg_has_b,
+    input logic [       8:0] reg_area
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  wire live = rst_n && !clear;
+
+  a_reg_stable :
+  assert property (live && reg_valid && !reg_ready |=> reg_valid && $stable(
+      {reg_root, reg_tail_a, reg_head_b, reg_tail_b, reg_has_b, reg_area}
+  ));
+
+  a_region_area :
+  assert property (reg_valid |-> reg_area != 9'd0 && reg_has_b == (reg_area > 9'd1));
+
+endmodule
+
+bind asg_spk asg_spk_region_sva #(
+    .MAX_WIDTH(MAX_WIDTH),
+    .SPK_ROWS (SPK_ROWS)
+) u_region_sva (.*);
 
 module asg_spk_walk_sva #(
     parameter MAX_WIDTH = 1024,

@@ -145,15 +145,15 @@ end
 for (genvar k = 0; k < SPK_ROWS + 4; k++) begin : g_flip_spk
   always @(flip_request) begin
     if (flip_site == $sformatf("spk_store%0d", k)) begin
-      u_dut.u_spk.g_bank[k].u_store.arm_flip(flip_addr, flip_writes, flip_mask);
+      u_dut.u_spk.u_rows.g_bank[k].u_store.arm_flip(flip_addr, flip_writes, flip_mask);
       flip_taken++;
     end
     if (flip_site == $sformatf("spk_mark%0d", k)) begin
-      u_dut.u_spk.g_bank[k].u_mark.arm_flip(flip_addr, flip_writes, flip_mask);
+      u_dut.u_spk.u_rows.g_bank[k].u_mark.arm_flip(flip_addr, flip_writes, flip_mask);
       flip_taken++;
     end
     if (flip_site == $sformatf("spk_link%0d", k)) begin
-      u_dut.u_spk.g_bank[k].u_link.arm_flip(flip_addr, flip_writes, flip_mask);
+      u_dut.u_spk.u_rows.g_bank[k].u_link.arm_flip(flip_addr, flip_writes, flip_mask);
       flip_taken++;
     end
   end

@@ -176,7 +176,7 @@ module tb_asg_spk;
       corr_seen   <= corr_seen + ecc_corr_cnt;
       uncorr_seen <= uncorr_seen + ecc_uncorr_cnt;
       if (spk_removed) removed_seen <= removed_seen + 1;
-      if (par_spk_size == 0 && dut.ram_busy) busy_in_bypass <= busy_in_bypass + 1;
+      if (par_spk_size == 0 && dut.u_rows.ram_busy) busy_in_bypass <= busy_in_bypass + 1;
       if (m_out_valid && m_out_ready) begin
         if (received >= width * height) begin
           $error("pixel %0d after the end of the frame", received);
@@ -267,10 +267,10 @@ module tb_asg_spk;
     logic [STORE_CODE_W-1:0] mask = double_flip ? STORE_CODE_W'(3) << (x % 20) :
                                                   STORE_CODE_W'(1) << (y % STORE_CODE_W);
     case (y)
-      0: dut.g_bank[0].u_store.arm_flip(COL_W'(x), 1, mask);
-      1: dut.g_bank[1].u_store.arm_flip(COL_W'(x), 1, mask);
-      2: dut.g_bank[2].u_store.arm_flip(COL_W'(x), 1, mask);
-      3: dut.g_bank[3].u_store.arm_flip(COL_W'(x), 1, mask);
+      0: dut.u_rows.g_bank[0].u_store.arm_flip(COL_W'(x), 1, mask);
+      1: dut.u_rows.g_bank[1].u_store.arm_flip(COL_W'(x), 1, mask);
+      2: dut.u_rows.g_bank[2].u_store.arm_flip(COL_W'(x), 1, mask);
+      3: dut.u_rows.g_bank[3].u_store.arm_flip(COL_W'(x), 1, mask);
       default: $fatal(1, "store injection row %0d not wired", y);
     endcase
   endtask
@@ -280,10 +280,10 @@ module tb_asg_spk;
     int y = pixel / width;
     logic [MARK_CODE_W-1:0] mask = double_flip ? MARK_CODE_W'(5) : MARK_CODE_W'(1) << (x % 6);
     case (y)
-      0: dut.g_bank[0].u_mark.arm_flip(COL_W'(x), 1, mask);
-      1: dut.g_bank[1].u_mark.arm_flip(COL_W'(x), 1, mask);
-      2: dut.g_bank[2].u_mark.arm_flip(COL_W'(x), 1, mask);
-      3: dut.g_bank[3].u_mark.arm_flip(COL_W'(x), 1, mask);
+      0: dut.u_rows.g_bank[0].u_mark.arm_flip(COL_W'(x), 1, mask);
+      1: dut.u_rows.g_bank[1].u_mark.arm_flip(COL_W'(x), 1, mask);
+      2: dut.u_rows.g_bank[2].u_mark.arm_flip(COL_W'(x), 1, mask);
+      3: dut.u_rows.g_bank[3].u_mark.arm_flip(COL_W'(x), 1, mask);
       default: $fatal(1, "mark injection row %0d not wired", y);
     endcase
   endtask
