@@ -6,7 +6,7 @@ PNR_RUNS = \
   asg_wr:asg_wr:256:64:16:16 \
   asg_regs:asg_regs:256:64:16:16 \
   asg_post:asg_post:256:64:16:16 \
-  asg_spk:asg_spk:256:64:16:16 \
+  asg_spk_rows_s8:asg_spk_rows:256:64:16:8 \
   asg_rcache:asg_rcache:256:64:16:16 \
   asg_sgm_256_32_4:asg_sgm:256:32:4:16 \
   asg_census_32_64_16:asg_census:32:64:16:16 \
