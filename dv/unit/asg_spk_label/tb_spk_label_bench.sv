@@ -3,7 +3,8 @@ module tb_spk_label_bench #(
     parameter int MAX_WIDTH = 64,
     parameter int SPK_ROWS  = 4,
     parameter int JOBS      = 40,
-    parameter int SEED      = 1
+    parameter int SEED      = 1,
+    parameter int CORNER    = -1   // one corner job of the list below instead of JOBS
 ) (
     input  logic clk,
     output logic done,
@@ -736,6 +737,138 @@ module tb_spk_label_bench #(
     return 1;
   endfunction
 
+  // CORNER JOBS
+  // Each runs alone in a testbench of its own:
+  // - a stale root in stage 6 that the decision before corrects, which must
+  //   not freeze a slot for a repair;
+  // - two single pixels of row 1 whose root slots differ in bits 0 and 1,
+  //   the right one with double flips in its record and its parent word, so
+  //   that the repair of its root-list entry reads a damaged parent word;
+  // - the lost replay of directed frame 3 with a double flip in the record
+  //   that the repair reads for the root it finds;
+  // - an abort three cycles after a corrected row-line read, which must have
+  //   been counted by then.
+  localparam int CORNER_STALE = 0;
+  localparam int CORNER_ENTRY_HOP = 1;
+  localparam int CORNER_LOST_RECORD = 2;
+  localparam int CORNER_ABORT_COUNT = 3;
+  localparam int REPAIR_STATE_REC = 6;  // state of asg_spk_label_fix that takes the record
+
+  bit corner_damage = 1'b0;
+  bit corner_abort = 1'b0;
+
+  function automatic void corner_frame(int k);
+    int stale[$];
+    for (int p = 0; p < MAX_PIX; p++) disp[p] = INVALID;
+    corner_damage = 1'b0;
+    case (k)
+      CORNER_STALE: begin
+        w = 27;
+        h = 8;
+        size = 255;
+        diff = 52;
+        stale = '{
+            0,
+            -1,
+            -1,
+            93,
+            -1,
+            -1,
+            62,
+            62,
+            -1,
+            0,
+            -1,
+            -1,
+            62,
+            31,
+            62,
+            93,
+            31,
+            31,
+            0,
+            0,
+            0,
+            0,
+            31,
+            -1,
+            -1,
+            -1,
+            31
+        };
+        for (int i = 0; i < stale.size(); i++) begin
+          if (stale[i] >= 0) disp[(i/9)*w+5+(i%9)] = stale[i];
+        end
+      end
+      CORNER_ENTRY_HOP: begin
+        w = 16;
+        h = 8;
+        size = 1;
+        diff = 0;
+        disp[w] = 100;
+        disp[w+3] = 100;
+        corner_damage = 1'b1;
+        kept_root[w+3] = 1'b1;
+        exp_flag[slot_of(w+3)] = 1'b1;
+        exp_uncorr = 2;
+      end
+      CORNER_LOST_RECORD: begin
+        void'(directed_frame(3));
+        corner_damage = 1'b1;
+        cut[2*w+8] = 1'b1;
+        exp_flag[slot_of(2*w+8)] = 1'b1;
+        exp_uncorr = 2;
+      end
+      default: begin
+        w = 16;
+        h = 8;
+        size = 255;
+        diff = 0;
+        for (int p = 0; p < w * h; p++) disp[p] = 100;
+        exp_corr = 1;
+      end
+    endcase
+  endfunction
+
+  // The lost record: the region of pixel (11, 2), whose lookup makes the
+  // repair, is kept and its root flagged.
+  function automatic int lost_record_root();
+    return r_root[region[2*w+11]];
+  endfunction
+
+  task automatic corner_arm(int k);
+    int root;
+    case (k)
+      CORNER_ENTRY_HOP: begin
+        dut.u_fields.arm_flip(slot_of(w + 3), 1, 12);
+        dut.u_parent.arm_flip(slot_of(w + 3), 1, slot_of(w + 3) ^ slot_of(w));
+      end
+      CORNER_LOST_RECORD: begin
+        dut.u_up.arm_flip(8, 2, 3);
+        root = lost_record_root();
+        fork
+          begin
+            // flip the record in the cycle its read is issued
+            wait (dut.u_fix.fields_ren && dut.u_fix.after_reg == REPAIR_STATE_REC);
+            @(negedge clk);
+            dut.u_fields.arm_flip(slot_of(root), 0, 12);
+          end
+        join_none
+      end
+      CORNER_ABORT_COUNT: begin
+        dut.u_lines.arm_flip((1 << CW) | 5, 1, 1);
+        fork
+          begin
+            @(posedge clk iff dut.u_lines.corr);
+            repeat (3) @(posedge clk);
+            corner_abort = 1'b1;
+          end
+        join_none
+      end
+      default: ;
+    endcase
+  endtask
+
   // JOBS
   int jobs_run = 0;
   int aborted = 0;
@@ -755,6 +888,7 @@ module tb_spk_label_bench #(
     done   = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = JOBS;
+    if (CORNER >= 0) jobs = 1;
     rng_state = 32'(SEED * 7919 + seed * 104729 + 1);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -773,7 +907,8 @@ module tb_spk_label_bench #(
         ready_pct = 100;
       end
       inject = (job >= DIRECTED) && (job % 3 == 2);
-      abort  = (job >= DIRECTED) && (job % 7 == 6) && !inject;
+      abort = (job >= DIRECTED) && (job % 7 == 6) && !inject;
+      corner_abort = 1'b0;
       if (inject) family = 5;
       for (int p = 0; p < MAX_PIX; p++) begin
         dead[p] = 1'b0;
@@ -789,14 +924,20 @@ module tb_spk_label_bench #(
       exp_corr   = 0;
       exp_uncorr = 0;
       make_frame(family);
-      if (job < DIRECTED && !directed_frame(job)) continue;
+      if (CORNER >= 0) corner_frame(CORNER);
+      else if (job < DIRECTED && !directed_frame(job)) continue;
       if (load_frame()) job = jobs;
       flood();
       if (inject) begin
         if (plan_injection()) flood();
         else inject = 1'b0;
       end
-      if (job == 3) begin
+      if (CORNER == CORNER_LOST_RECORD) begin
+        kept_root[lost_record_root()] = 1'b1;
+        exp_flag[slot_of(lost_record_root())] = 1'b1;
+        flood();
+      end
+      if (CORNER < 0 && job == 3) begin
         // lost replay: the word row 1 writes at column 8 reaches row 2 damaged
         inject = 1'b1;
         inj_kind = INJ_UP;
@@ -818,12 +959,14 @@ module tb_spk_label_bench #(
       job_start <= 1'b0;
       running = 1'b1;
       if (inject) arm_injection();
+      if (CORNER >= 0) corner_arm(CORNER);
+      abort = abort || (CORNER == CORNER_ABORT_COUNT);
       fork
         drive_pixels();
       join_none
       cycles   = 0;
-      abort_at = abort ? pick(1, 4 * w * h) : -1;
-      while (!label_done && cycles < 40 * w * h + 20000 && cycles != abort_at) begin
+      abort_at = (abort && CORNER < 0) ? pick(1, 4 * w * h) : -1;
+      while (!label_done && cycles < 40 * w * h + 20000 && cycles != abort_at && !corner_abort) begin
         @(posedge clk);
         cycles++;
       end
@@ -844,6 +987,11 @@ module tb_spk_label_bench #(
         job_clear <= 1'b0;
         rst_n <= 1'b1;
         aborted++;
+        if (CORNER == CORNER_ABORT_COUNT && (got_corr != exp_corr || got_uncorr != 0)) begin
+          $display("ERROR %m: %0d corrected reads counted before the abort, expected %0d",
+                   got_corr, exp_corr);
+          errors++;
+        end
         continue;
       end
       // the last hand-over may still be in the handshake
@@ -860,11 +1008,11 @@ module tb_spk_label_bench #(
         errors++;
       end
       check_outcome(job);
-      if (!inject && repairs != 0) begin
+      if (!inject && !corner_damage && repairs != 0) begin
         $display("ERROR %m: job %0d needed %0d repairs without a damaged word", job, repairs);
         errors++;
       end
-      if (job == 3 && repairs == 0) begin
+      if (CORNER < 0 && job == 3 && repairs == 0) begin
         $display("ERROR %m: the lost replay took no repair");
         errors++;
       end
