@@ -736,6 +736,12 @@ Tests
      - double flips in the row-line word and the row-above word of the pixel
        that merges two pieces of a removed region
      - REQ-SPK-01, 07, REQ-ECC-02
+   * - TOP-SPK-ECC-49
+     - a double flip in the row-above word over a join of a removed region,
+       with a double flip in the flagged pixel's store word, met by the
+       flag's read, so that a pixel of a removed region leaves as lost and
+       is not counted in CNT_SPECKLE
+     - REQ-SPK-01, 07, REQ-ECC-02
    * - TOP-SPK-PRF-11
      - 64x240 dense scene at D = 32 and SPK_SIZE 255 under the throughput
        memory, cycles per pixel printed with no limit
@@ -838,7 +844,7 @@ Requirement coverage
      - TOP-SPK-21, 22
    * - REQ-SPK-07
      - TOP-SPK-ECC-01 to 22 for the delay store, the marks and the links,
-       TOP-SPK-ECC-23 to 48 for the labeller's RAMs, within the model's
+       TOP-SPK-ECC-23 to 49 for the labeller's RAMs, within the model's
        restrictions (see Speckle filter)
 
 Negative tests
@@ -909,7 +915,7 @@ Negative tests
        kept, removal recomputed, owner flagged, counts, MEMERR in the
        record, CNT_SPECKLE
      - TOP-SPK-ECC-24, 25, 27 to 29, 31, 32, 34, 36 to 38, 40 to 42, 44, 46
-       to 48
+       to 49
    * - flip on the row-above word that the last row writes
      - never read, nothing counted
      - TOP-SPK-ECC-46

@@ -2749,6 +2749,8 @@ TESTS += [
         # the pixel of a merge, dead or cut from the pixel above
         (47, [("lines", "merge", 2, 1)], dict(family="u")),
         (48, [("up", "merge", 2, 1)], dict(family="u")),
+        # a flagged pixel that stays removed, whose store word is lost at the flag read
+        (49, [("up", "removed", 2, 1), ("store", "flag_read", 2, 1)], {}),
     )
 ] + [
     # rows held 12: the root's record in the first use of a bank of the short build
