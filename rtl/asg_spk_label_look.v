@@ -412,8 +412,11 @@ module asg_spk_label_look #(
   end
 
   // SHIFT
+  // A job command clears only the valid bit of each token, since nothing of a
+  // token that is not valid is used. The fields stay out of the clear, so that
+  // job_clear and job_start do not reach the select of every field.
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       st1_reg <= {T_W{1'b0}};
       st2_reg <= {T_W{1'b0}};
       st3_reg <= {T_W{1'b0}};
@@ -435,6 +438,14 @@ module asg_spk_label_look #(
       st5_reg <= st5_upd;
       // a repair loads its token while the pipeline is frozen
       st6_reg <= fix_load ? fix_token : st6_upd;
+    end
+    if (clear) begin
+      st1_reg[T_V] <= 1'b0;
+      st2_reg[T_V] <= 1'b0;
+      st3_reg[T_V] <= 1'b0;
+      st4_reg[T_V] <= 1'b0;
+      st5_reg[T_V] <= 1'b0;
+      st6_reg[T_V] <= 1'b0;
     end
   end
 
