@@ -7,6 +7,8 @@ PNR_RUNS = \
   asg_regs:asg_regs:256:64:16:16 \
   asg_post:asg_post:256:64:16:16 \
   asg_spk:asg_spk:256:64:16:16 \
+  asg_spk_label:asg_spk_label:256:64:16:16 \
+  asg_spk_walk:asg_spk_walk:256:64:16:16 \
   asg_rcache:asg_rcache:256:64:16:16 \
   asg_sgm_256_32_4:asg_sgm:256:32:4:16 \
   asg_census_32_64_16:asg_census:32:64:16:16 \
