@@ -9,8 +9,10 @@ PYTHON    ?= python3
 JOBS      ?= $(NPROC)
 
 # name:MAX_WIDTH:MAX_DISP:LANES:SPK_ROWS
+# w640 is a width that is not a power of two, where a RAM addressed by
+# {row, column} fields has more words than rows x MAX_WIDTH.
 CONFIGS      = default:1024:128:16:16 sweep_a:256:64:8:8 sweep_b:512:128:32:32 \
-               pnr:256:64:16:16 power:256:128:16:16 proof:16:8:4:4
+               w640:640:64:16:16 pnr:256:64:16:16 power:256:128:16:16 proof:16:8:4:4
 SHELL        = bash
 
 RTL_F     = rtl/asg.f

@@ -50,6 +50,9 @@ module asg_spk_label #(
   localparam X_W = CW + 1;
   localparam Y_W = 11;  // heights up to 2033
   localparam SLOTS = HELD << CW;
+  // Row lines and root lists are addressed {row mod 3, column}, so each row
+  // takes a power-of-two block of words at every width.
+  localparam LINE_WORDS = 3 << CW;
   localparam GAP_SLOTS = 7;  // empty slots before a row, so it reads the whole row above
   localparam REC_W = `ASG_SPK_REC_W(CW, SW);
   localparam UP_W = `ASG_SPK_UP_W(SW);
@@ -195,7 +198,7 @@ module asg_spk_label #(
   wire        line_uncorr;
 
   asg_ram_1p #(
-      .DEPTH(3 * MAX_WIDTH),
+      .DEPTH(LINE_WORDS),
       .WIDTH(16)
   ) u_lines (
       .clk   (clk),
@@ -280,7 +283,7 @@ module asg_spk_label #(
   wire             list_write = list_late_reg;
 
   asg_ram_1p #(
-      .DEPTH(3 * MAX_WIDTH),
+      .DEPTH(LINE_WORDS),
       .WIDTH(ENT_W)
   ) u_list (
       .clk   (clk),

@@ -243,7 +243,10 @@ RAMs of the labeller
      - ``asg_ram_2p``, 20 x 1024 x (71 + 8)
      - 20 x (2 x 2P 1024x32 + 2P 1024x16)
 
-In all, 2.24 Mbit with check bits. The parent and fields words take two reads
+In all, 2.24 Mbit with check bits. The row lines and root lists are
+addressed {row mod 3, column}, so each holds three blocks of 2^CW words, where
+CW is the column width of MAX_WIDTH (1,536 words at MAX_WIDTH 320). At 256,
+512 and 1024 that is 3 x MAX_WIDTH. The parent and fields words take two reads
 and two writes in a slot, which a one-port RAM cannot give; they are the
 largest part of the filter's area. All five count in RAM class 6.
 

@@ -63,7 +63,7 @@ the streams between them and their RAMs. Software uses `sw/asg_regs.h`.
 | Build | MAX_WIDTH | MAX_DISP | LANES | SPK_ROWS |
 |---|---|---|---|---|
 | default | 1024 | 128 | 16 | 16 |
-| CI sweep | 256 to 1024 | 64 to 128 | 8, 16, 32 | 8, 16, 32 in lint, 8 and 16 in elaboration |
+| CI sweep | 256 to 1024, 640 in lint | 64 to 128 | 8, 16, 32 | 8, 16, 32 in lint, 8 and 16 in elaboration |
 | layout | 256 | 64 | 16 | 16 |
 | power | 256 | 128 | 16 | 16 |
 | formal proofs | 16 | 8 | 4 | 4 |
