@@ -526,12 +526,17 @@ module asg_spk_rows #(
 
   // OUTPUT WORD
   // An uncorrectable store word leaves as 0xFFFF with MEMERR alone. An
-  // uncorrectable mark leaves the pixel as it came, with MEMERR.
+  // uncorrectable mark leaves the pixel as it came, with MEMERR. A marked
+  // pixel came in valid, so an invalid disparity in its word is the one a
+  // flag write-back left after an uncorrectable read, and the pixel is not
+  // written as removed.
   wire              em_removed;
+  wire              em_word_valid;
   wire [DISP_W-1:0] em_disp;
   wire [CONF_W-1:0] em_conf;
 
-  assign em_removed = em_mark && !em_mark_uncorr && !em_store_uncorr;
+  assign em_word_valid = (em_word[DISP_W-1:0] != `ASG_DISP_INVALID);
+  assign em_removed = em_mark && !em_mark_uncorr && !em_store_uncorr && em_word_valid;
   assign em_disp = (em_store_uncorr || em_removed) ? `ASG_DISP_INVALID : em_word[DISP_W-1:0];
   assign em_conf         = em_store_uncorr ? MEMERR :
                            em_mark_uncorr ? (em_word[STORE_W-1:DISP_W] | MEMERR) :

@@ -510,7 +510,9 @@ Double errors in the rows block
        labeller has its disparity from the stream
    * - delay store, at a flag write-back
      - the word is written back as {0x40, 0xFFFF}, so the pixel leaves as
-       above; the emission read is then clean
+       above; the emission read is then clean, and a marked pixel whose word
+       holds disparity 0xFFFF is not counted or written as removed, because
+       every marked pixel came in valid
    * - mark, at emission
      - the pixel leaves as it came, with MEMERR set
    * - link, by the walker
