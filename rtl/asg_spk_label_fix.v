@@ -80,6 +80,7 @@ module asg_spk_label_fix #(
   reg [SW-1:0] slot_reg;
   reg [1:0] hops_reg;
   reg wait_fields_reg;
+  reg read_uncorr_reg;  // outcome of the last read, held past its rvalid
 
   // The slot after a repair starts once the repaired token is in its register.
   assign busy = (state_reg != S_IDLE) || token_load || (check && need && !done_reg);
@@ -92,6 +93,7 @@ module asg_spk_label_fix #(
       slot_reg        <= {SW{1'b0}};
       hops_reg        <= 2'd0;
       wait_fields_reg <= 1'b0;
+      read_uncorr_reg <= 1'b0;
       parent_ren      <= 1'b0;
       fields_ren      <= 1'b0;
       token_load      <= 1'b0;
@@ -143,7 +145,7 @@ module asg_spk_label_fix #(
         // The damaged entry's region is kept: its root is found by parent
         // hops and becomes a kept record, or the open run is kept.
         S_ENT_HOP: begin
-          if (!parent_uncorr && parent_rdata != slot_reg && hops_reg != MAX_HOPS[1:0]) begin
+          if (!read_uncorr_reg && parent_rdata != slot_reg && hops_reg != MAX_HOPS[1:0]) begin
             slot_reg     <= parent_rdata;
             hops_reg     <= hops_reg + 1'b1;
             parent_ren   <= 1'b1;
@@ -199,7 +201,7 @@ module asg_spk_label_fix #(
         // A merged-away owner names its winner; the root is found from there.
         S_MARK: begin
           tomb_up <= 1'b1;
-          if (!fields_uncorr && fields_rdata[REC_KIND+:2] == KIND_LOST) begin
+          if (!read_uncorr_reg && fields_rdata[REC_KIND+:2] == KIND_LOST) begin
             slot_reg        <= fields_rdata[REC_TAIL_A+:SW];
             hops_reg        <= 2'd0;
             parent_ren      <= 1'b1;
@@ -213,7 +215,7 @@ module asg_spk_label_fix #(
         end
 
         S_HOP: begin
-          if (!parent_uncorr && parent_rdata != slot_reg && hops_reg != MAX_HOPS[1:0]) begin
+          if (!read_uncorr_reg && parent_rdata != slot_reg && hops_reg != MAX_HOPS[1:0]) begin
             slot_reg     <= parent_rdata;
             hops_reg     <= hops_reg + 1'b1;
             parent_ren   <= 1'b1;
@@ -234,7 +236,7 @@ module asg_spk_label_fix #(
         S_REC: begin
           token[T_REC+:REC_W] <= fields_rdata;
           token[T_REC_SRC+:2] <= SRC_RAM;
-          if (fields_uncorr) begin
+          if (read_uncorr_reg) begin
             flag_v[0]        <= 1'b1;
             flag_slot[0+:SW] <= slot_reg;
             tomb_up          <= 1'b1;
@@ -242,11 +244,14 @@ module asg_spk_label_fix #(
           state_reg <= S_DONE;
         end
 
+        // The RAM holds the word after rvalid but not its outcome, so the
+        // outcome is kept for the state that takes the word.
         S_WAIT: begin
           if (wait_fields_reg ? fields_rvalid : parent_rvalid) begin
-            corr_cnt   <= {1'b0, wait_fields_reg ? fields_corr : parent_corr};
-            uncorr_cnt <= {1'b0, wait_fields_reg ? fields_uncorr : parent_uncorr};
-            state_reg  <= after_reg;
+            corr_cnt        <= {1'b0, wait_fields_reg ? fields_corr : parent_corr};
+            uncorr_cnt      <= {1'b0, wait_fields_reg ? fields_uncorr : parent_uncorr};
+            read_uncorr_reg <= wait_fields_reg ? fields_uncorr : parent_uncorr;
+            state_reg       <= after_reg;
           end
         end
 

@@ -357,7 +357,9 @@ reads, with no window, after every write of the pixels before:
    word of the root found; the pixel then proceeds with that record. A
    damaged fields word here keeps that region as in the table.
 
-Each read of a repair counts. A parent word stays damaged until it is written
+Each read of a repair counts. A damaged parent word read by a repair ends
+its hops, and its slot is taken as the root found. A damaged fields word of S
+in repair 1 leaves S as the root. A parent word stays damaged until it is written
 again, so every later lookup that reads it meets it once more, counts, and is
 repaired the same way.
 
