@@ -440,7 +440,7 @@ module asg_spk_label #(
       .clear        (clear),
       .check        (active_reg && !phase_reg && stage6[T_V]),
       .decided      (slot_b && stage6[T_V]),
-      .stage6       (stage6),
+      .stage6       (stage6_next),
       .run_open     (run_open),
       .run_root     (run_root),
       .busy         (fix_busy),

@@ -342,6 +342,9 @@ following outcome; a flagged slot is passed on ``flag_slot`` before
        handed over
      - the entry root
 
+A pixel needs a repair when its token, with the writes of the decision just
+before it applied, still holds a damaged word or a root marked merged away.
+A root that the last replay has corrected therefore starts no repair.
 The pipeline freezes for a repair, before the pixel's decision, and then
 reads, with no window, after every write of the pixels before:
 
