@@ -424,9 +424,11 @@ queue, so writes after a SUBMIT never change a queued or running job.
 
 Completion status codes are 1 done, 2 aborted, 3 bus error and 4 protocol
 error. MEMERR is set when at least one uncorrectable SECDED error was counted
-during the job. Counts reach the counters one or two cycles after the read, so
-in a job that ends by an abort, an error or the drain timeout a read in the
-last two cycles before the job is cleared is counted but need not set MEMERR.
+during the job. Counts reach the counters one or two cycles after the read
+(the speckle filter's record reads count at the decision of their pixel, see
+SECDED and memory errors), so in a job that ends by an abort, an error or the
+drain timeout a read in the last two cycles before the job is cleared is
+counted but need not set MEMERR.
 A done job always has MEMERR for every counted uncorrectable read.
 
 A read of COMPLETION with the FIFO not empty returns the oldest record with
@@ -901,6 +903,9 @@ read exactly once per use, so the counts follow from the injection point and
 the RAM organisation given in the architecture notes. The region records of
 the speckle filter are the exception: a record word is read at every lookup
 and every root-list check that names it, as the notes of the filter give.
+Such a read, outside a repair, counts only when the pixel that made it is
+decided and uses it, so a record read of a pixel that an abort or a job clear
+drops before its decision is never counted.
 
 A corrected read has no other effect. An uncorrectable read applies the rule
 of its class and sets the memory-error flag of the pixels named here:

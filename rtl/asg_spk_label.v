@@ -622,8 +622,28 @@ module asg_spk_label #(
   assign go = active_reg && !phase_reg && !frozen;
 
   // SECDED EVENT COUNTS
-  assign ecc_corr_cnt = exec_corr + {2'b00, fix_corr};
-  assign ecc_uncorr_cnt = exec_uncorr + {2'b00, fix_uncorr};
+  // Every row-line, row-above and root-list read is used, so these count on
+  // return, and a read that completes just before an abort is counted. The
+  // parent and fields reads count at the decision, as a window may replace
+  // them. The counts are not cleared with a job, so a read that completes in
+  // the cycle of the clear still counts.
+  localparam STREAM_CNT_W = 2;  // up to three reads a cycle
+
+  reg [STREAM_CNT_W-1:0] stream_corr_reg;
+  reg [STREAM_CNT_W-1:0] stream_uncorr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stream_corr_reg   <= {STREAM_CNT_W{1'b0}};
+      stream_uncorr_reg <= {STREAM_CNT_W{1'b0}};
+    end else begin
+      stream_corr_reg <= {1'b0, line_corr} + {1'b0, up_corr} + {1'b0, list_corr};
+      stream_uncorr_reg <= {1'b0, line_uncorr} + {1'b0, up_uncorr} + {1'b0, list_uncorr};
+    end
+  end
+
+  assign ecc_corr_cnt = exec_corr + {2'b00, fix_corr} + {2'b00, stream_corr_reg};
+  assign ecc_uncorr_cnt = exec_uncorr + {2'b00, fix_uncorr} + {2'b00, stream_uncorr_reg};
 
   // Every read is made in a running slot or by a repair, so the slot and
   // repair cycles with the writes cover every select without the read

@@ -443,10 +443,11 @@ module asg_spk_label_exec #(
     if (run_end && !n_kept) begin
       entw = {1'b1, n_root};
     end
-    // SECDED events of the reads this token used
+    // SECDED events of the parent and fields reads this token used. Row-line,
+    // row-above and root-list reads count on return in the labeller top.
     ccount = 4'd0;
     ucount = 4'd0;
-    for (e = 0; e < ECC_N; e = e + 1) begin
+    for (e = E_HOP1; e < ECC_N; e = e + 1) begin
       if (e != E_REC || (t[T_REC_SRC+:2] == SRC_RAM && !pre_same_reg)) begin
         ccount = ccount + {3'd0, t[T_ECC+2*e]};
         ucount = ucount + {3'd0, t[T_ECC+2*e+1]};

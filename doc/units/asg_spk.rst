@@ -269,6 +269,13 @@ root named by such a write comes with its record from the same slot (the
 replaying pixel's record of it, or the run's record after a merge). A read
 that is not used does not count.
 
+Counting. Row-line, row-above and root-list reads are always used, so they
+count in the cycle after they return. A parent or fields read of the lookup
+or the root-list check counts at the decision of its pixel, six slots or more
+after the read, because only then is it known to be used. The reads of a
+repair count in the cycle after they return. A parent or fields read of a
+pixel that a job clear drops before its decision is never counted.
+
 For pixel (x, y) of row y:
 
 - Row lines, word {y mod 3, x}: written when the pixel is taken from the
@@ -430,8 +437,9 @@ Ports
    * - ecc_corr_cnt, ecc_uncorr_cnt
      - out
      - 4, 4
-     - reads of every RAM of the unit (labeller included) that completed in
-       the previous cycle with that outcome, registered
+     - reads of the rows block's RAMs that completed in the previous cycle
+       with that outcome, plus the labeller's counts (see Counting above),
+       registered
 
 Like the SECDED counts, ``spk_removed`` loads on every edge of the unit
 clock, so a consumer takes it only after an edge that reached the unit.
