@@ -90,8 +90,20 @@ module asg_spk_label_sva #(
   assert property (event_new && exec_link_v != 3'b000 |-> link_pend_v_reg == 2'b00);
 
   // SLOTS IN RANGE
+  // The width is taken at job_start, since the next job's width reaches
+  // par_width while the last job's writes are still in the history.
+  logic [15:0] job_width;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_width <= 16'd0;
+    end else if (job_start) begin
+      job_width <= par_width;
+    end
+  end
+
   function automatic bit slot_ok(logic [SW-1:0] s);
-    return (s[SW-1:CW] < HELD) && (s[CW-1:0] < par_width);
+    return (s[SW-1:CW] < HELD) && (s[CW-1:0] < job_width);
   endfunction
 
   a_region_slots :
