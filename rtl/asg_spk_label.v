@@ -637,7 +637,7 @@ module asg_spk_label #(
       stream_corr_reg   <= {STREAM_CNT_W{1'b0}};
       stream_uncorr_reg <= {STREAM_CNT_W{1'b0}};
     end else begin
-      stream_corr_reg <= {1'b0, line_corr} + {1'b0, up_corr} + {1'b0, list_corr};
+      stream_corr_reg   <= {1'b0, line_corr} + {1'b0, up_corr} + {1'b0, list_corr};
       stream_uncorr_reg <= {1'b0, line_uncorr} + {1'b0, up_uncorr} + {1'b0, list_uncorr};
     end
   end

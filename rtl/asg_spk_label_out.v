@@ -47,6 +47,18 @@ module asg_spk_label_out #(
   localparam REG_DEPTH = 4;
   localparam FLAG_DEPTH = 8;
   localparam MARK_DEPTH = 4;
+  // Counts of regions and flags, compared with a row's mark by the sign of the
+  // difference. A count may trail a mark by a full queue and its pending
+  // entries (13 flags), and lead the head mark by what the rows behind it
+  // produce before the marks fill (at most five flags a slot over four rows of
+  // 2^CW slots, less than 2^(SW+2) with SW >= CW + 3). Both stay within half
+  // the range at SW + 3 bits.
+  localparam CNT_W = SW + 3;
+  localparam MARK_W = 2 * CNT_W + 1;  // {last, flags, regions}
+  localparam MARK_REG = 0;
+  localparam MARK_FLAG = CNT_W;
+  localparam MARK_LAST = 2 * CNT_W;
+  localparam FLAG_N_W = 3;  // flags of one decision, up to five
 
   // LINK WRITES
   // Up to three links a decision leave one a cycle. A decision with three
@@ -110,13 +122,13 @@ module asg_spk_label_out #(
   assign link_hold  = event_new && (exec_link_v == 3'b111);
 
   // REGION HAND-OVER
-  wire [4*SW+9:0] reg_head;
-  wire            reg_empty;
-  wire            reg_full_unused;
-  wire [     2:0] reg_count;
-  wire            reg_pop = reg_valid && reg_ready;
-  reg  [     3:0] reg_pushed_reg;
-  reg  [     3:0] reg_popped_reg;
+  wire [ 4*SW+9:0] reg_head;
+  wire             reg_empty;
+  wire             reg_full_unused;
+  wire [      2:0] reg_count;
+  wire             reg_pop = reg_valid && reg_ready;
+  reg  [CNT_W-1:0] reg_pushed_reg;
+  reg  [CNT_W-1:0] reg_popped_reg;
 
   asg_fifo #(
       .WIDTH(4 * SW + 10),
@@ -147,27 +159,27 @@ module asg_spk_label_out #(
   // FLAGS
   // A decision flags up to five pixels. Flags are rare, so the pipeline
   // freezes while they enter the queue one a cycle.
-  reg     [     4:0] flag_pend_v_reg;
-  reg     [5*SW-1:0] flag_pend_slot_reg;
-  wire    [     4:0] flag_src_v = event_new ? exec_flag_v : flag_pend_v_reg;
-  wire    [5*SW-1:0] flag_src_slot = event_new ? exec_flag_slot : flag_pend_slot_reg;
-  reg     [     2:0] flag_pick;
-  wire               flag_fifo_full;
-  wire               flag_push = (flag_src_v != 5'b00000) && !flag_fifo_full;
-  wire               flag_empty;
+  reg     [         4:0] flag_pend_v_reg;
+  reg     [    5*SW-1:0] flag_pend_slot_reg;
+  wire    [         4:0] flag_src_v = event_new ? exec_flag_v : flag_pend_v_reg;
+  wire    [    5*SW-1:0] flag_src_slot = event_new ? exec_flag_slot : flag_pend_slot_reg;
+  reg     [         2:0] flag_pick;
+  wire                   flag_fifo_full;
+  wire                   flag_push = (flag_src_v != 5'b00000) && !flag_fifo_full;
+  wire                   flag_empty;
   // The flag queue is bounded by the freeze on pending flags.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [     3:0] flag_count;
+  wire    [         3:0] flag_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire               flag_pop = flag_valid && flag_ready;
-  reg     [     3:0] flag_loaded_reg;
-  reg     [     3:0] flag_taken_reg;
-  reg     [     3:0] flag_load_n;
-  integer            fl;
+  wire                   flag_pop = flag_valid && flag_ready;
+  reg     [   CNT_W-1:0] flag_loaded_reg;
+  reg     [   CNT_W-1:0] flag_taken_reg;
+  reg     [FLAG_N_W-1:0] flag_load_n;
+  integer                fl;
 
   always @(*) begin
     flag_pick   = 3'd0;
-    flag_load_n = 4'd0;
+    flag_load_n = {FLAG_N_W{1'b0}};
     for (fl = 4; fl >= 0; fl = fl - 1) begin
       if (flag_src_v[fl]) flag_pick = fl[2:0];
       if (event_new && exec_flag_v[fl]) flag_load_n = flag_load_n + 1'b1;
@@ -222,7 +234,6 @@ module asg_spk_label_out #(
   // ROWS LABELLED
   // A row counts once its last pixel is decided and every region and flag it
   // produced has been taken.
-  localparam MARK_W = 4 + 4 + 1;
   wire [MARK_W-1:0] mark_head;
   wire mark_empty;
   wire [2:0] mark_count_unused;
@@ -231,11 +242,10 @@ module asg_spk_label_out #(
   reg [ROW_CNT_W-1:0] rows_labelled_reg;
   reg label_done_reg;
   reg [Y_W+1:0] exec_y_reg;
-  // Pops never lead pushes by more than a FIFO, so the top bit of the
-  // difference tells whether a mark is reached.
-  wire              mark_ok = !mark_empty &&
-      (((reg_popped_reg - mark_head[3:0]) & 4'b1000) == 4'b0000) &&
-      (((flag_taken_reg - mark_head[7:4]) & 4'b1000) == 4'b0000);
+  // A mark is reached when the difference is not negative.
+  wire [CNT_W-1:0] reg_ahead = reg_popped_reg - mark_head[MARK_REG+:CNT_W];
+  wire [CNT_W-1:0] flag_ahead = flag_taken_reg - mark_head[MARK_FLAG+:CNT_W];
+  wire mark_ok = !mark_empty && !reg_ahead[CNT_W-1] && !flag_ahead[CNT_W-1];
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -261,7 +271,11 @@ module asg_spk_label_out #(
       .rst_n(rst_n),
       .clear(clear),
       .push(row_end_reg),
-      .push_data({row_drain_reg, flag_loaded_reg + flag_load_n, reg_pushed_reg + {3'd0, reg_push}}),
+      .push_data({
+        row_drain_reg,
+        flag_loaded_reg + {{(CNT_W - FLAG_N_W) {1'b0}}, flag_load_n},
+        reg_pushed_reg + {{(CNT_W - 1) {1'b0}}, reg_push}
+      }),
       .pop(mark_ok),
       .head_data(mark_head),
       .empty(mark_empty),
@@ -271,19 +285,19 @@ module asg_spk_label_out #(
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      reg_pushed_reg    <= 4'd0;
-      reg_popped_reg    <= 4'd0;
-      flag_loaded_reg   <= 4'd0;
-      flag_taken_reg    <= 4'd0;
+      reg_pushed_reg    <= {CNT_W{1'b0}};
+      reg_popped_reg    <= {CNT_W{1'b0}};
+      flag_loaded_reg   <= {CNT_W{1'b0}};
+      flag_taken_reg    <= {CNT_W{1'b0}};
       rows_labelled_reg <= {ROW_CNT_W{1'b0}};
       label_done_reg    <= 1'b0;
     end else begin
-      reg_pushed_reg  <= reg_pushed_reg + {3'd0, reg_push};
-      reg_popped_reg  <= reg_popped_reg + {3'd0, reg_pop};
-      flag_loaded_reg <= flag_loaded_reg + flag_load_n;
-      flag_taken_reg  <= flag_taken_reg + {3'd0, flag_pop};
+      reg_pushed_reg  <= reg_pushed_reg + {{(CNT_W - 1) {1'b0}}, reg_push};
+      reg_popped_reg  <= reg_popped_reg + {{(CNT_W - 1) {1'b0}}, reg_pop};
+      flag_loaded_reg <= flag_loaded_reg + {{(CNT_W - FLAG_N_W) {1'b0}}, flag_load_n};
+      flag_taken_reg  <= flag_taken_reg + {{(CNT_W - 1) {1'b0}}, flag_pop};
       if (mark_ok) begin
-        if (mark_head[8]) begin
+        if (mark_head[MARK_LAST]) begin
           label_done_reg <= 1'b1;
         end else begin
           rows_labelled_reg <= rows_labelled_reg + 1'b1;
