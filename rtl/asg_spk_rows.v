@@ -580,7 +580,9 @@ module asg_spk_rows #(
 
   // REMOVED PIXEL PULSE AND SECDED EVENT COUNTS
   // Loaded on every edge like the counts of the other units; asg_pwr takes
-  // them only after an edge that reached this unit.
+  // them only after an edge that reached this unit. The counts are reset but
+  // not cleared with a job, so a read that completes as the job is cleared
+  // still counts.
   function [CNT_W-1:0] ones;
     input [HELD-1:0] bits;
     integer i;
@@ -605,20 +607,25 @@ module asg_spk_rows #(
   end
 
   always @(posedge clk) begin
-    corr_cnt_reg <= ones(
-        store_corr_all
-    ) + ones(
-        mark_corr_all
-    ) + ones(
-        link_corr_all
-    ) + label_corr_cnt;
-    uncorr_cnt_reg <= ones(
-        store_uncorr_all
-    ) + ones(
-        mark_uncorr_all
-    ) + ones(
-        link_uncorr_all
-    ) + label_uncorr_cnt;
+    if (!rst_n) begin
+      corr_cnt_reg   <= {CNT_W{1'b0}};
+      uncorr_cnt_reg <= {CNT_W{1'b0}};
+    end else begin
+      corr_cnt_reg <= ones(
+          store_corr_all
+      ) + ones(
+          mark_corr_all
+      ) + ones(
+          link_corr_all
+      ) + label_corr_cnt;
+      uncorr_cnt_reg <= ones(
+          store_uncorr_all
+      ) + ones(
+          mark_uncorr_all
+      ) + ones(
+          link_uncorr_all
+      ) + label_uncorr_cnt;
+    end
   end
 
   assign spk_removed    = removed_reg;
