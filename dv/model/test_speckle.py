@@ -864,16 +864,10 @@ def test_parent_word_errors():
     # a root on the last row is never looked up
     res = errors(disp[:8], 6, [lflip("parent", 3, 7, 1)])
     assert (res["corr"], res["uncorr"], res["removed"]) == (0, 0, 7)
-    # a U merges, so its lookups depend on the labeller; so do a later write and a non-root
-    cup, _ = picture("""
-        e.e.
-        eee.
-    """, dict(e=10))
-    with pytest.raises(S.Undecided):
-        errors(cup, 6, [lflip("parent", 0, 0, 1)])
+    # a write that never comes, and the word of a slot that never starts a region
     for case in (lflip("parent", 0, 0, 2), lflip("parent", 1, 0, 1)):
-        with pytest.raises(S.Undecided):
-            errors(disp, 6, [case])
+        res = errors(disp, 6, [case])
+        assert (res["corr"], res["uncorr"], res["removed"]) == (0, 0, 8)
     # a lost replay may add repair reads
     with pytest.raises(S.Undecided):
         errors(disp, 6, [lflip("parent", 0, 0, 1), lflip("up", 4, 4, 4)])
@@ -888,8 +882,9 @@ def test_fields_word_errors():
     res = errors(disp, 6, [lflip("fields", 0, 0, 2)])
     assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 2)
     assert res["conf"][0, 0] == 0xC5 and (res["conf"] == 0xC5).sum() == 1
-    with pytest.raises(S.Undecided):
-        errors(disp, 6, [lflip("fields", 0, 0, 1)])
+    # the first record, of row 0, is read once by the lookup of (2, 1)
+    res = errors(disp, 6, [lflip("fields", 0, 0, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 2)
     # row 0 ends nine columns after the last pixel (1, 2), outside the window
     wide, _ = picture("""
         ffffffffff
@@ -905,17 +900,196 @@ def test_fields_word_errors():
         f.....
         ff....
     """, dict(f=10))
-    with pytest.raises(S.Undecided):
-        errors(near, 13, [lflip("fields", 0, 0, 3)])
-    # a merge in the last row adds a replay lookup
-    cup, _ = picture("""
-        e.e.
-        eee.
-    """, dict(e=10))
-    with pytest.raises(S.Undecided):
-        errors(cup, 6, [lflip("fields", 0, 0, 3)])
-    with pytest.raises(S.Undecided):
-        errors(disp, 6, [lflip("fields", 0, 0, 2), lflip("list", 0, 1, 1)])
+    # row 0 ends four columns after it: the check of row 2 takes the record from the
+    # window, since no slot between them may freeze, and rows 3 and 4 read it
+    res = errors(near, 13, [lflip("fields", 0, 0, 3, 1)])
+    assert (res["corr"], res["uncorr"]) == (2, 0)
+    # a dropped completion entry is not checked, so its read of the record goes too
+    res = errors(disp, 6, [lflip("fields", 0, 0, 2), lflip("list", 0, 1, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 2, 2)
+    assert res["conf"][1, 0] == 0xC5 and res["conf"][0, 0] == 0xC5
+
+
+# RECORDS OF REGIONS THAT MERGE
+# Hand-worked from the per-pixel schedule of the unit note: (single, double) reads.
+
+CUP = """
+    e.e.
+    eee.
+    ....
+    ....
+"""
+
+
+def test_records_of_a_cup():
+    disp, _ = picture(CUP, dict(e=10))
+    # roots A (0,0) and B (0,2); row 1 runs right to left, starts a run under B and merges
+    # A at (0,1), where the younger B loses. Row 2 replays B under (0,1) and checks row 0.
+    cases = [
+        # A's creation: lookups of (0,1) and the replay lookup of (0,2)
+        (("parent", 0, 0, 1), (2, 0, 1)),
+        # B's creation: lookup of (2,1); the loser's write and the replay are never read
+        (("parent", 2, 0, 1), (1, 0, 1)),
+        (("parent", 2, 0, 2), (0, 0, 0)),
+        (("parent", 2, 0, 3), (0, 0, 0)),
+        # A's record of row 0, read by the lookup of (0,1)
+        (("fields", 0, 0, 1), (1, 0, 1)),
+        # the winner's record of row 1: replay lookup and check in the slot of (0,2), then
+        # the completion check in row 3; the double is met twice in one slot
+        (("fields", 0, 0, 2), (3, 0, 2)),
+        # B's record, read by the lookup of (2,1), and its merged-away mark by one check
+        (("fields", 2, 0, 1), (1, 0, 1)),
+        (("fields", 2, 0, 2), (1, 0, 1)),
+    ]
+    for (ram, x, y, writes), (single, missed, double) in cases:
+        res = errors(disp, 6, [lflip(ram, x, y, writes, 1)])
+        assert (res["corr"], res["uncorr"], res["removed"]) == (single, missed, 5), (ram, x, y)
+        res = errors(disp, 6, [lflip(ram, x, y, writes)])
+        assert res["uncorr"] == double, (ram, x, y, writes)
+        assert res["removed"] == (0 if double else 5)
+        assert (res["conf"] == 0xC5).sum() == (1 if double else 0)
+        if double:
+            assert res["conf"][y, x] == 0xC5
+
+
+def test_record_read_through_two_hops():
+    # row 1 merges C (15,1) into B (2,0) at (2,1); row 2 replays C to B at (2,2), then
+    # merges B into A at (3,2) and meets C's labels: from (10,2) on both hops are beyond
+    # the window, (8,2) and (9,2) do not join above
+    disp, _ = picture("""
+        a.c.............
+        a.cbbbbbccbbbbbb
+        aaaaaaaaaaaaaaaa
+        ................
+    """, dict(a=10, b=20, c=30))
+    assert errors(disp, 40, [], 16)["removed"] == 33
+    # B's word after its loss is read at hop 2, C's replayed word at hop 1
+    for x, y, writes in ((2, 0, 2), (15, 1, 3)):
+        res = errors(disp, 40, [lflip("parent", x, y, writes, 1)], 16)
+        assert (res["corr"], res["uncorr"], res["removed"]) == (6, 0, 33)
+        # each damaged read repairs to A, the root of the run, which is kept
+        res = errors(disp, 40, [lflip("parent", x, y, writes)], 16)
+        assert (res["corr"], res["uncorr"], res["removed"]) == (0, 6, 0)
+        assert res["conf"][y, x] == 0xC5 and (res["conf"] == 0xC5).sum() == 1
+    # with (8,2) and (9,2) joined above, B's word is read six slots after the merge of
+    # (3,2), which writes three links: a frozen slot there decides the read
+    disp[1, 8:10] = 20
+    with pytest.raises(S.Undecided, match="frozen slot"):
+        errors(disp, 40, [lflip("parent", 2, 0, 2, 1)], 16)
+
+
+def test_two_hop_example_of_the_note():
+    # (3,2) takes C's word from the replay of (1,2), which names B, but B lost at (2,2);
+    # B's word at creation is read by (2,2) only if hop 2 follows a hop 1 from the window
+    disp = np.array([[3, 79, INVALID, INVALID], [3, 82, 57, 32], [12, 9, 10, 68]], np.uint16)
+    for case in (lflip("parent", 1, 0, 1, 1), lflip("fields", 1, 0, 2, 1)):
+        with pytest.raises(S.Undecided, match="window_hop2"):
+            errors(disp, 255, [case], 50)
+    res = errors(disp, 255, [lflip("parent", 0, 0, 1, 1)], 50)
+    assert (res["corr"], res["uncorr"]) == (2, 0)
+
+
+def test_record_of_a_region_kept_through_a_kept_one():
+    # k passes SPK_SIZE in row 0; p is looked up by (9,1) and by (9,2), whose kept run
+    # marks it kept
+    disp, _ = picture("""
+        kkkkkkk..p
+        k........p
+        kkkkkkkkkp
+        ..........
+    """, dict(k=10, p=10))
+    assert errors(disp, 6, [])["removed"] == 0
+    cases = [(("parent", 1), (2, 1)), (("fields", 1), (1, 1)), (("fields", 2), (2, 2)),
+             (("fields", 3), (1, 1))]
+    for (ram, writes), (single, double) in cases:
+        res = errors(disp, 6, [lflip(ram, 9, 0, writes, 1)])
+        assert (res["corr"], res["uncorr"]) == (single, 0)
+        res = errors(disp, 6, [lflip(ram, 9, 0, writes)])
+        assert (res["corr"], res["uncorr"], res["removed"]) == (0, double, 0)
+        assert np.array_equal(res["disp"], disp) and (res["conf"] == 0xC5).sum() == 1
+
+
+def test_kept_runs_are_left_open():
+    # k passes SPK_SIZE at (6,0), so the labels of (0,0) to (5,0) name a kept root. (3,1)
+    # starts a run under one of them and (0,1) another: whether such a run names the root
+    # found, its own slot or none decides whether its run end writes k's record, and
+    # whether (2,1) reads it decides one read more
+    disp, _ = picture("""
+        kkkkkkk...
+        k.kk......
+    """, dict(k=10))
+    with pytest.raises(S.Undecided, match="kept"):
+        errors(disp, 6, [lflip("fields", 0, 0, 1, 1)])
+    # k's parent word is read by the three lookups under every reading
+    res = errors(disp, 6, [lflip("parent", 0, 0, 1, 1)])
+    assert (res["corr"], res["uncorr"]) == (3, 0)
+
+
+def test_repair_at_the_merge_of_the_run_being_labelled():
+    # E (3,0) loses to W (0,0) in row 1. At (3,2) the check of E's entry meets its damaged
+    # merged-away mark and the repair finds W, while the pixel's own merge makes W the root
+    # of its run, which goes on to (4,2): the region is kept
+    disp, _ = picture("""
+        a..b.
+        abbb.
+        .dcce
+        .....
+    """, dict(a=10, b=20, c=30, d=40, e=30))
+    disp[2, 2] = 35
+    assert errors(disp, 20, [], 10)["removed"] == 10
+    res = errors(disp, 20, [lflip("fields", 3, 0, 2, 1)], 10)
+    assert (res["corr"], res["uncorr"], res["removed"]) == (1, 0, 10)
+    res = errors(disp, 20, [lflip("fields", 3, 0, 2)], 10)
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 0)
+    assert res["conf"][0, 3] == 0xC5 and (res["conf"] == 0xC5).sum() == 1
+
+
+def test_record_schedule_against_the_rule():
+    # without flips the schedule hands over exactly the regions to be removed, each at its
+    # completion entry and named by its root, and no lookup needs a third hop
+    rng = np.random.default_rng(23)
+    for _ in range(300):
+        h, w = int(rng.integers(2, 20)), int(rng.integers(2, 40))
+        disp = (rng.integers(0, int(rng.integers(1, 4)), (h, w)) * 20).astype(np.uint16)
+        disp[rng.random((h, w)) < rng.uniform(0.1, 0.5)] = INVALID
+        size, rows = int(rng.integers(1, 60)), int(rng.choice([4, 8, 16]))
+        right, down = S.joins(disp, 0)
+        valid = disp != INVALID
+        lab = S.Labelling(valid, right, down, size, rows)
+        schedule = S.record_schedule(valid, right, down, size, rows, 1024)
+        assert sorted(schedule.handed) == sorted((lab.completion(n), lab.root(n))
+                                                 for n in lab.removable)
+
+
+def test_record_schedule_against_the_closed_forms():
+    # where the region never merges, the schedule gives the reads that parent_reads and
+    # fields_reads derive for its root
+    rng = np.random.default_rng(29)
+    checked = 0
+    for _ in range(60):
+        h, w = int(rng.integers(3, 12)), int(rng.integers(3, 24))
+        disp = (rng.integers(0, 3, (h, w)) * 20).astype(np.uint16)
+        disp[rng.random((h, w)) < 0.4] = INVALID
+        right, down = S.joins(disp, 0)
+        lab = S.Labelling(disp != INVALID, right, down, 30, ROWS)
+        for name in sorted(lab.removable):
+            y, x = lab.root(name)
+            if y >= S.held_rows(ROWS):
+                continue
+            try:
+                every, first = S.parent_reads(lab, name)
+            except S.Undecided:
+                continue
+            assert errors(disp, 30, [lflip("parent", x, y, 1, 1)])["corr"] == every
+            assert errors(disp, 30, [lflip("parent", x, y, 1)])["uncorr"] == first
+            try:
+                writes, reads = S.fields_reads(lab, name)
+            except S.Undecided:
+                continue
+            res = errors(disp, 30, [lflip("fields", x, y, writes, 1)])
+            assert res["corr"] == reads
+            checked += 1
+    assert checked > 30
 
 
 if __name__ == "__main__":

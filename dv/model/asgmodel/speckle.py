@@ -1,6 +1,7 @@
 import numpy as np
 
 from .secded import outcome
+from .speckle_records import record_schedule
 
 INVALID = 0xFFFF
 SPK_ROWS_DEFAULT = 16
@@ -434,8 +435,9 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
       so its n-th write (row n - 1) is met at pixel (x, n);
     - root lists: word {y mod 3, x} is written after the decision of pixel
       (x, y) and read once in row y + 2;
-    - parent and fields words of a region's root, where parent_reads and
-      fields_reads decide them (see the restrictions below).
+    - parent and fields words: every write and read of the note's schedule,
+      lookups with their hops and window, root-list checks, merges, replays
+      and repairs, as speckle_records.RecordSchedule runs them.
 
     A flip lands on the given write and is met by the next read before the
     next write, if any; a word that is read several times before it is
@@ -456,9 +458,10 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
     - root-list entry: the entry is dropped and its pixel flagged; a region
       whose completion entry it was (its last pixel in labelling order) is
       kept;
-    - parent word of a root: its region is kept, and the root is flagged at
-      each read;
-    - fields word of a root: its region is kept, and the root is flagged.
+    - parent or fields word: the region of the word's slot is kept, and the
+      slot is flagged at each uncorrectable read. The labeller goes on from the
+      repair, so a kept region meets later pieces as a kept region, and a word
+      that stays damaged counts at every later read until it is written.
 
     The regions are those of the joins left by the row lines and the row-above
     line, so a dead pixel or a broken vertical join can split a region, and
@@ -469,17 +472,15 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
     link_writes decides, after uses that it decides, and a region whose links
     take an uncorrectable flip holds no other link flip, because the walker's
     order between its two lists decides which damaged word it meets first. A
-    parent flip must land on the creation write of the root of a region to be
-    removed, in the first use of its bank, in a region that never merges. A
-    fields flip must land on the last record write of such a root, where
-    fields_reads decides its reads. An uncorrectable root-list flip on an entry
-    of a region to be removed other than its completion entry has no outcome
-    in the interface specification, which names no rule for the root lists,
-    and the two readings (the note's "no effect" and the record rule's "region
-    kept") differ there. Parent and fields flips do not go with an
-    uncorrectable row-above flip, whose lost replay may add repair reads, nor
-    two record flips (parent, fields, uncorrectable root list) with one
-    region. Each such flip raises Undecided.
+    parent or fields flip whose reads depend on a point that the note leaves
+    open (see speckle_records: a frozen slot in the window, hop 2 after a hop 1
+    from the window, kept runs) is refused. An uncorrectable root-list flip on
+    an entry of a region to be removed other than its completion entry has no
+    outcome in the interface specification, which names no rule for the root
+    lists, and the two readings (the note's "no effect" and the record rule's
+    "region kept") differ there. Parent and fields flips do not go with an
+    uncorrectable row-above flip, whose lost replay may add repair reads. Each
+    such flip raises Undecided.
     """
     disp = np.asarray(disp, np.uint16)
     conf = np.asarray(conf, np.uint8)
@@ -561,18 +562,9 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
     lab = Labelling(valid, right, down, size, rows)
     labels = lab.labels
 
-    # REGION RECORDS AND ROOT LISTS
+    # ROOT LISTS
     kept = set()
-    owners = set()
-
-    def owner(name):
-        if name in owners:
-            raise Undecided('two record flips in the region of pixel index %d' % name)
-        owners.add(name)
-
-    records = of(PARENT) + of(FIELDS)
-    if records and cut.any():
-        raise Undecided('a record flip with an uncorrectable row-above word')
+    dropped = set()
     for flip in of(LIST):
         line, x = int(flip.address) >> bits, int(flip.address) & column_mask
         y = line + LINE_ROWS * (flip.writes - 1)
@@ -583,48 +575,34 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
             continue
         uncorr += 1
         flag((y, x))
+        dropped.add((y, x))
         name = int(labels[y, x])
         if name < 0 or name not in lab.removable:
             continue
         if lab.completion(name) != (y, x):
             raise Undecided('root-list entry of pixel (%d, %d) in a region to be removed is not '
                             'its completion entry' % (x, y))
-        owner(name)
         kept.add(name)
-    for flip in records:
-        ram = flip.instance[0]
-        slot = int(flip.address)
-        y, x = slot >> bits, slot & column_mask
-        if y >= held:
-            raise ValueError('slot outside the held rows: %r' % (flip,))
-        if x >= w or y >= h:
-            continue
-        name = int(labels[y, x])
-        if name < 0 or name not in lab.removable or lab.root(name) != (y, x):
-            raise Undecided('%s word of pixel (%d, %d), which is not the root of a region to '
-                            'be removed' % (ram, x, y))
-        owner(name)
-        if ram == PARENT:
-            if flip.writes != 1:
-                raise Undecided('parent flip after write %d of a root' % flip.writes)
-            every, first = parent_reads(lab, name)
-            if _bits(flip) == 'corr':
-                corr += every
-            elif first:
-                uncorr += first
-                flag((y, x), first)
-                kept.add(name)
-        else:
-            writes, reads = fields_reads(lab, name)
-            if flip.writes != writes:
-                raise Undecided('fields flip after write %d of %d of a root' % (flip.writes,
-                                                                                writes))
-            if _bits(flip) == 'corr':
-                corr += reads
-            elif reads:
-                uncorr += 1
-                flag((y, x))
-                kept.add(name)
+
+    # REGION RECORDS
+    records = of(PARENT) + of(FIELDS)
+    if records and cut.any():
+        raise Undecided('a record flip with an uncorrectable row-above word')
+    if records:
+        for flip in records:
+            if int(flip.address) >> bits >= held:
+                raise ValueError('slot outside the held rows: %r' % (flip,))
+        flag_at = {pixel for pixel in zip(*np.nonzero(dead))}
+        flag_at |= {(y + 2, x) for y, x in dropped}
+        schedule = record_schedule(
+            valid, right, down, size, rows, max_width,
+            [(f.instance[0], int(f.address), f.writes, _bits(f)) for f in records],
+            flag_at, dropped)
+        corr += schedule.corr
+        uncorr += schedule.uncorr
+        for slot, times in schedule.flags.items():
+            flag(slot, times)
+        kept |= {int(labels[slot]) for slot in schedule.kept if labels[slot] >= 0}
     walked = np.array(sorted(lab.removable - kept), np.int64)
 
     # LINKS
