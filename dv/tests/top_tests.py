@@ -2075,6 +2075,143 @@ def spk_label_schedule(ram, kind, y, x, f, build):
     return writes, reads, 1
 
 
+# RECORDS OF MERGING REGIONS
+# Targets in the parent and fields words of regions that merge, drawn from the
+# model's schedule of the record words in a run without flips: every write of a
+# word and the reads that meet it until the next write. A target is taken only
+# where the model decides the flip (speckle.Undecided otherwise).
+SPK_RECORD_KINDS = ("winner", "merged_twice", "loser", "loser_root", "two_hops",
+                    "kept_merge", "walked", "repair_start", "repair_merge")
+
+
+def spk_record_log(f, build):
+    if "record_log" not in f:
+        S = M.speckle
+        right, down = S.joins(f["median"], f["diff"])
+        f["record_log"] = M.speckle_records.RecordSchedule(
+            f["median"] != 0xFFFF, right, down, f["size"], build.spk_rows, build.max_width,
+            log=True).run_frame()
+    return f["record_log"]
+
+
+def spk_lifetimes(events):
+    """(writes, cause, owner slot, reads) of each write of a word, reads as (y, x, cause)."""
+    out = []
+    for event in events:
+        if event[0] == "write":
+            out.append((event[1], event[4], event[5], []))
+        elif out:
+            out[-1][3].append(event[1:4])
+    return out
+
+
+def spk_record_candidates(f, build, ram, kind):
+    """(y, x, writes) of the record words of one kind: (x, y) owns the slot."""
+    S = M.speckle
+    schedule = spk_record_log(f, build)
+    lab = spk_labelling(f, build)
+    labels = f["labels"]
+    held = S.held_rows(build.spk_rows)
+    removable = set(f["names"][f["removed"]].tolist())
+    rank = lab.rank
+    w = labels.shape[1]
+    merges = {}
+    for y, x in zip(*np.nonzero(lab.merge)):
+        merges.setdefault(int(labels[y, x]), []).append(int(rank[y, x]))
+    out = []
+    for (word, _), events in sorted(schedule.log.items()):
+        if word != ram:
+            continue
+        lifetimes = spk_lifetimes(events)
+        for writes, cause, (y, x), reads in lifetimes:
+            name = int(labels[y, x])
+            if name < 0 or not reads:
+                continue
+            order = sorted(merges.get(name, []))
+            last = max(r[0] * w + S.scan_position(r[0], r[1], w) for r in reads)
+            fits = False
+            if kind in ("winner", "merged_twice"):
+                need = 1 if kind == "winner" else 2
+                fits = (name in removable and lab.root(name) == (y, x)
+                        and len(order) >= need and last >= order[need - 1])
+            elif kind in ("loser", "repair_start", "repair_merge"):
+                fits = name in removable and cause in ("loser", "merged")
+            elif kind == "loser_root":
+                fits = name in removable and cause in ("creation", "record") and any(
+                    later[0] > writes and later[1] in ("loser", "merged") and later[2] == (y, x)
+                    for later in lifetimes)
+            elif kind == "two_hops":
+                fits = name in removable and any(r[2] in ("hop 2", "lookup after hop 2")
+                                                 for r in reads)
+            elif kind == "kept_merge":
+                met = schedule.meets.get((y, x))
+                fits = (name not in removable and met is not None
+                        and last > int(rank[met]) and y < held)
+            elif kind == "walked":
+                end = lab.completion(name) if name in removable else None
+                fits = (ram == "fields" and end is not None and len(order) >= 1
+                        and (end[0] + 2, end[1], "check") in reads)
+            if fits:
+                out.append((y, x, writes))
+    return out
+
+
+def spk_record_decide(f, build, ram, y, x, writes, bits):
+    """(corr, uncorr, removal changed) of one record flip in the model, or None if undecided."""
+    S = M.speckle
+    flip = R.labeller_flip(ram, x, y, writes, build)
+    flip.mask = (1 << bits) - 1
+    conf = np.zeros(f["median"].shape, np.uint8)
+    try:
+        res = S.speckle_errors(f["median"], conf, f["size"], f["diff"], build.spk_rows, [flip],
+                               build.max_width)
+    except S.Undecided:
+        return None
+    clean = np.isin(f["labels"], f["names"][f["removed"]])
+    return res["corr"], res["uncorr"], not np.array_equal(res["removed_mask"], clean)
+
+
+def spk_repair_runs(f, build, ram, y, x, writes):
+    """How the run of the pixel whose root-list repair meets a double flip in the word takes
+    the root found: 'start' (it starts under it) or 'merge' (its merge gives it)."""
+    S = M.speckle
+    right, down = S.joins(f["median"], f["diff"])
+    address = S.labeller_address(ram, x, y, build.max_width, build.spk_rows)
+    schedule = M.speckle_records.RecordSchedule(
+        f["median"] != 0xFFFF, right, down, f["size"], build.spk_rows, build.max_width,
+        [(ram, address, writes, "uncorr")]).run_frame()
+    return [how for _, _, how in schedule.repair_runs]
+
+
+def spk_record_pick(f, build, ram, kind, bits, regions, rng):
+    """A decided record target (y, x, writes, corr, uncorr) in a region not in regions, whose
+    flip is read and, for a double flip in a region to be removed, keeps it; None if none.
+    rng None takes the candidates in order."""
+    found = spk_record_candidates(f, build, ram, kind)
+    if rng is not None:
+        found = [found[i] for i in rng.permutation(len(found))]
+    tried = 0
+    for y, x, writes in found:
+        if int(f["labels"][y, x]) in regions:
+            continue
+        tried += 1
+        if tried > 40:
+            break
+        decided = spk_record_decide(f, build, ram, y, x, writes, bits)
+        if decided is None:
+            continue
+        corr, uncorr, changed = decided
+        if (corr, uncorr)[bits - 1] == 0:
+            continue
+        if bits == 2 and kind != "kept_merge" and not changed:
+            continue
+        if kind.startswith("repair_") and kind[7:] not in spk_repair_runs(f, build, ram, y, x,
+                                                                        writes):
+            continue
+        return y, x, writes, corr, uncorr
+    return None
+
+
 def spk_order(f):
     """Per pixel of a removed region: (index in labelling order, area, joined prefix)."""
     S = M.speckle
@@ -2195,6 +2332,13 @@ def spk_picks_fit(picks, build):
     def check(f, p):
         used, regions = set(), set()
         for ram, kind, flips, count in picks:
+            if kind in SPK_RECORD_KINDS:
+                pick = spk_record_pick(f, build, ram, kind, flips, regions, None)
+                if pick is None or (ram, None) in used:
+                    return "no %s target in the %s words that the model decides" % (kind, ram)
+                used.add((ram, None))
+                regions.add(int(f["labels"][pick[0], pick[1]]))
+                continue
             found = spk_targets(f, build, ram, kind, count)
             chosen = spk_choose(found, f, build, ram, count, used, regions, None)
             if chosen is None:
@@ -2231,9 +2375,17 @@ def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", siz
     flagged = {}
     changes = False
     for ram, kind, bits_set, count in picks:
+        record = None
         if kind in ("flag_read", "write_back"):
             y, x = armed[0][1]
             chosen = [(y, x)]
+        elif kind in SPK_RECORD_KINDS:
+            record = spk_record_pick(f, build, ram, kind, bits_set, regions, rng)
+            assert record is not None and (ram, None) not in used, \
+                "no draw of %s targets for the %s" % (kind, ram)
+            used.add((ram, None))
+            regions.add(int(f["labels"][record[0], record[1]]))
+            chosen = [record[:2]]
         else:
             found = spk_targets(f, build, ram, kind, count)
             chosen = spk_choose(found, f, build, ram, count, used, regions, rng)
@@ -2241,7 +2393,10 @@ def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", siz
         for y, x in chosen:
             reads = 1 if kind != "removed_input" else 0
             if ram in SPK_LABELLER:
-                writes, single, double = spk_label_schedule(ram, kind, y, x, f, build)
+                if record is not None:
+                    writes, single, double = record[2:]
+                else:
+                    writes, single, double = spk_label_schedule(ram, kind, y, x, f, build)
                 reads = (single, double)[bits_set - 1]
                 flip = R.labeller_flip(ram, x, y, writes, build)
                 site, address = "spk_%s" % ram, flip.address
@@ -2249,7 +2404,8 @@ def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", siz
                     "read" % (ram, x, y)
                 if bits_set == 2 and reads:
                     flagged[(y, x)] = reads
-                    changes |= (ram, kind) in SPK_DECIDING or ram in ("parent", "fields")
+                    changes |= (ram, kind) in SPK_DECIDING or (
+                        ram in ("parent", "fields") and kind != "kept_merge")
             else:
                 if kind == "write_back":
                     writes = spk_writes("store", y, x, f, build, kind, flagged) + 1
@@ -2754,4 +2910,45 @@ TESTS += [
          SHORT_ROWS, ["speckle", "secded", "negative", "sweep"], seed=342,
          args=dict(picks=[("lines", "removed", 2, 1), ("list", "completion", 2, 1),
                           ("fields", "root", 2, 1)], h=24)),
+]
+
+# SECDED injection into the records of regions that merge: the winner's root, a root
+# merged more than once, a merged-away mark and a root that loses later, a word read at
+# hop 2, a region kept later by meeting a kept one, and the record of the completion
+# check that hands a region to the walker
+TESTS += [
+    Test("TOP-SPK-ECC-%02d" % k,
+         SPK_ECC + sorted({"REQ-ECC-0%d" % pick[2] for pick in picks}),
+         gen_speckle_secded,
+         tags=["speckle", "secded"] + (["negative"] if any(p[2] == 2 for p in picks) else []),
+         seed=300 + k, args=dict(picks=picks, **extra))
+    for k, picks, extra in (
+        (49, [("parent", "winner", 1, 1)], {}),
+        (50, [("parent", "winner", 2, 1)], {}),
+        (51, [("fields", "winner", 1, 1)], {}),
+        (52, [("fields", "winner", 2, 1)], {}),
+        (53, [("fields", "merged_twice", 1, 1)], dict(family="u")),
+        (54, [("parent", "merged_twice", 2, 1)], dict(family="u")),
+        (55, [("fields", "loser", 1, 1)], dict(family="comb")),
+        (56, [("fields", "loser", 2, 1)], dict(family="comb")),
+        (57, [("parent", "loser_root", 1, 1)], {}),
+        (58, [("parent", "loser_root", 2, 1)], {}),
+        (59, [("parent", "two_hops", 2, 1)], {}),
+        (60, [("parent", "kept_merge", 1, 1)], {}),
+        (61, [("parent", "kept_merge", 2, 1)], {}),
+        (62, [("fields", "kept_merge", 2, 1)], {}),
+        (63, [("fields", "walked", 1, 1)], {}),
+        (64, [("fields", "walked", 2, 1)], {}),
+        (65, [("parent", "winner", 1, 1), ("fields", "loser", 2, 1)],
+         dict(w=333, h=20, family="random", size=100)),
+        (66, [("fields", "loser", 2, 1), ("store", "write_back", 2, 1)], dict(family="comb")),
+        # the root-list repair keeps the root of the run that the pixel starts or merges into
+        (68, [("fields", "repair_start", 2, 1)], dict(family="u", tries=40)),
+        (69, [("fields", "repair_merge", 2, 1)], dict(family="random", tries=40)),
+    )
+] + [
+    # rows held 12: records in later uses of their banks
+    Test("TOP-SPK-ECC-67", SPK_ECC + ["REQ-ECC-01", "REQ-ECC-02", "REQ-BLD-01"],
+         gen_speckle_secded, SHORT_ROWS, ["speckle", "secded", "negative", "sweep"], seed=367,
+         args=dict(picks=[("fields", "winner", 2, 1), ("parent", "kept_merge", 1, 1)], h=24)),
 ]
