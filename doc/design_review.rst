@@ -267,11 +267,13 @@ for every finding. The tests named below pass on the RTL with the filter.
        do the same for the row lines, the row-above line and the root lists,
        and for the parent and fields words of roots whose reads the
        specification fixes, including a root record read by the root-list
-       checks after its last write. Parent words of regions that merge,
-       fields words of regions that merge in their last two rows, and record
-       words in a later use of their bank are not covered, because their
-       reads follow the labeller's order of merges or writes that the unit
-       note leaves open.
+       checks after its last write. TOP-SPK-ECC-49 to 69 flip the records of
+       regions that merge: the winner's root, a loser, a root merged twice, a
+       word read at hop 2, a region kept through a kept one, the record
+       handed to the walker and a later use of a bank. Seven of them fail on
+       the RTL (verification plan, Open points). Record flips whose reads the
+       unit note leaves open, such as a frozen slot in the window, are not
+       covered.
    * - DR-16
      - The walker follows links with a two-cycle read, so one list advances
        every second cycle. At width 1024 eight speckles of 255 pixels and 16

@@ -732,6 +732,54 @@ Tests
      - double flips in the row-line word and the row-above word of the pixel
        that merges two pieces of a removed region
      - REQ-SPK-01, 07, REQ-ECC-02
+   * - TOP-SPK-ECC-49 to 52
+     - single and double flips in the parent and fields words of the root of
+       a removed region that merges, read after its first merge
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-53, 54
+     - a single flip in the fields word and a double flip in the parent word
+       of a root merged twice or more, read after its second merge
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-55, 56
+     - single and double flips in the merged-away mark of a loser, read by
+       the root-list checks of its entries
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-57, 58
+     - single and double flips in the parent word of a root that loses a
+       merge later, read while it is a root
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-59
+     - a double flip in the parent word of a root that labels reach through
+       two hops, which keeps the region at its first read
+     - REQ-SPK-01, 07, REQ-ECC-02
+   * - TOP-SPK-ECC-60 to 62
+     - single and double flips in the parent word and a double flip in the
+       fields word of a root whose region is kept later by meeting a kept
+       region, so the double flips only flag the root
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-63, 64
+     - single and double flips in the record of a merging region that its
+       completion check reads and hands to the walker: walked and removed,
+       or kept
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-65
+     - width 333: a single flip in a winner's parent word and a double flip
+       in a merged-away mark, in two regions
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-66
+     - a double flip in a merged-away mark and a double flip on the flag's
+       write-back of the flagged pixel's store word
+     - REQ-SPK-01, 07, REQ-ECC-02
+   * - TOP-SPK-ECC-67
+     - the SPK_ROWS 8 build: a double flip in a winner's fields word in the
+       second use of its bank, and a single flip in the parent word of a
+       root whose region is kept later
+     - REQ-SPK-01, 07, REQ-ECC-01, 02, REQ-BLD-01
+   * - TOP-SPK-ECC-68, 69
+     - a double flip in a merged-away mark met by the root-list check of a
+       pixel that starts a run under the root that the repair finds, or whose
+       own merge gives its run that root
+     - REQ-SPK-01, 07, REQ-ECC-02
    * - TOP-SPK-PRF-11
      - 64x240 dense scene at D = 32 and SPK_SIZE 255 under the throughput
        memory, cycles per pixel printed with no limit
@@ -800,14 +848,14 @@ Requirement coverage
    * - REQ-RST-02
      - TOP-RST-01 to 04, TOP-APB-01
    * - REQ-ECC-01, 02
-     - TOP-ECC-01 to 27, TOP-CNT-02, TOP-SPK-ECC-01 to 48
+     - TOP-ECC-01 to 27, TOP-CNT-02, TOP-SPK-ECC-01 to 69
    * - REQ-PERF-01, 02
      - TOP-PRF-01 to 07 under ``make test-long``
    * - REQ-ACC-01, 02
      - TOP-ACC-01 to 04 under ``make test-long``
    * - REQ-BLD-01
      - TOP-REG-02, 03, TOP-REF-02, 03, TOP-BLD-01 to 06, TOP-RAM-01,
-       TOP-SPK-21, 22, TOP-SPK-ECC-21, 42
+       TOP-SPK-21, 22, TOP-SPK-ECC-21, 42, 67
    * - REQ-PWR-01
      - TOP-PWR-01, 02 (TOP-PWR-04, 05 with rectification) under ``make power``
    * - REQ-PWR-02
@@ -819,7 +867,7 @@ Requirement coverage
      - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02, TOP-RAM-01
        (word clocks of the flop arrays)
    * - REQ-SPK-01
-     - TOP-SPK-01 to 29, TOP-SPK-ECC-01 to 48, TOP-SPK-PRF-11; TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03
+     - TOP-SPK-01 to 29, TOP-SPK-ECC-01 to 69, TOP-SPK-PRF-11; TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03
        to 07 and 12 under ``make test-long``
    * - REQ-SPK-02
      - scoreboard in every test, TOP-SPK-01, 23 to 26
@@ -834,7 +882,7 @@ Requirement coverage
      - TOP-SPK-21, 22
    * - REQ-SPK-07
      - TOP-SPK-ECC-01 to 22 for the delay store, the marks and the links,
-       TOP-SPK-ECC-23 to 48 for the labeller's RAMs, within the model's
+       TOP-SPK-ECC-23 to 69 for the labeller's RAMs, within the model's
        restrictions (see Speckle filter)
 
 Negative tests
@@ -906,6 +954,10 @@ Negative tests
        record, CNT_SPECKLE
      - TOP-SPK-ECC-24, 25, 27 to 29, 31, 32, 34, 36 to 38, 40 to 42, 44, 46
        to 48
+   * - double flips in the records of regions that merge
+     - region of the word's slot kept, slot flagged at every damaged read,
+       repairs, counts, MEMERR in the record, CNT_SPECKLE
+     - TOP-SPK-ECC-50, 52, 54, 56, 58, 59, 61, 62, 64 to 69
    * - flip on the row-above word that the last row writes
      - never read, nothing counted
      - TOP-SPK-ECC-46
@@ -1286,14 +1338,14 @@ IRQ_STATUS.ECC.
      - TOP-SPK-ECC-39, 45, 46
    * - 6 parent words
      - 1
-     - TOP-SPK-ECC-33
-     - TOP-SPK-ECC-34, 38
-     - TOP-SPK-ECC-39
+     - TOP-SPK-ECC-33, 49, 57, 60
+     - TOP-SPK-ECC-34, 38, 50, 54, 58, 59, 61
+     - TOP-SPK-ECC-39, 65, 67
    * - 6 fields words
      - 1
-     - TOP-SPK-ECC-35, 43
-     - TOP-SPK-ECC-36, 44
-     - TOP-SPK-ECC-39, 45, 46
+     - TOP-SPK-ECC-35, 43, 51, 53, 55, 63
+     - TOP-SPK-ECC-36, 44, 52, 56, 62, 64, 66, 68, 69
+     - TOP-SPK-ECC-39, 45, 46, 65, 67
 
 TOP-ECC-20 to 27 arm one flip, single or double, in a word of every RAM of a
 class before SUBMIT, in the rows around H/2 that reach each line, so all 36
@@ -1425,53 +1477,76 @@ A flip is met by every read of its word before the next write:
   read;
 - root lists: word {y mod 3, x} is written after the decision of pixel
   (x, y) and read once in row y + 2, the two extra rows included;
-- parent word of a root: written at the root's creation and read by every
-  lookup whose label names the root;
-- fields word of a root: written at each run end of its region while the
-  root heads that run's region, and read by lookups and by the root-list
-  check of each entry that names the root.
+- parent and fields words of a slot: written at the creation of a region, at
+  merges, replays, run ends and repairs, and read by lookups, root-list
+  checks and repairs, as the method of the unit note gives them (see below).
 
 A double error in a row line takes the pixel as invalid for the region
 search, and one in the row-above line drops the join into the pixel below.
 The model forms the regions from the joins that are left, so a dead pixel or
 a broken join can split a kept region into parts that are removed
-(TOP-SPK-ECC-25, 28). A damaged completion entry, root parent word or root
-fields word keeps its region. The pixel that owns the damaged word is
-flagged, a root parent word at every damaged read, and each flag reads and
-writes back the store word as for a link.
+(TOP-SPK-ECC-25, 28). A damaged completion entry or record word keeps its
+region. The pixel that owns the damaged word is flagged, a record word at
+every damaged read, and each flag reads and writes back the store word as for
+a link.
 
 Row-line, row-above and root-list words are decided everywhere, since each
-is read once. The region records are decided only where the specification
-fixes every read without the labeller's own order of merges:
+is read once. For the parent and fields words the model
+(``speckle_records.RecordSchedule``) runs the labeller's method of the unit
+note pixel by pixel in labelling order:
 
-- the parent word of the root of a region to be removed, on its creation in
-  the first use of its bank, where every other pixel of the region joins a
-  pixel labelled before it. That region never merges, so every label it
-  leaves is the root, no other parent word names the root's slot and every
-  pixel joined to the pixel above makes one lookup with one parent read.
-  After a double error the region is kept and the row below the root
-  carries the kept mark, so the damaged reads are the lookups of that row;
-- the fields word of the root of a region to be removed, on its last write
-  (the record of the region's last pixel, in row y), in the first use of its
-  bank, where no pixel of the region merges in rows y - 1 and y. The root
-  never loses a merge, so the writes are the run ends that the regions of
-  the pixels labelled so far give it. After the last write only the
-  root-list checks read the word: the entries of rows y - 1 and y, and those
-  of row y - 2 checked more than six slots after the last pixel.
+- creations, and lookups of one or two parent hops with the fields read of
+  the root, unless the root is that of the run or the window holds it;
+- merges won by the older root, with the loser's parent word and
+  merged-away mark, and the replays that the row-above words carry;
+- run-end records, root-list entries, the checks two rows later and the
+  hand-overs;
+- the window of six slots, which decides only whether a read is made, since
+  every value read is the current one;
+- the repairs, after which the labeller goes on with the region kept.
 
-Every other record flip raises ``Undecided`` and is not generated. That
-covers the record words of regions that merge (for a fields word, in their
-last two rows), whose lookups, hops, replays and window hits follow the
-labeller's order of merges, and the fields writes before the last one, which
-lookups of the rows below read under the window and run exceptions. It also
-covers any record word in a later use of its bank, whose earlier writes
-include those of kept runs, and an entry of row y - 2 checked one to six
-slots after the last pixel, because the window counts slots and a frozen
-slot may or may not count as one (see Open points). A double flip in a
-root-list entry of a region to be removed other than its completion entry is
-refused too, because the interface specification gives no rule for the root
-lists. Record flips do not go with a damaged row-above word, whose lost
-replay can add repair reads, and take a region each.
+It counts the writes of each word over the job, so a flip lands on its write
+in any use of a bank, and every read between that write and the next meets
+it. After an uncorrectable read later pieces meet the region as a kept
+region, and a parent word that stays damaged counts at each later read.
+Without flips the schedule hands over exactly the regions that the rule
+removes, each at its completion entry and named by its root, and no lookup
+needs a third hop, on 300 random frames in the model's tests. Where a region
+never merges it gives the reads of the closed forms ``parent_reads`` and
+``fields_reads``, and the cases of TOP-SPK-ECC-01 to 48 are generated as
+before.
+
+The unit note leaves four points open. The model takes each of them in
+every way listed and refuses a flip (``Undecided``) whose reads, flags or
+kept regions differ, and the generators draw no such target:
+
+- Whether a frozen slot counts as one of the six slots of the window. A slot
+  may freeze after a pixel with three links, a flag, a repair, a hand-over
+  or a region turning kept, and at any pixel once four regions have been
+  handed over, since the queue may then be full.
+- Whether hop 2 follows a hop 1 taken from the window. The note says that
+  the slot named there is a root, but in its own 3 x 4 example the label of
+  row 1, column 3 is replayed to the root of row 0, column 1, which loses to
+  that of column 0 one pixel before row 2 reads the label. Hop 2 is made
+  there under either reading.
+- Which slot a run names that starts joined above only to a kept label, or
+  to a region whose record is kept: the root found, a region of its own (a
+  creation write) or none. Its run end writes the kept mark there.
+- Whether a kept run skips the fields read of a lookup that finds its own
+  root, as a run that is not kept does.
+
+Two more points are read one way, because the interface rule that a damaged
+record keeps its region decides them. A root-list repair in the two rows
+after the last writes its kept mark, although the note says those rows write
+nothing, or the root of a merged-away record would stay live. And where the
+pixel whose check repairs a record starts a run under the root found, or
+merges its run into that root, that run is the run being labelled and is
+kept.
+
+A double flip in a root-list entry of a region to be removed other than its
+completion entry is refused too, because the interface specification gives
+no rule for the root lists. Record flips do not go with a damaged row-above
+word, whose lost replay can add repair reads.
 
 TOP-SPK-ECC-23 to 48 draw their targets from the model's walk: a pixel of a
 removed or a kept region, a pixel or join whose loss changes the removal, a
@@ -1490,6 +1565,46 @@ at widths 64, 128 and 333 and in the SPK_ROWS 8 build. All 127 jobs that
 could be generated matched the model. The other 13 found no scene with their
 targets within 30 draws, or asked for a root-list double that the model
 refuses.
+
+TOP-SPK-ECC-49 to 69 take their targets from the model's schedule without
+flips: the winner's root, a root merged twice, a merged-away mark, a root
+that loses later, a word read at hop 2, a root whose region meets a kept
+one, the record that the completion check hands to the walker, and records
+met by a repair in the slot where the pixel's run takes the root found. A
+target is drawn only where the model decides the flip, and the generator
+requires it to be read, and a double flip in a region to be removed to
+change the removal. In every scene we drew, a parent word read at hop 2 is
+read before by a hop 1 lookup, because a hop 2 read from the RAM needs a
+region whose joins are not transitive, as in the note's example. The double
+flip of TOP-SPK-ECC-59 therefore keeps the region at its first read, and no
+two-hop read follows. To show that the tests can fail, we edited a copy of
+the case script of each of the 14 that pass, moving each double flip to the
+next word and each single flip past the last write of the job. All 14 copies
+failed on a counter or the record.
+
+Seven of the new tests fail and are listed in ``dv/known_issues.txt``:
+
+- TOP-SPK-ECC-52, 62, 64 and 67: an uncorrectable fields read at a lookup
+  keeps the region and flags the root as specified, but ECC_UNCORR of class
+  6, IRQ_STATUS.ECC and MEMERR in the record do not count it. The planes
+  are exact. A corrected read at a lookup is counted.
+- TOP-SPK-ECC-65, 68 and 69: a root-list repair in the slot where the pixel
+  starts a run under the root found, or merges its run into it, does not
+  keep the region, whose pixels are written as removed. The counters and
+  the confidence plane are exact.
+
+Beyond the listed tests we ran jobs of one record flip, single and double,
+for every kind of target on the spiral, U, comb and random scenes. With the
+model before its last reading was added, 92 of 104 jobs could be generated:
+68 matched, 18 failed as TOP-SPK-ECC-52 and 5 as TOP-SPK-ECC-65. The one
+other mismatch was a single flip in the kept mark that a kept run writes to
+the root that its lookup found, which the RTL did not read (2 reads in the
+model). Under the reading that such a run names its own slot or none, the
+model gives 0 reads too, so that point was added as open and the flip is
+refused. In an earlier run, a single flip in the record of a kept root read
+by a kept run's lookups was counted 15 times where the model gave 10; the
+other readings give 13 or 19 or leave the read to a frozen slot, and that
+flip is refused as well.
 
 The address FIFO of the walker is flops without a code.
 
@@ -1834,22 +1949,37 @@ the ideal 2 cycles per pixel. The requirements set no figure there.
 Open points
 -----------
 
-- The speckle filter's tests pass on the RTL with the filter, and every job
-  test reads CNT_SPECKLE and the class 6 ECC counters.
-- SECDED injection into the labeller's region records covers only the
-  roots that the model decides (see Speckle filter). Three points of the
-  specifications are open. The interface specification gives no rule for a
-  root-list word, and its rule for a region record, read for an entry,
-  would keep a region that the unit note leaves alone. The unit note's
-  window counts slots without saying whether a frozen slot is one. The
-  note does not say whether a pixel joined only to a kept label starts a
-  region (a creation write), nor which slot the run end of such a run
-  writes its kept mark to, so the writes of a record slot in a kept region,
-  and with them the earlier uses of a bank, cannot be counted. Also,
-  the interface specification now names the region records as the words
-  that are read more than once, and gives the rule of a root-list entry as
-  the labeller applies it. The model counts each read as the note gives it.
+- The speckle filter's tests pass on the RTL with the filter, except seven
+  SECDED tests of region records (below), and every job test reads
+  CNT_SPECKLE and the class 6 ECC counters.
+- SECDED injection into the labeller's region records covers the words that
+  the model decides (see Speckle filter). These points of the specifications
+  are open:
 
+  - The interface specification gives no rule for a root-list word, and its
+    rule for a region record, read for an entry, would keep a region that the
+    unit note leaves alone.
+  - The unit note's window counts slots without saying whether a frozen slot
+    is one, nor whether a full hand-over queue freezes every slot or only one
+    that hands a region over. In the scenes we drew, every parent word that
+    is read at hop 2 from the RAM is also read where a frozen slot or the
+    point below decides the read, so a single flip there is refused.
+  - The note's rule that a slot named from the window is a root fails in its
+    own two-hop example, and it does not say whether hop 2 is made there.
+  - The note does not say whether a pixel joined only to a kept label, or
+    to a region whose record is kept, starts a region (a creation write),
+    which slot the run end of such a run writes its kept mark to, nor
+    whether a kept run reads the record of its own root at a lookup. The
+    RTL left a kept mark unread that the model, naming the root found,
+    expected read twice.
+  - The note says that the rows after the last write nothing, but a repair
+    there must write its kept mark, and the run being labelled is not
+    defined for a pixel whose run takes the repaired root in that slot.
+
+- TOP-SPK-ECC-52, 62, 64 and 67 fail: an uncorrectable fields read at a lookup
+  is not counted. TOP-SPK-ECC-65, 68 and 69 fail: a root-list repair in the
+  slot where the pixel's run takes the root found does not keep the region.
+  Both are described under Speckle filter.
 - TOP-PRF-09 fails. A rectified 64x240 job at D = 32 under a fixed 200-cycle
   latency takes 2.627 cycles per pixel against 2.3. The same job takes 2.060
   in bypass and 2.208 rectified at 100 cycles, so the rectified front end
