@@ -1593,18 +1593,18 @@ Seven of the new tests fail and are listed in ``dv/known_issues.txt``:
   keep the region, whose pixels are written as removed. The counters and
   the confidence plane are exact.
 
-Beyond the listed tests we ran jobs of one record flip, single and double,
-for every kind of target on the spiral, U, comb and random scenes. With the
-model before its last reading was added, 92 of 104 jobs could be generated:
-68 matched, 18 failed as TOP-SPK-ECC-52 and 5 as TOP-SPK-ECC-65. The one
-other mismatch was a single flip in the kept mark that a kept run writes to
-the root that its lookup found, which the RTL did not read (2 reads in the
-model). Under the reading that such a run names its own slot or none, the
-model gives 0 reads too, so that point was added as open and the flip is
-refused. In an earlier run, a single flip in the record of a kept root read
-by a kept run's lookups was counted 15 times where the model gave 10; the
-other readings give 13 or 19 or leave the read to a frozen slot, and that
-flip is refused as well.
+Beyond the listed tests we ran 104 jobs of one record flip, single and
+double, for every kind of target on the spiral, U, comb and random scenes.
+92 could be generated (the other 12 found no decided target in 20 scenes).
+69 matched the model, 18 failed as TOP-SPK-ECC-52 and 5 as TOP-SPK-ECC-65.
+Two earlier runs found two more mismatches, which led to the reading of
+kept runs above, and both flips are now refused. A single flip in the kept
+mark that a kept run writes to the root that its lookup found was not read
+by the RTL, where the model read it twice. Under the reading that such a
+run names its own slot or none, the model gives 0 reads too. A single flip
+in the record of a kept root read by a kept run's lookups was counted 15
+times where the model gave 10, and the other readings give 13 or 19 or
+leave the read to a frozen slot.
 
 The address FIFO of the walker is flops without a code.
 
