@@ -66,7 +66,6 @@ module asg_spk #(
   wire [      SLOT_W-1:0] label_flag_slot;
   wire [       CNT_W-1:0] label_corr_cnt;
   wire [       CNT_W-1:0] label_uncorr_cnt;
-  wire                    label_ram_busy;
 
   // WALKER
   wire                    walk_ren;
@@ -124,7 +123,6 @@ module asg_spk #(
       .label_flag_slot (label_flag_slot),
       .label_corr_cnt  (label_corr_cnt),
       .label_uncorr_cnt(label_uncorr_cnt),
-      .label_ram_busy  (label_ram_busy),
       .walk_ren        (walk_ren),
       .walk_raddr      (walk_raddr),
       .walk_rdata      (walk_rdata),
@@ -171,8 +169,7 @@ module asg_spk #(
       .flag_ready    (label_flag_ready),
       .flag_slot     (label_flag_slot),
       .ecc_corr_cnt  (label_corr_cnt),
-      .ecc_uncorr_cnt(label_uncorr_cnt),
-      .ram_busy      (label_ram_busy)
+      .ecc_uncorr_cnt(label_uncorr_cnt)
   );
 
   asg_spk_walk #(

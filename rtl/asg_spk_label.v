@@ -42,8 +42,7 @@ module asg_spk_label #(
     input  wire                      flag_ready,
     output wire [        SLOT_W-1:0] flag_slot,
     output wire [`ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
-    output wire [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt,
-    output wire                      ram_busy
+    output wire [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
 );
 
   localparam SW = SLOT_W;
@@ -645,9 +644,15 @@ module asg_spk_label #(
   assign ecc_corr_cnt = exec_corr + {2'b00, fix_corr} + {2'b00, stream_corr_reg};
   assign ecc_uncorr_cnt = exec_uncorr + {2'b00, fix_uncorr} + {2'b00, stream_uncorr_reg};
 
-  // Every read is made in a running slot or by a repair, so the slot and
-  // repair cycles with the writes cover every select without the read
-  // enables' long paths from the RAM outputs.
+  // RAM SELECT SUMMARY
+  // For the bound checkers only, so it is no port and costs no timing. Every
+  // read is made in a running slot or by a repair, so the slot and repair
+  // cycles with the writes cover every select without the read enables' long
+  // paths from the RAM outputs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ram_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign ram_busy = slot_a || slot_b || fix_busy || take_in || parent_wen || fields_wen ||
       up_write || list_write;
 

@@ -54,7 +54,6 @@ module asg_spk_rows #(
     input  wire [        SLOT_W-1:0] label_flag_slot,
     input  wire [`ASG_ECC_CNT_W-1:0] label_corr_cnt,
     input  wire [`ASG_ECC_CNT_W-1:0] label_uncorr_cnt,
-    input  wire                      label_ram_busy,
     // walker
     input  wire                      walk_ren,
     input  wire [        SLOT_W-1:0] walk_raddr,
@@ -633,13 +632,13 @@ module asg_spk_rows #(
   assign ecc_uncorr_cnt = uncorr_cnt_reg;
 
   // RAM SELECT SUMMARY
-  // For the bound checkers only: every request of the unit and the labeller's
-  // own summary, which the checker of the labeller holds to its selects.
+  // For the bound checkers only: every request of the rows block. The
+  // labeller keeps a summary of its own.
   /* verilator lint_off UNUSEDSIGNAL */
   wire ram_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ram_busy = take_in || em_read || flag_read || flag_write || walk_mark || link_wen ||
-                    walk_ren || label_ram_busy;
+                    walk_ren;
 
 endmodule

@@ -380,10 +380,12 @@ The port list is the one of the interface above. ``rows_labelled`` steps by
 one, and counts row y only after every region and flag that the decisions of
 row y produced has been taken; a flag raised in row y names a slot of row
 y - SPK_ROWS - 1 or later. ``label_done`` follows the check of row H - 1.
-``ram_busy`` is high in every cycle in which a labeller RAM may be read (the
-cycles of running slots and repairs) or is written, so it covers every
-select; the bound checker asserts this. It is low before ``job_start`` and
-from the second cycle after ``label_done``.
+An internal summary, ``ram_busy``, is high in every cycle in which a
+labeller RAM may be read (the cycles of running slots and repairs) or is
+written, so it covers every select; the bound checker asserts this. It is low
+before ``job_start`` and from the second cycle after ``label_done``, and low
+in a bypass job. It is no port, so that the labeller's layout run does not
+time it.
 
 Rate
 ~~~~
@@ -777,6 +779,9 @@ idle checker, and the path into it was the only one that missed by the
 estimate. The idle checker holds every RAM wrapper to the idle rule by
 itself, so the port was taken out. The summary stays inside the rows block
 for the bound checkers, and the figures above were taken before that change.
+The labeller's summary went the same way later: as an output of the
+labeller it missed setup by 0.280 ns at the slow corner in the labeller's
+layout run, and it is now a wire read by the checkers only.
 
 The bypass multiplexer stays combinational too, since it passes the stream
 while the unit clock is off. Its paths are the only ones of the unit that

@@ -276,7 +276,9 @@ module asg_spk_region_sva #(
     input logic [SLOT_W-1:0] reg_head_b,
     input logic [SLOT_W-1:0] reg_tail_b,
     input logic              reg_has_b,
-    input logic [       8:0] reg_area
+    input logic [       8:0] reg_area,
+    input logic [       7:0] par_spk_size,
+    input logic              label_busy
 );
 
   default clocking cb @(posedge clk);
@@ -293,12 +295,18 @@ module asg_spk_region_sva #(
   a_region_area :
   assert property (reg_valid |-> reg_area != 9'd0 && reg_has_b == (reg_area > 9'd1));
 
+  a_label_quiet_in_bypass :
+  assert property (par_spk_size == 8'd0 |-> !label_busy);
+
 endmodule
 
 bind asg_spk asg_spk_region_sva #(
     .MAX_WIDTH(MAX_WIDTH),
     .SPK_ROWS (SPK_ROWS)
-) u_region_sva (.*);
+) u_region_sva (
+    .*,
+    .label_busy(u_label.ram_busy)
+);
 
 module asg_spk_walk_sva #(
     parameter MAX_WIDTH = 1024,

@@ -176,7 +176,7 @@ module tb_asg_spk;
       corr_seen   <= corr_seen + ecc_corr_cnt;
       uncorr_seen <= uncorr_seen + ecc_uncorr_cnt;
       if (spk_removed) removed_seen <= removed_seen + 1;
-      if (par_spk_size == 0 && dut.u_rows.ram_busy) busy_in_bypass <= busy_in_bypass + 1;
+      if (par_spk_size == 0 && (dut.u_rows.ram_busy || dut.u_label.ram_busy)) busy_in_bypass <= busy_in_bypass + 1;
       if (m_out_valid && m_out_ready) begin
         if (received >= width * height) begin
           $error("pixel %0d after the end of the frame", received);

@@ -48,7 +48,6 @@ module tb_spk_label_bench #(
   logic [SW-1:0] flag_slot;
   logic [   3:0] ecc_corr_cnt;
   logic [   3:0] ecc_uncorr_cnt;
-  logic          ram_busy;
 
   asg_spk_label #(
       .MAX_WIDTH(MAX_WIDTH),
@@ -82,8 +81,7 @@ module tb_spk_label_bench #(
       .flag_ready    (flag_ready),
       .flag_slot     (flag_slot),
       .ecc_corr_cnt  (ecc_corr_cnt),
-      .ecc_uncorr_cnt(ecc_uncorr_cnt),
-      .ram_busy      (ram_busy)
+      .ecc_uncorr_cnt(ecc_uncorr_cnt)
   );
 
   // FRAME AND REFERENCE
