@@ -444,11 +444,14 @@ module asg_spk_label_exec #(
       entw = {1'b1, n_root};
     end
     // SECDED events of the parent and fields reads this token used. Row-line,
-    // row-above and root-list reads count on return in the labeller top.
+    // row-above and root-list reads count on return in the labeller top. The
+    // root's record read is unused only when the root is the open run's. A
+    // repair that keeps a damaged record replaces the record but leaves its
+    // outcome, so the read still counts here.
     ccount = 4'd0;
     ucount = 4'd0;
     for (e = E_HOP1; e < ECC_N; e = e + 1) begin
-      if (e != E_REC || (t[T_REC_SRC+:2] == SRC_RAM && !pre_same_reg)) begin
+      if (e != E_REC || !pre_same_reg) begin
         ccount = ccount + {3'd0, t[T_ECC+2*e]};
         ucount = ucount + {3'd0, t[T_ECC+2*e+1]};
       end
