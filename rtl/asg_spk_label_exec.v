@@ -170,6 +170,7 @@ module asg_spk_label_exec #(
   reg pre_kept_adopt_reg;
   reg pre_up_kept_reg;
   reg pre_next_join_reg;
+  reg pre_entry_up_reg;
   reg pre_jl_reg;
   reg [REC_W-1:0] pre_rec_reg;
 
@@ -183,6 +184,7 @@ module asg_spk_label_exec #(
       pre_up_kept_reg    <= tp[T_UP_KEPT] ||
           (tp[T_UP_SLOT] && !p_same && p_rec[REC_KIND+:2] == KIND_TOMB);
       pre_next_join_reg <= p_next_join;
+      pre_entry_up_reg <= fix_tomb_v && tp[T_UP_SLOT] && (fix_tomb_slot == p_root);
       pre_jl_reg <= p_jl;
       pre_rec_reg <= p_rec;
     end
@@ -246,11 +248,18 @@ module asg_spk_label_exec #(
     joined[REC_AREA+:9] = win_rec[REC_AREA+:9] + lose_rec[REC_AREA+:9];
   end
 
+  // A root-list repair's root that the pixel's run adopts or merges with
+  // keeps the run. When the run takes that root, its run end writes the kept
+  // mark, so the third fields write is dropped.
+  wire entry_joined = pre_entry_up_reg && ((case_adopt && !up_kept) || case_merge);
+  wire entry_taken = pre_entry_up_reg &&
+      ((case_adopt && !up_kept) || (case_merge && !pre_run_wins_reg));
+
   // record the pixel is appended to
   reg [REC_W-1:0] base;
   reg [REC_W-1:0] appended;
-  reg             app_v;
-  reg [   SW-1:0] app_at;
+  reg app_v;
+  reg [SW-1:0] app_at;
 
   always @(*) begin
     if (case_adopt) base = up_rec;
@@ -326,7 +335,7 @@ module asg_spk_label_exec #(
     if (n_append) begin
       n_rec = appended;
     end
-    if (valid && n_root_v && (fix_run_kept || (fix_tomb_up && pre_same_reg))) begin
+    if (valid && n_root_v && (fix_run_kept || (fix_tomb_up && pre_same_reg) || entry_joined)) begin
       n_kept = 1'b1;
     end
   end
@@ -402,7 +411,7 @@ module asg_spk_label_exec #(
     end else if (case_absorb || (fix_tomb_up && !pre_same_reg)) begin
       ev[EV_FW1+:FW_W] = {{(REC_W - 2) {1'b0}}, KIND_TOMB, up_root, 1'b1};
     end
-    if (fix_tomb_v) begin
+    if (fix_tomb_v && !entry_taken) begin
       ev[EV_FW3+:FW_W] = {{(REC_W - 2) {1'b0}}, KIND_TOMB, fix_tomb_slot, 1'b1};
     end
     wb = n_rec;
