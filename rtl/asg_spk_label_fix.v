@@ -224,6 +224,16 @@ module asg_spk_label_fix #(
             state_reg    <= S_WAIT;
           end else if (tomb_up) begin
             state_reg <= S_DONE;
+          end else if (read_uncorr_reg) begin
+            // a damaged parent word on the hops of a lost replay is repaired
+            // like one met at a lookup
+            flag_v[0]        <= 1'b1;
+            flag_slot[0+:SW] <= slot_reg;
+            fields_ren       <= 1'b1;
+            fields_raddr     <= slot_reg;
+            wait_fields_reg  <= 1'b1;
+            after_reg        <= S_MARK;
+            state_reg        <= S_WAIT;
           end else begin
             fields_ren      <= 1'b1;
             fields_raddr    <= slot_reg;
