@@ -256,7 +256,8 @@ Per-pixel schedule
 A slot is the two cycles in which the pipeline takes one pixel. Slots follow
 the labelling order: row 0 left to right, row 1 right to left, and so on,
 then two extra rows in which only root-list entries are checked (row H checks
-row H - 2, row H + 1 checks row H - 1; there is no pixel and no write). Every
+row H - 2, row H + 1 checks row H - 1). They have no pixel, and their only
+write is the kept mark of a root-list repair (see Fields words). Every
 row starts after seven empty slots, so the words a row writes have all
 reached the RAMs before the next row reads any. Within a row the slots are
 consecutive.
@@ -268,6 +269,15 @@ way, the reads that followed from the old value are not used either, and a
 root named by such a write comes with its record from the same slot (the
 replaying pixel's record of it, or the run's record after a merge). A read
 that is not used does not count.
+
+The six slots are the running slots before p, which are pixels of its row or
+empty slots before the row. A frozen slot is not one of them, because the
+pipeline does not move while it is frozen. The labeller freezes a slot after a
+pixel with three links and after a repair's kept mark, while flags enter
+their queue or four decided rows wait for their regions and flags to be
+taken, and during a repair. The hand-over queue
+freezes every slot while it holds four regions, the one pushed by the last
+decision included, and not only a slot that hands a region over.
 
 Counting. Row-line, row-above and root-list reads are always used, so they
 count in the cycle after they return. A parent or fields read of the lookup
@@ -292,8 +302,14 @@ For pixel (x, y) of row y:
   - a lookup is made when L names a region and p joins the pixel above or its
     row-above word carries a replay;
   - hop 1 reads L's word (or takes it from the window); if it names another
-    slot P1, hop 2 reads P1's word, unless P1 came from the window, where it
-    names a root; the root is what the last hop names;
+    slot P1, hop 2 reads P1's word (or takes it from the window); the root is
+    what the last hop names;
+  - a P1 taken from the window is the root, and no hop 2 is used. When a
+    later slot of the window writes that root's parent word (it loses a
+    merge in the row), the root becomes the winner that the write names, with
+    no read. In the 3 x 4 frame above, pixel (2,3) takes (0,1) from the
+    replay of (2,1), and then (0,0) from the merge of (2,2). A root read from
+    the RAM follows the later writes of the window in the same way;
   - writes after the decision, first the creation (p starts a region: its own
     slot names itself) or the loser of a merge (names the winner), then the
     replay (the loser recorded above names the root of L after p's merge).
@@ -301,14 +317,23 @@ For pixel (x, y) of row y:
 - Fields words:
 
   - the lookup reads the root's word, unless the root is that of the run
-    being labelled (its record is in the pipeline) or the window has it;
+    being labelled, kept or not (its record is in the pipeline), or the
+    window has it;
   - the root-list check of the entry read in the pixel's first slot reads the
     entry root's word (or takes it from the window);
   - writes after the decision, first the merged-away mark of a merge's loser
     or the kept mark of a region above that a kept run meets (or that a
     damaged word keeps), then the record of the run's root when a run ends
     there (a kept mark if the run is kept), then a kept mark that a repair of
-    a root-list check adds (third write cycle, the next slot is frozen).
+    a root-list check adds (third write cycle, the next slot is frozen). The
+    repair's mark is written in the two extra rows too, and it is left out
+    when the pixel's run takes the root found, whose run end writes it;
+  - a run that starts under a kept label, or under a region whose record is
+    a kept mark (read, taken from the window or set by a repair), names no
+    slot: the pixel makes no creation write, and the run end writes no
+    fields word and an empty root-list entry. A run that starts under a
+    region not kept names its root, also when the pixel takes the region
+    past a limit.
 
 - Links: after the decision, the join of list A, the join of list B and the
   append, one a cycle. A pixel with all three freezes the next slot.
@@ -342,7 +367,8 @@ following outcome; a flagged slot is passed on ``flag_slot`` before
      - the region of the word's slot is kept (repair 1)
      - the word's slot
    * - fields word of the root, at a lookup
-     - that region is kept: its root gets a kept mark
+     - that region is kept: its root gets a kept mark; the read counts at the
+       pixel's decision like a clean one
      - the root
    * - fields word of an entry root, at a root-list check
      - the region of the entry root is kept (repair 2); the entry is not
@@ -361,14 +387,24 @@ reads, with no window, after every write of the pixels before:
    decision, or the run being labelled is kept if it is that root.
 2. Damaged entry fields word: the parent words from the entry root, up to
    three hops, to the root; the root gets a kept mark (third fields write) or
-   the run being labelled is kept.
+   the run being labelled is kept. Here the run being labelled is the run of
+   the pixel after its decision when it holds the root found: the open run
+   with that root, a run that the pixel starts under it, or a run whose merge
+   at the pixel takes it, as winner or as loser. That run is kept. When the
+   run names the root found, the third write is not made and the run end
+   writes the kept mark; when the root found loses the merge, the third write
+   follows the merged-away mark. In the two extra rows there is no run, so
+   the third write is always made.
 3. A root whose fields word says merged away, which only a lost replay
    causes: the parent words from that root, up to three hops, then the fields
    word of the root found; the pixel then proceeds with that record. A
-   damaged fields word here keeps that region as in the table.
+   damaged fields word here keeps that region as in the table. A damaged
+   parent word met on these hops flags its slot, which is then repaired as
+   in repair 1, so the root it leads to gets a kept mark.
 
 Each read of a repair counts. A damaged parent word read by a repair ends
-its hops, and its slot is taken as the root found. A damaged fields word of S
+its hops, and its slot is taken as the root found (in repair 3, the slot
+whose fields word repair 1 reads). A damaged fields word of S
 in repair 1 leaves S as the root. A parent word stays damaged until it is written
 again, so every later lookup that reads it meets it once more, counts, and is
 repaired the same way.
