@@ -270,10 +270,9 @@ for every finding. The tests named below pass on the RTL with the filter.
        checks after its last write. TOP-SPK-ECC-49 to 69 flip the records of
        regions that merge: the winner's root, a loser, a root merged twice, a
        word read at hop 2, a region kept through a kept one, the record
-       handed to the walker and a later use of a bank. Seven of them fail on
-       the RTL (verification plan, Open points). Record flips whose reads the
-       unit note leaves open, such as a frozen slot in the window, are not
-       covered.
+       handed to the walker and a later use of a bank. Record flips whose
+       reads depend on a point of the unit note that the model does not
+       follow, such as a frozen slot in the window, are not covered.
    * - DR-16
      - The walker follows links with a two-cycle read, so one list advances
        every second cycle. At width 1024 eight speckles of 255 pixels and 16

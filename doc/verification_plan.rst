@@ -1592,16 +1592,16 @@ the case script of each of the 14 that pass, moving each double flip to the
 next word and each single flip past the last write of the job. All 14 copies
 failed on a counter or the record.
 
-Seven of the new tests fail and are listed in ``dv/known_issues.txt``:
+Seven of the new tests failed on the RTL as first written, and pass since
+the labeller was corrected:
 
 - TOP-SPK-ECC-52, 62, 64 and 67: an uncorrectable fields read at a lookup
-  keeps the region and flags the root as specified, but ECC_UNCORR of class
-  6, IRQ_STATUS.ECC and MEMERR in the record do not count it. The planes
-  are exact. A corrected read at a lookup is counted.
+  kept the region and flagged the root as specified, but ECC_UNCORR of class
+  6, IRQ_STATUS.ECC and MEMERR in the record did not count it, because the
+  repair replaced the record read. The planes were exact.
 - TOP-SPK-ECC-65, 68 and 69: a root-list repair in the slot where the pixel
-  starts a run under the root found, or merges its run into it, does not
-  keep the region, whose pixels are written as removed. The counters and
-  the confidence plane are exact.
+  starts a run under the root found, or merges its run into it, did not
+  keep the region, whose pixels were written as removed.
 
 Beyond the listed tests we ran 104 jobs of one record flip, single and
 double, for every kind of target on the spiral, U, comb and random scenes.
@@ -1959,37 +1959,24 @@ the ideal 2 cycles per pixel. The requirements set no figure there.
 Open points
 -----------
 
-- The speckle filter's tests pass on the RTL with the filter, except seven
-  SECDED tests of region records (below), and every job test reads
-  CNT_SPECKLE and the class 6 ECC counters.
+- The speckle filter's tests pass on the RTL with the filter, and every job
+  test reads CNT_SPECKLE and the class 6 ECC counters.
 - SECDED injection into the labeller's region records covers the words that
-  the model decides (see Speckle filter). These points of the specifications
-  are open:
+  the model decides (see Speckle filter). Two points remain:
 
   - The interface specification gives no rule for a root-list word, and its
     rule for a region record, read for an entry, would keep a region that the
     unit note leaves alone.
-  - The unit note's window counts slots without saying whether a frozen slot
-    is one, nor whether a full hand-over queue freezes every slot or only one
-    that hands a region over. In the scenes we drew, every parent word that
-    is read at hop 2 from the RAM is also read where a frozen slot or the
-    point below decides the read, so a single flip there is refused.
-  - The note's rule that a slot named from the window is a root fails in its
-    own two-hop example, and it does not say whether hop 2 is made there.
-  - The note does not say whether a pixel joined only to a kept label, or
-    to a region whose record is kept, starts a region (a creation write),
-    which slot the run end of such a run writes its kept mark to, nor
-    whether a kept run reads the record of its own root at a lookup. The
-    RTL left a kept mark unread that the model, naming the root found,
-    expected read twice.
-  - The note says that the rows after the last write nothing, but a repair
-    there must write its kept mark, and the run being labelled is not
-    defined for a pixel whose run takes the repaired root in that slot.
+  - The unit note now fixes the points that the model left open: a frozen
+    slot is not one of the window's six, a full hand-over queue freezes
+    every slot, a slot named from the window is followed through the later
+    writes of the window without a hop 2 read, a run that starts under a
+    kept label or kept record names no slot, a kept run takes the record of
+    its own root from the pipeline, and a root-list repair writes its kept
+    mark in the rows after the last, unless the pixel's run takes the root
+    found. The model does not follow these yet, so it still refuses a
+    record flip whose reads depend on them.
 
-- TOP-SPK-ECC-52, 62, 64 and 67 fail: an uncorrectable fields read at a lookup
-  is not counted. TOP-SPK-ECC-65, 68 and 69 fail: a root-list repair in the
-  slot where the pixel's run takes the root found does not keep the region.
-  Both are described under Speckle filter.
 - TOP-PRF-09 fails. A rectified 64x240 job at D = 32 under a fixed 200-cycle
   latency takes 2.627 cycles per pixel against 2.3. The same job takes 2.060
   in bypass and 2.208 rectified at 100 cycles, so the rectified front end

@@ -275,9 +275,9 @@ empty slots before the row. A frozen slot is not one of them, because the
 pipeline does not move while it is frozen. The labeller freezes a slot after a
 pixel with three links and after a repair's kept mark, while flags enter
 their queue or four decided rows wait for their regions and flags to be
-taken, and during a repair. The hand-over queue
-freezes every slot while it holds four regions, the one pushed by the last
-decision included, and not only a slot that hands a region over.
+taken, and during a repair. The hand-over queue freezes every slot while it
+holds four regions, the one pushed by the last decision included, and not
+only a slot that hands a region over.
 
 Counting. Row-line, row-above and root-list reads are always used, so they
 count in the cycle after they return. A parent or fields read of the lookup

@@ -135,7 +135,7 @@ Speckle filter, measured on the RTL with the filter:
 | Figure | Requirement | Result | Make target |
 |---|---|---|---|
 | bit-exact jobs with the filter on: widths 64, 333, 1024, SPK_SIZE 1, 100, 255, SPK_DIFF 0, 16, 255, heights 8 to 21, rectified and bypassed, combs, U shapes, spirals, slivers, borders, checkerboard, limits, dense scenes, SPK_ROWS 8 build | exact, CNT_SPECKLE exact, no 0xFFFF with VALID but removed pixels | all pass (TOP-SPK-01 to 29) | `make test` |
-| SECDED single and double flips in every RAM of the filter, mid-frame | bit-exact, exact counters, frame completes | 63 of 70 pass (TOP-SPK-ECC-01 to 70), 7 on records of merging regions fail (see below) | `make test` |
+| SECDED single and double flips in every RAM of the filter, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-SPK-ECC-01 to 70), records of merging regions included | `make test` |
 | cycles per pixel, 640x480, 16 lanes, rectified, filter on (SPK_SIZE 100, SPK_DIFF 16), D = 128: radial 8-bit, identity 12-bit | at most 8.5 | 8.235, 8.234 (TOP-SPK-PRF-04, 07) | `make test-long` |
 | cycles per pixel, 640x480, 16 lanes, rectified, filter on, D = 32: identity 8-bit, identity 12-bit, radial 8-bit | at most 2.3 | 2.096, 2.093, 2.103 (TOP-SPK-PRF-05, 03, 06) | `make test-long` |
 | cycles per pixel, scene dense in removals, D = 32: 64x240 and 640x480 (SPK_SIZE 255) | none | 2.521, 2.221 (TOP-SPK-PRF-11, 12) | `make test`, `make test-long` |
@@ -195,11 +195,9 @@ gates are not passed for it:
   it. The netlist run (`make netlist-test`) was made before the filter was
   added.
 - SECDED. The tests inject into every RAM of the filter, records of regions
-  that merge included. Seven of them fail: an uncorrectable fields read at a
-  lookup is not counted (TOP-SPK-ECC-52, 62, 64, 67), and a root-list repair
-  in the slot where the pixel's run takes the root found does not keep the
-  region (TOP-SPK-ECC-65, 68, 69). The model refuses record flips whose reads
-  the labeller's notes leave open, such as a frozen slot in the window.
+  that merge included, and all pass. The model still refuses a record flip
+  whose reads depend on a point of the labeller's schedule that it does not
+  follow, such as a frozen slot in the window.
 
 `dv/known_issues.txt` lists every test that fails today, with its reason, and
 CI passes with it. None of the known issues is a gate of release 1.0. The open
