@@ -181,9 +181,11 @@ module asg_cost_sva #(
     end
   end
 
-  wire [G_W:0] rows = {1'b0, groups_m1_reg} + 1'b1;
-  wire [G_W:0] row_a = ({1'b0, g0_krow_reg} + rows - {1'b0, g0_group_reg}) % rows;
-  wire [G_W:0] row_b = ({1'b0, g0_krow_reg} + rows + rows - {1'b0, g0_group_reg} - 1'b1) % rows;
+  // The sums reach 3 G - 2, which overflows G_W + 1 bits at six and seven groups of
+  // eight, so they are formed in 32 bits.
+  wire [31:0] rows = 32'(groups_m1_reg) + 32'd1;
+  wire [31:0] row_a = (32'(g0_krow_reg) + rows - 32'(g0_group_reg)) % rows;
+  wire [31:0] row_b = (32'(g0_krow_reg) + rows + rows - 32'(g0_group_reg) - 32'd1) % rows;
 
   logic [MAX_DISP-1:0] bank_sel_ref;
   always_comb begin
@@ -196,7 +198,7 @@ module asg_cost_sva #(
   end
 
   a_window_rows :
-  assert property (g0_valid_reg |-> {1'b0, krow_b_reg} == row_b && bank_sel_reg == bank_sel_ref);
+  assert property (g0_valid_reg |-> 32'(krow_b_reg) == row_b && bank_sel_reg == bank_sel_ref);
 
   // FLAG HISTORY
   // Each tap names one of the five left poison entries and the high index one
