@@ -225,6 +225,9 @@ def main():
                         help="cell or macro models of the netlist, repeated")
     parser.add_argument("--timeout", type=int, default=TEST_TIMEOUT,
                         help="seconds a test (default %(default)s)")
+    parser.add_argument("--seeds", metavar="FIRST:COUNT[:PROFILE]", default=None,
+                        help="run the random speckle cases of these seeds in place of the "
+                             "list, profile mixed (default), dense or wide")
     args = parser.parse_args()
     if args.coverage and args.sim != "verilator":
         parser.error("--coverage needs --sim verilator")
@@ -243,7 +246,14 @@ def main():
     if coverage:
         (coverage / "data").mkdir(parents=True, exist_ok=True)
 
-    tests = select(top_tests.TESTS, args.patterns, args.long, args.all)
+    if args.seeds:
+        fields = args.seeds.split(":")
+        first, count = int(fields[0]), int(fields[1])
+        profile = fields[2] if len(fields) > 2 else "mixed"
+        tests = [top_tests.speckle_random(seed, profile=profile)
+                 for seed in range(first, first + count)]
+    else:
+        tests = select(top_tests.TESTS, args.patterns, args.long, args.all)
     if netlist:
         other = [t.test_id for t in tests if t.build != args.netlist_build]
         if other:

@@ -1905,6 +1905,41 @@ def gen_speckle_reset(test, build, rng, rows_left=None, rows_done=4, size=(200, 
     return case
 
 
+# RANDOM SPECKLE JOBS
+# Seeded sequences of jobs with the filter's fields, geometry, scene, memory
+# timing, queueing, aborts and resets drawn by dv/tests/cases/gen_spkrand.py. The
+# build comes from the seed, so any seed can be run alone (run_tests.py --seeds).
+SPK_RANDOM_REQS = ["REQ-SPK-01", "REQ-SPK-02", "REQ-SPK-03", "REQ-SPK-04", "REQ-MEM-04",
+                   "REQ-JOB-01", "REQ-JOB-03", "REQ-RST-02", "REQ-BLD-01"]
+
+
+def speckle_random_module():
+    import sys
+    sys.path.insert(0, str(C.ROOT / "dv" / "tests" / "cases"))
+    import gen_spkrand
+    return gen_spkrand
+
+
+def gen_speckle_random(test, build, rng, **args):
+    return speckle_random_module().generate(test, build, rng, **args)
+
+
+def speckle_random(seed, test_id=None, tags=("speckle", "random"), profile="mixed", **args):
+    """The random speckle case of one seed, in the build that the seed draws."""
+    name = "TOP-SPK-RND-%s%d" % ({"dense": "D", "wide": "W"}.get(profile, "S"), seed)
+    return Test(test_id or name, SPK_RANDOM_REQS, gen_speckle_random,
+                speckle_random_module().build_name(seed), list(tags), seed=seed,
+                args=dict(profile=profile, **args))
+
+
+# Fixed seeds of the random speckle cases: a few in the default set, which cover every
+# step kind on the builds of that set, and more under make test-long.
+SPK_RANDOM_SHORT = [(2016, "mixed"), (2048, "mixed"), (2000, "mixed"), (2097, "mixed"),
+                    (2039, "mixed"), (3002, "dense")]
+SPK_RANDOM_LONG = [(seed, "mixed") for seed in range(4000, 4030)] + \
+                  [(seed, "dense") for seed in range(5000, 5010)] + [(4169, "mixed")]
+
+
 # SPECKLE FILTER SECDED
 # Flips go into the delay store, the marks and the links, armed before SUBMIT on the
 # write of a chosen pixel's word. Each target is drawn from the median plane of a
@@ -2636,6 +2671,12 @@ TESTS += [
          tags=["speckle", "memory"], seed=229,
          args=dict(w=64, h=32, family="dense", size=255, step=4, memory=STRESS,
                    require=needs_removals(6, 0.2))),
+    # six and seven lane groups of the default build, where the cost checker's window
+    # row sums overflowed
+    Test("TOP-SPK-30", SPK + ["REQ-FUN-06"], gen_speckle, tags=["speckle"], seed=230,
+         args=dict(w=88, h=12, d=96, family="blobs")),
+    Test("TOP-SPK-31", SPK + ["REQ-FUN-06"], gen_speckle, tags=["speckle"], seed=231,
+         args=dict(w=64, h=16, d=112, family="comb", size=255)),
     Test("TOP-SPK-PRF-11", SPK + ["REQ-SPK-05"], gen_speckle, tags=["speckle", "perf"],
          seed=241, args=dict(w=64, h=240, family="dense", size=255, step=4, memory=THROUGHPUT,
                              perf=0.0, odd=False, require=needs_removals(40, 0.2))),
@@ -2661,6 +2702,15 @@ TESTS += [
          tags=["speckle", "perf", "long"], seed=242,
          args=dict(w=640, h=480, family="dense", size=255, step=4, memory=THROUGHPUT,
                    perf=2.3, odd=False, require=needs_removals(400, 0.2))),
+]
+
+TESTS += [
+    speckle_random(seed, "TOP-SPK-RND-%02d" % (k + 1), profile=profile)
+    for k, (seed, profile) in enumerate(SPK_RANDOM_SHORT)
+] + [
+    speckle_random(seed, "TOP-SPK-RND-%02d" % (k + 1 + len(SPK_RANDOM_SHORT)),
+                   ("speckle", "random", "long"), profile=profile)
+    for k, (seed, profile) in enumerate(SPK_RANDOM_LONG)
 ]
 
 # SECDED injection into the filter's delay store, marks and links
