@@ -641,6 +641,19 @@ Tests
    * - TOP-SPK-29
      - TOP-SPK-14 under beat interleaving, 30% ready drops and 20% valid gaps
      - REQ-SPK-01, 05, REQ-MEM-04
+   * - TOP-SPK-30, 31
+     - 88x12 at D = 96 and 64x16 at D = 112, six and seven lane groups of the
+       default build, blobs and combs with the filter on
+     - REQ-SPK-01, REQ-FUN-06
+   * - TOP-SPK-RND-01 to 06
+     - random speckle cases of six fixed seeds (see Random speckle cases),
+       with aborts, resets, queued jobs, refused descriptors and writes while
+       a job runs, on the default, SPK_ROWS 8 and proof builds
+     - REQ-SPK-01 to 04, REQ-MEM-04, REQ-JOB-01, 03, REQ-RST-02, REQ-BLD-01
+   * - TOP-SPK-RND-07 to 47
+     - 41 more fixed seeds, 10 of them of the dense profile, on every build
+       the generator draws, under ``make test-long``
+     - REQ-SPK-01 to 04, REQ-MEM-04, REQ-JOB-01, 03, REQ-RST-02, REQ-BLD-01
    * - TOP-SPK-ECC-01 to 07
      - single and double flips, mid-frame, in the store word of a removed
        pixel and of a kept pixel in the second use of its bank, in the
@@ -768,7 +781,7 @@ Requirement coverage
        TOP-PRF-09, 10, TOP-RAM-01; TOP-PRF-03 to 08 and TOP-ACC-03 under
        ``make test-long``
    * - REQ-FUN-06
-     - TOP-BYP-05 to 09, TOP-BLD-04, 06
+     - TOP-BYP-05 to 09, TOP-BLD-04, 06, TOP-SPK-30, 31
    * - REQ-MEM-01
      - TOP-BYP-02, 03, TOP-PIX-01, TOP-MEM-02, TOP-RCT-02, 09
    * - REQ-MEM-02
@@ -819,14 +832,15 @@ Requirement coverage
      - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02, TOP-RAM-01
        (word clocks of the flop arrays)
    * - REQ-SPK-01
-     - TOP-SPK-01 to 29, TOP-SPK-ECC-01 to 48, TOP-SPK-PRF-11; TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03
-       to 07 and 12 under ``make test-long``
+     - TOP-SPK-01 to 31, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 48, TOP-SPK-PRF-11;
+       TOP-SPK-RND-07 to 47, TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03 to 07 and 12
+       under ``make test-long``
    * - REQ-SPK-02
-     - scoreboard in every test, TOP-SPK-01, 23 to 26
+     - scoreboard in every test, TOP-SPK-01, 23 to 26, TOP-SPK-RND-01 to 06
    * - REQ-SPK-03
-     - TOP-SPK-04, 05, 09, 12, 13, 22, 23
+     - TOP-SPK-04, 05, 09, 12, 13, 22, 23, TOP-SPK-RND-01 to 06
    * - REQ-SPK-04
-     - TOP-SPK-03, 06 to 08, 10, 11, 17 to 20
+     - TOP-SPK-03, 06 to 08, 10, 11, 17 to 20, TOP-SPK-RND-01 to 06
    * - REQ-SPK-05
      - TOP-SPK-14, 29, PRF-11; TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03 to 07 and
        12 under ``make test-long``
@@ -934,6 +948,10 @@ Negative tests
      - aborted records, no AR or AW after the abort, written bytes as the
        model, next job exact
      - TOP-SPK-25 to 28
+   * - descriptors with the filter on and a height of 1 to 7 or a width
+       outside MIN_WIDTH to MAX_WIDTH
+     - REFUSE bits, SUBMIT_TAG[8] low, STATUS unchanged
+     - TOP-SPK-RND-02, 05
 
 Checked counters
 ----------------
@@ -1492,6 +1510,103 @@ targets within 30 draws, or asked for a root-list double that the model
 refuses.
 
 The address FIFO of the walker is flops without a code.
+
+Random speckle cases
+--------------------
+
+``dv/tests/cases/gen_spkrand.py`` turns a seed into a case of one to four
+steps and, when the last one is not a job that completes, one more single job.
+Each step has its own expected planes and memory timing:
+
+- single: one job to its interrupt. In some, SPECKLE and SIZE are written
+  while it runs, or CLEAR_COUNTERS (bypass jobs only), after which
+  CNT_SPECKLE must still hold the whole job's count;
+- queue: two to four jobs submitted back to back, SPECKLE written while they
+  wait in half of them, records polled with 0 to 2 idle cycles between reads;
+- abort: a job and up to two queued jobs, aborted once the output reaches a
+  drawn row (at least two rows before the end), after a drawn number of
+  bursts below the input rows, or a drawn number of cycles below half the
+  ideal;
+- reset: the same points, 1 to 8 cycles of reset, and a drawn access in the
+  first cycle after it (STATUS read, SPECKLE or IRQ_ENABLE write, or a SUBMIT
+  refused for the zero descriptor);
+- refused: a descriptor with the filter on and a height of 1 to 7 or a width
+  outside MIN_WIDTH to MAX_WIDTH, which the descriptor rules refuse, so these
+  sizes are drawn only here;
+- clear: CLEAR_COUNTERS between jobs.
+
+The build follows from the seed alone: the default build 40%, the SPK_ROWS 8
+build 30%, the layout build 25% and the proof build 5%, the only one that
+takes width 16. Each job draws its width (near MIN_WIDTH, uniform, or one of
+MIN_WIDTH, MIN_WIDTH + 1, 65, 127, 129, 333, MAX_WIDTH / 2 + 1, MAX_WIDTH - 1
+and MAX_WIDTH), its height (8 to SPK_ROWS, SPK_ROWS - 2 to SPK_HELD + 4, or 8
+to 48), D (MIN_DISP in 70%, else any multiple of LANES), SPK_SIZE (0, 1 to 8,
+9 to 64, 65 to 254 and 255 in 10, 25, 15, 20 and 30%), SPK_DIFF (0, 1, 16 and
+255 in 20, 15, 20 and 15%, else uniform), the window, 12-bit pixels (20%),
+rectification with one of five grids (15%), P1, P2 and odd strides. Its scene
+is one family of the speckle scene generator, bands of two or three families
+in rows or columns, or the plain textured pair. In 35% of the jobs after the
+first, a job keeps the images and geometry of the one before with new filter
+fields, often turning the filter off or on. The memory draws latencies of 1
+to 310 cycles, reordering, up to 40% ready drops and up to 30% valid gaps.
+The jobs of a case share 120,000 ideal cycles. The dense profile keeps to
+widths up to MIN_WIDTH + 32, the dense, checkerboard, noise, comb and spiral
+families, SPK_SIZE mostly 255, and 20 to 45% ready drops. The wide profile
+keeps to widths of MAX_WIDTH - 40 to MAX_WIDTH and cuts rows rather than
+columns to fit the budget.
+
+A completed job is checked as in the directed tests: both planes, its record,
+every counter and ``check_removed``. An aborted job is checked with
+``check_partial``, the 0xFFFF-with-VALID pairs of its planes and a bounded
+CNT_SPECKLE, and the counters are then cleared, because its fills and cycles
+depend on timing. After a reset the registers that the step touches are read
+at their reset values; the bytes written before it are not compared, because
+the testbench forgets the writes at reset. The script begins with one comment
+line per job, giving its fields, its scene and the pixels the model removes.
+``python3 dv/run_tests.py --seeds FIRST:COUNT[:PROFILE]`` runs any range of
+seeds, in the mixed (default), dense or wide profile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seeds
+     - Generator
+     - Outcome
+   * - 1000 to 1060
+     - first version, mixed
+     - 56 passed; 5 stopped on a_window_rows of the cost checker at D = 96 and
+       112, whose row sums overflowed (checker fixed, TOP-SPK-30 and 31
+       added; the same jobs are bit-exact without the checker)
+   * - 2000 to 2299
+     - mixed, no writes during jobs
+     - 300 passed
+   * - 3000 to 3199
+     - dense, no writes during jobs
+     - 200 passed
+   * - 4000 to 4199
+     - mixed, with writes during jobs
+     - 199 passed; 4169 failed on CNT_SPECKLE after a reset, because the
+       generator kept the SPECKLE value written before the reset and skipped
+       the next job's write, so the engine rightly ran it with the filter off
+       (generator fixed, the seed added to the long set)
+   * - 5000 to 5099
+     - dense, with writes during jobs
+     - 100 passed
+   * - 6000 to 6061
+     - wide, 240,000 ideal cycles a case
+     - 62 passed
+
+These ran in Verilator, three at a time, and no failure came from the RTL.
+Over the 300 cases of the second run, 1,137 jobs were drawn: 204 with the
+filter off, 143 rectified, and 101 aborts and 75 resets, with 410,813 pixels
+removed in all. To show that the cases can fail, we applied each of the
+filter's mutants M39 to M46 to a copy and ran TOP-SPK-RND-01 to 06 on it.
+Six were killed, on the planes, CNT_SPECKLE or a bound checker. Of the other
+two, M43 was killed by TOP-SPK-RND-26 of the long set and M41 by none of the
+47 cases; the unit testbenches kill both.
+
+TOP-SPK-RND-01 to 06 took 37 to 44 s together and TOP-SPK-RND-07 to 47 391 s,
+one test at a time in the simulator of ``make test`` on three cores.
 
 Formal proofs
 -------------
