@@ -282,7 +282,6 @@ class Flow:
         # they leave the other draws of a seed as they were
         self.during_rng = np.random.default_rng([int(seed), 0xD0])
         self.engine = M.Engine(build)
-        self.summary = []
 
     def submit(self, job):
         case, engine = self.case, self.engine
@@ -370,7 +369,7 @@ class Flow:
         C.check_removed(case, jobs[-1])
         case.cmd("check_idle")
 
-    def stop_point(self, job, kind):
+    def stop_point(self, job):
         """Script words of an abort or reset point inside the running job.
 
         w: output bytes, leaving at least two rows unwritten; b: bursts, fewer
@@ -394,7 +393,7 @@ class Flow:
         case, engine = self.case, self.engine
         running = jobs[0]
         self.files("%d_aborted" % running.index, [], jobs)
-        unit, amount, where = self.stop_point(running, "abort")
+        unit, amount, where = self.stop_point(running)
         case.comment("abort at %s of job %d, %d queued" % (where, running.index, len(jobs) - 1))
         if unit != "c":
             case.cmd("abort_at", unit, amount)
@@ -426,7 +425,7 @@ class Flow:
         case = self.case
         running = jobs[0]
         self.files("%d_reset" % running.index, [], jobs)
-        unit, amount, where = self.stop_point(running, "reset")
+        unit, amount, where = self.stop_point(running)
         hold = draw_int(self.rng, 1, 8)
         case.comment("reset at %s of job %d, %d queued" % (where, running.index, len(jobs) - 1))
         if unit != "c":
@@ -453,7 +452,7 @@ class Flow:
         elif first == "enable":
             case.write(C.IRQ_ENABLE, 0x1F)
         else:
-            ok, _, bits = engine.submit(M.Params())
+            ok, _, _ = engine.submit(M.Params())
             assert not ok
             case.cmd("submit")
             case.read(C.REFUSE, engine.refuse)
@@ -471,7 +470,7 @@ class Flow:
     def refused(self, job):
         case, engine = self.case, self.engine
         C.program(case, job.params)
-        ok, _, bits = engine.submit(job.params)
+        ok, _, _ = engine.submit(job.params)
         assert not ok
         case.cmd("submit")
         case.read(C.REFUSE, engine.refuse)
