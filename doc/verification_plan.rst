@@ -1595,6 +1595,9 @@ seeds, in the mixed (default), dense or wide profile.
    * - 6000 to 6061
      - wide, 240,000 ideal cycles a case
      - 62 passed
+   * - 7000 to 7149
+     - mixed, as committed
+     - 150 passed
 
 These ran in Verilator, three at a time, and no failure came from the RTL.
 Over the 300 cases of the second run, 1,137 jobs were drawn: 204 with the
