@@ -649,6 +649,12 @@ Tests
      - 88x12 at D = 96 and 64x16 at D = 112, six and seven lane groups of the
        default build, blobs and combs with the filter on
      - REQ-SPK-01, REQ-FUN-06
+   * - TOP-SPK-32
+     - on the proof build, a 16x32 job at D = 8 that completes and one on
+       the same images aborted after 120 to 258 output bytes, 24 times in
+       turn (jobs 5 and 6 of random seed 2016); a known issue, see Random
+       speckle cases
+     - REQ-SPK-01, REQ-JOB-03, REQ-BLD-01
    * - TOP-SPK-RND-01 to 06
      - random speckle cases of six fixed seeds (see Random speckle cases),
        with aborts, resets, queued jobs, refused descriptors and writes while
@@ -890,7 +896,7 @@ Requirement coverage
      - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02, TOP-RAM-01
        (word clocks of the flop arrays)
    * - REQ-SPK-01
-     - TOP-SPK-01 to 31, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 69, TOP-SPK-PRF-11;
+     - TOP-SPK-01 to 32, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 69, TOP-SPK-PRF-11;
        TOP-SPK-RND-07 to 47, TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03 to 07 and 12
        under ``make test-long``
    * - REQ-SPK-02
@@ -1735,6 +1741,19 @@ two, M43 was killed by TOP-SPK-RND-26 of the long set and M41 by none of the
 
 TOP-SPK-RND-01 to 06 took 37 to 44 s together and TOP-SPK-RND-07 to 47 391 s,
 one test at a time in the simulator of ``make test`` on three cores.
+
+The runs above were made on the RTL before the labeller's record fixes. On
+the RTL with them, TOP-SPK-RND-01 stops on a_link_slots of the labeller's
+checker in its abort step, while TOP-SPK-30, 31 and the other 46 random cases
+pass. The report comes from a link write (row 3, column 1 of the held rows)
+in the cycle in which job_clear resets the labeller after an abort, where the
+checker's job width, taken at job_start and cleared by that reset, reads 0.
+The planes and counters stay exact, and the earlier version of the checker,
+which compares with the live width, does not fire on the same RTL and case. Replayed
+alone, the abort fires it only at some cycle alignments, so TOP-SPK-32
+repeats jobs 5 and 6 of that case with 24 abort points, which fires it nine
+times in the simulator of ``make test``. Both tests are listed in
+``dv/known_issues.txt`` until the labeller or its checker is settled.
 
 Formal proofs
 -------------

@@ -1932,6 +1932,10 @@ def speckle_random(seed, test_id=None, tags=("speckle", "random"), profile="mixe
                 args=dict(profile=profile, **args))
 
 
+def gen_speckle_replay_sweep(test, build, rng, **args):
+    return speckle_random_module().replay_sweep(test, build, rng, **args)
+
+
 # Fixed seeds of the random speckle cases: a few in the default set, which cover every
 # step kind on the builds of that set, and more under make test-long.
 SPK_RANDOM_SHORT = [(2016, "mixed"), (2048, "mixed"), (2000, "mixed"), (2097, "mixed"),
@@ -2835,6 +2839,15 @@ TESTS += [
          args=dict(w=88, h=12, d=96, family="blobs")),
     Test("TOP-SPK-31", SPK + ["REQ-FUN-06"], gen_speckle, tags=["speckle"], seed=231,
          args=dict(w=64, h=16, d=112, family="comb", size=255)),
+    # jobs 5 and 6 of the random case of seed 2016 on the proof build: a job that
+    # completes, then one on the same images aborted around output row 3, 24 times
+    Test("TOP-SPK-32", SPK + ["REQ-JOB-03", "REQ-BLD-01"], gen_speckle_replay_sweep,
+         "w16_d8_l4", ["speckle", "abort", "sweep"], seed=2016,
+         args=dict(done=5, cut=6, stops=[("w", k) for k in range(120, 260, 6)],
+                   memory=([("latency", 40, 56), ("reorder", 2), ("ready_low", 36),
+                            ("gap", 23)],
+                           [("latency", 40, 137), ("reorder", 1), ("ready_low", 0),
+                            ("gap", 21)]))),
     Test("TOP-SPK-PRF-11", SPK + ["REQ-SPK-05"], gen_speckle, tags=["speckle", "perf"],
          seed=241, args=dict(w=64, h=240, family="dense", size=255, step=4, memory=THROUGHPUT,
                              perf=0.0, odd=False, require=needs_removals(40, 0.2))),

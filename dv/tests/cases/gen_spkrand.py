@@ -346,12 +346,14 @@ class Flow:
             case.write(C.CMD, 0x4)
             self.engine.clear_counters()
 
-    def queue(self, jobs):
+    def queue(self, jobs, rewrite=None, gaps=None):
         case = self.case
         self.files("%d_to_%d" % (jobs[0].index, jobs[-1].index), jobs)
         for job in jobs:
             self.submit(job)
-        if self.rng.random() < 0.5:
+        if rewrite is None:
+            rewrite = self.rng.random() < 0.5
+        if rewrite:
             value = draw_int(self.rng, 0, 0xFFFFFFFF)
             case.comment("SPECKLE written while the jobs wait")
             case.write(C.SPECKLE, value)
@@ -359,17 +361,17 @@ class Flow:
             case.speckle_register = value & 0xFFFF
         timeout = sum(C.job_timeout(j.params, self.build, j.result.stats["misses"])
                       for j in jobs)
-        for job in jobs:
+        for k, job in enumerate(jobs):
             self.complete(job)
-            case.cmd("poll_record", self.engine.read_completion(), C.ALL, timeout,
-                     draw_int(self.rng, 0, 2))
+            gap = gaps[k] if gaps else draw_int(self.rng, 0, 2)
+            case.cmd("poll_record", self.engine.read_completion(), C.ALL, timeout, gap)
         self.end_segment()
         C.check_counters(case, self.engine, C.ideal_cycles(jobs[-1].params, self.build))
         case.cmd("check_output")
         C.check_removed(case, jobs[-1])
         case.cmd("check_idle")
 
-    def stop_point(self, job):
+    def stop_point(self, job, stop=None):
         """Script words of an abort or reset point inside the running job.
 
         w: output bytes, leaving at least two rows unwritten; b: bursts, fewer
@@ -378,6 +380,8 @@ class Flow:
         """
         p = job.params
         rng = self.rng
+        if stop is not None:
+            return stop[0], stop[1], "%s %d" % stop
         choices = [(0.5, "w"), (0.25, "c")] + ([] if p.rectify else [(0.25, "b")])
         unit = weighted(rng, *choices)
         if unit == "w":
@@ -389,11 +393,11 @@ class Flow:
         cycles = draw_int(rng, 1, C.ideal_cycles(p, self.build) // 2)
         return unit, cycles, "%d cycles after SUBMIT" % cycles
 
-    def abort(self, jobs):
+    def abort(self, jobs, stop=None):
         case, engine = self.case, self.engine
         running = jobs[0]
         self.files("%d_aborted" % running.index, [], jobs)
-        unit, amount, where = self.stop_point(running)
+        unit, amount, where = self.stop_point(running, stop)
         case.comment("abort at %s of job %d, %d queued" % (where, running.index, len(jobs) - 1))
         if unit != "c":
             case.cmd("abort_at", unit, amount)
@@ -497,33 +501,8 @@ def generate(test, build, rng, steps=None, budget=CASE_CYCLES, profile="mixed"):
     flow = Flow(test.test_id, build, rng, profile, test.seed)
     case = flow.case
     steps = steps or draw_steps(rng)
-    counts = [job_count(rng, kind) for kind in steps]
-    share = budget // max(1, sum(counts))
-    segments = []
-    index = 0
-    previous = None
-    for kind, count in zip(steps, counts):
-        jobs = []
-        if kind == "refused":
-            jobs.append(draw_refused(rng, build, index))
-            index += 1
-        for _ in range(count):
-            job = draw_job(rng, build, index, share, previous, profile)
-            C.add_job(case, job)
-            C.compute(case, job)
-            jobs.append(job)
-            previous = job
-            index += 1
-        segments.append((kind, jobs))
-
-    case.comment("seed %d, build %s, SPK_ROWS %d, profile %s, steps %s" % (
-        test.seed, test.build, build.spk_rows, profile, " ".join(steps)))
-    for kind, jobs in segments:
-        for job in jobs:
-            note = describe(job) if kind != "refused" else \
-                "job %d: refused descriptor %dx%d" % (job.index, job.params.width,
-                                                      job.params.height)
-            case.comment(note)
+    segments = draw_segments(case, build, rng, steps, budget, profile)
+    describe_case(flow, test, steps, segments)
     case.memory_file()
     case.write(C.IRQ_ENABLE, 0x1F)
     flow.engine.irq_enable = 0x1F
@@ -547,3 +526,66 @@ def generate(test, build, rng, steps=None, budget=CASE_CYCLES, profile="mixed"):
     case.read(C.STATUS, 0)
     case.cmd("check_idle")
     return case
+
+
+def replay_sweep(test, build, rng, done, cut, stops, memory, profile="mixed"):
+    """Jobs of a random case run again in turn: job done completes, then job cut is
+    aborted at the first of stops; and so on for every stop, each job under its
+    memory lines."""
+    flow = Flow(test.test_id, build, rng, profile, test.seed)
+    case = flow.case
+    steps = draw_steps(rng)
+    segments = draw_segments(case, build, rng, steps, CASE_CYCLES, profile)
+    jobs = {job.index: job for _, group in segments for job in group}
+    case.comment("jobs %d and %d of the random case of seed %d, %d aborts" % (
+        done, cut, test.seed, len(stops)))
+    case.comment(describe(jobs[done]))
+    case.comment(describe(jobs[cut]))
+    case.memory_file()
+    case.write(C.IRQ_ENABLE, 0x1F)
+    flow.engine.irq_enable = 0x1F
+    for stop in stops:
+        for line in memory[0]:
+            case.cmd(*line)
+        flow.queue([jobs[done]], rewrite=False, gaps=[0])
+        for line in memory[1]:
+            case.cmd(*line)
+        flow.abort([jobs[cut]], stop)
+    case.read(C.STATUS, 0)
+    case.cmd("check_idle")
+    return case
+
+
+def draw_segments(case, build, rng, steps, budget, profile):
+    """Jobs of every step, loaded into the case memory and run in the model."""
+    counts = [job_count(rng, kind) for kind in steps]
+    share = budget // max(1, sum(counts))
+    segments = []
+    index = 0
+    previous = None
+    for kind, count in zip(steps, counts):
+        jobs = []
+        if kind == "refused":
+            jobs.append(draw_refused(rng, build, index))
+            index += 1
+        for _ in range(count):
+            job = draw_job(rng, build, index, share, previous, profile)
+            C.add_job(case, job)
+            C.compute(case, job)
+            jobs.append(job)
+            previous = job
+            index += 1
+        segments.append((kind, jobs))
+    return segments
+
+
+def describe_case(flow, test, steps, segments):
+    case, build = flow.case, flow.build
+    case.comment("seed %d, build %s, SPK_ROWS %d, profile %s, steps %s" % (
+        test.seed, test.build, build.spk_rows, flow.profile, " ".join(steps)))
+    for kind, jobs in segments:
+        for job in jobs:
+            note = describe(job) if kind != "refused" else \
+                "job %d: refused descriptor %dx%d" % (job.index, job.params.width,
+                                                      job.params.height)
+            case.comment(note)
