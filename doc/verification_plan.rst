@@ -1729,6 +1729,9 @@ seeds, in the mixed (default), dense or wide profile.
    * - 7000 to 7149
      - mixed, as committed
      - 150 passed
+   * - 8000 to 8149
+     - mixed, as committed, on the RTL with the labeller's record fixes
+     - 150 passed
 
 These ran in Verilator, three at a time, and no failure came from the RTL.
 Over the 300 cases of the second run, 1,137 jobs were drawn: 204 with the
@@ -1743,17 +1746,21 @@ TOP-SPK-RND-01 to 06 took 37 to 44 s together and TOP-SPK-RND-07 to 47 391 s,
 one test at a time in the simulator of ``make test`` on three cores.
 
 The runs above were made on the RTL before the labeller's record fixes. On
-the RTL with them, TOP-SPK-RND-01 stops on a_link_slots of the labeller's
-checker in its abort step, while TOP-SPK-30, 31 and the other 46 random cases
-pass. The report comes from a link write (row 3, column 1 of the held rows)
-in the cycle in which job_clear resets the labeller after an abort, where the
-checker's job width, taken at job_start and cleared by that reset, reads 0.
-The planes and counters stay exact, and the earlier version of the checker,
-which compares with the live width, does not fire on the same RTL and case. Replayed
-alone, the abort fires it only at some cycle alignments, so TOP-SPK-32
-repeats jobs 5 and 6 of that case with 24 abort points, which fires it nine
-times in the simulator of ``make test``. Both tests are listed in
-``dv/known_issues.txt`` until the labeller or its checker is settled.
+the RTL with them, 150 more mixed seeds (8000 to 8149) passed in Verilator,
+and so did every fixed seed. In the simulator of ``make test``, TOP-SPK-RND-01
+stops on a_link_slots of the labeller's checker in its abort step, while
+TOP-SPK-30, 31 and the other 46 random cases pass. The report falls in the
+cycle in which job_clear resets the labeller after an abort, on a link write
+(row 3, column 1 of the held rows), with the checker's job width, taken at
+job_start and cleared by that reset, read as 0. The planes and counters stay
+exact, Verilator does not report it on the same cases, and the earlier
+version of the checker, which compares with the live width, does not fire on
+the same RTL and case, so it looks like a race of the checker at that edge
+rather than a bad link write. Replayed alone, the abort fires it only at some
+cycle alignments, so TOP-SPK-32 repeats jobs 5 and 6 of that case with 24
+abort points, which fires it nine times. Both tests are listed in
+``dv/known_issues.txt`` until the checker, or the labeller's write in that
+cycle, is settled.
 
 Formal proofs
 -------------
