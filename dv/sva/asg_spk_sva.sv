@@ -408,3 +408,137 @@ bind asg_spk_walk asg_spk_walk_sva #(
     .MAX_WIDTH(MAX_WIDTH),
     .SPK_ROWS (SPK_ROWS)
 ) u_sva (.*);
+
+// ============================================================================
+// PROVED PROPERTIES OF THE WALKER
+// The walker proof of dv/formal (spk_walk) states these as immediate
+// assertions over a watched slot. Here they hold for every slot, over a shadow
+// of the slots reached on the lists of the region under walk and a shadow
+// FIFO of its visits.
+
+module asg_spk_walk_list_sva #(
+    parameter MAX_WIDTH = 1024,
+    parameter SPK_ROWS  = 16,
+    parameter ROW_W     = $clog2(SPK_ROWS + 4),
+    parameter COL_W     = $clog2(MAX_WIDTH),
+    parameter SLOT_W    = ROW_W + COL_W,
+    parameter COUNT_W   = SLOT_W + 2
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               clear,
+    input logic               take_region,
+    input logic [ SLOT_W-1:0] reg_root,
+    input logic [ SLOT_W-1:0] reg_head_b,
+    input logic               reg_has_b,
+    input logic               link_ren,
+    input logic [ SLOT_W-1:0] link_raddr,
+    input logic [ SLOT_W-1:0] link_rdata,
+    input logic               link_uncorr,
+    input logic               visit,
+    input logic [ SLOT_W-1:0] visit_slot,
+    input logic               visit_last,
+    input logic               abandon,
+    input logic               mark_wen,
+    input logic [ SLOT_W-1:0] mark_waddr,
+    input logic               walk_done,
+    input logic [COUNT_W-1:0] commit_count
+);
+
+  localparam int SLOTS = 2 ** SLOT_W;
+  localparam int SHADOW_DEPTH = 512;  // a region and the one before it, at most 510 entries
+  localparam int SHADOW_W = $clog2(SHADOW_DEPTH);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  // SLOTS REACHED ON THE LISTS
+  // The heads are reached when the region is taken, and a clean link word when
+  // it returns for a read issued in the same walk.
+  logic [   SLOTS-1:0] reached;
+  logic                walk_live;
+  logic [        15:0] walk_id;
+  logic [         1:0] read_live;
+  logic [        15:0] read_id     [2];
+  logic                walk_damaged;
+  logic [COUNT_W-1:0] start_count;
+  logic                ended_damaged;
+
+  wire arrival_clean = read_live[1] && (read_id[1] == walk_id) && walk_live && !link_uncorr;
+  wire read_on_lists = reached[link_raddr] || (arrival_clean && (link_rdata == link_raddr));
+  wire visit_on_lists = reached[visit_slot] || (arrival_clean && (link_rdata == visit_slot));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      walk_live     <= 1'b0;
+      walk_id       <= '0;
+      read_live     <= 2'b00;
+      ended_damaged <= 1'b0;
+    end else begin
+      read_live  <= {read_live[0], link_ren};
+      read_id[0] <= walk_id;
+      read_id[1] <= read_id[0];
+      if (arrival_clean) reached[link_rdata] <= 1'b1;
+      if (read_live[1] && (read_id[1] == walk_id) && walk_live && link_uncorr) walk_damaged <= 1'b1;
+      ended_damaged <= 1'b0;
+      if (take_region) begin
+        reached <= '0;
+        reached[reg_root] <= 1'b1;
+        if (reg_has_b) reached[reg_head_b] <= 1'b1;
+        walk_live    <= 1'b1;
+        walk_id      <= walk_id + 1'b1;
+        walk_damaged <= 1'b0;
+        start_count  <= commit_count;
+      end else if (walk_done) begin
+        walk_live     <= 1'b0;
+        ended_damaged <= walk_damaged || (read_live[1] && (read_id[1] == walk_id) && link_uncorr);
+      end
+    end
+  end
+
+  // SHADOW FIFO
+  // One entry per visit with the slot and whether it was reached on the lists.
+  // A clean walk commits its entries and an abandoned one drops them.
+  logic [  SLOT_W:0] shadow      [SHADOW_DEPTH];
+  logic [SHADOW_W-1:0] shadow_wr;
+  logic [SHADOW_W-1:0] shadow_commit;
+  logic [SHADOW_W-1:0] shadow_rd;
+
+  wire mark_on_lists = (shadow_rd != shadow_commit) && (shadow[shadow_rd] == {1'b1, mark_waddr});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      shadow_wr     <= '0;
+      shadow_commit <= '0;
+      shadow_rd     <= '0;
+    end else begin
+      if (visit) begin
+        shadow[shadow_wr] <= {visit_on_lists, visit_slot};
+        shadow_wr         <= shadow_wr + 1'b1;
+        if (visit_last) shadow_commit <= shadow_wr + 1'b1;
+      end
+      if (abandon) shadow_wr <= shadow_commit;
+      if (mark_wen && (shadow_rd != shadow_commit)) shadow_rd <= shadow_rd + 1'b1;
+    end
+  end
+
+  // a link read of the walk names a slot reached on the region's lists
+  a_read_on_lists :
+  assert property (link_ren |-> read_on_lists);
+
+  // every mark names a slot reached on the lists of its own region, after a
+  // clean walk of that region, in the order of the walk
+  a_mark_on_lists :
+  assert property (mark_wen |-> mark_on_lists);
+
+  // a walk that met an uncorrectable link word commits nothing
+  a_damaged_walk_commits_nothing :
+  assert property (ended_damaged |-> commit_count == start_count);
+
+endmodule
+
+bind asg_spk_walk asg_spk_walk_list_sva #(
+    .MAX_WIDTH(MAX_WIDTH),
+    .SPK_ROWS (SPK_ROWS)
+) u_list_sva (.*);
