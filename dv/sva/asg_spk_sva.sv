@@ -479,39 +479,41 @@ module asg_spk_walk_list_sva #(
 
   // SLOTS REACHED ON THE LISTS
   // The heads are reached when the region is taken, and a clean link word when
-  // it returns for a read issued in the same walk.
-  logic [   SLOTS-1:0] reached;
-  logic                walk_live;
-  logic [        15:0] walk_id;
-  logic [         1:0] read_live;
-  logic [        15:0] read_id     [2];
-  logic                walk_damaged;
+  // it returns for a read issued in the same walk. Each slot keeps the number
+  // of the last walk that reached it, and the walks are numbered from 1 over
+  // the whole run, so nothing is cleared between walks.
+  int                 reached_in    [SLOTS];
+  int                 walk_id = 0;
+  logic               walk_live;
+  logic [        1:0] read_live;
+  int                 read_id       [2];
+  logic               walk_damaged;
   logic [COUNT_W-1:0] start_count;
-  logic                ended_damaged;
+  logic               ended_damaged;
 
   wire arrival_clean = read_live[1] && (read_id[1] == walk_id) && walk_live && !link_uncorr;
-  wire read_on_lists = reached[link_raddr] || (arrival_clean && (link_rdata == link_raddr));
-  wire visit_on_lists = reached[visit_slot] || (arrival_clean && (link_rdata == visit_slot));
+  wire read_on_lists = (reached_in[link_raddr] == walk_id) ||
+      (arrival_clean && (link_rdata == link_raddr));
+  wire visit_on_lists = (reached_in[visit_slot] == walk_id) ||
+      (arrival_clean && (link_rdata == visit_slot));
 
   always_ff @(posedge clk) begin
+    read_id[0] <= walk_id;
+    read_id[1] <= read_id[0];
     if (!rst_n || clear) begin
       walk_live     <= 1'b0;
-      walk_id       <= '0;
       read_live     <= 2'b00;
       ended_damaged <= 1'b0;
     end else begin
-      read_live  <= {read_live[0], link_ren};
-      read_id[0] <= walk_id;
-      read_id[1] <= read_id[0];
-      if (arrival_clean) reached[link_rdata] <= 1'b1;
+      read_live <= {read_live[0], link_ren};
+      if (arrival_clean) reached_in[link_rdata] <= walk_id;
       if (read_live[1] && (read_id[1] == walk_id) && walk_live && link_uncorr) walk_damaged <= 1'b1;
       ended_damaged <= 1'b0;
       if (take_region) begin
-        reached <= '0;
-        reached[reg_root] <= 1'b1;
-        if (reg_has_b) reached[reg_head_b] <= 1'b1;
+        reached_in[reg_root] <= walk_id + 1;
+        if (reg_has_b) reached_in[reg_head_b] <= walk_id + 1;
         walk_live    <= 1'b1;
-        walk_id      <= walk_id + 1'b1;
+        walk_id      <= walk_id + 1;
         walk_damaged <= 1'b0;
         start_count  <= commit_count;
       end else if (walk_done) begin
@@ -566,3 +568,95 @@ bind asg_spk_walk asg_spk_walk_list_sva #(
     .MAX_WIDTH(MAX_WIDTH),
     .SPK_ROWS (SPK_ROWS)
 ) u_list_sva (.*);
+
+// ============================================================================
+// PROVED PROPERTIES OF THE UNIT
+// The unit proof of dv/formal (spk_order) states these as immediate
+// assertions. The output order itself is a_out_order of asg_spk_sva.
+
+module asg_spk_order_sva #(
+    parameter MAX_WIDTH = 1024,
+    parameter SPK_ROWS  = 16,
+    parameter HELD      = SPK_ROWS + 4,
+    parameter ROW_W     = $clog2(HELD),
+    parameter COL_W     = $clog2(MAX_WIDTH),
+    parameter X_W       = COL_W + 1
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             job_start,
+    input logic             job_clear,
+    input logic             bypass,
+    input logic [  X_W-1:0] width,
+    input logic             s_in_valid,
+    input logic             s_in_ready,
+    input logic [     15:0] s_in_disp,
+    input logic [      7:0] s_in_conf,
+    input logic             s_in_eol,
+    input logic             s_in_eof,
+    input logic             m_out_valid,
+    input logic             m_out_ready,
+    input logic [     15:0] m_out_disp,
+    input logic [      7:0] m_out_conf,
+    input logic             m_out_eol,
+    input logic             m_out_eof,
+    input logic             spk_removed,
+    input logic             ram_busy,
+    input logic             take_in,
+    input logic             em_read,
+    input logic [  X_W-1:0] in_x_reg,
+    input logic [     10:0] in_y_reg,
+    input logic [ROW_W-1:0] in_bank_reg,
+    input logic [  X_W-1:0] em_x_reg,
+    input logic [     10:0] em_y_reg,
+    input logic [ROW_W-1:0] em_bank_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // positions in raster order
+  int in_pos;
+  int em_pos;
+  int held_pixels;
+
+  assign in_pos      = int'(in_y_reg) * int'(width) + int'(in_x_reg);
+  assign em_pos      = int'(em_y_reg) * int'(width) + int'(em_x_reg);
+  assign held_pixels = HELD * int'(width);
+
+  // BYPASS
+  a_bypass_stream :
+  assert property (bypass |-> m_out_valid == s_in_valid && s_in_ready == m_out_ready &&
+                   m_out_disp == s_in_disp && m_out_conf == s_in_conf && m_out_eol == s_in_eol &&
+                   m_out_eof == s_in_eof && !ram_busy && !spk_removed);
+
+  // BETWEEN JOBS
+  // From the cycle after job_clear or a reset until job_start, the filter path
+  // sends nothing and no RAM is selected.
+  logic quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_clear) quiet <= 1'b1;
+    else if (job_start) quiet <= 1'b0;
+  end
+
+  a_quiet_between_jobs :
+  assert property (quiet |-> !ram_busy && !spk_removed && (bypass || !m_out_valid));
+
+  // SLOTS OF THE DELAY STORE
+  // The input writes the slot of its position only once the pixel held there
+  // before has been read, and emission reads a slot that its position's input
+  // has written. Each position maps to the bank of its row.
+  a_in_slot :
+  assert property (take_in |-> int'(in_bank_reg) == int'(in_y_reg) % HELD &&
+                   (in_pos < held_pixels || in_pos - held_pixels < em_pos));
+  a_em_slot :
+  assert property (em_read |-> int'(em_bank_reg) == int'(em_y_reg) % HELD && em_pos < in_pos);
+
+endmodule
+
+bind asg_spk_rows asg_spk_order_sva #(
+    .MAX_WIDTH(MAX_WIDTH),
+    .SPK_ROWS (SPK_ROWS)
+) u_order_sva (.*);
