@@ -172,15 +172,20 @@ module asg_spk_label #(
           assume (label_done && (rows_labelled == height + 1'b1));
           assume (!reg_valid && !flag_valid);
         end
-        // regions: 1 to SPK_SIZE slots in labelled rows of the window
+        // regions: 1 to SPK_SIZE slots in labelled rows of the window, which
+        // are rows taken in full (the extra row has no pixel)
         if (reg_valid) begin
           assume ((reg_area != 9'd0) && (reg_area <= {1'b0, par_spk_size}));
           assume (reg_has_b == (reg_area > 9'd1));
-          assume (above(reg_root, label_bank, window_rows, width));
-          assume (above(reg_tail_a, label_bank, window_rows, width));
+          assume (above(reg_root, label_bank, window_rows, width) &&
+                  above(reg_root, in_bank_reg, flag_reach, width));
+          assume (above(reg_tail_a, label_bank, window_rows, width) &&
+                  above(reg_tail_a, in_bank_reg, flag_reach, width));
           if (reg_has_b) begin
-            assume (above(reg_head_b, label_bank, window_rows, width));
-            assume (above(reg_tail_b, label_bank, window_rows, width));
+            assume (above(reg_head_b, label_bank, window_rows, width) &&
+                    above(reg_head_b, in_bank_reg, flag_reach, width));
+            assume (above(reg_tail_b, label_bank, window_rows, width) &&
+                    above(reg_tail_b, in_bank_reg, flag_reach, width));
           end
         end
         // flags: a slot of a row r taken in full, before rows_labelled reaches
@@ -229,7 +234,10 @@ module asg_spk_formal #(
     input wire                     clear,
     input wire [             10:0] rows_labelled,
     input wire                     label_done,
+    input wire                     reg_valid,
+    input wire                     reg_ready,
     input wire                     walk_ren,
+    input wire [       SLOT_W-1:0] walk_rdata,
     input wire                     walk_uncorr
 );
 
@@ -350,17 +358,32 @@ module asg_spk_formal #(
     if (in_wait_reg) assume (s_in_valid && (in_now == in_past_reg));
   end
 
-  // LINK WORDS
-  // No link word that the walker reads is uncorrectable: the labeller writes
-  // the links of every region it hands over, and no RAM word is flipped.
-  reg [1:0] link_read_reg;
+  // REGION WINDOW AND LINK WORDS
+  // A region handed over lies in the rows from walk_low_reg up to the row
+  // before walk_top_reg, the row under labelling when it was taken or the
+  // input row, whichever is lower (see the contract). Every clean link word that the walker reads names a slot of
+  // the region under walk, so it lies in the same rows.
+  reg  [      1:0] link_read_reg;
+  reg  [  Y_W-1:0] walk_top_reg;
+  reg  [  Y_W-1:0] walk_low_reg;
+  reg  [  Y_W-1:0] past_rows_reg;  // rows_labelled one cycle earlier
+  wire             walk_take = reg_valid && reg_ready;
+  wire             label_step = (rows_labelled != past_rows_reg);
+  wire [     10:0] window_limit = SPK_ROWS + 1 + label_step;
+  wire [     10:0] window_rows = (rows_labelled < window_limit) ? rows_labelled : window_limit;
 
   always @(posedge clk) begin
     link_read_reg <= {link_read_reg[0], walk_ren};
+    past_rows_reg <= (!rst_n || clear) ? 11'd0 : rows_labelled;
+    if (walk_take) begin
+      walk_top_reg <= (rows_labelled < in_y_reg) ? rows_labelled : in_y_reg;
+      walk_low_reg <= rows_labelled - window_rows;
+    end
   end
 
   always @* begin
-    if (link_read_reg[1]) assume (!walk_uncorr);
+    if (link_read_reg[1] && u_walk.walking_reg && !walk_uncorr)
+      assume (in_walk(walk_rdata));
   end
 
   // POSITIONS
@@ -392,6 +415,24 @@ module asg_spk_formal #(
   function automatic [ROW_W-1:0] bank_of;
     input [Y_W-1:0] row;
     bank_of = row % HELD;
+  endfunction
+
+  // row of a slot, as the rows from emission on map to their banks
+  function automatic [Y_W-1:0] row_of;
+    input [SLOT_W-1:0] slot;
+    reg [ROW_W-1:0] ahead;
+    begin
+      ahead = (slot[SLOT_W-1:COL_W] >= em_bank_reg) ? slot[SLOT_W-1:COL_W] - em_bank_reg :
+                                                      slot[SLOT_W-1:COL_W] + HELD - em_bank_reg;
+      row_of = em_y_reg + {{(Y_W - ROW_W) {1'b0}}, ahead};
+    end
+  endfunction
+
+  // a slot of the rows and columns of the region under walk
+  function automatic in_walk;
+    input [SLOT_W-1:0] slot;
+    in_walk = (slot[SLOT_W-1:COL_W] < HELD) && ({1'b0, slot[COL_W-1:0]} < width) &&
+              (row_of(slot) >= walk_low_reg) && (row_of(slot) < walk_top_reg);
   endfunction
 
   // PROPERTIES
@@ -476,9 +517,8 @@ module asg_spk_formal #(
   // the pixels in flight and queued, each with the markers of its position.
   wire [2:0] in_flight = {2'b00, em_valid_reg[0]} + {2'b00, em_valid_reg[1]};
   wire [2:0] reserved = out_count + in_flight;
-  wire [ROW_W-1:0] flag_ahead = (flag_slot_reg[SLOT_W-1:COL_W] >= em_bank_reg) ?
-      flag_slot_reg[SLOT_W-1:COL_W] - em_bank_reg : flag_slot_reg[SLOT_W-1:COL_W] + HELD - em_bank_reg;
-  wire [Y_W-1:0] flag_row = em_y_reg + {{(Y_W - ROW_W) {1'b0}}, flag_ahead};
+  wire [Y_W-1:0] flag_row = row_of(flag_slot_reg);
+  wire walk_window = u_walk.walking_reg || u_walk.flag_valid_reg;
   wire [10:0] rows_pushed = (rows_seen_reg >= LEAVE_ROWS) ? rows_seen_reg - LEAVE_ROWS + 1'b1 : 11'd0;
 
   always @* begin : invariants
@@ -516,18 +556,45 @@ module asg_spk_formal #(
       if (live) assert (rows_seen_reg <= rows_labelled);
       assert ((barrier_count <= 3'd4) && (rows_released_reg <= rows_pushed));
       if (latched_reg) assert (barrier_count != 3'd0);
+      assert (`SPK_ROWS_SCOPE.u_barrier.wr_ptr_reg ==
+              `SPK_ROWS_SCOPE.u_barrier.rd_ptr_reg + barrier_count[1:0]);
       assert (rows_released_reg + barrier_count == rows_pushed);
       assert (em_y_reg <= rows_released_reg || release_all_reg);
       if (release_all_reg && live) assert (label_done);
 
       if ((em_x_reg != 0) && !release_all_reg) assert (em_y_reg < rows_released_reg);
 
-      // flag write-backs come from the labeller alone, for a row taken in
-      // full that has not been released
-      assert (!u_walk.flag_valid_reg);
+      // a flag write-back under way is for a row taken in full that has not
+      // been released
       if (flag_state_reg != 2'd0) begin
         assert ((flag_state_reg == 2'd1) || (flag_state_reg == 2'd2));
         assert ((flag_row < in_y_reg) && (flag_row >= rows_released_reg) && !release_all_reg);
+      end
+
+      // The region under walk, or whose damaged walk left a flag, lies in
+      // labelled rows that have not been released. Every barrier entry of its
+      // rows counts it, so none of them is latched before its walk ends, and
+      // the flag keeps them from leaving until it is written back.
+      assert ((past_rows_reg == rows_seen_reg) &&
+              (u_label.past_bank_reg == bank_of(rows_seen_reg)));
+      assert (regions_taken_reg == walks_done_reg + {{(SLOT_W + 1) {1'b0}}, u_walk.walking_reg});
+      if (walk_window) begin
+        assert ((walk_top_reg <= rows_seen_reg) && (walk_top_reg <= in_y_reg) &&
+                (walk_low_reg >= rows_released_reg));
+        assert ((walk_top_reg - walk_low_reg <= SPK_ROWS + 2) && !release_all_reg);
+        if (u_walk.pend_valid_reg[0]) assert (in_walk(u_walk.pend_a_reg));
+        if (u_walk.pend_valid_reg[1]) assert (in_walk(u_walk.pend_b_reg));
+        if (u_walk.read_valid_reg[0]) assert (in_walk(u_walk.read_slot1_reg));
+        if (u_walk.read_valid_reg[1]) assert (in_walk(u_walk.read_slot2_reg));
+        if (u_walk.flag_valid_reg) assert (!u_walk.walking_reg && in_walk(u_walk.flag_slot_reg));
+      end
+      if (u_walk.walking_reg) begin
+        if (latched_reg) assert (rows_released_reg < walk_low_reg);
+        for (i = 0; i < 4; i = i + 1) begin
+          index = `SPK_ROWS_SCOPE.u_barrier.rd_ptr_reg + i[1:0];
+          if ((i < barrier_count) && (rows_released_reg + i[Y_W-1:0] >= walk_low_reg))
+            assert (`SPK_ROWS_SCOPE.u_barrier.mem_reg[index] == regions_taken_reg);
+        end
       end
 
       // output queue and emission pipeline
