@@ -238,7 +238,8 @@ module asg_spk_formal #(
     input wire                     reg_ready,
     input wire                     walk_ren,
     input wire [       SLOT_W-1:0] walk_rdata,
-    input wire                     walk_uncorr
+    input wire                     walk_uncorr,
+    input wire                     walk_done
 );
 
   localparam Y_W = 11;
@@ -361,8 +362,10 @@ module asg_spk_formal #(
   // REGION WINDOW AND LINK WORDS
   // A region handed over lies in the rows from walk_low_reg up to the row
   // before walk_top_reg, the row under labelling when it was taken or the
-  // input row, whichever is lower (see the contract). Every clean link word that the walker reads names a slot of
-  // the region under walk, so it lies in the same rows.
+  // input row, whichever is lower (see the contract). Every clean link word
+  // that the walker reads for the walk names a slot of the region under walk,
+  // so it lies in the same rows. Reads still in flight when a walk ends are
+  // dropped by the walker and left free here.
   reg  [      1:0] link_read_reg;
   reg  [  Y_W-1:0] walk_top_reg;
   reg  [  Y_W-1:0] walk_low_reg;
@@ -373,7 +376,7 @@ module asg_spk_formal #(
   wire [     10:0] window_rows = (rows_labelled < window_limit) ? rows_labelled : window_limit;
 
   always @(posedge clk) begin
-    link_read_reg <= {link_read_reg[0], walk_ren};
+    link_read_reg <= {link_read_reg[0] && !walk_done, walk_ren};
     past_rows_reg <= (!rst_n || clear) ? 11'd0 : rows_labelled;
     if (walk_take) begin
       walk_top_reg <= (rows_labelled < in_y_reg) ? rows_labelled : in_y_reg;
@@ -382,7 +385,7 @@ module asg_spk_formal #(
   end
 
   always @* begin
-    if (link_read_reg[1] && u_walk.walking_reg && !walk_uncorr)
+    if (link_read_reg[1] && !walk_uncorr)
       assume (in_walk(walk_rdata));
   end
 
@@ -485,8 +488,9 @@ module asg_spk_formal #(
 
   // REACHABILITY
   // The cover run narrows the environment to one job of one row, started
-  // after reset, with the filter on and no 0xFFFF on the input, so that an
-  // output of 0xFFFF with VALID set is a removed pixel.
+  // after reset, with the filter on, a stream and an output that never stall
+  // and no 0xFFFF on the input, so that an output of 0xFFFF with VALID set is
+  // a removed pixel.
 `ifdef SPK_FORMAL_COVER
   reg started_reg = 1'b0;
 
@@ -498,6 +502,7 @@ module asg_spk_formal #(
     if (!first_cycle) assume (rst_n && !job_clear);
     if (!first_cycle && !started_reg) assume (job_start);
     if (job_start || job_on_reg) assume ((par_height == 16'd1) && (par_spk_size != 8'd0));
+    if (job_on_reg) assume (s_in_valid && m_out_ready);
     if (s_in_valid) assume (s_in_disp != `ASG_DISP_INVALID);
   end
 `endif
