@@ -102,18 +102,18 @@ coverage:
 FORMAL_RUNS = wr_once:share3 sgm_rows:upleft_state1 wr_once:share11 \
               sgm_rows:upleft_state0 sgm_rows:upright_state1 sgm_rows:upright_state0 \
               sgm_rows:up_state3 sgm_rows:upleft_state2 sgm_rows:up_state0 \
-              wr_once:share2 sgm_rows:cover sgm_rows:up_state1 wr_once:share4 \
-              wr_once:share5 sgm_rows:upleft_state3 sgm_rows:up_state2 \
+              wr_once:share2 sgm_rows:cover spk_order:cover sgm_rows:up_state1 \
+              wr_once:share4 wr_once:share5 sgm_rows:upleft_state3 sgm_rows:up_state2 \
               sgm_rows:upright_state2 sgm_rows:upright_state3 wr_once:share6 \
               wr_once:share10 regs_jobs:cover wr_once:share7 wr_once:share8 \
-              wr_once:share9 sgm_rows:up_update sgm_bound:cover regs_jobs:prove \
-              sgm_rows:upleft_update wr_once:share12 wr_once:cover \
+              wr_once:share9 sgm_rows:up_update sgm_bound:cover spk_order:prove \
+              regs_jobs:prove sgm_rows:upleft_update wr_once:share12 wr_once:cover \
               sgm_rows:upright_update wr_once:share1 regs_count:inc5 sgm_bound:left6 \
               select_lr:prove regs_count:inc2 sgm_bound:left5 sgm_bound:left1 \
               sgm_bound:left3 sgm_rows:up_top sgm_rows:upleft_top select_lr:cover \
               sgm_rows:upright_top sgm_bound:left0 regs_count:inc1 sgm_bound:left4 \
-              wr_once:share0 regs_jobs:order sgm_bound:left2 ram_code:row_bank \
-              rcache_tag:prove secded:word32
+              wr_once:share0 regs_jobs:order sgm_bound:left2 spk_walk:prove \
+              ram_code:row_bank rcache_tag:prove spk_walk:cover secded:word32
 FORMAL_JOBS ?= $(NPROC)
 
 formal:

@@ -436,9 +436,9 @@ bind asg_spk_walk asg_spk_walk_sva #(
 // ============================================================================
 // PROVED PROPERTIES OF THE WALKER
 // The walker proof of dv/formal (spk_walk) states these as immediate
-// assertions over a watched slot. Here they hold for every slot, over a shadow
-// of the slots reached on the lists of the region under walk and a shadow
-// FIFO of its visits.
+// assertions over a watched slot. Here they are checked for every slot, over a
+// shadow of the slots reached on the lists of the region under walk and a
+// shadow FIFO of its visits.
 
 module asg_spk_walk_list_sva #(
     parameter MAX_WIDTH = 1024,
