@@ -9,8 +9,10 @@ PYTHON    ?= python3
 JOBS      ?= $(NPROC)
 
 # name:MAX_WIDTH:MAX_DISP:LANES:SPK_ROWS
+# w640 is a width that is not a power of two, where a RAM addressed by
+# {row, column} fields has more words than rows x MAX_WIDTH.
 CONFIGS      = default:1024:128:16:16 sweep_a:256:64:8:8 sweep_b:512:128:32:32 \
-               pnr:256:64:16:16 power:256:128:16:16 proof:16:8:4:4
+               w640:640:64:16:16 pnr:256:64:16:16 power:256:128:16:16 proof:16:8:4:4
 SHELL        = bash
 
 RTL_F     = rtl/asg.f
@@ -80,7 +82,7 @@ test-long:
 NETLIST_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
                  $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v \
                  $(sort $(wildcard $(SRAM_MODELS)/RM_IHPSG13_*.v))
-NETLIST_TESTS  = TOP-GLS-01
+NETLIST_TESTS  = TOP-GLS-01 TOP-GLS-02
 
 netlist-test: check-pdk
 	$(MAKE) synth MAX_WIDTH=256 MAX_DISP=64 LANES=16 NPROC=$(JOBS)

@@ -42,14 +42,16 @@ module asg_spk_label #(
     input  wire                      flag_ready,
     output wire [        SLOT_W-1:0] flag_slot,
     output wire [`ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
-    output wire [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt,
-    output wire                      ram_busy
+    output wire [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
 );
 
   localparam SW = SLOT_W;
   localparam X_W = CW + 1;
   localparam Y_W = 11;  // heights up to 2033
   localparam SLOTS = HELD << CW;
+  // Row lines and root lists are addressed {row mod 3, column}, so each row
+  // takes a power-of-two block of words at every width.
+  localparam LINE_WORDS = 3 << CW;
   localparam GAP_SLOTS = 7;  // empty slots before a row, so it reads the whole row above
   localparam REC_W = `ASG_SPK_REC_W(CW, SW);
   localparam UP_W = `ASG_SPK_UP_W(SW);
@@ -195,7 +197,7 @@ module asg_spk_label #(
   wire        line_uncorr;
 
   asg_ram_1p #(
-      .DEPTH(3 * MAX_WIDTH),
+      .DEPTH(LINE_WORDS),
       .WIDTH(16)
   ) u_lines (
       .clk   (clk),
@@ -280,7 +282,7 @@ module asg_spk_label #(
   wire             list_write = list_late_reg;
 
   asg_ram_1p #(
-      .DEPTH(3 * MAX_WIDTH),
+      .DEPTH(LINE_WORDS),
       .WIDTH(ENT_W)
   ) u_list (
       .clk   (clk),
@@ -437,7 +439,7 @@ module asg_spk_label #(
       .clear        (clear),
       .check        (active_reg && !phase_reg && stage6[T_V]),
       .decided      (slot_b && stage6[T_V]),
-      .stage6       (stage6),
+      .stage6       (stage6_next),
       .run_open     (run_open),
       .run_root     (run_root),
       .busy         (fix_busy),
@@ -619,12 +621,38 @@ module asg_spk_label #(
   assign go = active_reg && !phase_reg && !frozen;
 
   // SECDED EVENT COUNTS
-  assign ecc_corr_cnt = exec_corr + {2'b00, fix_corr};
-  assign ecc_uncorr_cnt = exec_uncorr + {2'b00, fix_uncorr};
+  // Every row-line, row-above and root-list read is used, so these count on
+  // return, and a read that completes just before an abort is counted. The
+  // parent and fields reads count at the decision, as a window may replace
+  // them. The counts are not cleared with a job, so a read that completes in
+  // the cycle of the clear still counts.
+  localparam STREAM_CNT_W = 2;  // up to three reads a cycle
 
-  // Every read is made in a running slot or by a repair, so the slot and
-  // repair cycles with the writes cover every select without the read
-  // enables' long paths from the RAM outputs.
+  reg [STREAM_CNT_W-1:0] stream_corr_reg;
+  reg [STREAM_CNT_W-1:0] stream_uncorr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stream_corr_reg   <= {STREAM_CNT_W{1'b0}};
+      stream_uncorr_reg <= {STREAM_CNT_W{1'b0}};
+    end else begin
+      stream_corr_reg   <= {1'b0, line_corr} + {1'b0, up_corr} + {1'b0, list_corr};
+      stream_uncorr_reg <= {1'b0, line_uncorr} + {1'b0, up_uncorr} + {1'b0, list_uncorr};
+    end
+  end
+
+  assign ecc_corr_cnt = exec_corr + {2'b00, fix_corr} + {2'b00, stream_corr_reg};
+  assign ecc_uncorr_cnt = exec_uncorr + {2'b00, fix_uncorr} + {2'b00, stream_uncorr_reg};
+
+  // RAM SELECT SUMMARY
+  // For the bound checkers only, so it is no port and costs no timing. Every
+  // read is made in a running slot or by a repair, so the slot and repair
+  // cycles with the writes cover every select without the read enables' long
+  // paths from the RAM outputs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ram_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign ram_busy = slot_a || slot_b || fix_busy || take_in || parent_wen || fields_wen ||
       up_write || list_write;
 

@@ -54,7 +54,6 @@ module asg_spk_rows #(
     input  wire [        SLOT_W-1:0] label_flag_slot,
     input  wire [`ASG_ECC_CNT_W-1:0] label_corr_cnt,
     input  wire [`ASG_ECC_CNT_W-1:0] label_uncorr_cnt,
-    input  wire                      label_ram_busy,
     // walker
     input  wire                      walk_ren,
     input  wire [        SLOT_W-1:0] walk_raddr,
@@ -526,12 +525,17 @@ module asg_spk_rows #(
 
   // OUTPUT WORD
   // An uncorrectable store word leaves as 0xFFFF with MEMERR alone. An
-  // uncorrectable mark leaves the pixel as it came, with MEMERR.
+  // uncorrectable mark leaves the pixel as it came, with MEMERR. A marked
+  // pixel came in valid, so an invalid disparity in its word is the one a
+  // flag write-back left after an uncorrectable read, and the pixel is not
+  // written as removed.
   wire              em_removed;
+  wire              em_word_valid;
   wire [DISP_W-1:0] em_disp;
   wire [CONF_W-1:0] em_conf;
 
-  assign em_removed = em_mark && !em_mark_uncorr && !em_store_uncorr;
+  assign em_word_valid = (em_word[DISP_W-1:0] != `ASG_DISP_INVALID);
+  assign em_removed = em_mark && !em_mark_uncorr && !em_store_uncorr && em_word_valid;
   assign em_disp = (em_store_uncorr || em_removed) ? `ASG_DISP_INVALID : em_word[DISP_W-1:0];
   assign em_conf         = em_store_uncorr ? MEMERR :
                            em_mark_uncorr ? (em_word[STORE_W-1:DISP_W] | MEMERR) :
@@ -575,7 +579,9 @@ module asg_spk_rows #(
 
   // REMOVED PIXEL PULSE AND SECDED EVENT COUNTS
   // Loaded on every edge like the counts of the other units; asg_pwr takes
-  // them only after an edge that reached this unit.
+  // them only after an edge that reached this unit. The counts are reset but
+  // not cleared with a job, so a read that completes as the job is cleared
+  // still counts.
   function [CNT_W-1:0] ones;
     input [HELD-1:0] bits;
     integer i;
@@ -600,20 +606,25 @@ module asg_spk_rows #(
   end
 
   always @(posedge clk) begin
-    corr_cnt_reg <= ones(
-        store_corr_all
-    ) + ones(
-        mark_corr_all
-    ) + ones(
-        link_corr_all
-    ) + label_corr_cnt;
-    uncorr_cnt_reg <= ones(
-        store_uncorr_all
-    ) + ones(
-        mark_uncorr_all
-    ) + ones(
-        link_uncorr_all
-    ) + label_uncorr_cnt;
+    if (!rst_n) begin
+      corr_cnt_reg   <= {CNT_W{1'b0}};
+      uncorr_cnt_reg <= {CNT_W{1'b0}};
+    end else begin
+      corr_cnt_reg <= ones(
+          store_corr_all
+      ) + ones(
+          mark_corr_all
+      ) + ones(
+          link_corr_all
+      ) + label_corr_cnt;
+      uncorr_cnt_reg <= ones(
+          store_uncorr_all
+      ) + ones(
+          mark_uncorr_all
+      ) + ones(
+          link_uncorr_all
+      ) + label_uncorr_cnt;
+    end
   end
 
   assign spk_removed    = removed_reg;
@@ -621,13 +632,13 @@ module asg_spk_rows #(
   assign ecc_uncorr_cnt = uncorr_cnt_reg;
 
   // RAM SELECT SUMMARY
-  // For the bound checkers only: every request of the unit and the labeller's
-  // own summary, which the checker of the labeller holds to its selects.
+  // For the bound checkers only: every request of the rows block. The
+  // labeller keeps a summary of its own.
   /* verilator lint_off UNUSEDSIGNAL */
   wire ram_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ram_busy = take_in || em_read || flag_read || flag_write || walk_mark || link_wen ||
-                    walk_ren || label_ram_busy;
+                    walk_ren;
 
 endmodule
