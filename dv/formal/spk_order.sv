@@ -45,8 +45,7 @@ module asg_spk_label #(
     input  wire                      flag_ready,
     output wire [        SLOT_W-1:0] flag_slot,
     output wire [`ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
-    output wire [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt,
-    output wire                      ram_busy
+    output wire [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
 );
 
   localparam X_W = CW + 1;
@@ -61,6 +60,7 @@ module asg_spk_label #(
   wire [X_W-1:0] width = par_width[X_W-1:0];
   wire [Y_W-1:0] height = par_height[Y_W-1:0];
   wire clear = job_start || job_clear;
+  wire ram_busy;  // RAM select summary, as the labeller keeps one
 
   // The row of a slot lies 1 to rows rows above the row of bank top, and
   // inside the job width.
