@@ -440,3 +440,231 @@ bind asg_spk_walk asg_spk_walk_sva #(
     .MAX_WIDTH(MAX_WIDTH),
     .SPK_ROWS (SPK_ROWS)
 ) u_sva (.*);
+
+// ============================================================================
+// PROVED PROPERTIES OF THE WALKER
+// The walker proof of dv/formal (spk_walk) states these as immediate
+// assertions over a watched slot. Here they are checked for every slot, over a
+// shadow of the slots reached on the lists of the region under walk and a
+// shadow FIFO of its visits.
+
+module asg_spk_walk_list_sva #(
+    parameter MAX_WIDTH = 1024,
+    parameter SPK_ROWS  = 16,
+    parameter ROW_W     = $clog2(SPK_ROWS + 4),
+    parameter COL_W     = $clog2(MAX_WIDTH),
+    parameter SLOT_W    = ROW_W + COL_W,
+    parameter COUNT_W   = SLOT_W + 2
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               clear,
+    input logic               take_region,
+    input logic [ SLOT_W-1:0] reg_root,
+    input logic [ SLOT_W-1:0] reg_head_b,
+    input logic               reg_has_b,
+    input logic               link_ren,
+    input logic [ SLOT_W-1:0] link_raddr,
+    input logic [ SLOT_W-1:0] link_rdata,
+    input logic               link_uncorr,
+    input logic               visit,
+    input logic [ SLOT_W-1:0] visit_slot,
+    input logic               visit_last,
+    input logic               abandon,
+    input logic               mark_wen,
+    input logic [ SLOT_W-1:0] mark_waddr,
+    input logic               walk_done,
+    input logic [COUNT_W-1:0] commit_count
+);
+
+  localparam int SLOTS = 2 ** SLOT_W;
+  localparam int SHADOW_DEPTH = 512;  // a region and the one before it, at most 510 entries
+  localparam int SHADOW_W = $clog2(SHADOW_DEPTH);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  // SLOTS REACHED ON THE LISTS
+  // The heads are reached when the region is taken, and a clean link word when
+  // it returns for a read issued in the same walk. Each slot keeps the number
+  // of the last walk that reached it, and the walks are numbered from 1 over
+  // the whole run, so nothing is cleared between walks.
+  int                 reached_in    [SLOTS];
+  int                 walk_id = 0;
+  logic               walk_live;
+  logic [        1:0] read_live;
+  int                 read_id       [2];
+  logic               walk_damaged;
+  logic [COUNT_W-1:0] start_count;
+  logic               ended_damaged;
+
+  wire arrival_clean = read_live[1] && (read_id[1] == walk_id) && walk_live && !link_uncorr;
+  wire read_on_lists = (reached_in[link_raddr] == walk_id) ||
+      (arrival_clean && (link_rdata == link_raddr));
+  wire visit_on_lists = (reached_in[visit_slot] == walk_id) ||
+      (arrival_clean && (link_rdata == visit_slot));
+
+  always_ff @(posedge clk) begin
+    read_id[0] <= walk_id;
+    read_id[1] <= read_id[0];
+    if (!rst_n || clear) begin
+      walk_live     <= 1'b0;
+      read_live     <= 2'b00;
+      ended_damaged <= 1'b0;
+    end else begin
+      read_live <= {read_live[0], link_ren};
+      if (arrival_clean) reached_in[link_rdata] <= walk_id;
+      if (read_live[1] && (read_id[1] == walk_id) && walk_live && link_uncorr) walk_damaged <= 1'b1;
+      ended_damaged <= 1'b0;
+      if (take_region) begin
+        reached_in[reg_root] <= walk_id + 1;
+        if (reg_has_b) reached_in[reg_head_b] <= walk_id + 1;
+        walk_live    <= 1'b1;
+        walk_id      <= walk_id + 1;
+        walk_damaged <= 1'b0;
+        start_count  <= commit_count;
+      end else if (walk_done) begin
+        walk_live     <= 1'b0;
+        ended_damaged <= walk_damaged || (read_live[1] && (read_id[1] == walk_id) && link_uncorr);
+      end
+    end
+  end
+
+  // SHADOW FIFO
+  // One entry per visit with the slot and whether it was reached on the lists.
+  // A clean walk commits its entries and an abandoned one drops them.
+  logic [  SLOT_W:0] shadow      [SHADOW_DEPTH];
+  logic [SHADOW_W-1:0] shadow_wr;
+  logic [SHADOW_W-1:0] shadow_commit;
+  logic [SHADOW_W-1:0] shadow_rd;
+
+  wire mark_on_lists = (shadow_rd != shadow_commit) && (shadow[shadow_rd] == {1'b1, mark_waddr});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      shadow_wr     <= '0;
+      shadow_commit <= '0;
+      shadow_rd     <= '0;
+    end else begin
+      if (visit) begin
+        shadow[shadow_wr] <= {visit_on_lists, visit_slot};
+        shadow_wr         <= shadow_wr + 1'b1;
+        if (visit_last) shadow_commit <= shadow_wr + 1'b1;
+      end
+      if (abandon) shadow_wr <= shadow_commit;
+      if (mark_wen && (shadow_rd != shadow_commit)) shadow_rd <= shadow_rd + 1'b1;
+    end
+  end
+
+  // a link read of the walk names a slot reached on the region's lists
+  a_read_on_lists :
+  assert property (link_ren |-> read_on_lists);
+
+  // every mark names a slot reached on the lists of its own region, after a
+  // clean walk of that region, in the order of the walk
+  a_mark_on_lists :
+  assert property (mark_wen |-> mark_on_lists);
+
+  // a walk that met an uncorrectable link word commits nothing
+  a_damaged_walk_commits_nothing :
+  assert property (ended_damaged |-> commit_count == start_count);
+
+endmodule
+
+bind asg_spk_walk asg_spk_walk_list_sva #(
+    .MAX_WIDTH(MAX_WIDTH),
+    .SPK_ROWS (SPK_ROWS)
+) u_list_sva (.*);
+
+// ============================================================================
+// PROVED PROPERTIES OF THE UNIT
+// The unit proof of dv/formal (spk_order) states these as immediate
+// assertions. The output order itself is a_out_order of asg_spk_sva.
+
+module asg_spk_order_sva #(
+    parameter MAX_WIDTH = 1024,
+    parameter SPK_ROWS  = 16,
+    parameter HELD      = SPK_ROWS + 4,
+    parameter ROW_W     = $clog2(HELD),
+    parameter COL_W     = $clog2(MAX_WIDTH),
+    parameter X_W       = COL_W + 1
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             job_start,
+    input logic             job_clear,
+    input logic             bypass,
+    input logic [  X_W-1:0] width,
+    input logic             s_in_valid,
+    input logic             s_in_ready,
+    input logic [     15:0] s_in_disp,
+    input logic [      7:0] s_in_conf,
+    input logic             s_in_eol,
+    input logic             s_in_eof,
+    input logic             m_out_valid,
+    input logic             m_out_ready,
+    input logic [     15:0] m_out_disp,
+    input logic [      7:0] m_out_conf,
+    input logic             m_out_eol,
+    input logic             m_out_eof,
+    input logic             spk_removed,
+    input logic             ram_busy,
+    input logic             take_in,
+    input logic             em_read,
+    input logic [  X_W-1:0] in_x_reg,
+    input logic [     10:0] in_y_reg,
+    input logic [ROW_W-1:0] in_bank_reg,
+    input logic [  X_W-1:0] em_x_reg,
+    input logic [     10:0] em_y_reg,
+    input logic [ROW_W-1:0] em_bank_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // positions in raster order
+  int in_pos;
+  int em_pos;
+  int held_pixels;
+
+  assign in_pos      = int'(in_y_reg) * int'(width) + int'(in_x_reg);
+  assign em_pos      = int'(em_y_reg) * int'(width) + int'(em_x_reg);
+  assign held_pixels = HELD * int'(width);
+
+  // BYPASS
+  a_bypass_stream :
+  assert property (bypass |-> m_out_valid == s_in_valid && s_in_ready == m_out_ready &&
+                   m_out_disp == s_in_disp && m_out_conf == s_in_conf && m_out_eol == s_in_eol &&
+                   m_out_eof == s_in_eof && !ram_busy && !spk_removed);
+
+  // BETWEEN JOBS
+  // From the cycle after job_clear or a reset until job_start, the filter path
+  // sends nothing and no RAM is selected.
+  logic quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_clear) quiet <= 1'b1;
+    else if (job_start) quiet <= 1'b0;
+  end
+
+  a_quiet_between_jobs :
+  assert property (quiet |-> !ram_busy && !spk_removed && (bypass || !m_out_valid));
+
+  // SLOTS OF THE DELAY STORE
+  // The input writes the slot of its position only once the pixel held there
+  // before has been read, and emission reads a slot that its position's input
+  // has written. Each position maps to the bank of its row.
+  a_in_slot :
+  assert property (take_in |-> int'(in_bank_reg) == int'(in_y_reg) % HELD &&
+                   (in_pos < held_pixels || in_pos - held_pixels < em_pos));
+  a_em_slot :
+  assert property (em_read |-> int'(em_bank_reg) == int'(em_y_reg) % HELD && em_pos < in_pos);
+
+endmodule
+
+bind asg_spk_rows asg_spk_order_sva #(
+    .MAX_WIDTH(MAX_WIDTH),
+    .SPK_ROWS (SPK_ROWS)
+) u_order_sva (.*);
