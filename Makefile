@@ -113,7 +113,8 @@ FORMAL_RUNS = wr_once:share3 sgm_rows:upleft_state1 wr_once:share11 \
               sgm_bound:left3 sgm_rows:up_top sgm_rows:upleft_top select_lr:cover \
               sgm_rows:upright_top sgm_bound:left0 regs_count:inc1 sgm_bound:left4 \
               wr_once:share0 regs_jobs:order sgm_bound:left2 ram_code:row_bank \
-              rcache_tag:prove secded:word32
+              rcache_tag:prove secded:word41 secded:word32 secded:word16 \
+              secded:word8 secded:word7
 FORMAL_JOBS ?= $(NPROC)
 
 formal:

@@ -1,5 +1,9 @@
 [tasks]
 word32
+word7
+word8
+word16
+word41
 
 [options]
 mode prove
@@ -7,10 +11,14 @@ depth 1
 timeout 1200
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 word32: read_slang -I rtl --top asg_secded_formal -G DATA_W=32 asg_secded_enc.v asg_secded_dec.v secded.sv
+word7: read_slang -I rtl --top asg_secded_formal -G DATA_W=7 asg_secded_enc.v asg_secded_dec.v secded.sv
+word8: read_slang -I rtl --top asg_secded_formal -G DATA_W=8 asg_secded_enc.v asg_secded_dec.v secded.sv
+word16: read_slang -I rtl --top asg_secded_formal -G DATA_W=16 asg_secded_enc.v asg_secded_dec.v secded.sv
+word41: read_slang -I rtl --top asg_secded_formal -G DATA_W=41 asg_secded_enc.v asg_secded_dec.v secded.sv
 prep -top asg_secded_formal
 
 [files]
