@@ -50,7 +50,17 @@ module asg_spk_label_sva #(
     input logic                 selects,
     input logic                 ram_busy,
     input logic                 fields_wen,
-    input logic [    REC_W-1:0] fields_wdata
+    input logic [    REC_W-1:0] fields_wdata,
+    input logic                 line_rvalid,
+    input logic                 line_uncorr,
+    input logic                 up_rvalid,
+    input logic                 up_uncorr,
+    input logic                 list_rvalid,
+    input logic                 list_uncorr,
+    input logic                 parent_rvalid,
+    input logic                 parent_uncorr,
+    input logic                 fields_rvalid,
+    input logic                 fields_uncorr
 );
 
   `include "asg_spk_label_fields.vh"
@@ -184,6 +194,25 @@ module asg_spk_label_sva #(
   a_record_not_merged_away :
   assert property (slot_b && looked_up && !from_run |->
                    stage6[T_REC_SRC+:2] != SRC_NONE && looked_kind != KIND_LOST);
+
+  // NO REPAIR WITHOUT A DAMAGED WORD
+  // Only a lost replay leads a lookup to a merged-away record, and the repair
+  // would hide it, so in a job that has read no uncorrectable word the repair
+  // never starts.
+  bit damaged;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      damaged <= 1'b0;
+    end else if ((line_rvalid && line_uncorr) || (up_rvalid && up_uncorr) ||
+                 (list_rvalid && list_uncorr) || (parent_rvalid && parent_uncorr) ||
+                 (fields_rvalid && fields_uncorr)) begin
+      damaged <= 1'b1;
+    end
+  end
+
+  a_repair_needs_damage :
+  assert property (fix_busy |-> damaged);
 
   // NO REGION TWICE
   always @(posedge clk) begin
