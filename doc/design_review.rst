@@ -223,8 +223,10 @@ for every finding. The tests named below pass on the RTL with the filter.
        removed region merging in two rows). The asg_spk_label and asg_spk
        unit testbenches run random combs of staggered prongs rising and
        falling, the comb of this row and the two-hop counter-examples, and the labeller's bound checker asserts
-       in every test that no lookup takes a merged-away record. No formal
-       proof of it is in ``make formal``.
+       in every test that no lookup takes a merged-away record.
+       ``make formal`` checks the same on every frame of 4 x 3 and of 3 x 4
+       pixels (``spk_label``, bounded to 80 and 100 steps). No unbounded
+       proof of it is done.
    * - DR-13
      - A region on the last row never sees a row without its pixels and never
        completes, so a small region there, or any small region of an 8-row
