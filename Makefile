@@ -101,7 +101,8 @@ coverage:
 # FORMAL PROOFS (proof build, each run with its own time-out)
 # Listed longest first, as make formal last timed them, so that no long run
 # starts last while the other job slots stand idle.
-FORMAL_RUNS = wr_once:share3 sgm_rows:upleft_state1 wr_once:share11 \
+FORMAL_RUNS = spk_label:frame3x4 spk_label:cover spk_label:frame4x3 \
+              wr_once:share3 sgm_rows:upleft_state1 wr_once:share11 \
               sgm_rows:upleft_state0 sgm_rows:upright_state1 sgm_rows:upright_state0 \
               sgm_rows:up_state3 sgm_rows:upleft_state2 sgm_rows:up_state0 \
               wr_once:share2 sgm_rows:cover spk_order:cover sgm_rows:up_state1 \
@@ -115,7 +116,8 @@ FORMAL_RUNS = wr_once:share3 sgm_rows:upleft_state1 wr_once:share11 \
               sgm_bound:left3 sgm_rows:up_top sgm_rows:upleft_top select_lr:cover \
               sgm_rows:upright_top sgm_bound:left0 regs_count:inc1 sgm_bound:left4 \
               wr_once:share0 regs_jobs:order sgm_bound:left2 spk_walk:prove \
-              ram_code:row_bank rcache_tag:prove spk_walk:cover secded:word32
+              ram_code:row_bank rcache_tag:prove spk_walk:cover secded:word41 \
+              secded:word32 secded:word16 secded:word8 secded:word7
 FORMAL_JOBS ?= $(NPROC)
 
 formal:
