@@ -125,10 +125,10 @@ requirement. The bypass figures are given for comparison only.
 | cover points of the verification plan | all hit | 189 of 189 | `make coverage` |
 | mutants (deliberate test bugs on copies), 41 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 8 on the speckle filter | killed or proved, at most 2 waived | 32 killed, 7 proved equivalent, 2 waived (M21, M23) | `make test-mutants` |
 | idle checker: deliberate RAM select, clock enable and flop-array word enable left on | fires | 4 of 4 caught | `make test-mutants` |
-| formal proofs at 16/8/4 | unbounded | all unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, write order and pixel bytes of asg_wr, cache set invariant (52 runs) | `make formal` |
+| formal proofs at 16/8/4 | unbounded | all unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, write order and pixel bytes of asg_wr, cache set invariant, speckle order and walker (63 runs with those below) | `make formal` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack by the synthesis estimate (the sign-off basis of `syn/README.rst`) | +0.027 ns (487,496 cells, 120 SRAM macros, 29.9 mm2); plain netlist timing, not the sign-off, -2.335 ns | `make synth` |
-| layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | 14 of 14 on release 1.0 with the word-gated flop arrays: routed with no DRC violation, worst setup 0.000 ns (a clock-gate enable latch borrowing) and +0.022 ns elsewhere, hold +0.154 ns, every routed netlist proved equal to its RTL (asg_select module by module) | `make pnr` |
-| synthesized netlist: one bit-exact job from X, control outputs known after reset | pass | pass (TOP-GLS-01) | `make netlist-test` |
+| layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | 14 of 14 on release 1.0 with the word-gated flop arrays: routed with no DRC violation, worst setup 0.000 ns (a clock-gate enable latch borrowing) and +0.022 ns elsewhere, hold +0.154 ns, every routed netlist proved equal to its RTL (asg_select module by module); asg_regs and asg_pwr laid out again with the filter, both pass | `make pnr`, `make pnr-unit` |
+| synthesized netlist: bit-exact jobs from X, control outputs known after reset | pass | pass (TOP-GLS-01, and TOP-GLS-02 with the speckle filter on) | `make netlist-test` |
 
 Speckle filter, measured on the RTL with the filter:
 
@@ -142,7 +142,9 @@ Speckle filter, measured on the RTL with the filter:
 | cycles per pixel, scene dense in removals, D = 32: 64x240 and 640x480 (SPK_SIZE 255) | none | 2.521, 2.221 (TOP-SPK-PRF-11, 12) | `make test`, `make test-long` |
 | terrain 320x240 with the filter on, 8 bits, 12 bits, radial 8-bit rectified: within 1 px, density | 95%, 90% | 99.65%, 99.07%; 99.79%, 97.73%; 99.59%, 99.22% (TOP-SPK-ACC-01 to 03) | `make test-long` |
 | mutants on the filter, M39 to M46 | killed or proved | 8 killed | `make test-mutants` |
-| synthesis, default build with the filter, slow corner, 96 MHz | no negative slack by the estimate | +0.017 ns (550,970 cells, 267 macros, 57.6 mm2); plain -21.3 ns | `make synth` |
+| synthesis, default build with the filter, slow corner, 96 MHz | no negative slack by the estimate | +0.152 ns (552,468 cells, 267 macros, 57.6 mm2); plain -21.4 ns | `make synth` |
+| formal at the proof build (SPK_ROWS 4): each pixel leaves once and in raster order behind an abstract labeller, the walker marks only its own region's slots, a removal is reached, labelling never takes a merged-away record | proved | order and walker unbounded (k-induction), cover reached in step 25; labeller invariant bounded, on every frame of 4 x 3 and 3 x 4 pixels | `make formal` |
+| layout of asg_spk in three parts: asg_spk_label and asg_spk_walk at the layout build, asg_spk_rows at SPK_ROWS 8 | routed, no DRC, no negative slack at slow and fast, proved equal | all pass: 24,176, 15,979 and 26,673 cells, worst setup +0.090, +0.029 and 0.000 ns (a clock-gate latch borrowing), hold +0.297, +0.401 and +0.323 ns | `make pnr-unit UNIT=<run>` |
 
 The accuracy figures are those of the model's output, which the engine
 matched bit for bit in the same runs. The accuracy runs use the 5x5 window.
@@ -158,51 +160,61 @@ active power to a tenth (`syn/README.rst`, Power).
 
 This is release 1.0 with the speckle filter added. Every unit of the first
 release is built and runs at the top level, and every gate of the
-requirements passed on the RTL of release 1.0. The speckle filter (asg_spk)
-is built, runs at the top level in every job and passes the stages of CI
-(lint, elab, the tests with its mutants and coverage), the long throughput
-and accuracy runs with the filter on, and full-size synthesis by the
-estimate.
-With the filter off the planes are those of release 1.0, and every test of
-release 1.0 passes. The filter is not yet part of a release, because these
-gates are not passed for it:
+requirements passed on the RTL of release 1.0. With the filter off the planes
+are those of release 1.0, and every test of release 1.0 passes.
 
-- Formal. No proof of the filter is in `make formal`: that each pixel
-  leaves once and in raster order, that the walker marks only slots of its
-  own region and that labelling never takes a record that was merged away
-  are checked by the bound checkers in simulation only.
-- Layout. The one run of asg_spk at the layout build (256 wide, SPK_ROWS 16,
-  `make pnr-run-asg_spk`) routed with no DRC violation, met hold at both
-  corners and setup at the fast one, and its routed netlist was proved equal
-  to the RTL, but it has 83,379 cells, over the 40,000 of one run, and it
-  missed setup at the slow corner by 2.106 ns on a RAM select summary that
-  was an output port then and has since been taken out. The split into runs
-  under 40,000 cells is not made. asg_regs and asg_pwr, which gained the
-  filter's registers, counter and clock enable, were not laid out again.
-- Timing. The estimate meets the clock at the default build (+0.017 ns), but
-  plain netlist timing gives -21.3 ns, from the write addresses of the
-  labeller's record RAMs, which fan out to 60 two-port macros at the default
-  build.
+The speckle filter (asg_spk) runs at the top level in every job and has been
+through the gates that the requirements set for it: the CI stages (lint and
+elab at SPK_ROWS 8 and 16, the tests, coverage and its mutants), the long
+throughput and accuracy runs with the filter on, `make formal` (each pixel
+leaves once and in raster order, the walker marks only slots of its own
+region, a cover reaches a removal, and the labeller's lookup invariant on
+every frame of 4 x 3 and 3 x 4 pixels), full-size synthesis by the estimate,
+the layout of its three parts and `make netlist-test` with the filter on.
+These points of it stay open:
+
+- Formal. The labeller's invariant, that labelling never takes a record that
+  was merged away, is a bounded check over every frame of 4 x 3 and 3 x 4
+  pixels at the proof build, not an unbounded proof (`dv/formal/README.rst`,
+  Speckle labeller). The order proof of asg_spk holds behind an abstract
+  labeller whose contract is assumed, and it tracks positions, not the words
+  that leave.
+- Layout. asg_spk is laid out as its three parts (`syn/pnr/README.rst`,
+  Split): the labeller and the walker at the layout build, and the rows block
+  at SPK_ROWS 8, since at SPK_ROWS 16 it has 43,577 cells. No run covers the
+  paths between the three parts. The walker met setup by 0.029 ns on a path
+  from its link input to its done output, and the bypass multiplexer runs
+  from port to port.
 - Area. The region records that the plan places in every slot of the held
   rows take 2.24 Mbit in two-port macros, because each needs two reads and
   two writes a pixel. The labeller alone is 20.5 mm2 and the engine with the
-  filter 57.6 mm2 at the default build, against 29.9 mm2 without it.
-- Power. With the filter in the RTL and off, and with it on, both ratios are
-  met (`make power`, `make power POWER_SPECKLE=1`), but the runs that gave
-  them were each cut short by the machine's memory in one case, which was
-  run again alone on the same netlist, so no single make run printed them.
-  The filter draws 97 mW at D = 32 with the filter on, and its marks, kept as
-  word-gated flop arrays at the power build, and the address FIFO are most of
-  it. The netlist run (`make netlist-test`) was made before the filter was
-  added.
+  filter 57.6 mm2 at the default build, against 29.9 mm2 without it. This is
+  the largest cost of the filter and the first thing to revisit.
+- Timing. The estimate meets the clock at the default build (+0.152 ns), but
+  plain netlist timing gives -21.4 ns, from the record addresses of the
+  labeller into 60 two-port macros at the default build.
+- Power. Both ratios are met with the filter off and on (`make power`,
+  `make power POWER_SPECKLE=1`), measured before the fixes of the labeller's
+  repairs and counts, and each of those runs lost one case to the machine's
+  memory, which was run again alone on the same netlist. The filter draws
+  97 mW at D = 32 with the filter on, mostly its marks, kept as word-gated
+  flop arrays at the power build, and the address FIFO.
 - Abort. On the proof build the labeller's checker reports a link write in
   the cycle in which job_clear ends an aborted job, in the simulator of
   `make test` only (TOP-SPK-32 and TOP-SPK-RND-01, known issues). The planes
-  and counters are exact.
+  and counters are exact. It is not yet known whether the write or the
+  checker is at fault.
 - SECDED. The tests inject into every RAM of the filter, records of regions
-  that merge included, and all pass. The model still refuses a record flip
-  whose reads depend on a point of the labeller's schedule that it does not
-  follow, such as a frozen slot in the window.
+  that merge included, and all pass. The labeller's notes now fix the points
+  of its schedule that the model still leaves open (frozen slots in the
+  window, roots taken from the window, runs started under a kept region), so
+  the model refuses record flips whose reads depend on them. When a repair
+  meets a second damaged parent word on its hops, that read is counted but
+  its slot is not flagged, against the rule of the interface specification
+  for a region record.
+- Rate. The labeller spends 14 cycles at the end of each row, so a row of
+  width W takes 2 + 14/W cycles a pixel at the input (2.2 at width 64, 2.02
+  at 640). The throughput figures are met with it.
 
 `dv/known_issues.txt` lists every test that fails today, with its reason, and
 CI passes with it. None of the known issues is a gate of release 1.0. The open
