@@ -652,8 +652,8 @@ Tests
    * - TOP-SPK-32
      - on the proof build, a 16x32 job at D = 8 that completes and one on
        the same images aborted after 120 to 258 output bytes, 24 times in
-       turn (jobs 5 and 6 of random seed 2016); a known issue, see Random
-       speckle cases
+       turn (jobs 5 and 6 of random seed 2016), which found a sampling race
+       in the labeller's checker (see Random speckle cases)
      - REQ-SPK-01, REQ-JOB-03, REQ-BLD-01
    * - TOP-SPK-RND-01 to 06
      - random speckle cases of six fixed seeds (see Random speckle cases),
@@ -1758,9 +1758,11 @@ version of the checker, which compares with the live width, does not fire on
 the same RTL and case, so it looks like a race of the checker at that edge
 rather than a bad link write. Replayed alone, the abort fires it only at some
 cycle alignments, so TOP-SPK-32 repeats jobs 5 and 6 of that case with 24
-abort points, which fires it nine times. Both tests are listed in
-``dv/known_issues.txt`` until the checker, or the labeller's write in that
-cycle, is settled.
+abort points, which fired it nine times. The checker was at fault: its range
+check read the job width inside a function, which takes the value after the
+clock edge's updates, while the slot was the sampled value. The width is now
+an argument, so both are sampled, and TOP-SPK-32 and TOP-SPK-RND-01 pass in
+both simulators.
 
 Formal proofs
 -------------

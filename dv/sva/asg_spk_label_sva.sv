@@ -112,38 +112,44 @@ module asg_spk_label_sva #(
     end
   end
 
-  function automatic bit slot_ok(logic [SW-1:0] s);
-    return (s[SW-1:CW] < HELD) && (s[CW-1:0] < job_width);
+  // The width is an argument, so that the assertions take its sampled value
+  // as they do the slot's. A function reads other variables as they are at
+  // the evaluation, after the clock edge's updates.
+  function automatic bit slot_ok(logic [SW-1:0] s, logic [15:0] width);
+    return (s[SW-1:CW] < HELD) && (s[CW-1:0] < width);
   endfunction
 
   a_region_slots :
   assert property (reg_valid |-> slot_ok(
-      reg_root
+      reg_root, job_width
   ) && slot_ok(
-      reg_tail_a
+      reg_tail_a, job_width
   ) && (!reg_has_b || (slot_ok(
-      reg_head_b
+      reg_head_b, job_width
   ) && slot_ok(
-      reg_tail_b
+      reg_tail_b, job_width
   ))));
   a_region_area :
   assert property (reg_valid |-> reg_area != 9'd0 && reg_has_b == (reg_area >= 9'd2));
   a_link_slots :
-  assert property (link_wen |-> slot_ok(link_waddr) && slot_ok(link_wdata));
+  assert property (link_wen |-> slot_ok(link_waddr, job_width) && slot_ok(link_wdata, job_width));
   a_flag_slot :
-  assert property (flag_valid |-> slot_ok(flag_slot));
+  assert property (flag_valid |-> slot_ok(flag_slot, job_width));
 
   // WRITE HISTORY
   // The window takes record words from the writes of the slots before, so
   // every write it holds names a slot of the held rows.
-  function automatic bit event_ok(logic [EV_W-1:0] e);
-    return (!e[EV_PW1] || slot_ok(e[EV_PW1+1+:SW])) && (!e[EV_PW2] || slot_ok(e[EV_PW2+1+:SW])) &&
-        (!e[EV_FW1] || slot_ok(e[EV_FW1+1+:SW])) && (!e[EV_FW2] || slot_ok(e[EV_FW2+1+:SW])) &&
-        (!e[EV_FW3] || slot_ok(e[EV_FW3+1+:SW]));
+  function automatic bit event_ok(logic [EV_W-1:0] e, logic [15:0] width);
+    return (!e[EV_PW1] || slot_ok(e[EV_PW1+1+:SW], width)) &&
+        (!e[EV_PW2] || slot_ok(e[EV_PW2+1+:SW], width)) &&
+        (!e[EV_FW1] || slot_ok(e[EV_FW1+1+:SW], width)) &&
+        (!e[EV_FW2] || slot_ok(e[EV_FW2+1+:SW], width)) &&
+        (!e[EV_FW3] || slot_ok(e[EV_FW3+1+:SW], width));
   endfunction
 
   a_history_slots :
-  assert property (event_ok(hist2_reg) && event_ok(hist3_reg) && event_ok(hist4_reg));
+  assert property (event_ok(hist2_reg, job_width) && event_ok(hist3_reg, job_width) &&
+                   event_ok(hist4_reg, job_width));
 
   // LIST BALANCE
   // List A is never more than one slot longer or shorter than list B, which

@@ -134,8 +134,8 @@ Speckle filter, measured on the RTL with the filter:
 
 | Figure | Requirement | Result | Make target |
 |---|---|---|---|
-| bit-exact jobs with the filter on: widths 64, 333, 1024, D = 32, 96 and 112, SPK_SIZE 1, 100, 255, SPK_DIFF 0, 16, 255, heights 8 to 21, rectified and bypassed, combs, U shapes, spirals, slivers, borders, checkerboard, limits, dense scenes, SPK_ROWS 8 build | exact, CNT_SPECKLE exact, no 0xFFFF with VALID but removed pixels | all pass (TOP-SPK-01 to 31); TOP-SPK-32 known issue | `make test` |
-| random speckle cases: seeded job sequences over four builds with the filter's fields, geometry, scene and memory timing drawn, queued jobs, aborts, resets and refused descriptors | exact, CNT_SPECKLE exact (bounded after an abort) | TOP-SPK-RND-02 to 06 and 07 to 47 (long) pass, TOP-SPK-RND-01 known issue; 1,223 seeds of three profiles run while the generator grew, no failure from the RTL (verification plan, Random speckle cases) | `make test`, `make test-long` |
+| bit-exact jobs with the filter on: widths 64, 333, 1024, D = 32, 96 and 112, SPK_SIZE 1, 100, 255, SPK_DIFF 0, 16, 255, heights 8 to 21, rectified and bypassed, combs, U shapes, spirals, slivers, borders, checkerboard, limits, dense scenes, SPK_ROWS 8 build | exact, CNT_SPECKLE exact, no 0xFFFF with VALID but removed pixels | all pass (TOP-SPK-01 to 32) | `make test` |
+| random speckle cases: seeded job sequences over four builds with the filter's fields, geometry, scene and memory timing drawn, queued jobs, aborts, resets and refused descriptors | exact, CNT_SPECKLE exact (bounded after an abort) | TOP-SPK-RND-01 to 06 and 07 to 47 (long) pass; 1,223 seeds of three profiles run while the generator grew, no failure from the RTL (verification plan, Random speckle cases) | `make test`, `make test-long` |
 | SECDED single and double flips in every RAM of the filter, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-SPK-ECC-01 to 70), records of merging regions included | `make test` |
 | cycles per pixel, 640x480, 16 lanes, rectified, filter on (SPK_SIZE 100, SPK_DIFF 16), D = 128: radial 8-bit, identity 12-bit | at most 8.5 | 8.235, 8.234 (TOP-SPK-PRF-04, 07) | `make test-long` |
 | cycles per pixel, 640x480, 16 lanes, rectified, filter on, D = 32: identity 8-bit, identity 12-bit, radial 8-bit | at most 2.3 | 2.096, 2.093, 2.103 (TOP-SPK-PRF-05, 03, 06) | `make test-long` |
@@ -199,11 +199,6 @@ These points of it stay open:
   memory, which was run again alone on the same netlist. The filter draws
   97 mW at D = 32 with the filter on, mostly its marks, kept as word-gated
   flop arrays at the power build, and the address FIFO.
-- Abort. On the proof build the labeller's checker reports a link write in
-  the cycle in which job_clear ends an aborted job, in the simulator of
-  `make test` only (TOP-SPK-32 and TOP-SPK-RND-01, known issues). The planes
-  and counters are exact. It is not yet known whether the write or the
-  checker is at fault.
 - SECDED. The tests inject into every RAM of the filter, records of regions
   that merge included, and all pass. The labeller's notes now fix the points
   of its schedule that the model still leaves open (frozen slots in the
