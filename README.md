@@ -121,7 +121,7 @@ requirement. The bypass figures are given for comparison only.
 | reset alone, in mid-traffic and with 8 reads and 8 writes outstanding, then an access in the first cycle | outputs low in reset, next job bit-exact | all pass (TOP-RST-01 to 04, TOP-APB-01) | `make test` |
 | APB transfers back to back, refused descriptors, counters read right after each record | as specified | all pass (TOP-APB-01, 02, TOP-REF-01 to 03, TOP-CNT-01 to 03) | `make test` |
 | cycles per pixel, rectified 64x240 and 1024x480, D = 32, fixed 200-cycle latency (design review DR-05) | none (the test uses 2.3) | 2.627 (TOP-PRF-09, known issue), 2.194 (TOP-PRF-10) | `make test` |
-| line and branch coverage of the RTL with the speckle filter (Verilator points) | 90% | 99.6% lines (821/824), 99.6% branches (1573/1580) | `make coverage` |
+| line and branch coverage of the RTL with the speckle filter (Verilator points) | 90% | 99.6% lines (823/826), 99.7% branches (1584/1588) | `make coverage` |
 | cover points of the verification plan | all hit | 189 of 189 | `make coverage` |
 | mutants (deliberate test bugs on copies), 41 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 8 on the speckle filter | killed or proved, at most 2 waived | 32 killed, 7 proved equivalent, 2 waived (M21, M23) | `make test-mutants` |
 | idle checker: deliberate RAM select, clock enable and flop-array word enable left on | fires | 4 of 4 caught | `make test-mutants` |
