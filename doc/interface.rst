@@ -971,11 +971,29 @@ without it, except through the joins that the rule for that RAM breaks:
   MEMERR set;
 - a row-above word: the pixel below it is not joined to it, and the pixel
   below has MEMERR set;
-- a region record or a link word: the whole region that holds the pixel
-  owning the word is kept, and that pixel has MEMERR set;
+- a link word: the whole region that holds the pixel owning the word is kept,
+  and that pixel has MEMERR set;
+- a region record (a parent or fields word of a pool entry): the whole region
+  that owns the record is kept. MEMERR is set on the pixel above the pixel
+  whose lookup read the word, or on the pixel whose root-list entry led to the
+  read, as the notes of the filter give, and that pixel belongs to the region;
+- a free-list word: its entry is not used again in the job, the pixel that
+  takes an entry at that read has MEMERR set, and the next free entry is taken
+  instead, so no region changes unless the next word is damaged too (the
+  region is then kept);
+- a pending-list word: its entry is not used again in the job, the pixel
+  decided when the word is taken off the list has MEMERR set, and no region
+  changes;
 - a root-list entry: the pixel owning the entry has MEMERR set, and when the
   entry is the one that completes a region (the last pixel, in the order of
   labelling, of the region's last row) that region is kept;
 - a mark word: the pixel is written as it came, with MEMERR set.
+
+A region of the filter that is not kept holds an entry of a pool of
+2 x MAX_WIDTH + 64 records, which are reused during the job. Entries that
+the rules above drop are lost for the rest of the job. While fewer than 8
+entries are free, a region that starts takes no entry and is kept, so its
+pixels are written as they came. Without memory errors at most
+2W + 3 entries are in use in a job of width W, so this never happens.
 
 A pixel whose MEMERR is set by the filter keeps its other confidence bits.

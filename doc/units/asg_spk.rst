@@ -44,8 +44,8 @@ interfaces below. The split lets the layout take the rows block apart from the
 labeller and the walker.
 
 A slot is the position of a held pixel, ``{row mod SPK_HELD, column}``. The
-records, links and marks are addressed by slot, and a region is named by the
-slot of its record.
+links, marks and the delay store are addressed by slot. The labeller names a
+region by an entry of its region pool, which holds the region's record.
 
 Labelling
 ---------
@@ -86,7 +86,7 @@ Completed regions, labeller to walker (``reg_valid``, ``reg_ready``):
    * - Field
      - Meaning
    * - reg_root
-     - slot of the record, the first slot of list A
+     - root slot of the region, the first slot of list A
    * - reg_tail_a
      - last slot of list A
    * - reg_has_b, reg_head_b, reg_tail_b
@@ -128,33 +128,110 @@ parent reads and one record read.
 Regions and records
 ~~~~~~~~~~~~~~~~~~~
 
-Every region that is not kept is named by its root slot. When two regions
-merge, the older one wins: the one whose first row comes first, and between
-two with the same first row, the one whose first pixel comes first in that
-row's scan order. The root of a region is therefore the first pixel of its
-first row in that row's scan order, and it never changes while the region
-grows, because the winner keeps its root.
+A region that is not kept has a record in an entry of the region pool
+(below), and labels, parent words and root-list words name the entry. When
+two regions merge, the older one wins: the one whose first row comes first,
+and between two with the same first row, the one whose first pixel comes
+first in that row's scan order. That first pixel is the region's root slot.
+It never changes while the region grows, because the winner keeps its root
+slot, and it is the first slot of list A.
 
-Each slot has two record words:
+Each entry has two record words:
 
-- a parent word, which names the slot itself for a root and the winner for a
-  slot whose region lost a merge;
-- a fields word, which holds the record of a root (area, the balance of its
-  lists, list B present, the row modulo 4 and column of its last run end, and
-  the tail of list A, the head and tail of list B), marks a merged-away root
-  with the winner's slot, or marks a kept region.
+- a parent word, which names the entry itself for a live region and the
+  winner's entry for an entry whose region lost a merge;
+- a fields word, which holds the record of a live region (area, the balance
+  of its lists, list B present, the row modulo 4 and column of its last run
+  end, the root slot, the tail of list A, the head and tail of list B), marks
+  a merged-away entry with the winner's entry, or marks a kept region.
+
+Every use of a region's position takes the root slot from its record: the
+winner of a merge, the height limit (rows since the root slot's row), the head
+of the loser's list A at a merge, and ``reg_root`` at the hand-over.
 
 The row-above word of a pixel holds its disparity and either nothing (invalid
-pixel), a kept mark, or the root of its region when it was labelled. A region
-becomes kept once its area exceeds SPK_SIZE, its height exceeds SPK_ROWS or it
-meets a kept region or label; its root's fields word is then a kept mark and
-its pixels carry the kept mark from that point.
+pixel), a kept mark, or the entry of its region when it was labelled. A
+region becomes kept once its area exceeds SPK_SIZE, its height exceeds
+SPK_ROWS or it meets a kept region or label; its entry's fields word is then
+a kept mark and its pixels carry the kept mark from that point. Where the text
+below speaks of a root, it means the entry of a live region.
+
+Region pool
+~~~~~~~~~~~
+
+The pool holds SPK_POOL = 2 x MAX_WIDTH + 64 entries (2,112 at the default
+build, 576 at the layout build, 96 at the proof build), named by
+EW = clog2(SPK_POOL) bits. No word of the pool RAMs is cleared at a job start.
+
+Taking. A pixel that starts a region (it joins neither the pixel to its left
+nor a region above) takes an entry at its decision. Entries 0 to SPK_POOL - 1
+are handed out from a counter first. Once the counter has reached SPK_POOL,
+entries come from the free list, a FIFO of entry names, in the order in which
+they were freed. FREE is the number of entries not yet handed out by the
+counter plus the words in the free list not yet taken, counted at the
+decision with the frees of every earlier slot and none of its own.
+
+Low-pool rule. When FREE is below SPK_POOL_LOW = 8 at the decision, the new
+region takes no entry and is kept from its first pixel, as a run that starts
+under a kept label: it makes no creation write, its run end writes no fields
+word and an empty root-list entry, and its pixels carry the kept mark.
+Without memory errors FREE never falls that low (see the bound below).
+
+A take from the free list uses the head word. When that word is
+uncorrectable, it is dropped (its entry is not used again in the job), the
+next word is taken instead and the taking pixel is flagged. When the next word
+is uncorrectable too, both are dropped, the region takes no entry and is kept
+as under the low-pool rule, and the pixel is flagged.
+
+Freeing. An entry is freed in two ways:
+
+- at the hand-over of its region to the walker, by the root-list check of
+  that slot (first free-list write of the slot);
+- through the pending list, when its region lost a merge or became kept. The
+  pending list is a FIFO of {entry, stamp} words, where the stamp is the
+  number of labelled pixels decided in the job before the pushing decision,
+  modulo 2^(CW + 3). Its head is due at a labelled pixel's decision when that
+  number, less the stamp, is at least twice the job width, so at the same
+  column two rows later. At most one word leaves per labelled pixel's
+  decision, never in an empty slot or in the two extra rows, and a due head
+  leaves and frees its entry (second free-list write of the slot).
+
+An entry goes onto the pending list, in this order and at most twice a slot:
+
+- the loser of a merge, with its merged-away mark;
+- a region above that a kept run meets, with its kept mark, when its record
+  was read clean or taken from the window as live;
+- the run's entry, with the kept mark that the run end writes for a kept run
+  that names an entry.
+
+A kept mark that a damaged word causes (a damaged record of the region above,
+or the repair's third write) pushes nothing, because the state of that entry
+is not known and a second push would free it twice. Such an entry is not used
+again in the job. The delay of two rows keeps every label, replay and window
+write of an entry's region ahead of its reuse: the stale labels of a
+merged-away or kept entry lie in its own row and the next, and the replays of
+a loser are made in the next row.
+
+Bound. Without memory errors, at most 2W + 3 entries are live (taken and not
+freed) in a job of width W. At the decision of pixel (y, i), the 2W positions
+from (y - 2, i) to (y, i - 1) in labelling order are the window. A region that
+is neither kept nor merged away has its last run end in the window, because
+the check of that entry would otherwise have handed it over, except the
+region that the open run has started. An entry on the pending list was pushed
+at a pixel in the window. A run of n pixels pushes at most n entries (none at
+its first pixel, at most one merge a pixel, and at its end a kept mark that
+replaces the run-end charge of its own region), so only the run that the
+window's trailing edge cuts can hold one entry more than its positions. The
+pushes up to any pixel of a row never exceed the pixels up to it, so the
+pending list is at most one word behind its due points. This gives
+2W + 1 + 1 + 1, so FREE stays at 61 or more. A checkerboard of single pixels
+holds 2W + 1 live entries, and merges do not raise that.
 
 Merges and replays
 ~~~~~~~~~~~~~~~~~~
 
 A pixel that joins both the run to its left and a region above of another
-root merges the two. The loser's parent word names the winner, and the
+entry merges the two. The loser's parent word names the winner, and the
 pixel's row-above word records the loser. When the next row, which runs the
 other way, reaches that pixel, it writes the loser's parent word again with
 the current root of that pixel's label, after the pixel's own merge. This
@@ -190,7 +267,7 @@ repair below takes it.
 Lists
 ~~~~~
 
-A region's slots form lists A and B. List A starts at the root. A new slot
+A region's slots form lists A and B. List A starts at the root slot. A new slot
 goes to list A when the lists are of equal length or A is shorter, else to
 list B, so the balance (length of A minus length of B) stays within one. At a
 merge the loser's lists are joined onto the ends of the winner's: list A of
@@ -206,7 +283,8 @@ At the end of every run of a region that is not kept, the run's record is
 written to its root's fields word, with the row and column of that end, and
 the root is entered in the root list at the run's last pixel. Two rows later,
 the labeller reads the entry at the same column and the root's fields word: a
-live record whose last run end is that entry hands the region over. This is
+live record whose last run end is that entry hands the region over and frees
+its pool entry. This is
 the last pixel, in scan order, of the region's last row, so each region is
 handed over once. The check of row y - 2 runs with the labelling of row y, so
 ``rows_labelled`` counts row y once its last pixel is decided and every region
@@ -228,27 +306,59 @@ RAMs of the labeller
      - 3 x 1024x32
    * - row-above line
      - {replay loser, replay, label, kept, disparity}
-     - ``asg_ram_1p``, 1024 x (48 + 7)
+     - ``asg_ram_1p``, 1024 x (42 + 7)
      - 1 x 1024x64
    * - root lists
-     - {entry valid, root}
-     - ``asg_ram_1p``, 3 x 1024 x (16 + 6)
+     - {entry valid, entry}
+     - ``asg_ram_1p``, 3 x 1024 x (13 + 6)
      - 3 x 1024x32
-   * - parent words
-     - slot
-     - ``asg_ram_2p``, 20 x 1024 x (15 + 6)
-     - 20 x 2P 1024x32
-   * - fields words
+   * - parent words (``u_parent``)
+     - entry
+     - ``asg_ram_2p``, 2112 x (12 + 6)
+     - 3 x 2P 1024x32
+   * - fields words (``u_fields``)
      - record
-     - ``asg_ram_2p``, 20 x 1024 x (71 + 8)
-     - 20 x (2 x 2P 1024x32 + 2P 1024x16)
+     - ``asg_ram_2p``, 2112 x (86 + 8)
+     - 9 x 2P 1024x32
+   * - free list (``u_pool.u_free``)
+     - entry
+     - ``asg_ram_2p``, 2112 x (12 + 6)
+     - 3 x 2P 1024x32
+   * - pending list (``u_pool.u_pend``)
+     - {stamp, entry}
+     - ``asg_ram_2p``, 2112 x (25 + 6)
+     - 3 x 2P 1024x32
 
-In all, 2.24 Mbit with check bits. The row lines and root lists are
-addressed {row mod 3, column}, so each holds three blocks of 2^CW words, where
-CW is the column width of MAX_WIDTH (1,536 words at MAX_WIDTH 320). At 256,
-512 and 1024 that is 3 x MAX_WIDTH. The parent and fields words take two reads
-and two writes in a slot, which a one-port RAM cannot give; they are the
-largest part of the filter's area. All five count in RAM class 6.
+In all, about 0.52 Mbit with check bits, against 2.24 Mbit when every slot of
+the held rows had its own record. The row lines and root lists are addressed
+{row mod 3, column}, so each holds three blocks of 2^CW words, where CW is
+the column width of MAX_WIDTH (1,536 words at MAX_WIDTH 320). At 256, 512 and
+1024 that is 3 x MAX_WIDTH. The four pool RAMs are addressed by entry (parent
+and fields words) or by list position modulo SPK_POOL (free and pending
+lists). Each takes at most two reads and two writes in a slot, which a
+two-port RAM gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Reads in a slot
+     - Writes in a slot
+   * - parent words
+     - hop 1 and hop 2 (a repair freezes the pipeline for its own)
+     - creation or loser, then the replay
+   * - fields words
+     - root record of the lookup, record of the root-list entry
+     - loser or kept region above, then the run end; a repair's third write
+       freezes the next slot
+   * - free list
+     - read ahead, up to two
+     - hand-over, then the pending word that leaves
+   * - pending list
+     - read ahead, one leaves
+     - up to two pushes
+
+All seven count in RAM class 6.
 
 Per-pixel schedule
 ~~~~~~~~~~~~~~~~~~
@@ -296,23 +406,24 @@ For pixel (x, y) of row y:
 - Root lists, word {y mod 3, x}: written after the decision of pixel (x, y)
   with the root if a run of a region not kept ends there, else with an empty
   entry; read once in the slot of column x of row y + 2.
-- Parent words, for pixel p with label L above (a root at the time it was
-  written):
+- Parent words, for pixel p with label L above (a root entry at the time it
+  was written):
 
   - a lookup is made when L names a region and p joins the pixel above or its
     row-above word carries a replay;
   - hop 1 reads L's word (or takes it from the window); if it names another
-    slot P1, hop 2 reads P1's word (or takes it from the window); the root is
+    entry P1, hop 2 reads P1's word (or takes it from the window); the root is
     what the last hop names;
   - a P1 taken from the window is the root, and no hop 2 is used. When a
     later slot of the window writes that root's parent word (it loses a
     merge in the row), the root becomes the winner that the write names, with
-    no read. In the 3 x 4 frame above, pixel (2,3) takes (0,1) from the
-    replay of (2,1), and then (0,0) from the merge of (2,2). A root read from
+    no read. In the 3 x 4 frame above, pixel (2,3) takes the entry of (0,1)
+    from the replay of (2,1), and then that of (0,0) from the merge of (2,2). A root read from
     the RAM follows the later writes of the window in the same way;
-  - writes after the decision, first the creation (p starts a region: its own
-    slot names itself) or the loser of a merge (names the winner), then the
-    replay (the loser recorded above names the root of L after p's merge).
+  - writes after the decision, first the creation (p starts a region and its
+    new entry names itself) or the loser of a merge (names the winner), then
+    the replay (the loser recorded above names the root of L after p's
+    merge).
 
 - Fields words:
 
@@ -330,27 +441,38 @@ For pixel (x, y) of row y:
     when the pixel's run takes the root found, whose run end writes it;
   - a run that starts under a kept label, or under a region whose record is
     a kept mark (read, taken from the window or set by a repair), names no
-    slot: the pixel makes no creation write, and the run end writes no
+    entry: the pixel makes no creation write, and the run end writes no
     fields word and an empty root-list entry. A run that starts under a
     region not kept names its root, also when the pixel takes the region
     past a limit.
 
 - Links: after the decision, the join of list A, the join of list B and the
   append, one a cycle. A pixel with all three freezes the next slot.
+- Free list: a take at the decision of a pixel that starts a region, once the
+  counter is spent, uses the head word and, when that is uncorrectable, the
+  next. The words are read ahead, and a free-list read counts when its word is
+  taken or dropped at a take, never when it is read ahead; words still read
+  ahead at the end of the job never count. Writes after the decision: the
+  entry handed over by the root-list check, then the entry of the pending
+  word that leaves.
+- Pending list: at the decision of a labelled pixel, the head leaves when it
+  is due or uncorrectable, and its read counts then. Writes after the
+  decision: the pushes of the pixel, in the order given under Region pool.
 
 Double errors and repairs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A corrected read only counts. An uncorrectable read counts once and has the
-following outcome; a flagged slot is passed on ``flag_slot`` before
-``rows_labelled`` counts the row being labelled.
+following outcome. A flagged pixel's slot is passed on ``flag_slot`` before
+``rows_labelled`` counts the row being labelled, and a pixel that several
+causes of one decision flag is passed once.
 
 .. list-table::
    :header-rows: 1
 
    * - Word read
      - Outcome
-     - Flagged slot
+     - Flagged pixel
    * - row line
      - the pixel is invalid for the region search and joins nothing; its
        row-above word says invalid
@@ -364,16 +486,30 @@ following outcome; a flagged slot is passed on ``flag_slot`` before
        last row's last pixel) is kept; any other entry has no effect
      - the entry's pixel
    * - parent word of L or P1, at a lookup
-     - the region of the word's slot is kept (repair 1)
-     - the word's slot
+     - the region of the word's entry is kept (repair 1)
+     - the pixel above
    * - fields word of the root, at a lookup
-     - that region is kept: its root gets a kept mark; the read counts at the
+     - that region is kept: its entry gets a kept mark; the read counts at the
        pixel's decision like a clean one
-     - the root
-   * - fields word of an entry root, at a root-list check
-     - the region of the entry root is kept (repair 2); the entry is not
-       handed over
-     - the entry root
+     - the pixel above
+   * - fields word of an entry's root, at a root-list check
+     - the region of that entry is kept (repair 2); the entry is not handed
+       over
+     - the entry's pixel
+   * - free list, at a take
+     - the word is dropped and its entry is not used again in the job; the
+       next word is taken, and when it is damaged too the region is kept
+     - the taking pixel
+   * - pending list, when it leaves
+     - its entry is not freed and not used again in the job; no region
+       changes
+     - the pixel decided in that slot
+
+The pixel above p (its label led to the lookup) and the entry's pixel (its run
+end wrote the root-list word) belong to the region that owns every word the
+lookup or the check reads, so they stand for the region as the word's slot
+did when records were kept per slot. Every read of a repair flags the pixel
+of the lookup or check that started it.
 
 A pixel needs a repair when its token, with the writes of the decision just
 before it applied, still holds a damaged word or a root marked merged away.
@@ -381,33 +517,35 @@ A root that the last replay has corrected therefore starts no repair.
 The pipeline freezes for a repair, before the pixel's decision, and then
 reads, with no window, after every write of the pixels before:
 
-1. Damaged parent word of slot S: S's fields word. If it marks S merged
+1. Damaged parent word of entry S: S's fields word. If it marks S merged
    away, the parent words from the winner it names, up to three hops, until a
-   word names its own slot; else S is the root. The root found gets a kept mark with the pixel's
-   decision, or the run being labelled is kept if it is that root.
-2. Damaged entry fields word: the parent words from the entry root, up to
-   three hops, to the root; the root gets a kept mark (third fields write) or
-   the run being labelled is kept. Here the run being labelled is the run of
-   the pixel after its decision when it holds the root found: the open run
-   with that root, a run that the pixel starts under it, or a run whose merge
-   at the pixel takes it, as winner or as loser. That run is kept. When the
-   run names the root found, the third write is not made and the run end
-   writes the kept mark; when the root found loses the merge, the third write
-   follows the merged-away mark. In the two extra rows there is no run, so
-   the third write is always made.
+   word names its own entry; else S is the root. The root found gets a kept
+   mark with the pixel's decision, or the run being labelled is kept if it is
+   that root.
+2. Damaged fields word at a root-list check: the parent words from the
+   entry, up to three hops, to the root; the root gets a kept mark (third
+   fields write) or the run being labelled is kept. Here the run being
+   labelled is the run of the pixel after its decision when it holds the root
+   found: the open run with that root, a run that the pixel starts under it,
+   or a run whose merge at the pixel takes it, as winner or as loser. That
+   run is kept. When the run names the root found, the third write is not made
+   and the run end writes the kept mark; when the root found loses the merge,
+   the third write follows the merged-away mark. In the two extra rows there
+   is no run, so the third write is always made.
 3. A root whose fields word says merged away, which only a lost replay
    causes: the parent words from that root, up to three hops, then the fields
    word of the root found; the pixel then proceeds with that record. A
    damaged fields word here keeps that region as in the table. A damaged
-   parent word met on these hops flags its slot, which is then repaired as
-   in repair 1, so the root it leads to gets a kept mark.
+   parent word met on these hops is repaired as in repair 1, so the root it
+   leads to gets a kept mark.
 
 Each read of a repair counts. A damaged parent word read by a repair ends
-its hops, and its slot is taken as the root found (in repair 3, the slot
-whose fields word repair 1 reads). A damaged fields word of S
-in repair 1 leaves S as the root. A parent word stays damaged until it is written
-again, so every later lookup that reads it meets it once more, counts, and is
-repaired the same way.
+its hops, and its entry is taken as the root found (in repair 3, the entry
+whose fields word repair 1 reads). A damaged fields word of S in repair 1
+leaves S as the root. A parent word stays damaged until it is written again,
+so every later lookup that reads it meets it once more, counts, and is
+repaired the same way. A kept mark written by a repair, or because a record
+read was damaged, frees nothing (see Region pool).
 
 Outputs to the unit
 ~~~~~~~~~~~~~~~~~~~
