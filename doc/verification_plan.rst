@@ -655,6 +655,26 @@ Tests
        turn (jobs 5 and 6 of random seed 2016), which found a sampling race
        in the labeller's checker (see Random speckle cases)
      - REQ-SPK-01, REQ-JOB-03, REQ-BLD-01
+   * - TOP-SPK-33, 34
+     - the frame of DR-17 on a forced plane (SPK_DIFF 50, 64x8): one region
+       of 24 pixels over three rows whose lookup at (25,2) takes two hops,
+       removed at SPK_SIZE 24 and kept at 23
+     - REQ-SPK-01, 03, 04
+   * - TOP-SPK-35, 36
+     - the worst frame of the region pool on a forced plane, at widths 64
+       (24 rows) and 1024 (12 rows): a checkerboard of single pixels at
+       SPK_DIFF 0, every pixel removed at SPK_SIZE 1
+     - REQ-SPK-01, 04, REQ-FUN-02
+   * - TOP-SPK-37, 38
+     - as TOP-SPK-35 and 36 at SPK_DIFF 16 and SPK_SIZE 255, with every odd
+       row one run that merges all regions of the row above: removed at width
+       64, kept at 1024
+     - REQ-SPK-01, 04, REQ-FUN-02
+   * - TOP-SPK-39 to 41
+     - 1024x40 forced planes of the generator's combs (2 to 64 prongs, a
+       removed region joining 64 pieces in an even and in an odd row), U
+       shapes and spirals, SPK_SIZE 255, SPK_DIFF 16
+     - REQ-SPK-01, 04, REQ-FUN-02
    * - TOP-SPK-RND-01 to 06
      - random speckle cases of six fixed seeds (see Random speckle cases),
        with aborts, resets, queued jobs, refused descriptors and writes while
@@ -896,15 +916,15 @@ Requirement coverage
      - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02, TOP-RAM-01
        (word clocks of the flop arrays)
    * - REQ-SPK-01
-     - TOP-SPK-01 to 32, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 69, TOP-SPK-PRF-11;
+     - TOP-SPK-01 to 41, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 69, TOP-SPK-PRF-11;
        TOP-SPK-RND-07 to 47, TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03 to 07 and 12
        under ``make test-long``
    * - REQ-SPK-02
      - scoreboard in every test, TOP-SPK-01, 23 to 26, TOP-SPK-RND-01 to 06
    * - REQ-SPK-03
-     - TOP-SPK-04, 05, 09, 12, 13, 22, 23, TOP-SPK-RND-01 to 06
+     - TOP-SPK-04, 05, 09, 12, 13, 22, 23, 34, TOP-SPK-RND-01 to 06
    * - REQ-SPK-04
-     - TOP-SPK-03, 06 to 08, 10, 11, 17 to 20, TOP-SPK-RND-01 to 06
+     - TOP-SPK-03, 06 to 08, 10, 11, 17 to 20, 33 to 41, TOP-SPK-RND-01 to 06
    * - REQ-SPK-05
      - TOP-SPK-14, 29, PRF-11; TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03 to 07 and
        12 under ``make test-long``
@@ -1641,6 +1661,26 @@ times where the model gave 10, and the other readings give 13 or 19 or
 leave the read to a frozen slot.
 
 The address FIFO of the walker is flops without a code.
+
+Forced planes
+~~~~~~~~~~~~~
+
+A frame whose regions are single pixels, or whose values are fixed to the
+code, cannot come from a stereo pair, because a valid median output needs
+five valid values in its window. The forced-plane tests give the labeller a
+plane of their own instead. Both images of the job are equal, so every
+pixel matches at disparity 0 and the median plane is 0 and valid
+everywhere. The testbench then rewrites each row-line word of the labeller
+1 ns after its write, by an XOR with the code word of the difference (the
+SECDED code is linear, so the word stays clean and nothing is counted). The
+labeller labels the forced plane, the delay store keeps the 0 of the median,
+and a removed pixel is written 0xFFFF with the median's confidence byte,
+VALID set. The model runs the filter on the forced plane and writes the
+pixels that it removes over the 0 plane, so ``check_output``,
+``check_removed`` and the counters stay exact. The rewrites are listed in
+``spk_plane.txt`` of the case as address, write count and mask, and come
+from ``gen_speckle.row_line_rewrites``. With the line that loads them taken
+out of the script, TOP-SPK-33 fails on CNT_SPECKLE and the output.
 
 Random speckle cases
 --------------------

@@ -184,3 +184,133 @@ always @(flip_request) begin
     flip_taken++;
   end
 end
+
+// FLIP SEQUENCES AND PLANE REWRITES
+// An array arms one flip at a time, so a site named with the suffix _seq queues
+// its flip instead. The testbench counts the writes of every word at the wrapper's
+// write port, from the first flip queued while none waits, and applies the mask at
+// once 1 ns after the chosen write. Site spk_plane reads spk_plane.txt of the case,
+// lines "ADDR WRITES MASK" for the row lines. Its masks are code words, so each
+// turns the disparity written into another one without a SECDED error, and the
+// labeller labels a chosen plane while the delay store keeps the median's.
+
+typedef logic [FLIP_MASK_W-1:0] flip_word_t;
+
+flip_word_t seq_lines_mask[longint];
+flip_word_t seq_parent_mask[longint];
+flip_word_t seq_fields_mask[longint];
+int unsigned seq_lines_writes[longint];
+int unsigned seq_parent_writes[longint];
+int unsigned seq_fields_writes[longint];
+int seq_queued = 0;
+int seq_landed = 0;
+
+function automatic longint seq_key(input logic [31:0] addr, input int unsigned writes);
+  return (longint'(addr) << 32) | longint'(writes);
+endfunction
+
+function automatic void seq_add(ref flip_word_t masks[longint], ref int unsigned writes[longint],
+                                input logic [31:0] addr, input int unsigned count,
+                                input flip_word_t mask);
+  if (masks.num() == 0) writes.delete();
+  if (count == 0) fail("a queued flip needs a write count of 1 or more");
+  masks[seq_key(addr, count)] = mask;
+  seq_queued++;
+endfunction
+
+// the queued mask of the write just made to addr, or zero
+function automatic flip_word_t seq_write(ref flip_word_t masks[longint],
+                                         ref int unsigned writes[longint],
+                                         input logic [31:0] addr);
+  longint key;
+  flip_word_t mask;
+  writes[longint'(addr)] = writes.exists(longint'(addr)) ? writes[longint'(addr)] + 1 : 1;
+  key = seq_key(addr, writes[longint'(addr)]);
+  mask = '0;
+  if (masks.exists(key)) begin
+    mask = masks[key];
+    masks.delete(key);
+    seq_landed++;
+  end
+  return mask;
+endfunction
+
+task automatic seq_plane_file(input string name);
+  int fd;
+  int count;
+  logic [31:0] addr;
+  logic [31:0] writes;
+  flip_word_t mask;
+  fd = $fopen({case_dir, "/", name}, "r");
+  if (fd == 0) begin
+    fail({"cannot open ", name});
+    return;
+  end
+  count = 0;
+  while ($fscanf(fd, "%h %h %h", addr, writes, mask) == 3) begin
+    seq_add(seq_lines_mask, seq_lines_writes, addr, writes, mask);
+    count++;
+  end
+  $fclose(fd);
+  $display("  row-line rewrites: %0d words", count);
+endtask
+
+always @(flip_request) begin
+  if (flip_site == "spk_plane") begin
+    seq_plane_file("spk_plane.txt");
+    flip_taken++;
+  end
+  if (flip_site == "spk_lines_seq") begin
+    seq_add(seq_lines_mask, seq_lines_writes, flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
+  if (flip_site == "spk_parent_seq") begin
+    seq_add(seq_parent_mask, seq_parent_writes, flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
+  if (flip_site == "spk_fields_seq") begin
+    seq_add(seq_fields_mask, seq_fields_writes, flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
+end
+
+always @(posedge u_dut.u_spk.u_label.u_lines.clk) begin : seq_lines
+  logic [31:0] addr;
+  flip_word_t mask;
+  if (u_dut.u_spk.u_label.u_lines.en && u_dut.u_spk.u_label.u_lines.we) begin
+    addr = 32'(u_dut.u_spk.u_label.u_lines.addr);
+    mask = seq_write(seq_lines_mask, seq_lines_writes, addr);
+    if (mask != '0) begin
+      #1 u_dut.u_spk.u_label.u_lines.arm_flip(addr, 0, mask);
+    end
+  end
+end
+
+always @(posedge u_dut.u_spk.u_label.u_parent.clk) begin : seq_parent
+  logic [31:0] addr;
+  flip_word_t mask;
+  if (u_dut.u_spk.u_label.u_parent.wen) begin
+    addr = 32'(u_dut.u_spk.u_label.u_parent.waddr);
+    mask = seq_write(seq_parent_mask, seq_parent_writes, addr);
+    if (mask != '0) begin
+      #1 u_dut.u_spk.u_label.u_parent.arm_flip(addr, 0, mask);
+    end
+  end
+end
+
+always @(posedge u_dut.u_spk.u_label.u_fields.clk) begin : seq_fields
+  logic [31:0] addr;
+  flip_word_t mask;
+  if (u_dut.u_spk.u_label.u_fields.wen) begin
+    addr = 32'(u_dut.u_spk.u_label.u_fields.waddr);
+    mask = seq_write(seq_fields_mask, seq_fields_writes, addr);
+    if (mask != '0) begin
+      #1 u_dut.u_spk.u_label.u_fields.arm_flip(addr, 0, mask);
+    end
+  end
+end
+
+final begin
+  if (seq_landed != seq_queued)
+    $display("  queued flips: %0d of %0d landed", seq_landed, seq_queued);
+end

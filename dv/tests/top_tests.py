@@ -2490,6 +2490,126 @@ def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", siz
     return case
 
 
+# FORCED PLANES
+# The labeller labels a plane of the test's choice: both images are equal, so the
+# median plane is 0 everywhere, and the testbench rewrites every row-line word
+# with the plane's disparity (see gen_speckle.row_line_rewrites). The model runs
+# the filter on that plane, and removed pixels are written 0xFFFF over the 0 of
+# the median with its confidence byte.
+
+def forced_job(rng, build, w, h, d=32, size=1, diff=0, **extra):
+    job = C.make_job(rng, build, w, h, d, spk_size=size, spk_diff=diff, **extra)
+    job.right = job.left.copy()
+    return job
+
+
+def forced_result(job, build, plane, flips=()):
+    """The model's result of a job whose labeller sees the plane, with flips of class 6."""
+    p = job.params
+    scratch = C.Case("scratch", build)
+    C.add_job(scratch, job)
+    res = M.run_job(C.replace(p, spk_size=0), scratch.mem.copy(), build, write=False)
+    assert (res.median == 0).all(), "the median plane of equal images is not 0 everywhere"
+    assert all(f.instance[0] not in ("store", "mark") for f in flips), \
+        "the delay store and the marks hold the median, not the plane"
+    spk = M.speckle.speckle_errors(plane, res.conf, p.spk_size, p.spk_diff, build.spk_rows,
+                                   list(flips), build.max_width)
+    res.disp = np.where(spk["removed_mask"], 0xFFFF, res.median).astype(np.uint16)
+    res.conf = spk["conf"]
+    res.removed = spk["removed_mask"]
+    res.memerr_bit = (res.conf & M.speckle.MEMERR) != 0
+    corr = list(res.stats["ecc_corr"])
+    uncorr = list(res.stats["ecc_uncorr"])
+    corr[R.CLASS_SPECKLE] += spk["corr"]
+    uncorr[R.CLASS_SPECKLE] += spk["uncorr"]
+    res.stats = dict(res.stats, ecc_corr=corr, ecc_uncorr=uncorr, memerr=any(uncorr),
+                     speckle=spk["removed"])
+    return res
+
+
+def forced_case(test, build, job, plane, flips=(), flip_lines=(), memory=RANDOM_LATENCY,
+                notes=()):
+    """One job on a forced plane: record, counters, output and removed pixels exact."""
+    G = speckle_module()
+    case = C.Case(test.test_id, build)
+    C.add_job(case, job)
+    job.result = forced_result(job, build, plane, flips)
+    p = job.params
+    rewrites = G.row_line_rewrites(plane, job.result.median, build.max_width)
+    case.files["spk_plane.txt"] = "".join("%x %x %x\n" % r for r in rewrites)
+    engine = M.Engine(build)
+    case.memory_file()
+    case.expect_file("expect.txt", [job])
+    case.reads_file("reads.txt", [job])
+    for line in memory or []:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, p)
+    ok, tag, bits = engine.submit(p)
+    assert ok, bits
+    f = region_features(plane, p.spk_size, p.spk_diff, build.spk_rows)
+    for text in ["forced plane: %s" % feature_summary(f)] + list(notes):
+        case.comment(text)
+    case.cmd("flip", "spk_plane", 0, 0, 0)
+    case.lines += list(flip_lines)
+    case.cmd("submit")
+    case.read(C.SUBMIT_TAG, 0x100 | tag)
+    timeout = C.job_timeout(p, build)
+    case.cmd("wait_irq", timeout)
+    engine.ecc(job.result.stats["ecc_corr"], job.result.stats["ecc_uncorr"])
+    engine.job_end(C.DONE, removed=job.result.stats["speckle"])
+    case.cmd("record", engine.read_completion(), C.ALL, timeout)
+    case.read(C.COMPLETION, 0)
+    case.read(C.STATUS, engine.status)
+    case.read(C.IRQ_STATUS, engine.irq_status)
+    case.write(C.IRQ_STATUS, engine.irq_status)
+    case.read(C.IRQ_STATUS, 0)
+    C.check_counters(case, engine, C.ideal_cycles(p, build))
+    case.cmd("check_output")
+    C.check_removed(case, job)
+    case.cmd("check_idle")
+    return case
+
+
+def gen_forced_dr17(test, build, rng, size, w=64, h=8):
+    """The frame of DR-17 (SPK_DIFF 50), one region of 24 pixels over three rows."""
+    plane = speckle_module().dr17_plane(w, h)
+    job = forced_job(rng, build, w, h, size=size, diff=50)
+    f = region_features(plane, size, 50, build.spk_rows)
+    assert len(f["names"]) == 1 and int(f["area"][0]) == 24
+    assert bool(f["removed"][0]) == (size >= 24)
+    return forced_case(test, build, job, plane, notes=[
+        "the lookup at (25,2) goes from L to R1 to R2 in two hops; the region is %s"
+        % ("removed" if size >= 24 else "kept")])
+
+
+def gen_forced_checker(test, build, rng, w, h, size=1, diff=0, merge_rows=False):
+    """The worst frame of the pool bound: single pixels, or with rows that merge them."""
+    plane = speckle_module().checker_plane(w, h, diff, merge_rows)
+    job = forced_job(rng, build, w, h, size=size, diff=diff)
+    f = region_features(plane, size, diff, build.spk_rows)
+    if merge_rows:
+        assert len(f["names"]) == h // 2 and (f["area"] == 2 * w).all()
+    else:
+        assert len(f["names"]) == w * h
+    return forced_case(test, build, job, plane)
+
+
+def gen_forced_family(test, build, rng, w, h, family, size=255, diff=16, require=None,
+                      tries=SCENE_TRIES):
+    """A plane of one family of gen_speckle at pixel scale, given to the labeller."""
+    G = speckle_module()
+    reason = None
+    for _ in range(tries):
+        plane = G.plane(family, w, h, size, diff, build.spk_rows, rng)
+        f = region_features(plane, size, diff, build.spk_rows)
+        reason = (require or needs_removals())(f, None)
+        if reason is None:
+            job = forced_job(rng, build, w, h, size=size, diff=diff)
+            return forced_case(test, build, job, plane)
+    raise AssertionError("no %s plane in %d tries: %s" % (family, tries, reason))
+
+
 # FLOP-MAPPED RAMS
 
 def gen_flop_arrays(test, build, rng):
@@ -2851,6 +2971,35 @@ TESTS += [
     Test("TOP-SPK-PRF-11", SPK + ["REQ-SPK-05"], gen_speckle, tags=["speckle", "perf"],
          seed=241, args=dict(w=64, h=240, family="dense", size=255, step=4, memory=THROUGHPUT,
                              perf=0.0, odd=False, require=needs_removals(40, 0.2))),
+]
+
+# FORCED PLANES
+# The frame of DR-17, the worst frames of the region pool at widths 64 and 1024, and
+# combs, U shapes and spirals at pixel scale at width 1024
+TESTS += [
+    Test("TOP-SPK-33", SPK + ["REQ-SPK-04"], gen_forced_dr17, tags=["speckle", "pool"],
+         seed=233, args=dict(size=24)),
+    Test("TOP-SPK-34", SPK + ["REQ-SPK-03", "REQ-SPK-04"], gen_forced_dr17,
+         tags=["speckle", "pool"], seed=234, args=dict(size=23)),
+    Test("TOP-SPK-35", SPK + ["REQ-SPK-04"], gen_forced_checker, tags=["speckle", "pool"],
+         seed=235, args=dict(w=64, h=24, size=1, diff=0)),
+    Test("TOP-SPK-36", SPK + ["REQ-SPK-04", "REQ-FUN-02"], gen_forced_checker,
+         tags=["speckle", "pool"], seed=236, args=dict(w=1024, h=12, size=1, diff=0)),
+    Test("TOP-SPK-37", SPK + ["REQ-SPK-04"], gen_forced_checker, tags=["speckle", "pool"],
+         seed=237, args=dict(w=64, h=24, size=255, diff=16, merge_rows=True)),
+    Test("TOP-SPK-38", SPK + ["REQ-SPK-04", "REQ-FUN-02"], gen_forced_checker,
+         tags=["speckle", "pool"], seed=238,
+         args=dict(w=1024, h=12, size=255, diff=16, merge_rows=True)),
+    Test("TOP-SPK-39", SPK + ["REQ-SPK-04", "REQ-FUN-02"], gen_forced_family,
+         tags=["speckle", "pool"], seed=239,
+         args=dict(w=1024, h=40, family="comb", require=all_of(needs_removals(20),
+                                                                needs_comb(63)))),
+    Test("TOP-SPK-40", SPK + ["REQ-SPK-04", "REQ-FUN-02"], gen_forced_family,
+         tags=["speckle", "pool"], seed=240,
+         args=dict(w=1024, h=40, family="u", require=needs_late_merge(1))),
+    Test("TOP-SPK-41", SPK + ["REQ-SPK-04", "REQ-FUN-02"], gen_forced_family,
+         tags=["speckle", "pool"], seed=241,
+         args=dict(w=1024, h=40, family="spiral", require=needs_late_merge(2))),
 ]
 
 # The terrain accuracy runs and the 640x480 throughput runs with the filter on

@@ -527,6 +527,96 @@ def write_unit_case(folder, disp, conf, size, diff, rows):
     return removed
 
 
+# FORCED PLANES
+# A top-level job whose two images are equal has a median plane of 0, valid
+# everywhere. The testbench rewrites each row-line word of the labeller just
+# after its write (see tb_flip_sites.svh), so the labeller labels a chosen plane
+# while the delay store keeps the 0 of the median. Removed pixels are then written
+# 0xFFFF with the median's confidence byte, and every other pixel as 0.
+
+def hamming_bits(data_bits):
+    bits = 1
+    while (1 << bits) < data_bits + bits + 1:
+        bits += 1
+    return bits
+
+
+def secded_word(data, data_bits):
+    """Stored word {parity, Hamming bits, data} of the RAM wrappers' extended Hamming code.
+
+    Data bit i sits at the (i + 1)-th position of 1, 2, 3 ... that is not a power
+    of two, Hamming bit j covers the positions with bit j set, and the parity
+    makes the whole word even. The code is linear, so the word of a XOR is the
+    XOR of the words.
+    """
+    check = hamming_bits(data_bits)
+    position = 0
+    hamming = 0
+    for i in range(data_bits):
+        position += 1
+        while position & (position - 1) == 0:
+            position += 1
+        if (data >> i) & 1:
+            hamming ^= position
+    word = data | (hamming << data_bits)
+    parity = bin(word).count("1") & 1
+    return word | (parity << (data_bits + check))
+
+
+def row_line_rewrites(plane, median, max_width):
+    """(address, write, mask) of each row-line word whose disparity the plane changes.
+
+    Word {y mod 3, x} holds pixel (x, y), and its write of row y is the
+    (y / 3 + 1)-th of the job.
+    """
+    column = int(max_width - 1).bit_length()
+    plane = np.asarray(plane, np.int64)
+    changed = np.asarray(median, np.int64) ^ plane
+    out = []
+    for y, x in zip(*np.nonzero(changed)):
+        out.append((((int(y) % 3) << column) | int(x), int(y) // 3 + 1,
+                    secded_word(int(changed[y, x]), 16)))
+    return out
+
+
+def dr17_plane(w, h, x0=0, y0=0):
+    """The frame of DR-17 at (x0, y0): 12.4 values for SPK_DIFF 50, the rest invalid.
+
+    Row 0 has R2 at column 10 and R1 at 15. Row 1, labelled right to left,
+    starts run L at column 25, which loses to R1 at column 15. Row 2 joins R2
+    (column 10) and R1 (column 16), so R1 loses to R2, and the lookup at
+    column 25 goes from L to R1 to R2.
+    """
+    out = np.full((h, w), INVALID, np.uint16)
+    rows = [[(10, 10, 100), (15, 15, 0)],
+            [(10, 10, 100), (15, 25, 20)],
+            [(10, 15, 80), (16, 18, 60), (25, 25, 20)]]
+    for dy, runs in enumerate(rows):
+        for first, last, value in runs:
+            out[y0 + dy, x0 + first:x0 + last + 1] = value
+    return out
+
+
+def checker_plane(w, h, diff, merge_rows=False, base=BASE):
+    """Every pixel valid and its own region: 4-neighbours differ by diff + 1.
+
+    With merge_rows, every second row (odd rows) is one run of a value that
+    joins both values of the checkerboard row above, so it merges every region
+    of that row into one, and the checkerboard row below it lies far enough
+    away to join nothing. Two sets of levels alternate.
+    """
+    step = int(diff) + 1
+    yy, xx = np.mgrid[0:h, 0:w]
+    if not merge_rows:
+        return (base + step * ((xx + yy) % 2)).astype(np.uint16)
+    pair = yy // 2
+    low = base + 4 * step * (pair % 2)
+    out = low + step * ((xx + pair) % 2)
+    middle = low + step // 2
+    out = np.where(yy % 2 == 1, middle, out)
+    return out.astype(np.uint16)
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Write a speckle filter frame and its expected output for the unit testbench.")
