@@ -56,6 +56,7 @@ rtl/asg_spk_label_look.v
 rtl/asg_spk_label_exec.v
 rtl/asg_spk_label_fix.v
 rtl/asg_spk_label_out.v
+rtl/asg_spk_label_pool.v
 rtl/asg_spk_label.v
 rtl/asg_spk_walk.v
 rtl/asg_spk_rows.v
