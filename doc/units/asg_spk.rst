@@ -456,7 +456,11 @@ For pixel (x, y) of row y:
   entry handed over by the root-list check, then the entry of the pending
   word that leaves.
 - Pending list: at the decision of a labelled pixel, the head leaves when it
-  is due or uncorrectable, and its read counts then. Writes after the
+  is due, or when it is uncorrectable and at least three labelled pixels have
+  been decided since its push, and its read counts then. A word pushed into an
+  empty list is read back only four cycles after its decision, so a damaged
+  word is not looked at before its third pixel; a clean word is due much
+  later. Writes after the
   decision: the pushes of the pixel, in the order given under Region pool.
 
 Double errors and repairs
