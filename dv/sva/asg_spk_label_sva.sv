@@ -6,10 +6,12 @@ module asg_spk_label_sva #(
     parameter HELD      = 20,
     parameter CW        = 10,
     parameter SW        = 15,
+    parameter EW        = 12,
+    parameter POOL      = 2112,
     parameter ROW_CNT_W = 11,
     parameter REC_W     = `ASG_SPK_REC_W(CW, SW),
-    parameter T_W       = `ASG_SPK_TOKEN_W(CW, SW),
-    parameter EV_W      = `ASG_SPK_EVENT_W(CW, SW)
+    parameter T_W       = `ASG_SPK_TOKEN_W(CW, SW, EW),
+    parameter EV_W      = `ASG_SPK_EVENT_W(CW, SW, EW)
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -43,7 +45,7 @@ module asg_spk_label_sva #(
     input logic [     EV_W-1:0] hist3_reg,
     input logic [     EV_W-1:0] hist4_reg,
     input logic                 run_open,
-    input logic [       SW-1:0] run_root,
+    input logic [       EW-1:0] run_root,
     input logic                 fix_busy,
     input logic [          1:0] link_pend_v_reg,
     input logic [          2:0] exec_link_v,
@@ -138,18 +140,21 @@ module asg_spk_label_sva #(
 
   // WRITE HISTORY
   // The window takes record words from the writes of the slots before, so
-  // every write it holds names a slot of the held rows.
-  function automatic bit event_ok(logic [EV_W-1:0] e, logic [15:0] width);
-    return (!e[EV_PW1] || slot_ok(e[EV_PW1+1+:SW], width)) &&
-        (!e[EV_PW2] || slot_ok(e[EV_PW2+1+:SW], width)) &&
-        (!e[EV_FW1] || slot_ok(e[EV_FW1+1+:SW], width)) &&
-        (!e[EV_FW2] || slot_ok(e[EV_FW2+1+:SW], width)) &&
-        (!e[EV_FW3] || slot_ok(e[EV_FW3+1+:SW], width));
+  // every write it holds names an entry of the pool.
+  function automatic bit entry_ok(logic [EW-1:0] e);
+    return e < POOL;
   endfunction
 
-  a_history_slots :
-  assert property (event_ok(hist2_reg, job_width) && event_ok(hist3_reg, job_width) &&
-                   event_ok(hist4_reg, job_width));
+  function automatic bit event_ok(logic [EV_W-1:0] e);
+    return (!e[EV_PW1] || entry_ok(e[EV_PW1+1+:EW])) &&
+        (!e[EV_PW2] || entry_ok(e[EV_PW2+1+:EW])) &&
+        (!e[EV_FW1] || entry_ok(e[EV_FW1+1+:EW])) &&
+        (!e[EV_FW2] || entry_ok(e[EV_FW2+1+:EW])) &&
+        (!e[EV_FW3] || entry_ok(e[EV_FW3+1+:EW]));
+  endfunction
+
+  a_history_entries :
+  assert property (event_ok(hist2_reg) && event_ok(hist3_reg) && event_ok(hist4_reg));
 
   // LIST BALANCE
   // List A is never more than one slot longer or shorter than list B, which
@@ -179,31 +184,33 @@ module asg_spk_label_sva #(
 
   // LOOKUP INVARIANT
   // A shadow of the parent words, written as the decisions make them, tells
-  // which slots are roots. Every region a decision takes from a lookup is a
+  // which entries are roots. Every region a decision takes from a lookup is a
   // root there, and its record was not merged away.
-  logic [  SW-1:0] parent_shadow                 [SLOTS];
+  logic [  EW-1:0] parent_shadow                 [POOL];
   bit              handed                        [SLOTS];
 
   wire  [PW_W-1:0] pw1 = event_out[EV_PW1+:PW_W];
   wire  [PW_W-1:0] pw2 = event_out[EV_PW2+:PW_W];
 
+  // A region's root slot is free for another region once a live record names
+  // it again.
   always @(posedge clk) begin
     if (job_start) begin
       foreach (handed[i]) handed[i] = 1'b0;
     end
     if (event_new) begin
-      if (pw1[0]) begin
-        parent_shadow[pw1[SW:1]] = pw1[2*SW:SW+1];
-        if (pw1[SW:1] == pw1[2*SW:SW+1]) handed[pw1[SW:1]] = 1'b0;
-      end
-      if (pw2[0]) parent_shadow[pw2[SW:1]] = pw2[2*SW:SW+1];
+      if (pw1[0]) parent_shadow[pw1[EW:1]] = pw1[2*EW:EW+1];
+      if (pw2[0]) parent_shadow[pw2[EW:1]] = pw2[2*EW:EW+1];
+    end
+    if (fields_wen && fields_wdata[REC_KIND+:2] == KIND_LIVE) begin
+      handed[fields_wdata[REC_ROOT+:SW]] = 1'b0;
     end
   end
 
   wire           looked_up = stage6[T_V] && stage6[T_LAB] && stage6[T_NEED] &&
       stage6[T_ROOT_SRC+:2] != SRC_NONE && !stage6[T_ECC+2*E_HOP1+1] &&
       !stage6[T_ECC+2*E_HOP2+1];
-  wire [SW-1:0] looked_root = stage6[T_ROOT+:SW];
+  wire [EW-1:0] looked_root = stage6[T_ROOT+:EW];
   wire from_run = run_open && looked_root == run_root;
   wire [1:0] looked_kind = stage6[T_REC+REC_KIND+:2];
 
@@ -249,11 +256,14 @@ bind asg_spk_label asg_spk_label_sva #(
     .HELD     (HELD),
     .CW       (CW),
     .SW       (SW),
+    .EW       (EW),
+    .POOL     (POOL),
     .ROW_CNT_W(ROW_CNT_W)
 ) u_sva (
     .*,
     .exec_link_v(exec_link_v),
     .link_pend_v_reg(u_out.link_pend_v_reg),
     .selects(line_en || front_up || up_write || front_list || list_write || parent_wen || hop1_ren ||
-             hop2_ren || fix_parent_ren || fields_wen || ent_ren || rec_ren || fix_fields_ren)
+             hop2_ren || fix_parent_ren || fields_wen || ent_ren || rec_ren || fix_fields_ren ||
+             u_pool.free_wen || u_pool.free_ren || u_pool.pend_wen || u_pool.pend_ren)
 );
