@@ -120,6 +120,32 @@ module tb_spk_label_bench #(
     return ((y % HELD) << CW) | x;
   endfunction
 
+  // Place of a pixel in labelling order: even rows left to right, odd rows
+  // right to left.
+  function automatic int order_of(int p);
+    int y = p / w;
+    int x = p % w;
+    return y * w + ((y % 2 == 1) ? w - 1 - x : x);
+  endfunction
+
+  // The pool entry of region r, where every region takes an entry at its root
+  // and the counter is not spent: entries are handed out in the order in
+  // which the roots are labelled.
+  function automatic int entry_of(int r);
+    int n = 0;
+    for (int q = 0; q < n_regions; q++) if (order_of(r_root[q]) < order_of(r_root[r])) n++;
+    return n;
+  endfunction
+
+  // Last pixel in scan order of region r in row y.
+  function automatic int last_in_row(int r, int y);
+    int found = -1;
+    for (int x = 0; x < w; x++) begin
+      if (region[y*w+x] == r && (found < 0 || y % 2 == 0)) found = y * w + x;
+    end
+    return found;
+  endfunction
+
   function automatic void flood();
     int head;
     int tail;
@@ -463,15 +489,8 @@ module tb_spk_label_bench #(
     return (tries < 200) ? r : -1;
   endfunction
 
-  function automatic int last_pixel(
-      int r
-  );  // last pixel of region r in its last row, in scan order
-    int y = r_last[r];
-    int found = -1;
-    for (int x = 0; x < w; x++) begin
-      if (region[y*w+x] == r && (found < 0 || y % 2 == 0)) found = y * w + x;
-    end
-    return found;
+  function automatic int last_pixel(int r);  // last pixel of region r in its last row
+    return last_in_row(r, r_last[r]);
   endfunction
 
   // Plans the flip and the outcome it must have; returns 0 when the frame has
@@ -506,15 +525,17 @@ module tb_spk_label_bench #(
         r = region_pick(1, 2);
         if (r < 0) return 0;
         inj_region = r;
-        // every pixel below a pixel of the region looks up its root
+        // every pixel below a pixel of the region looks up its root; a damaged
+        // word flags the pixel above each lookup that reads it
         lookups = 0;
         for (p = w; p < w * h; p++) begin
-          if (region[p] == r && region[p-w] == r && (!inj_double || p / w == r_first[r] + 1))
+          if (region[p] == r && region[p-w] == r && (!inj_double || p / w == r_first[r] + 1)) begin
             lookups++;
+            if (inj_double) exp_flag[slot_of(p-w)] = 1'b1;
+          end
         end
         if (inj_double) begin
           kept_root[r_root[r]] = 1'b1;
-          exp_flag[slot_of(r_root[r])] = 1'b1;
           exp_uncorr = lookups;
         end else begin
           exp_corr = lookups;
@@ -524,9 +545,14 @@ module tb_spk_label_bench #(
         r = region_pick(1, 1);
         if (r < 0) return 0;
         inj_region = r;
+        // The first check to read a damaged record is that of the run end in
+        // the row before the last, which flags that run end; a damaged
+        // root-list word flags the run end that wrote it.
         if (inj_double) begin
           kept_root[r_root[r]] = 1'b1;
-          exp_flag[inj_kind==INJ_FIELDS?slot_of(r_root[r]) : slot_of(last_pixel(r))] = 1'b1;
+          if (inj_kind == INJ_FIELDS && r_last[r] > r_first[r])
+            exp_flag[slot_of(last_in_row(r, r_last[r] - 1))] = 1'b1;
+          else exp_flag[slot_of(last_pixel(r))] = 1'b1;
         end
       end
     endcase
@@ -548,7 +574,6 @@ module tb_spk_label_bench #(
     int y;
     int x;
     int p;
-    int writes;
     case (inj_kind)
       INJ_LINE: begin
         y = inj_slot / w;
@@ -561,13 +586,8 @@ module tb_spk_label_bench #(
         dut.u_up.arm_flip(x, y, mask);
       end
       INJ_PARENT: begin
-        // the root's creation is the first write of its slot after any
-        // earlier root on the same slot
-        writes = 1;
-        for (int r = 0; r < n_regions; r++)
-        if (r_first[r] < r_first[inj_region] && slot_of(r_root[r]) == slot_of(r_root[inj_region]))
-          writes++;
-        dut.u_parent.arm_flip(slot_of(r_root[inj_region]), writes, mask);
+        // the creation is the first write of the region's entry in the job
+        dut.u_parent.arm_flip(entry_of(inj_region), 1, mask);
       end
       INJ_LIST: begin
         p = last_pixel(inj_region);
@@ -581,7 +601,7 @@ module tb_spk_label_bench #(
             // the row before's last write lands two cycles after its decision
             wait (int'(dut.u_out.exec_y_reg) == r_last[inj_region]);
             repeat (3) @(posedge clk);
-            dut.u_fields.arm_flip(slot_of(r_root[inj_region]), 1, mask);
+            dut.u_fields.arm_flip(entry_of(inj_region), 1, mask);
           end
         join_none
       end
@@ -614,17 +634,25 @@ module tb_spk_label_bench #(
   // Without a damaged word no lookup needs the repair's third hop; the
   // replays keep every chain within two.
   int repairs;
+  int most_live;
   always @(posedge clk) begin
     if (job_start) repairs = 0;
     else if (rst_n && dut.u_fix.state_reg == 4'd1) repairs++;
+    if (job_start) most_live = 0;
+    else if (rst_n && int'(dut.u_pool.live_count) > most_live) most_live = int'(dut.u_pool.live_count);
   end
 
   // DIRECTED FRAMES
   // Chains of merges that need the second hop of a lookup, the comb of the
   // design review, and a lost replay (row-above word of pixel 2,8 damaged)
   // whose chain was last changed seven pixels before, so that only the
-  // repair's third hop finds the root; then the same frame undamaged.
-  localparam int DIRECTED = 5;
+  // repair's third hop finds the root; then the same frame undamaged. The
+  // last three are the worst frames of the entry pool at the full width: a
+  // checkerboard of single pixels, and checkerboard rows that alternate with
+  // rows merging every region above into one run, once with large regions
+  // and once with every merged run kept.
+  localparam int DIRECTED = 8;
+  localparam int POOL_FRAME = 5;
 
   function automatic bit directed_frame(int k);
     int rows  [$];
@@ -670,6 +698,21 @@ module tb_spk_label_bench #(
             164
         };
         lines = 5;
+      end
+      5, 6, 7: begin
+        w = MAX_WIDTH;
+        h = 16;
+        size = (k == 7) ? 3 : 255;
+        diff = 0;
+        for (int y = 0; y < h; y++) begin
+          for (int x = 0; x < w; x++) begin
+            // each pair of rows has levels of its own
+            int level = 100 + 10 * (y / 2);
+            if (k == 5 || y % 2 == 0) disp[y*w+x] = ((x + y) % 2 == 0) ? level : level + 5000;
+            else disp[y*w+x] = level;
+          end
+        end
+        return 1;
       end
       2: begin  // prongs at columns 0, 10, 20 from rows 6, 4, 2, bar on rows 8 and 9
         if (MAX_WIDTH < 21) return 0;
@@ -829,27 +872,26 @@ module tb_spk_label_bench #(
   endfunction
 
   // The lost record: the region of pixel (11, 2), whose lookup makes the
-  // repair, is kept and its root flagged.
+  // repair, is kept and the pixel above it flagged.
   function automatic int lost_record_root();
     return r_root[region[2*w+11]];
   endfunction
 
   task automatic corner_arm(int k);
-    int root;
     case (k)
       CORNER_ENTRY_HOP: begin
-        dut.u_fields.arm_flip(slot_of(w + 3), 1, 12);
-        dut.u_parent.arm_flip(slot_of(w + 3), 1, slot_of(w + 3) ^ slot_of(w));
+        // row 1 runs right to left, so the right pixel takes entry 0
+        dut.u_fields.arm_flip(0, 1, 12);
+        dut.u_parent.arm_flip(0, 1, 3);
       end
       CORNER_LOST_RECORD: begin
         dut.u_up.arm_flip(8, 2, 3);
-        root = lost_record_root();
         fork
           begin
             // flip the record in the cycle its read is issued
             wait (dut.u_fix.fields_ren && dut.u_fix.after_reg == REPAIR_STATE_REC);
             @(negedge clk);
-            dut.u_fields.arm_flip(slot_of(root), 0, 12);
+            dut.u_fields.arm_flip(dut.u_fix.fields_raddr, 0, 12);
           end
         join_none
       end
@@ -932,7 +974,7 @@ module tb_spk_label_bench #(
       end
       if (CORNER == CORNER_LOST_RECORD) begin
         kept_root[lost_record_root()] = 1'b1;
-        exp_flag[slot_of(lost_record_root())] = 1'b1;
+        exp_flag[slot_of(w + 11)] = 1'b1;
         flood();
       end
       if (CORNER < 0 && job == 3) begin
@@ -1013,6 +1055,10 @@ module tb_spk_label_bench #(
       if (CORNER < 0 && job == 3 && repairs == 0) begin
         $display("ERROR %m: the lost replay took no repair");
         errors++;
+      end
+      if (CORNER < 0 && job >= POOL_FRAME && job < DIRECTED) begin
+        $display("%m: job %0d (%0dx%0d, size %0d): at most %0d live pool entries, bound %0d", job, w,
+                 h, size, most_live, 2 * w + 3);
       end
       disarm();
       jobs_run++;
