@@ -845,73 +845,105 @@ def test_root_list_errors():
     for x, y in ((0, 2), (4, 4)):
         res = errors(disp, 6, [lflip("list", x, y, 1 + y // 3)])
         assert res["uncorr"] == 1 and res["removed"] == 8 and res["conf"][y, x] == 0xC5
-    # any other entry of a region to be removed has no rule in the interface
-    with pytest.raises(S.Undecided):
-        errors(disp, 6, [lflip("list", 2, 0, 1)])
+    # any other entry of a region to be removed has no effect but the flag
+    res = errors(disp, 6, [lflip("list", 2, 0, 1)])
+    assert (res["uncorr"], res["removed"], res["conf"][0, 2]) == (1, 8, 0xC5)
+    assert (res["conf"] == 0xC5).sum() == 1
+
+
+# REGION POOL RECORDS
+# Entries come from the counter in the order in which regions start, so in these
+# small frames the n-th region started in labelling order holds entry n - 1 and
+# each of its words takes its first writes in the job.
+
+def pflip(ram, address, writes, bits=2, max_width=1024):
+    flip = ram_map_mod.pool_flip(ram, address, writes, Build(max_width=max_width))
+    flip.mask = (1 << bits) - 1
+    return flip
+
+
+def flagged(res, memerr=0xC5):
+    return sorted((int(y), int(x)) for y, x in zip(*np.nonzero(res["conf"] == memerr)))
+
+
+def test_pool_addresses():
+    build = Build()
+    assert ram_map_mod.pool_words(build) == 2112 and S.entry_bits(1024) == 12
+    assert [S.pool_size(w) for w in (640, 512, 256, 16)] == [1344, 1088, 576, 96]
+    assert S.entry_bits(16) == 7
+    bits = {ram: ram_map_mod.labeller_data_bits(ram, build) for ram in S.LABELLER_RAMS}
+    assert bits == dict(lines=16, up=42, list=13, parent=12, fields=86, free=12, pend=25)
+    with pytest.raises(ValueError):
+        S.labeller_address("parent", 0, 0, 1024, ROWS)
+    with pytest.raises(ValueError):
+        ram_map_mod.pool_flip("parent", 2112, 1, build)
+    with pytest.raises(ValueError):
+        errors(np.zeros((2, 2), np.uint16), 6, [pflip("pend", 0, 1), pflip("pend", 0, 1, 1)])
 
 
 def test_parent_word_errors():
     disp, _ = picture(BLOCKS, dict(a=10, b=20, c=30))
-    # a never merges: its three vertical joins each look up the root (0, 0)
-    res = errors(disp, 6, [lflip("parent", 0, 0, 1, 1)])
+    # a (entry 0) never merges: its three vertical joins each look up its entry
+    res = errors(disp, 6, [pflip("parent", 0, 1, 1)])
     assert (res["corr"], res["uncorr"], res["removed"]) == (3, 0, 8)
-    res = errors(disp, 6, [lflip("parent", 0, 0, 1)])
+    res = errors(disp, 6, [pflip("parent", 0, 1)])
     assert (res["corr"], res["uncorr"], res["removed"]) == (0, 3, 2)
-    assert res["conf"][0, 0] == 0xC5 and (res["conf"] == 0xC5).sum() == 1
-    # c: root (3, 7), one vertical join
-    res = errors(disp, 6, [lflip("parent", 3, 7, 1)])
-    assert (res["uncorr"], res["removed"]) == (1, 6)
-    # a root on the last row is never looked up
-    res = errors(disp[:8], 6, [lflip("parent", 3, 7, 1)])
+    # each lookup flags the pixel above it
+    assert flagged(res) == [(0, 0), (0, 1), (0, 2)]
+    # c: entry 2 from (3, 7), one vertical join
+    res = errors(disp, 6, [pflip("parent", 2, 1)])
+    assert (res["uncorr"], res["removed"], flagged(res)) == (1, 6, [(7, 3)])
+    # a region on the last row is never looked up
+    res = errors(disp[:8], 6, [pflip("parent", 2, 1)])
     assert (res["corr"], res["uncorr"], res["removed"]) == (0, 0, 7)
-    # a write that never comes, and the word of a slot that never starts a region
-    for case in (lflip("parent", 0, 0, 2), lflip("parent", 1, 0, 1)):
+    # a write that never comes, and an entry that is never taken
+    for case in (pflip("parent", 0, 2), pflip("parent", 3, 1)):
         res = errors(disp, 6, [case])
         assert (res["corr"], res["uncorr"], res["removed"]) == (0, 0, 8)
-    # a lost replay may add repair reads
-    with pytest.raises(S.Undecided):
-        errors(disp, 6, [lflip("parent", 0, 0, 1), lflip("up", 4, 4, 4)])
+    # with a lost row-above word of b as well, both are counted and flagged
+    res = errors(disp, 6, [pflip("parent", 0, 1), lflip("up", 4, 4, 4)])
+    assert (res["uncorr"], res["removed"]) == (4, 2)
+    assert flagged(res) == [(0, 0), (0, 1), (0, 2), (4, 4)]
 
 
 def test_fields_word_errors():
     disp, _ = picture(BLOCKS, dict(a=10, b=20, c=30))
-    # a has run ends (2, 0) and (0, 1), both of root (0, 0); the last is read by the
-    # checks of rows 2 and 3
-    res = errors(disp, 6, [lflip("fields", 0, 0, 2, 1)])
+    # a has run ends (2, 0) and (0, 1); the last is read by the checks of rows 2 and 3
+    res = errors(disp, 6, [pflip("fields", 0, 2, 1)])
     assert (res["corr"], res["uncorr"], res["removed"]) == (2, 0, 8)
-    res = errors(disp, 6, [lflip("fields", 0, 0, 2)])
+    # the check of (2, 2) meets it first and flags the entry's pixel (2, 0)
+    res = errors(disp, 6, [pflip("fields", 0, 2)])
     assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 2)
-    assert res["conf"][0, 0] == 0xC5 and (res["conf"] == 0xC5).sum() == 1
+    assert flagged(res) == [(0, 2)]
     # the first record, of row 0, is read once by the lookup of (2, 1)
-    res = errors(disp, 6, [lflip("fields", 0, 0, 1)])
-    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 2)
-    # row 0 ends nine columns after the last pixel (1, 2), outside the window
+    res = errors(disp, 6, [pflip("fields", 0, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"], flagged(res)) == (0, 1, 2, [(0, 2)])
+    # row 0 ends eight pixels after the last pixel (1, 2), outside the window
     wide, _ = picture("""
         ffffffffff
         f.........
         ff........
     """, dict(f=10))
-    res = errors(wide, 13, [lflip("fields", 0, 0, 3, 1)])
+    res = errors(wide, 13, [pflip("fields", 0, 3, 1)])
     assert (res["corr"], res["uncorr"]) == (3, 0)
-    res = errors(wide, 13, [lflip("fields", 0, 0, 3)])
-    assert (res["uncorr"], res["removed"]) == (1, 0)
+    res = errors(wide, 13, [pflip("fields", 0, 3)])
+    assert (res["uncorr"], res["removed"], flagged(res)) == (1, 0, [(0, 9)])
     near, _ = picture("""
         ffffff
         f.....
         ff....
     """, dict(f=10))
-    # row 0 ends four columns after it: the check of row 2 takes the record from the
-    # window, since no slot between them may freeze, and rows 3 and 4 read it
-    res = errors(near, 13, [lflip("fields", 0, 0, 3, 1)])
+    # row 0 ends four pixels after it: the check of row 2 takes the record from the
+    # window, and rows 3 and 4 read it
+    res = errors(near, 13, [pflip("fields", 0, 3, 1)])
     assert (res["corr"], res["uncorr"]) == (2, 0)
+    res = errors(near, 13, [pflip("fields", 0, 3)])
+    assert (res["uncorr"], res["removed"], flagged(res)) == (1, 0, [(1, 0)])
     # a dropped completion entry is not checked, so its read of the record goes too
-    res = errors(disp, 6, [lflip("fields", 0, 0, 2), lflip("list", 0, 1, 1)])
+    res = errors(disp, 6, [pflip("fields", 0, 2), lflip("list", 0, 1, 1)])
     assert (res["corr"], res["uncorr"], res["removed"]) == (0, 2, 2)
-    assert res["conf"][1, 0] == 0xC5 and res["conf"][0, 0] == 0xC5
+    assert flagged(res) == [(0, 2), (1, 0)]
 
-
-# RECORDS OF REGIONS THAT MERGE
-# Hand-worked from the per-pixel schedule of the unit note: (single, double) reads.
 
 CUP = """
     e.e.
@@ -923,39 +955,63 @@ CUP = """
 
 def test_records_of_a_cup():
     disp, _ = picture(CUP, dict(e=10))
-    # roots A (0,0) and B (0,2); row 1 runs right to left, starts a run under B and merges
-    # A at (0,1), where the younger B loses. Row 2 replays B under (0,1) and checks row 0.
+    # A (0,0) takes entry 0 and B (2,0) entry 1. Row 1 runs right to left, starts a run
+    # under B and meets A at (0,1), where the younger B loses. Row 2 replays B under
+    # (0,1) and checks row 0; row 3 hands A over.
     cases = [
         # A's creation: lookups of (0,1) and the replay lookup of (0,2)
-        (("parent", 0, 0, 1), (2, 0, 1)),
+        (("parent", 0, 1), (2, 0, 1), [(0, 0)]),
         # B's creation: lookup of (2,1); the loser's write and the replay are never read
-        (("parent", 2, 0, 1), (1, 0, 1)),
-        (("parent", 2, 0, 2), (0, 0, 0)),
-        (("parent", 2, 0, 3), (0, 0, 0)),
+        (("parent", 1, 1), (1, 0, 1), [(0, 2)]),
+        (("parent", 1, 2), (0, 0, 0), []),
+        (("parent", 1, 3), (0, 0, 0), []),
         # A's record of row 0, read by the lookup of (0,1)
-        (("fields", 0, 0, 1), (1, 0, 1)),
+        (("fields", 0, 1), (1, 0, 1), [(0, 0)]),
         # the winner's record of row 1: replay lookup and check in the slot of (0,2), then
-        # the completion check in row 3; the double is met twice in one slot
-        (("fields", 0, 0, 2), (3, 0, 2)),
+        # the completion check in row 3; the lookup flags (0,1), the check (0,0)
+        (("fields", 0, 2), (3, 0, 2), [(0, 0), (1, 0)]),
         # B's record, read by the lookup of (2,1), and its merged-away mark by one check
-        (("fields", 2, 0, 1), (1, 0, 1)),
-        (("fields", 2, 0, 2), (1, 0, 1)),
+        (("fields", 1, 1), (1, 0, 1), [(0, 2)]),
+        (("fields", 1, 2), (1, 0, 1), [(0, 2)]),
     ]
-    for (ram, x, y, writes), (single, missed, double) in cases:
-        res = errors(disp, 6, [lflip(ram, x, y, writes, 1)])
-        assert (res["corr"], res["uncorr"], res["removed"]) == (single, missed, 5), (ram, x, y)
-        res = errors(disp, 6, [lflip(ram, x, y, writes)])
-        assert res["uncorr"] == double, (ram, x, y, writes)
+    for (ram, address, writes), (single, missed, double), flags in cases:
+        res = errors(disp, 6, [pflip(ram, address, writes, 1)])
+        assert (res["corr"], res["uncorr"], res["removed"]) == (single, missed, 5), \
+            (ram, address)
+        res = errors(disp, 6, [pflip(ram, address, writes)])
+        assert res["uncorr"] == double, (ram, address, writes)
         assert res["removed"] == (0 if double else 5)
-        assert (res["conf"] == 0xC5).sum() == (1 if double else 0)
-        if double:
-            assert res["conf"][y, x] == 0xC5
+        assert flagged(res) == flags, (ram, address, writes)
+
+
+def test_cup_pool_lists():
+    disp, _ = picture(CUP, dict(e=10))
+    log = S.pool_log(disp, 6, 0, ROWS)
+    # B is pushed at (0,1), the pixel decided eighth, and is due eight pixels later at
+    # (0,3), where A is handed over first
+    assert [(a.op, a.count, a.y, a.x, a.entry) for a in log.log[("pend", 0)]] == [
+        ("write", 1, 1, 0, 1), ("read", 1, 3, 0, 1)]
+    assert log.words["pend"][0] == (1, 7)
+    assert [(a.op, a.y, a.x, a.cause, a.entry) for a in log.log[("free", 0)]] == [
+        ("write", 3, 0, "hand-over", 0)]
+    assert [(a.op, a.y, a.x, a.cause, a.entry) for a in log.log[("free", 1)]] == [
+        ("write", 3, 0, "pending", 1)]
+    # a double flip in the pending word drops B at the next pixel, (0,2), whatever its
+    # stamp, and flags that pixel
+    res = errors(disp, 6, [pflip("pend", 0, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"], flagged(res)) == (0, 1, 5, [(2, 0)])
+    assert res["schedule"].lost == {1}
+    res = errors(disp, 6, [pflip("pend", 0, 1, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"], flagged(res)) == (1, 0, 5, [])
+    # the free list is never read while the counter has entries
+    res = errors(disp, 6, [pflip("free", 0, 1), pflip("free", 1, 1)])
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 0, 5)
 
 
 def test_record_read_through_two_hops():
-    # row 1 merges C (15,1) into B (2,0) at (2,1); row 2 replays C to B at (2,2), then
-    # merges B into A at (3,2) and meets C's labels: from (10,2) on both hops are beyond
-    # the window, (8,2) and (9,2) do not join above
+    # row 1 merges C (15,1), entry 2, into B (2,0), entry 1, at (2,1); row 2 replays C to
+    # B at (2,2), then merges B into A (entry 0) at (3,2) and meets C's labels: from
+    # (10,2) on both hops are beyond the window, (8,2) and (9,2) do not join above
     disp, _ = picture("""
         a.c.............
         a.cbbbbbccbbbbbb
@@ -963,35 +1019,42 @@ def test_record_read_through_two_hops():
         ................
     """, dict(a=10, b=20, c=30))
     assert errors(disp, 40, [], 16)["removed"] == 33
+    above = [(1, x) for x in range(10, 16)]
     # B's word after its loss is read at hop 2, C's replayed word at hop 1
-    for x, y, writes in ((2, 0, 2), (15, 1, 3)):
-        res = errors(disp, 40, [lflip("parent", x, y, writes, 1)], 16)
+    for address, writes in ((1, 2), (2, 3)):
+        res = errors(disp, 40, [pflip("parent", address, writes, 1)], 16)
         assert (res["corr"], res["uncorr"], res["removed"]) == (6, 0, 33)
-        # each damaged read repairs to A, the root of the run, which is kept
-        res = errors(disp, 40, [lflip("parent", x, y, writes)], 16)
+        # each damaged read repairs to A, the entry of the run, which is kept
+        res = errors(disp, 40, [pflip("parent", address, writes)], 16)
         assert (res["corr"], res["uncorr"], res["removed"]) == (0, 6, 0)
-        assert res["conf"][y, x] == 0xC5 and (res["conf"] == 0xC5).sum() == 1
-    # with (8,2) and (9,2) joined above, B's word is read six slots after the merge of
-    # (3,2), which writes three links: a frozen slot there decides the read
+        assert flagged(res) == above
+    # with (8,2) and (9,2) joined above, (8,2) takes both words from the window (the
+    # replay six pixels before it and the merge of (3,2)), and (9,2) reads C's word
+    # but takes B's from the window, five pixels after the merge
     disp[1, 8:10] = 20
-    with pytest.raises(S.Undecided, match="frozen slot"):
-        errors(disp, 40, [lflip("parent", 2, 0, 2, 1)], 16)
+    res = errors(disp, 40, [pflip("parent", 1, 2, 1)], 16)
+    assert (res["corr"], res["uncorr"]) == (6, 0)
+    res = errors(disp, 40, [pflip("parent", 2, 3, 1)], 16)
+    assert (res["corr"], res["uncorr"]) == (7, 0)
 
 
 def test_two_hop_example_of_the_note():
-    # (3,2) takes C's word from the replay of (1,2), which names B, but B lost at (2,2);
-    # B's word at creation is read by (2,2) only if hop 2 follows a hop 1 from the window
+    # (2,2) takes C's word from the replay of (1,2), which names B, and (3,2) then takes
+    # A from the merge of (2,2) as well, with no read. B's creation word is read by
+    # (1,1) and by the replay lookup of (1,2).
     disp = np.array([[3, 79, INVALID, INVALID], [3, 82, 57, 32], [12, 9, 10, 68]], np.uint16)
-    for case in (lflip("parent", 1, 0, 1, 1), lflip("fields", 1, 0, 2, 1)):
-        with pytest.raises(S.Undecided, match="window_hop2"):
-            errors(disp, 255, [case], 50)
-    res = errors(disp, 255, [lflip("parent", 0, 0, 1, 1)], 50)
+    res = errors(disp, 255, [pflip("parent", 1, 1, 1)], 50)
+    assert (res["corr"], res["uncorr"]) == (2, 0)
+    # B's record of row 1 is read by that lookup and by the check of (1,0)
+    res = errors(disp, 255, [pflip("fields", 1, 2, 1)], 50)
+    assert (res["corr"], res["uncorr"]) == (2, 0)
+    res = errors(disp, 255, [pflip("parent", 0, 1, 1)], 50)
     assert (res["corr"], res["uncorr"]) == (2, 0)
 
 
 def test_record_of_a_region_kept_through_a_kept_one():
-    # k passes SPK_SIZE in row 0; p is looked up by (9,1) and by (9,2), whose kept run
-    # marks it kept
+    # k passes SPK_SIZE in row 0; p (entry 1) is looked up by (9,1) and by (9,2), whose
+    # kept run marks it kept
     disp, _ = picture("""
         kkkkkkk..p
         k........p
@@ -999,36 +1062,43 @@ def test_record_of_a_region_kept_through_a_kept_one():
         ..........
     """, dict(k=10, p=10))
     assert errors(disp, 6, [])["removed"] == 0
-    cases = [(("parent", 1), (2, 1)), (("fields", 1), (1, 1)), (("fields", 2), (2, 2)),
-             (("fields", 3), (1, 1))]
-    for (ram, writes), (single, double) in cases:
-        res = errors(disp, 6, [lflip(ram, 9, 0, writes, 1)])
+    cases = [(("parent", 1), (2, 1), [(0, 9)]), (("fields", 1), (1, 1), [(0, 9)]),
+             (("fields", 2), (2, 2), [(0, 9), (1, 9)]), (("fields", 3), (1, 1), [(1, 9)])]
+    for (ram, writes), (single, double), flags in cases:
+        res = errors(disp, 6, [pflip(ram, 1, writes, 1)])
         assert (res["corr"], res["uncorr"]) == (single, 0)
-        res = errors(disp, 6, [lflip(ram, 9, 0, writes)])
+        res = errors(disp, 6, [pflip(ram, 1, writes)])
         assert (res["corr"], res["uncorr"], res["removed"]) == (0, double, 0)
-        assert np.array_equal(res["disp"], disp) and (res["conf"] == 0xC5).sum() == 1
+        assert np.array_equal(res["disp"], disp) and flagged(res) == flags
+    # k is pushed with its kept mark at (6,0) and leaves at (6,2); p's absorbed entry is
+    # pushed at (9,2) and never leaves, since the extra rows release nothing
+    log = S.pool_log(disp, 6, 0, ROWS)
+    assert [(a.op, a.y, a.x, a.entry) for a in log.log[("pend", 0)]] == [
+        ("write", 0, 6, 0), ("read", 2, 6, 0)]
+    assert [(a.op, a.y, a.x, a.entry) for a in log.log[("pend", 1)]] == [("write", 2, 9, 1)]
 
 
-def test_kept_runs_are_left_open():
-    # k passes SPK_SIZE at (6,0), so the labels of (0,0) to (5,0) name a kept root. (3,1)
-    # starts a run under one of them and (0,1) another: whether such a run names the root
-    # found, its own slot or none decides whether its run end writes k's record, and
-    # whether (2,1) reads it decides one read more
+def test_runs_under_kept_records():
+    # k passes SPK_SIZE at (6,0), so the labels of (0,0) to (5,0) name a kept entry. (3,1)
+    # starts a run under one of them and (0,1) another; both name no entry, so (2,1)
+    # reads k's record as a region above, and each of the three lookups reads both words
     disp, _ = picture("""
         kkkkkkk...
         k.kk......
     """, dict(k=10))
-    with pytest.raises(S.Undecided, match="kept"):
-        errors(disp, 6, [lflip("fields", 0, 0, 1, 1)])
-    # k's parent word is read by the three lookups under every reading
-    res = errors(disp, 6, [lflip("parent", 0, 0, 1, 1)])
-    assert (res["corr"], res["uncorr"]) == (3, 0)
+    for ram in ("fields", "parent"):
+        res = errors(disp, 6, [pflip(ram, 0, 1, 1)])
+        assert (res["corr"], res["uncorr"]) == (3, 0)
+    log = S.pool_log(disp, 6, 0, ROWS)
+    assert len(log.taken) == 1 and log.pixel_entry[(1, 3)] is None
+    assert log.writes_at(0, 1) == []
 
 
 def test_repair_at_the_merge_of_the_run_being_labelled():
-    # E (3,0) loses to W (0,0) in row 1. At (3,2) the check of E's entry meets its damaged
-    # merged-away mark and the repair finds W, while the pixel's own merge makes W the root
-    # of its run, which goes on to (4,2): the region is kept
+    # E (3,0), entry 1, loses to W (0,0), entry 0, in row 1. At (3,2) the check of E's
+    # entry meets its damaged merged-away mark and the repair finds W, while the pixel's
+    # own merge makes W the entry of its run (d, entry 2, loses), which goes on to (4,2):
+    # the region is kept
     disp, _ = picture("""
         a..b.
         abbb.
@@ -1037,16 +1107,21 @@ def test_repair_at_the_merge_of_the_run_being_labelled():
     """, dict(a=10, b=20, c=30, d=40, e=30))
     disp[2, 2] = 35
     assert errors(disp, 20, [], 10)["removed"] == 10
-    res = errors(disp, 20, [lflip("fields", 3, 0, 2, 1)], 10)
+    res = errors(disp, 20, [pflip("fields", 1, 2, 1)], 10)
     assert (res["corr"], res["uncorr"], res["removed"]) == (1, 0, 10)
-    res = errors(disp, 20, [lflip("fields", 3, 0, 2)], 10)
+    res = errors(disp, 20, [pflip("fields", 1, 2)], 10)
     assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 0)
-    assert res["conf"][0, 3] == 0xC5 and (res["conf"] == 0xC5).sum() == 1
+    assert flagged(res) == [(0, 3)]
+    # the run end writes W's kept mark and pushes W after E (at (0,1)) and d (at (3,2))
+    schedule = S.pool_log(disp, 20, 10, ROWS, flips=[pflip("fields", 1, 2)])
+    assert schedule.repair_runs == [(2, 3, "merge")]
+    assert schedule.writes_at(4, 2) == [("fields", 0, 3, "kept", 0), ("pend", 2, 1, "kept", 0)]
+    assert schedule.leaked == set() and schedule.lost == set()
 
 
 def test_record_schedule_against_the_rule():
     # without flips the schedule hands over exactly the regions to be removed, each at its
-    # completion entry and named by its root, and no lookup needs a third hop
+    # completion entry and named by its root slot, and no lookup reaches a freed entry
     rng = np.random.default_rng(23)
     for _ in range(300):
         h, w = int(rng.integers(2, 20)), int(rng.integers(2, 40))
@@ -1059,11 +1134,12 @@ def test_record_schedule_against_the_rule():
         schedule = S.record_schedule(valid, right, down, size, rows, 1024)
         assert sorted(schedule.handed) == sorted((lab.completion(n), lab.root(n))
                                                  for n in lab.removable)
+        assert not schedule.stale and (schedule.corr, schedule.uncorr) == (0, 0)
 
 
 def test_record_schedule_against_the_closed_forms():
     # where the region never merges, the schedule gives the reads that parent_reads and
-    # fields_reads derive for its root
+    # fields_reads derive for its entry
     rng = np.random.default_rng(29)
     checked = 0
     for _ in range(60):
@@ -1072,25 +1148,23 @@ def test_record_schedule_against_the_closed_forms():
         disp[rng.random((h, w)) < 0.4] = INVALID
         right, down = S.joins(disp, 0)
         lab = S.Labelling(disp != INVALID, right, down, 30, ROWS)
+        taken = S.pool_log(disp, 30, 0, ROWS).taken
         for name in sorted(lab.removable):
-            y, x = lab.root(name)
-            if y >= S.held_rows(ROWS):
-                continue
+            entry = taken[lab.root(name)]
             try:
                 every, first = S.parent_reads(lab, name)
-            except S.Undecided:
+            except S.NoClosedForm:
                 continue
-            assert errors(disp, 30, [lflip("parent", x, y, 1, 1)])["corr"] == every
-            assert errors(disp, 30, [lflip("parent", x, y, 1)])["uncorr"] == first
+            assert errors(disp, 30, [pflip("parent", entry, 1, 1)])["corr"] == every
+            assert errors(disp, 30, [pflip("parent", entry, 1)])["uncorr"] == first
             try:
                 writes, reads = S.fields_reads(lab, name)
-            except S.Undecided:
+            except S.NoClosedForm:
                 continue
-            res = errors(disp, 30, [lflip("fields", x, y, writes, 1)])
+            res = errors(disp, 30, [pflip("fields", entry, writes, 1)])
             assert res["corr"] == reads
             checked += 1
     assert checked > 30
-
 
 if __name__ == "__main__":
     sys.exit(pytest.main([os.path.abspath(__file__), "-q"]))

@@ -256,9 +256,54 @@ def speckle_flip(ram, x, y, writes, build):
 
 
 def labeller_flip(ram, x, y, writes, build):
-    """Flip of the word of pixel (x, y) in a labeller RAM ('lines', 'up', 'list', 'parent'
-    or 'fields'), after the given write of that word in the job."""
+    """Flip of the word of pixel (x, y) in a labeller RAM addressed by pixel ('lines', 'up' or
+    'list'), after the given write of that word in the job."""
     address = speckle_mod.labeller_address(ram, x, y, build.max_width, build.spk_rows)
+    return Flip(CLASS_SPECKLE, (ram, None), address, writes, 0)
+
+
+# LABELLER POOL
+# The parent and fields words are addressed by entry, the free list (u_free) and
+# the pending list (u_pend) by list position modulo SPK_POOL. Every pool RAM
+# holds SPK_POOL words. The model's schedule (speckle_records.PoolSchedule.log)
+# names the address and write count of each word that a region writes.
+
+POOL_RAMS = speckle_mod.POOL_RAMS
+LABELLER_INSTANCES = dict(lines="u_lines", up="u_up", list="u_list", parent="u_parent",
+                          fields="u_fields", free="u_pool.u_free", pend="u_pool.u_pend")
+
+
+def pool_words(build):
+    """SPK_POOL = 2 MAX_WIDTH + 64, the words of each pool RAM."""
+    return speckle_mod.pool_size(build.max_width)
+
+
+def labeller_words(ram, build):
+    """Depth of a labeller RAM."""
+    if ram in POOL_RAMS:
+        return pool_words(build)
+    column = 1 << speckle_mod.column_bits(build.max_width)
+    return dict(lines=3 * column, up=build.max_width, list=3 * column)[ram]
+
+
+def labeller_data_bits(ram, build):
+    """Data bits of a labeller RAM word, check bits not included."""
+    column = speckle_mod.column_bits(build.max_width)
+    entry = speckle_mod.entry_bits(build.max_width)
+    held = speckle_mod.held_rows(build.spk_rows)
+    slot = int(held - 1).bit_length() + column
+    return dict(lines=16, up=16 + 2 + 2 * entry, list=entry + 1, parent=entry,
+                fields=16 + column + 4 * slot, free=entry, pend=entry + column + 3)[ram]
+
+
+def pool_flip(ram, address, writes, build):
+    """Flip of a pool RAM word ('parent', 'fields', 'free' or 'pend') at an entry or list
+    position modulo SPK_POOL, after the given write of that word in the job."""
+    if ram not in POOL_RAMS:
+        raise ValueError("no pool RAM %r" % (ram,))
+    if not 0 <= address < pool_words(build):
+        raise ValueError("address %d outside the %d words of the pool" % (address,
+                                                                        pool_words(build)))
     return Flip(CLASS_SPECKLE, (ram, None), address, writes, 0)
 
 

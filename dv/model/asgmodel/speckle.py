@@ -1,7 +1,9 @@
 import numpy as np
 
 from .secded import outcome
-from .speckle_records import record_schedule
+from .speckle_records import (FIELDS, FREE, PARENT, PEND, POOL_LOW, POOL_RAMS,  # noqa: F401
+                              Undecided, column_bits, entry_bits, pool_size,
+                              record_schedule, scan_position)
 
 INVALID = 0xFFFF
 SPK_ROWS_DEFAULT = 16
@@ -143,19 +145,18 @@ MEMERR = 0x40
 
 # The labeller's RAMs are single instances: the row lines and root lists at
 # {row mod 3, column}, the row-above line at the column, the parent and fields
-# words at the slot {row mod SPK_HELD, column}.
+# words at the entry, the free and pending lists at the list position modulo
+# SPK_POOL.
 LINES = 'lines'
 UP = 'up'
 LIST = 'list'
-PARENT = 'parent'
-FIELDS = 'fields'
-LABELLER_RAMS = (LINES, UP, LIST, PARENT, FIELDS)
+LABELLER_RAMS = (LINES, UP, LIST) + POOL_RAMS
 LINE_ROWS = 3
 WINDOW_SLOTS = 6
 
 
-class Undecided(ValueError):
-    """A flip whose reads depend on an order that the specification leaves to the labeller."""
+class NoClosedForm(Undecided):
+    """A region whose record reads parent_reads or fields_reads cannot give in closed form."""
 
 
 def held_rows(rows):
@@ -226,26 +227,21 @@ def link_writes(disp, diff, labels, walked, masks=None):
     return values.reshape(h, w)
 
 
-def column_bits(max_width):
-    """Address bits of a column: clog2(MAX_WIDTH)."""
-    return int(max_width - 1).bit_length()
+def labeller_address(ram, x, y, max_width, rows=None):
+    """Word of pixel (x, y) in the row lines, the row-above line or the root lists.
 
-
-def labeller_address(ram, x, y, max_width, rows):
-    """Word of pixel (x, y) in a RAM of the labeller."""
+    The pool RAMs are addressed by entry or list position, which the schedule
+    gives (PoolSchedule.log), not by pixel.
+    """
     bits = column_bits(max_width)
     if ram in (LINES, LIST):
         return ((y % LINE_ROWS) << bits) | x
     if ram == UP:
         return x
-    if ram in (PARENT, FIELDS):
-        return ((y % held_rows(rows)) << bits) | x
+    if ram in POOL_RAMS:
+        raise ValueError('the %s words are addressed by entry or list position, not by pixel'
+                         % ram)
     raise ValueError('no labeller RAM %r' % (ram,))
-
-
-def scan_position(y, x, w):
-    """Position of column x in the labelling order of row y."""
-    return x if y % 2 == 0 else w - 1 - x
 
 
 class Labelling:
@@ -338,7 +334,7 @@ def parent_reads(lab, name):
     one parent read, and nothing in the same row writes the word. all counts
     those lookups, first those of the row below the root, after which a damaged
     word has kept the region and the labels above carry the kept mark.
-    Anything else raises Undecided.
+    Anything else raises NoClosedForm. The word is that of the region's entry.
     """
     h, w = lab.shape
     region = lab.labels == name
@@ -347,24 +343,24 @@ def parent_reads(lab, name):
     region_earlier = earlier & region
     region_earlier[root] = True
     if not region_earlier[region].all():
-        raise Undecided('region of pixel index %d merges pieces, so the lookups of its root '
-                        'depend on the labeller' % name)
+        raise NoClosedForm('region of pixel index %d merges pieces, so the lookups of its '
+                           'root follow its merges' % name)
     vertical = lab.down & region[:-1] & region[1:]
     first = int(vertical[root[0]].sum()) if root[0] < h - 1 else 0
     return int(vertical.sum()), first
 
 
 def fields_reads(lab, name):
-    """(writes, reads) of the fields word of a region's root, from its last write on.
+    """(writes, reads) of the fields word of a region's entry, from its last write on.
 
-    Every run end of a region whose root it is writes the record there, and no
-    merge writes it, because the root is older than every piece that it meets.
-    The last write is at the region's last pixel (row y). The root-list checks
-    then read it for each entry of the root in row y - 2 checked after that
-    pixel and outside the window, in row y - 1 and in row y. A merge in rows
-    y - 1 or y would add replay lookups after the last write, and an entry of
-    row y - 2 within the window of the last pixel depends on frozen slots, so
-    both raise Undecided.
+    Every run end of a region writes its record there, and no merge writes it,
+    because the region is older than every piece that it meets. writes counts
+    the writes from the take of the entry on. The last write is at the region's
+    last pixel (row y). The root-list checks then read it for each entry of the
+    region in row y - 2 checked more than six pixels after that one (closer
+    ones take it from the window), in row y - 1 and in row y. A merge in rows
+    y - 1 or y would add replay lookups after the last write, so it raises
+    NoClosedForm.
     """
     h, w = lab.shape
     region = lab.labels == name
@@ -372,21 +368,46 @@ def fields_reads(lab, name):
     root_y, root_x = lab.root(name)
     root = root_y * w + root_x
     if (lab.merge & region)[max(y - 1, 0):y + 1].any():
-        raise Undecided('region of pixel index %d merges in its last two rows, so replay '
-                        'lookups may read its root record' % name)
+        raise NoClosedForm('region of pixel index %d merges in its last two rows, so replay '
+                           'lookups may read its record' % name)
     entries = lab.run_root == root
     writes = int(entries.sum())
     reads = int(entries[y].sum()) + (int(entries[y - 1].sum()) if y >= 1 else 0)
     if y >= 2:
         last = scan_position(y, x, w)
         for column in np.nonzero(entries[y - 2])[0].tolist():
-            distance = scan_position(y, column, w) - last
-            if distance > WINDOW_SLOTS:
+            if scan_position(y, column, w) - last > WINDOW_SLOTS:
                 reads += 1
-            elif distance > 0:
-                raise Undecided('an entry of row %d is checked %d slots after the last write of '
-                                'its root record' % (y - 2, distance))
     return writes, reads
+
+
+def pool_log(disp, size, diff, rows, max_width=1024, flips=()):
+    """The labeller's pool schedule of a median plane, with the log of every pool RAM word.
+
+    flips are those of speckle_errors (a clean frame without them). The result
+    is a speckle_records.PoolSchedule: log[(ram, address)] lists every write
+    and counted read of the word as speckle_records.Access, writes_at(x, y)
+    the writes after a pixel's decision, reads_of(ram, address, count) the
+    reads that a flip on a write meets, taken[(y, x)] the entry that a pixel
+    starting a region takes, pixel_entry[(y, x)] the entry of the region of a
+    pixel at its decision (None for a kept or invalid pixel).
+    """
+    conf = np.zeros(np.shape(disp), np.uint8)
+    return speckle_errors(disp, conf, size, diff, rows, flips, max_width, log=True)['schedule']
+
+
+def pool_usage(disp, size, diff, rows, max_width=1024, flips=()):
+    """Peak live entries and least FREE at a decision over a frame, as a dict.
+
+    peak_live counts entries taken and not freed (a take included before the
+    frees of its slot), min_free is FREE at the decisions, low_pool lists the
+    pixels (y, x) whose new region took no entry, lost the entries dropped
+    from the free or pending list, leaked those never freed otherwise.
+    """
+    schedule = pool_log(disp, size, diff, rows, max_width, flips)
+    return dict(pool=schedule.pool, peak_live=schedule.peak_live, min_free=schedule.min_free,
+                low_pool=list(schedule.low_pool), lost=set(schedule.lost),
+                leaked=set(schedule.leaked))
 
 
 def _bits(flip):
@@ -403,18 +424,24 @@ def _landing(counts, writes):
     return None
 
 
-def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
+def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024, log=False):
     """Speckle filter of a post-median plane with flips armed in its RAMs.
 
     flips are ram_map.Flip entries of class 6 with instance (RAM, bank) and
     writes counted from the start of the job. For the delay store, the marks
     and the links ('store', 'mark', 'link') the bank is the held row and the
     address the column, and a RAM holds one armed flip per bank. The labeller's
-    RAMs ('lines', 'up', 'list', 'parent', 'fields') have bank None, the word
-    address of labeller_address for a build of max_width, and one armed flip
-    each. Returns a dict with disp, conf, removed (the CNT_SPECKLE value),
+    RAMs have bank None: the row lines, row-above line and root lists ('lines',
+    'up', 'list') at the word address of labeller_address, the parent and
+    fields words ('parent', 'fields') at an entry, the free and pending lists
+    ('free', 'pend') at a list position modulo SPK_POOL, all for a build of
+    max_width. A labeller RAM may hold several flips, each on its own
+    (address, write), as when a flip is armed again after the last one landed.
+    Returns a dict with disp, conf, removed (the CNT_SPECKLE value),
     removed_mask (the pixels written as removed), corr and uncorr (class 6
-    reads).
+    reads), flags (pixel (y, x): flags raised on it) and, when a labeller RAM
+    holds a flip or log is set, schedule (the speckle_records.PoolSchedule of
+    the frame, with its log if log is set).
 
     Each slot use is the pixel of a row in that bank, and its accesses run
     in this order:
@@ -435,9 +462,9 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
       so its n-th write (row n - 1) is met at pixel (x, n);
     - root lists: word {y mod 3, x} is written after the decision of pixel
       (x, y) and read once in row y + 2;
-    - parent and fields words: every write and read of the note's schedule,
-      lookups with their hops and window, root-list checks, merges, replays
-      and repairs, as speckle_records.RecordSchedule runs them.
+    - pool RAMs: every write and read of the unit notes' schedule, as
+      speckle_records.PoolSchedule runs it: takes, frees and pushes, lookups
+      with their hops and window, root-list checks, merges, replays and repairs.
 
     A flip lands on the given write and is met by the next read before the
     next write, if any; a word that is read several times before it is
@@ -453,39 +480,37 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
       the word is flagged;
     - row line: the pixel is invalid for the region search and joins nothing,
       and is flagged;
-    - row-above word: the pixel below is not joined to the pixel above, and
-      is flagged;
+    - row-above word: the pixel below is not joined to the pixel above, a
+      replay that the word carried is lost, and the pixel below is flagged;
     - root-list entry: the entry is dropped and its pixel flagged; a region
       whose completion entry it was (its last pixel in labelling order) is
-      kept;
-    - parent or fields word: the region of the word's slot is kept, and the
-      slot is flagged at each uncorrectable read. The labeller goes on from the
-      repair, so a kept region meets later pieces as a kept region, and a word
-      that stays damaged counts at every later read until it is written.
+      never handed over, so it is kept and its entry is never freed;
+    - parent or fields word: the region that owns the word is kept (repairs 1
+      to 3) and the pixel above the looking-up pixel, or the root-list
+      entry's pixel, is flagged;
+    - free-list word: its entry is dropped, the next word is taken, and the
+      taking pixel is flagged; a second damaged word keeps the new region;
+    - pending-list word: its entry is dropped when it leaves, and the pixel
+      decided then is flagged.
 
-    The regions are those of the joins left by the row lines and the row-above
-    line, so a dead pixel or a broken vertical join can split a region, and
-    the removal follows from the split parts.
+    The labeller flags a pixel once per decision, whatever the number of
+    causes. The regions are those of the joins left by the row lines and the
+    row-above line, so a dead pixel or a broken vertical join can split a
+    region; the regions removed are those that the schedule hands over.
 
     Restrictions, where the labeller's order decides rather than the
     specification: a link flip must land in a use whose link writes
     link_writes decides, after uses that it decides, and a region whose links
     take an uncorrectable flip holds no other link flip, because the walker's
-    order between its two lists decides which damaged word it meets first. A
-    parent or fields flip whose reads depend on a point that the note leaves
-    open (see speckle_records: a frozen slot in the window, hop 2 after a hop 1
-    from the window, kept runs) is refused. An uncorrectable root-list flip on
-    an entry of a region to be removed other than its completion entry has no
-    outcome in the interface specification, which names no rule for the root
-    lists, and the two readings (the note's "no effect" and the record rule's
-    "region kept") differ there. Parent and fields flips do not go with an
-    uncorrectable row-above flip, whose lost replay may add repair reads. Each
-    such flip raises Undecided.
+    order between its two lists decides which damaged word it meets first.
+    The pool schedule raises Undecided where the specification leaves a read
+    open (see speckle_records). Each such flip raises Undecided.
     """
     disp = np.asarray(disp, np.uint16)
     conf = np.asarray(conf, np.uint8)
     h, w = disp.shape
     held = held_rows(rows)
+    pool = pool_size(max_width)
     armed = set()
     for flip in flips:
         ram, bank = flip.instance
@@ -493,9 +518,12 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
             if bank is not None or flip.writes < 1:
                 raise ValueError('labeller flip with a bank or before the first write: %r'
                                  % (flip,))
-            if ram in armed:
-                raise ValueError('one armed flip per labeller RAM: %s' % ram)
-            armed.add(ram)
+            if ram in POOL_RAMS and not 0 <= int(flip.address) < pool:
+                raise ValueError('no word %d in the %s RAM of %d words' % (flip.address, ram,
+                                                                           pool))
+            if (ram, int(flip.address), flip.writes) in armed:
+                raise ValueError('two flips on one write of one word: %r' % (flip,))
+            armed.add((ram, int(flip.address), flip.writes))
             continue
         if ram not in RAMS:
             raise ValueError('no error schedule for the speckle RAM %r' % (ram,))
@@ -508,8 +536,8 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
     out, conf_out, count = speckle(disp, conf, size, diff, rows)
     removed = out != disp
     result = dict(disp=out, conf=conf_out, removed=count, removed_mask=removed, corr=0,
-                  uncorr=0)
-    if int(size) == 0 or not flips:
+                  uncorr=0, flags={})
+    if int(size) == 0 or not (flips or log):
         return result
 
     def of(ram):
@@ -540,7 +568,6 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
         else:
             uncorr += 1
             dead[y, x] = True
-            flag((y, x))
 
     # ROW-ABOVE LINE
     cut = np.zeros((h, w), bool)
@@ -553,7 +580,6 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
         else:
             uncorr += 1
             cut[y, x] = True
-            flag((y, x))
 
     valid = (disp != INVALID) & ~dead
     right, down = joins(disp, diff)
@@ -563,7 +589,6 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
     labels = lab.labels
 
     # ROOT LISTS
-    kept = set()
     dropped = set()
     for flip in of(LIST):
         line, x = int(flip.address) >> bits, int(flip.address) & column_mask
@@ -572,38 +597,30 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
             continue
         if _bits(flip) == 'corr':
             corr += 1
-            continue
-        uncorr += 1
-        flag((y, x))
-        dropped.add((y, x))
-        name = int(labels[y, x])
-        if name < 0 or name not in lab.removable:
-            continue
-        if lab.completion(name) != (y, x):
-            raise Undecided('root-list entry of pixel (%d, %d) in a region to be removed is not '
-                            'its completion entry' % (x, y))
-        kept.add(name)
+        else:
+            uncorr += 1
+            dropped.add((y, x))
 
-    # REGION RECORDS
-    records = of(PARENT) + of(FIELDS)
-    if records and cut.any():
-        raise Undecided('a record flip with an uncorrectable row-above word')
-    if records:
-        for flip in records:
-            if int(flip.address) >> bits >= held:
-                raise ValueError('slot outside the held rows: %r' % (flip,))
-        flag_at = {pixel for pixel in zip(*np.nonzero(dead))}
-        flag_at |= {(y + 2, x) for y, x in dropped}
+    # POOL AND LABELLER FLAGS
+    walked = np.array(sorted(lab.removable), np.int64)
+    if log or any(f.instance[0] in LABELLER_RAMS for f in flips):
         schedule = record_schedule(
             valid, right, down, size, rows, max_width,
-            [(f.instance[0], int(f.address), f.writes, _bits(f)) for f in records],
-            flag_at, dropped)
+            [(f.instance[0], int(f.address), f.writes, _bits(f)) for f in flips
+             if f.instance[0] in POOL_RAMS],
+            set(zip(*np.nonzero(dead))), set(zip(*np.nonzero(cut))), dropped, log)
+        if schedule.stale:
+            y, x, entry = schedule.stale[0]
+            raise Undecided('pixel (%d, %d) reaches entry %d, which is not live' % (x, y, entry))
         corr += schedule.corr
         uncorr += schedule.uncorr
-        for slot, times in schedule.flags.items():
-            flag(slot, times)
-        kept |= {int(labels[slot]) for slot in schedule.kept if labels[slot] >= 0}
-    walked = np.array(sorted(lab.removable - kept), np.int64)
+        for pixel, times in schedule.flags.items():
+            flag(pixel, times)
+        handed = {int(labels[root]) for _, root in schedule.handed}
+        if not handed <= lab.removable:
+            raise RuntimeError('the pool schedule hands over a region that the rule keeps')
+        walked = np.array(sorted(handed), np.int64)
+        result['schedule'] = schedule
 
     # LINKS
     writes = link_writes(disp, diff, labels, walked, (right, down))
@@ -670,5 +687,5 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024):
     out[store_lost] = INVALID
     conf_out[store_lost] = MEMERR
     result.update(disp=out, conf=conf_out, removed=int(written.sum()), removed_mask=written,
-                  corr=corr, uncorr=uncorr)
+                  corr=corr, uncorr=uncorr, flags=flagged)
     return result

@@ -1,299 +1,405 @@
-from collections import namedtuple
+from collections import deque, namedtuple
 
 PARENT = 'parent'
 FIELDS = 'fields'
+FREE = 'free'
+PEND = 'pend'
+POOL_RAMS = (PARENT, FIELDS, FREE, PEND)
 WINDOW_SLOTS = 6
 REPAIR_HOPS = 3
-HANDOVER_QUEUE = 4
-KEPT = ('kept',)
+POOL_LOW = 8
+POOL_MARGIN = 64
+STAMP_EXTRA_BITS = 3
 
-# Points that the unit note leaves open. A prediction stands only where every
-# reading gives the same reads, flags and kept regions.
-#   kept_start: a run that starts joined above only to a kept label, or to a
-#     region whose record is kept, names the root that its lookup found
-#     ('found', none for a kept label), or starts a region of its own with a
-#     creation write ('own'), or names no slot ('none'); its run end writes the
-#     kept mark to the slot that it names;
-#   window_hop2: hop 2 is made after a hop 1 taken from the window, or it is not
-#     and the slot named there is taken as the root, as the note says;
-#   kept_run_own_root: a kept run skips the record read of a lookup that finds its
-#     own root, as a run not kept does, or it reads the record like a new run.
-# A root-list repair in one of the two rows after the last writes its kept mark
-# although the note says those rows write nothing: without it the root of a
-# merged-away record would stay live and its region would be removed, against
-# the interface rule that a damaged record keeps its region.
-Reading = namedtuple('Reading', 'kept_start window_hop2 kept_run_own_root')
-OTHER_READINGS = dict(kept_start=('found', 'own', 'none'), window_hop2=(False, True),
-                      kept_run_own_root=(True, False))
-READINGS = tuple(Reading(a, b, c) for a in OTHER_READINGS['kept_start']
-                 for b in OTHER_READINGS['window_hop2']
-                 for c in OTHER_READINGS['kept_run_own_root'])
+KEPT = ('kept',)
+INVALID_WORD = ('invalid',)
+KEPT_WORD = ('kept',)
+
+# One access of a pool RAM word. op is 'write' or 'read'; count is the write count
+# of the word after a write (the value a flip is armed with) and the count of the
+# write being read for a read. entry is the entry that the access is for (the
+# word's own entry for parent and fields words, the entry named by a list word),
+# value the word written, root the root slot (y, x) of the region that held the
+# entry then, kind the read's outcome (None, 'corr' or 'uncorr').
+Access = namedtuple('Access', 'op count y x cause entry value root kind')
+
+
+class Undecided(ValueError):
+    """A flip whose outcome the specification leaves open."""
+
+
+def column_bits(max_width):
+    return int(max_width - 1).bit_length()
+
+
+def pool_size(max_width):
+    """SPK_POOL, the entries of the region pool."""
+    return 2 * int(max_width) + POOL_MARGIN
+
+
+def entry_bits(max_width):
+    """EW, the bits of an entry name."""
+    return int(pool_size(max_width) - 1).bit_length()
 
 
 class Run:
-    """The run being labelled: its root (None for a kept run that names no slot)."""
+    """The run being labelled: its entry (None for a kept run that names none)."""
 
     def __init__(self, root, kept):
         self.root = root
         self.kept = kept
 
 
-class RecordSchedule:
-    """The labeller's parent and fields words, pixel by pixel, as the unit note gives them.
+class PoolSchedule:
+    """The labeller's pool RAMs, pixel by pixel, as the unit notes give them.
 
     valid, right and down are the pixels and joins that the labeller sees
     (after row-line and row-above damage). flips are (ram, address, writes,
-    kind) with kind 'corr' or 'uncorr': the word is damaged from its writes-th
-    write of the job to the next. flag_at holds the (row, column) positions at
-    which the labeller raises a flag of another RAM, and dropped the root-list
-    entries (row, column) lost to an uncorrectable read.
+    kind) of the pool RAMs ('parent', 'fields', 'free', 'pend') with kind 'corr'
+    or 'uncorr': the word is damaged from its writes-th write of the job to the
+    next. dead holds the pixels (y, x) whose row-line word is uncorrectable,
+    lost_up those whose row-above word is, dropped the root-list entries
+    (y, x) read uncorrectable; they are flagged here, so that one decision
+    flags a pixel once.
 
-    Every read that the note counts is made against the current words; the
-    window of six slots only decides whether a read is made. A slot is taken
-    as one pixel. Where a frozen slot could lie between a write and a read in
-    the window (after a pixel with three links, a flag, a repair, a hand-over
-    or a region turning kept, and anywhere once four regions have been handed
-    over, since the hand-over queue may then be full), the read is decided
-    only if it is the same with and without the frozen slots; otherwise, if it
-    concerns a damaged word, Undecided is raised.
+    After run_frame: corr and uncorr (pool RAM reads), flags (pixel: number of
+    decisions that flag it), handed ((completion pixel, root slot) of every
+    region handed over), peak_live, min_free, lost (entries dropped or leaked),
+    stale (reads or writes of an entry that was not live) and, with log,
+    log[(ram, address)] as a list of Access.
     """
 
-    def __init__(self, valid, right, down, size, rows, max_width, flips=(), flag_at=(),
-                 dropped=(), reading=READINGS[0], log=False):
-        from . import speckle as S
-        self.S = S
+    def __init__(self, valid, right, down, size, rows, max_width, flips=(), dead=(),
+                 lost_up=(), dropped=(), log=False):
         self.valid, self.right, self.down = valid, right, down
         self.h, self.w = valid.shape
+        if self.w > max_width:
+            raise ValueError('frame wider than MAX_WIDTH')
         self.size, self.rows = int(size), int(rows)
-        self.max_width = max_width
-        self.reading = reading
-        self.armed = {(ram, int(address)): (int(writes), kind)
-                      for ram, address, writes, kind in flips}
-        self.flag_at = set(flag_at)
-        self.dropped = set(dropped)
-        self.words = {PARENT: {}, FIELDS: {}}
+        self.pool = pool_size(max_width)
+        self.stamp_modulo = 1 << (column_bits(max_width) + STAMP_EXTRA_BITS)
+        self.armed = {}
+        for ram, address, writes, kind in flips:
+            if ram not in POOL_RAMS or not 0 <= int(address) < self.pool or int(writes) < 1:
+                raise ValueError('no pool word %r %r after write %r' % (ram, address, writes))
+            if kind not in ('corr', 'uncorr'):
+                raise ValueError('flip kind %r' % (kind,))
+            self.armed.setdefault((ram, int(address)), {})[int(writes)] = kind
+        self.dead, self.lost_up, self.dropped = set(dead), set(lost_up), set(dropped)
+        self.words = {ram: {} for ram in POOL_RAMS}
         self.write_count = {}
         self.damaged = {}
+        self.log = {} if log else None
+
+        # pool
+        self.counter = 0
+        self.free_list = deque()
+        self.free_written = 0
+        self.pend_list = deque()
+        self.pend_written = 0
+        self.live = set()
+        self.lost = set()
         self.area = {}
+        self.root_slot = {}
+
+        # labelling
         self.up_words = {}
         self.entries = {}
+        self.pixel_entry = {}
+        self.taken = {}
+        self.low_pool = []
         self.corr = self.uncorr = 0
         self.flags = {}
         self.kept = set()
         self.handed = []
         self.meets = {}
         self.repair_runs = []
-        self.touched = set()
-        self.log = {} if log else None
+        self.stale = []
+        self.peak_live = 0
+        self.min_free = self.pool
+        self.live_trace = []
 
     # WORDS
 
-    def address(self, ram, slot):
-        return self.S.labeller_address(ram, slot[1], slot[0], self.max_width, self.rows)
+    def root_of(self, entry):
+        return self.root_slot.get(entry)
 
-    def value(self, ram, slot):
-        owner, value = self.words[ram][self.address(ram, slot)]
-        if owner != slot:
-            raise self.S.Undecided('the %s word of slot (%d, %d) is named after its slot was '
-                                   'taken by row %d' % (ram, slot[1], slot[0], owner[0]))
-        return value
-
-    def note(self, ram, slot, event):
+    def note(self, ram, address, access):
         if self.log is not None:
-            self.log.setdefault((ram, self.address(ram, slot)), []).append(event)
+            self.log.setdefault((ram, address), []).append(access)
 
-    def write(self, ram, slot, value, cause):
-        key = (ram, self.address(ram, slot))
-        self.words[ram][key[1]] = (slot, value)
+    def write(self, ram, address, value, cause, entry):
+        if ram in (PARENT, FIELDS):
+            self.reach(entry)
+        key = (ram, address)
+        self.words[ram][address] = value
         count = self.write_count.get(key, 0) + 1
         self.write_count[key] = count
-        if key in self.armed:
-            writes, kind = self.armed[key]
-            if count == writes:
-                self.damaged[key] = kind
-            elif count > writes:
-                self.damaged.pop(key, None)
-        self.row_writes.append((self.index, key))
-        self.note(ram, slot, ('write', count, self.y, self.x, cause, slot))
+        kind = self.armed.get(key, {}).get(count)
+        if kind is None:
+            self.damaged.pop(key, None)
+        else:
+            self.damaged[key] = kind
+        if ram in (PARENT, FIELDS):
+            self.row_writes.append((self.index, key))
+        self.note(ram, address, Access('write', count, self.y, self.x, cause, entry, value,
+                                       self.root_of(entry), None))
 
-    def is_damaged(self, ram, slot):
-        return (ram, self.address(ram, slot)) in self.damaged
-
-    def read(self, ram, slot, cause):
+    def read(self, ram, address, cause, entry=None):
         """A counted read: None, 'corr' or 'uncorr'."""
-        kind = self.damaged.get((ram, self.address(ram, slot)))
-        self.note(ram, slot, ('read', self.y, self.x, cause, kind))
+        entry = address if entry is None else entry
+        key = (ram, address)
+        kind = self.damaged.get(key)
+        if ram in (PARENT, FIELDS):
+            self.reach(entry)
+        self.note(ram, address, Access('read', self.write_count.get(key, 0), self.y, self.x,
+                                       cause, entry, self.words[ram].get(address),
+                                       self.root_of(entry), kind))
         if kind == 'corr':
             self.corr += 1
         elif kind == 'uncorr':
             self.uncorr += 1
-            self.flags[slot] = self.flags.get(slot, 0) + 1
-            self.freeze(None)
         return kind
 
-    # WINDOW
+    def parent(self, entry):
+        return self.words[PARENT][entry]
 
-    def freeze(self, slots):
-        """A frozen slot after the current pixel: slots known, or None for an unknown count."""
-        if slots is None:
-            self.uncertain[self.index] = True
-        else:
-            self.certain[self.index] += slots
+    def record(self, entry):
+        return self.words[FIELDS][entry]
 
-    def window(self, ram, slot):
-        """None (read from the RAM), 'window' or 'ambiguous' (frozen slots decide)."""
-        key = (ram, self.address(ram, slot))
-        here = self.index
+    def reach(self, entry):
+        if entry not in self.live:
+            self.stale.append((self.y, self.x, entry))
+
+    def flag(self, pixel):
+        self.flagged_now.add(pixel)
+
+    def in_window(self, ram, entry):
+        key = (ram, entry)
         for index, written in reversed(self.row_writes):
-            if here - index > WINDOW_SLOTS:
+            if self.index - index > WINDOW_SLOTS:
                 break
             if written == key:
-                frozen = sum(self.certain[index:here])
-                unknown = any(self.uncertain[index:here])
-                if here - index + frozen <= WINDOW_SLOTS and not unknown:
-                    return 'window'
-                return 'ambiguous'
-        return None
+                return True
+        return False
 
-    @staticmethod
-    def route(word, cause, where, used, counted_if_frozen):
-        if where is None:
-            used.append(word + (cause,))
-        if where != 'window':
-            counted_if_frozen.append(word)
+    # POOL
 
-    def same_with_frozen_slots(self, used, counted_if_frozen, what):
-        one = {word[:2] for word in used if self.is_damaged(*word[:2])}
-        other = {word for word in counted_if_frozen if self.is_damaged(*word)}
-        if one != other:
-            ram, slot = sorted(one ^ other)[0]
-            raise self.S.Undecided(
-                '%s of pixel (%d, %d): the damaged %s word of slot (%d, %d) is read only if '
-                'a frozen slot counts in the window' % (what, self.x, self.y, ram, slot[1],
-                                                        slot[0]))
+    def free_count(self):
+        return self.pool - self.counter + len(self.free_list)
+
+    def take(self):
+        """The entry that a new region takes, or None: kept from its first pixel."""
+        here = (self.y, self.x)
+        if self.free_count() < POOL_LOW:
+            self.low_pool.append(here)
+            return None
+        if self.counter < self.pool:
+            entry = self.counter
+            self.counter += 1
+        else:
+            entry = None
+            for _ in range(2):
+                address = self.free_list.popleft() % self.pool
+                word = self.words[FREE][address]
+                if self.read(FREE, address, 'take', word) == 'uncorr':
+                    self.flag(here)
+                    self.lost.add(word)
+                    continue
+                entry = word
+                break
+            if entry is None:
+                self.low_pool.append(here)
+                return None
+        if entry in self.live:
+            raise Undecided('pixel (%d, %d) takes entry %d, which is live' % (self.x, self.y,
+                                                                                entry))
+        self.live.add(entry)
+        self.peak_live = max(self.peak_live, len(self.live))
+        self.area[entry] = 1
+        self.root_slot[entry] = here
+        self.taken[here] = entry
+        return entry
+
+    def free(self, entry, cause):
+        if len(self.free_list) >= self.pool:
+            raise Undecided('the free list overflows at pixel (%d, %d)' % (self.x, self.y))
+        position = self.free_written
+        self.free_written += 1
+        self.free_list.append(position)
+        self.write(FREE, position % self.pool, entry, cause, entry)
+        self.live.discard(entry)
+
+    def push(self, entry, cause):
+        if len(self.pend_list) >= self.pool:
+            raise Undecided('the pending list overflows at pixel (%d, %d)' % (self.x, self.y))
+        position = self.pend_written
+        self.pend_written += 1
+        self.pend_list.append(position)
+        self.write(PEND, position % self.pool, (entry, self.count % self.stamp_modulo), cause,
+                   entry)
+
+    def leave(self):
+        """The head of the pending list at a labelled pixel's decision: its entry or None."""
+        if not self.pend_list:
+            return None
+        address = self.pend_list[0] % self.pool
+        entry, stamp = self.words[PEND][address]
+        damaged = self.damaged.get((PEND, address)) == 'uncorr'
+        if not damaged and (self.count - stamp) % self.stamp_modulo < 2 * self.w:
+            return None
+        self.pend_list.popleft()
+        self.read(PEND, address, 'leave', entry)
+        if damaged:
+            self.flag((self.y, self.x))
+            self.lost.add(entry)
+            return None
+        return entry
 
     # LOOKUP, CHECK AND REPAIRS
 
     def lookup(self, label, run):
         """Root of a label and whether its region is kept, with the reads of the lookup."""
+        above = (self.y - 1, self.x)
         run_root = run.root if run is not None else None
-        used, frozen = [], []
-        first = self.value(PARENT, label)
-        where = self.window(PARENT, label)
-        self.route((PARENT, label), 'hop 1', where, used, frozen)
-        named = where
-        fields_cause = 'lookup'
-        if first != label:
-            # the note's own example of two hops has a P1 from the window that lost a
-            # merge since, so hop 2 is made there under either reading
-            if where is not None and self.value(PARENT, first) == first:
-                self.touched.add('window_hop2')
-            if where is None or self.reading.window_hop2 or self.value(PARENT, first) != first:
-                where = self.window(PARENT, first)
-                self.route((PARENT, first), 'hop 2', where, used, frozen)
-                root = self.value(PARENT, first)
-                named = where
-                fields_cause = 'lookup after hop 2'
-            else:
-                root = first
-                if where == 'ambiguous' and self.window(PARENT, first) != 'window':
-                    frozen.append((PARENT, first))
+        reads = []
+        self.reach(label)
+        first = self.parent(label)
+        named = self.in_window(PARENT, label)
+        if not named:
+            reads.append((PARENT, label, 'hop 1'))
+        cause = 'lookup'
+        if first == label or named:
+            root = first
         else:
-            root = label
-        if self.value(PARENT, root) != root:
-            raise self.S.Undecided('the label (%d, %d) read by pixel (%d, %d) is more than two '
-                                   'hops from its root' % (label[1], label[0], self.x, self.y))
-        if run is not None and run.kept and root == run_root:
-            self.touched.add('kept_run_own_root')
-            if not self.reading.kept_run_own_root:
-                run_root = None
-        if root != run_root:
-            where = self.window(FIELDS, root)
-            if named is None:
-                self.route((FIELDS, root), fields_cause, where, used, frozen)
-            elif named == 'ambiguous' and where != 'window':
-                frozen.append((FIELDS, root))
-        self.same_with_frozen_slots(used, frozen, 'the lookup')
+            self.reach(first)
+            named = self.in_window(PARENT, first)
+            if not named:
+                reads.append((PARENT, first, 'hop 2'))
+            root = self.parent(first)
+            cause = 'lookup after hop 2'
 
-        for ram, slot, cause in used:
-            if self.read(ram, slot, cause) != 'uncorr':
+        # the window's later writes of the root's parent word
+        while self.parent(root) != root and self.in_window(PARENT, root):
+            root = self.parent(root)
+            named = True
+        if root != run_root and not named and not self.in_window(FIELDS, root):
+            reads.append((FIELDS, root, cause))
+
+        for ram, entry, why in reads:
+            if self.read(ram, entry, why) != 'uncorr':
                 continue
+            self.flag(above)
             if ram == PARENT:
-                return self.repair_parent(slot, run), True
-            self.keep_above(slot, run)
+                return self.repair_parent(entry, run, above), True
+            self.keep_above(root, run)
             return root, True
         if run is not None and root == run_root:
             return root, run.kept
-        return root, self.value(FIELDS, root) == KEPT
+        self.reach(root)
+        record = self.record(root)
+        if record[0] == 'merged':
+            return self.repair_lost(root, run, above)
+        return root, record == KEPT
 
     def keep_above(self, root, run):
-        self.kept.add(root)
+        """A kept mark caused by a damaged word: the run's, or a first fields write."""
+        self.kept.add(self.root_of(root))
         if run is not None and run.root == root:
             run.kept = True
         else:
-            self.first_fields = (root, KEPT, 'kept')
+            self.first_fields = (root, KEPT, 'kept by damage', False)
 
-    def hops(self, slot, what):
-        """The root from a slot over at most three parent reads, for a repair."""
+    def hops(self, entry, pixel, what):
+        """Up to three parent reads from an entry to one that names itself: (entry, damaged)."""
         for _ in range(REPAIR_HOPS):
-            if self.read(PARENT, slot, 'repair') == 'uncorr':
-                raise self.S.Undecided('%s of pixel (%d, %d) meets a second damaged word'
-                                       % (what, self.x, self.y))
-            following = self.value(PARENT, slot)
-            if following == slot:
-                return slot
-            slot = following
-        raise self.S.Undecided('%s of pixel (%d, %d) finds no root in three hops'
-                               % (what, self.x, self.y))
+            if self.read(PARENT, entry, 'repair') == 'uncorr':
+                self.flag(pixel)
+                return entry, True
+            following = self.parent(entry)
+            if following == entry:
+                return entry, False
+            entry = following
+        raise Undecided('%s of pixel (%d, %d) finds no root in three hops'
+                        % (what, self.x, self.y))
 
-    def repair_parent(self, slot, run):
-        """Repair 1: the root of the damaged parent word's slot, kept."""
-        self.freeze(None)
-        if self.read(FIELDS, slot, 'repair') == 'uncorr':
-            raise self.S.Undecided('the parent repair of pixel (%d, %d) meets a damaged fields '
-                                   'word' % (self.x, self.y))
-        record = self.value(FIELDS, slot)
-        root = self.hops(record[1], 'the parent repair') if record[0] == 'merged' else slot
+    def repair_parent(self, entry, run, pixel):
+        """Repair 1: the root of the damaged parent word's entry, kept."""
+        if self.read(FIELDS, entry, 'repair') == 'uncorr':
+            self.flag(pixel)
+            root = entry
+        elif self.record(entry)[0] == 'merged':
+            root, _ = self.hops(self.record(entry)[1], pixel, 'the parent repair')
+        else:
+            root = entry
         self.keep_above(root, run)
         return root
 
+    def repair_lost(self, root, run, pixel):
+        """Repair 3: a root whose record says merged away, after a lost replay."""
+        entry = root
+        for _ in range(REPAIR_HOPS):
+            if self.read(PARENT, entry, 'repair') == 'uncorr':
+                self.flag(pixel)
+                return self.repair_parent(entry, run, pixel), True
+            following = self.parent(entry)
+            if following == entry:
+                break
+            entry = following
+        else:
+            raise Undecided('the lost-replay repair of pixel (%d, %d) finds no root in three '
+                            'hops' % (self.x, self.y))
+        if self.read(FIELDS, entry, 'repair') == 'uncorr':
+            self.flag(pixel)
+            self.keep_above(entry, run)
+            return entry, True
+        if run is not None and entry == run.root:
+            raise Undecided('the lost-replay repair of pixel (%d, %d) finds the root of the '
+                            'run being labelled, whose record is in the pipeline'
+                            % (self.x, self.y))
+        record = self.record(entry)
+        if record[0] == 'merged':
+            raise Undecided('the lost-replay repair of pixel (%d, %d) finds a merged-away '
+                            'record' % (self.x, self.y))
+        return entry, record == KEPT
+
     def check(self, run):
         """The root-list check of the entry two rows above."""
-        y, x = self.y, self.x
-        entry = self.entries.get((y - 2, x))
-        if entry is None or (y - 2, x) in self.dropped:
+        pixel = (self.y - 2, self.x)
+        if pixel in self.dropped:
+            self.flag(pixel)
             return
-        used, frozen = [], []
-        self.route((FIELDS, entry), 'check', self.window(FIELDS, entry), used, frozen)
-        self.same_with_frozen_slots(used, frozen, 'the root-list check')
-        if used and self.read(FIELDS, entry, 'check') == 'uncorr':
-            self.repair_entry(entry, run)
+        entry = self.entries.get(pixel)
+        if entry is None:
             return
-        record = self.value(FIELDS, entry)
-        if record[0] == 'record' and record[1] == (y - 2, x):
-            self.handed.append(((y - 2, x), entry))
-            self.freeze(None)
+        if not self.in_window(FIELDS, entry):
+            if self.read(FIELDS, entry, 'check') == 'uncorr':
+                self.flag(pixel)
+                self.repair_entry(entry, pixel)
+                return
+        else:
+            self.reach(entry)
+        record = self.record(entry)
+        if record[0] == 'record' and record[2][0] % 4 == pixel[0] % 4 and record[2][1] == pixel[1]:
+            self.handed.append((pixel, record[1]))
+            self.frees.append((entry, 'hand-over'))
 
-    def repair_entry(self, entry, run):
-        """Repair 2: the entry root's region is kept, by a third fields write."""
-        self.freeze(None)
-        root = self.hops(entry, 'the root-list repair')
-        self.kept.add(root)
-        if run is not None and run.root == root:
-            run.kept = True
-            return
+    def repair_entry(self, entry, pixel):
+        """Repair 2: the entry's root is kept, by a third fields write or by the run."""
+        root, _ = self.hops(entry, pixel, 'the root-list repair')
+        self.kept.add(self.root_of(root))
         self.entry_kept = root
-        self.third_fields = (root, KEPT, 'kept')
-        self.freeze(1)
+        self.third_fields = (root, KEPT, 'repair kept', False)
 
     # LABELLING
 
     def older(self, a, b):
-        return (a[0], self.S.scan_position(a[0], a[1], self.w)) < \
-            (b[0], self.S.scan_position(b[0], b[1], self.w))
+        a, b = self.root_slot[a], self.root_slot[b]
+        return (a[0], scan_position(a[0], a[1], self.w)) < (b[0], scan_position(b[0], b[1],
+                                                                                   self.w))
 
-    def over_limits(self, root):
-        return self.area[root] > self.size or self.y - root[0] + 1 > self.rows
+    def over_limits(self, entry):
+        return self.area[entry] > self.size or self.y - self.root_slot[entry][0] + 1 > self.rows
 
     def joined(self, y, x, other):
         return 0 <= other < self.w and bool(self.right[y, min(x, other)])
@@ -302,16 +408,18 @@ class RecordSchedule:
         y, x = self.y, self.x
         here = (y, x)
         valid = bool(self.valid[y, x])
+        if here in self.dead:
+            self.flag(here)
         left = valid and run is not None
         if not left:
             run = None
-        word = self.up_words[y - 1][x] if y >= 1 else ('invalid',)
-        up = valid and y >= 1 and bool(self.down[y - 1, x])
-        if here in self.flag_at or len(self.handed) >= HANDOVER_QUEUE:
-            self.freeze(None)
+        word = self.up_words[y - 1][x] if y >= 1 else INVALID_WORD
+        if here in self.lost_up:
+            self.flag(here)
+            word = INVALID_WORD
+        up = valid and y >= 1 and bool(self.down[y - 1, x]) and word != INVALID_WORD
 
         # first slot
-        self.first_fields = self.third_fields = self.entry_kept = None
         found = None
         replay = None
         if word[0] == 'label' and (up or word[2] is not None):
@@ -321,29 +429,25 @@ class RecordSchedule:
             self.check(run)
 
         # decision
+        free_now = self.free_count()
+        self.min_free = min(self.min_free, free_now)
         parent_writes = []
         loser = None
         if not valid:
             run = None
         elif not left:
             if not up:
-                run = Run(here, False)
-                parent_writes.append((here, here, 'creation'))
-                self.area[here] = 1
+                entry = self.take()
+                run = Run(entry, entry is None)
+                if entry is not None:
+                    parent_writes.append((entry, entry, 'creation'))
             elif word[0] == 'kept' or found[1]:
-                self.touched.add('kept_start')
-                how = self.reading.kept_start
-                root = found[0] if word[0] != 'kept' and how == 'found' else None
-                if how == 'own':
-                    root = here
-                    parent_writes.append((here, here, 'creation'))
-                run = Run(root, True)
+                run = Run(None, True)
             else:
-                root, kept = found
-                run = Run(root, kept)
-                if not kept:
-                    self.area[root] += 1
-                    run.kept = self.over_limits(root)
+                root = found[0]
+                run = Run(root, False)
+                self.area[root] += 1
+                run.kept = self.over_limits(root)
         else:
             before = self.area.get(run.root, 0)
             if not run.kept:
@@ -352,35 +456,32 @@ class RecordSchedule:
                 if not run.kept:
                     self.met(run.root)
                     run.kept = True
-                    self.freeze(None)
             elif up:
                 root, kept = found
                 if root == run.root:
                     pass
                 elif run.kept:
                     if not kept:
-                        self.kept_meets(root)
+                        self.met(root)
+                        self.first_fields = (root, KEPT, 'kept', True)
                 elif kept:
                     self.met(run.root)
                     run.kept = True
-                    self.freeze(None)
                 else:
                     winner, loser = (run.root, root) if self.older(run.root, root) \
                         else (root, run.root)
                     parent_writes.append((loser, winner, 'loser'))
-                    self.first_fields = (loser, ('merged', winner), 'merged')
+                    self.first_fields = (loser, ('merged', winner), 'merged', True)
                     self.area[winner] = before + self.area[root] + 1
-                    if before >= 2 and self.area[root] >= 2:
-                        self.freeze(1)
                     run.root = winner
             if not run.kept and self.over_limits(run.root):
                 run.kept = True
-                self.freeze(None)
-        if self.entry_kept is not None and run is not None and run.root == self.entry_kept:
-            # the run that the pixel starts under the kept root, or that its merge gives
-            # that root, is the run being labelled
+        if self.entry_kept is not None and run is not None \
+                and self.entry_kept in (run.root, loser):
+            # the run that the pixel starts under the kept root, or whose merge takes it
             run.kept = True
-            self.third_fields = None
+            if run.root == self.entry_kept:
+                self.third_fields = None
             self.repair_runs.append((y, x, 'start' if not left else 'merge'))
         if replay is not None:
             target = found[0]
@@ -388,93 +489,112 @@ class RecordSchedule:
                 target = run.root
             parent_writes.append((replay, target, 'replay'))
 
-        # writes after the decision
-        for slot, value, cause in parent_writes:
-            self.write(PARENT, slot, value, cause)
+        # pool words after the decision
+        leaving = self.leave()
+        if leaving is not None:
+            self.frees.append((leaving, 'pending'))
+        for entry, value, cause in parent_writes:
+            self.write(PARENT, entry, value, cause, entry)
         fields_writes = [self.first_fields]
         following = x + 1 if y % 2 == 0 else x - 1
         end = valid and not self.joined(y, x, following)
         entry = None
         if end and run.root is not None:
             if run.kept:
-                fields_writes.append((run.root, KEPT, 'kept'))
+                fields_writes.append((run.root, KEPT, 'kept', True))
             else:
-                fields_writes.append((run.root, ('record', here), 'record'))
+                fields_writes.append((run.root, ('record', self.root_slot[run.root], here),
+                                      'record', False))
                 entry = run.root
         fields_writes.append(self.third_fields)
         for write in fields_writes:
             if write is not None:
-                self.write(FIELDS, *write)
+                self.write(FIELDS, write[0], write[1], write[2], write[0])
+        self.free_all()
+        for write in fields_writes:
+            if write is not None and write[3]:
+                self.push(write[0], write[2])
         self.entries[here] = entry
+        self.pixel_entry[here] = run.root if valid else None
         if not valid:
-            self.row_up[x] = ('invalid',)
+            self.row_up[x] = INVALID_WORD
         elif run.kept:
-            self.row_up[x] = ('kept',)
+            self.row_up[x] = KEPT_WORD
         else:
             self.row_up[x] = ('label', run.root, loser)
         return None if not valid or end else run
 
-    def kept_meets(self, root):
-        """A kept run meets a region above that is not kept: that region gets a kept mark."""
-        self.met(root)
-        self.first_fields = (root, KEPT, 'kept')
-        self.freeze(None)
+    def free_all(self):
+        for entry, cause in self.frees:
+            self.free(entry, cause)
 
-    def met(self, root):
-        """The first pixel at which the region of a root not kept meets a kept region."""
-        if root is not None:
-            self.meets.setdefault(root, (self.y, self.x))
+    def met(self, entry):
+        """The first pixel at which the region of an entry not kept meets a kept region."""
+        if entry is not None:
+            self.meets.setdefault(self.root_of(entry), (self.y, self.x))
 
     def run_frame(self):
+        self.count = 0
         for y in range(self.h + 2):
             self.y = y
             self.row_writes = []
-            self.certain = [0] * self.w
-            self.uncertain = [False] * self.w
             self.row_up = {}
             run = None
             columns = range(self.w) if y % 2 == 0 else range(self.w - 1, -1, -1)
             for index, x in enumerate(columns):
                 self.index, self.x = index, x
+                self.first_fields = self.third_fields = self.entry_kept = None
+                self.frees = []
+                self.flagged_now = set()
                 if y < self.h:
                     run = self.pixel(run)
+                    self.count += 1
                 else:
-                    self.first_fields = self.third_fields = self.entry_kept = None
-                    if (y, x) in self.flag_at or len(self.handed) >= HANDOVER_QUEUE:
-                        self.freeze(None)
                     self.check(None)
                     if self.third_fields is not None:
-                        self.write(FIELDS, *self.third_fields)
+                        root = self.third_fields[0]
+                        self.write(FIELDS, root, KEPT, 'repair kept', root)
+                    self.free_all()
+                for pixel in self.flagged_now:
+                    self.flags[pixel] = self.flags.get(pixel, 0) + 1
             self.up_words[y] = self.row_up
+            self.live_trace.append(len(self.live))
+        pending = {self.words[PEND][position % self.pool][0] for position in self.pend_list}
+        self.leaked = self.live - pending
         return self
 
+    # LOG QUERIES
 
-def record_schedule(valid, right, down, size, rows, max_width, flips=(), flag_at=(),
+    def writes_at(self, x, y, ram=None, cause=None):
+        """Writes of the pool RAMs after the decision of pixel (x, y): (ram, address, count,
+        cause, entry), in the order made."""
+        out = []
+        for (word, address), events in self.log.items():
+            for event in events:
+                if (event.op == 'write' and (event.y, event.x) == (y, x)
+                        and ram in (None, word) and cause in (None, event.cause)):
+                    out.append((word, address, event.count, event.cause, event.entry))
+        return out
+
+    def reads_of(self, ram, address, count):
+        """The counted reads of a word between its count-th write and the next."""
+        out = []
+        seen = 0
+        for event in self.log.get((ram, address), []):
+            if event.op == 'write':
+                seen = event.count
+            elif seen == count:
+                out.append(event)
+        return out
+
+
+def scan_position(y, x, w):
+    """Position of column x in the labelling order of row y."""
+    return x if y % 2 == 0 else w - 1 - x
+
+
+def record_schedule(valid, right, down, size, rows, max_width, flips=(), dead=(), lost_up=(),
                     dropped=(), log=False):
-    """The record schedule under every reading of the open points; Undecided where they differ.
-
-    Only the points that a run meets are read the other way, since a run that
-    meets none of them gives the same schedule under every reading. Returns the
-    schedule of the first reading.
-    """
-    from . import speckle as S
-    runs = {}
-    pending = [READINGS[0]]
-    while pending:
-        reading = pending.pop()
-        if reading in runs:
-            continue
-        run = RecordSchedule(valid, right, down, size, rows, max_width, flips, flag_at,
-                             dropped, reading, log).run_frame()
-        runs[reading] = run
-        pending += [reading._replace(**{point: other}) for point in sorted(run.touched)
-                    for other in OTHER_READINGS[point]]
-    first = runs[READINGS[0]]
-    for other in runs.values():
-        if (other.corr, other.uncorr, other.flags, other.kept) != \
-                (first.corr, first.uncorr, first.flags, first.kept):
-            changed = [name for name, a, b in zip(Reading._fields, first.reading, other.reading)
-                       if a != b]
-            raise S.Undecided('the record flips give other reads when %s is read the other '
-                              'way' % ' and '.join(changed))
-    return first
+    """The pool schedule of a frame, run to its end."""
+    return PoolSchedule(valid, right, down, size, rows, max_width, flips, dead, lost_up,
+                        dropped, log).run_frame()
