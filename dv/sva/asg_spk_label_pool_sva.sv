@@ -242,6 +242,16 @@ module asg_spk_label_pool_sva #(
     else if (damaged_read != 7'd0) damaged <= 1'b1;
   end
 
+  // CONNECTIONS
+  // The bind reaches into the labeller by name, so a renamed signal would
+  // leave an input floating.
+  a_events_known :
+  assert property (!$isunknown(
+      {decide, want, grant, hand_v, push1_v, push2_v, take_count, take_list, drop_first, leave,
+       leave_free, leave_drop, event_new, up_write, list_write, parent_wen, fields_wen, live_count,
+       free_count, pend_count}
+  ));
+
   // TAKES
   // A take names a free entry: the counter's next one, else the head of the
   // free list, or the word after it when the head is dropped.
