@@ -984,6 +984,19 @@ def test_records_of_a_cup():
         assert flagged(res) == flags, (ram, address, writes)
 
 
+def test_record_of_a_merge_from_the_log():
+    # the record of the region that loses at (0,1) of the cup: its merged-away mark is
+    # write 2 of fields word 1, read once by the check of (2,2)
+    disp, _ = picture(CUP, dict(e=10))
+    schedule = S.pool_log(disp, 6, 0, ROWS)
+    assert schedule.writes_at(0, 1, "fields", "merged") == [("fields", 1, 2, "merged", 1)]
+    assert schedule.writes_at(0, 1, "parent") == [("parent", 1, 2, "loser", 1)]
+    assert schedule.writes_at(0, 1, "pend") == [("pend", 0, 1, "merged", 1)]
+    reads = schedule.reads_of("fields", 1, 2)
+    assert [(a.y, a.x, a.cause, a.root) for a in reads] == [(2, 2, "check", (0, 2))]
+    assert schedule.pixel_entry[(1, 0)] == 0 and schedule.pixel_entry[(1, 2)] == 1
+
+
 def test_cup_pool_lists():
     disp, _ = picture(CUP, dict(e=10))
     log = S.pool_log(disp, 6, 0, ROWS)
@@ -1165,6 +1178,345 @@ def test_record_schedule_against_the_closed_forms():
             assert res["corr"] == reads
             checked += 1
     assert checked > 30
+
+# POOL INVARIANTS
+# Checked from the log alone: an entry is taken (its creation write) only while it is
+# free, every parent and fields access of an entry falls in one of its lives, the
+# lists are read in the order written, and no slot makes more accesses than the
+# unit notes give.
+
+def check_pool_log(schedule, errors_expected=False):
+    accesses = sorted((a.order, ram, address, a) for (ram, address), events
+                      in schedule.log.items() for a in events)
+    live = set()
+    lives = {}
+    free_reads = []
+    pend_reads = []
+    for _, ram, address, a in accesses:
+        if ram == "parent" and a.op == "write" and a.cause == "creation":
+            assert address not in live, "entry %d taken twice" % address
+            live.add(address)
+            lives[address] = lives.get(address, 0) + 1
+        elif ram == "free" and a.op == "write":
+            assert a.value in live, "entry %d freed while not live" % a.value
+            live.remove(a.value)
+        elif ram in ("parent", "fields"):
+            assert address in live, "entry %d used while not live" % address
+        elif a.op == "read":
+            (free_reads if ram == "free" else pend_reads).append((address, a.count))
+    pool = schedule.pool
+    for reads in (free_reads, pend_reads):
+        assert [address + (count - 1) * pool for address, count in reads] == \
+            list(range(len(reads)))
+    limits = {("parent", "read"): 2, ("parent", "write"): 2, ("fields", "read"): 2,
+              ("fields", "write"): 3 if errors_expected else 2, ("free", "read"): 2,
+              ("free", "write"): 2, ("pend", "read"): 1, ("pend", "write"): 2}
+    for key, most in schedule.slot_peak.items():
+        assert most <= limits[key], key
+    assert not schedule.stale
+    return live, lives
+
+
+def worst_frame(h, w):
+    """Checkerboard rows of single pixels, each followed by a row that merges them all."""
+    yy, xx = np.mgrid[0:h, 0:w]
+    base = np.where(yy % 4 < 2, 10, 50)
+    disp = np.where((yy + xx) % 2, base, base + 20)
+    disp[1::2] = (base + 10)[1::2]
+    return disp.astype(np.uint16)
+
+
+def checkerboard(h, w, low=10, high=20):
+    yy, xx = np.mgrid[0:h, 0:w]
+    return np.where((yy + xx) % 2, low, high).astype(np.uint16)
+
+
+def dr17_frame(w=32, h=3):
+    disp = np.full((h, w), INVALID, np.uint16)
+    disp[0, 10], disp[0, 15] = 100, 0
+    disp[1, 10], disp[1, 15:26] = 100, 20
+    disp[2, 10:16], disp[2, 16:19], disp[2, 25] = 80, 60, 20
+    return disp
+
+
+def assert_pool_bound(disp, size, diff, rows, max_width):
+    w = disp.shape[1]
+    schedule = S.pool_log(disp, size, diff, rows, max_width)
+    live, _ = check_pool_log(schedule)
+    assert schedule.peak_live <= 2 * w + 3
+    assert schedule.min_free >= schedule.pool - (2 * w + 3) >= S.POOL_LOW
+    assert not schedule.low_pool and not schedule.lost and not schedule.leaked
+    right, down = S.joins(disp, diff)
+    lab = S.Labelling(disp != INVALID, right, down, size, rows)
+    assert sorted(schedule.handed) == sorted((lab.completion(n), lab.root(n))
+                                             for n in lab.removable)
+    pending = {schedule.words["pend"][p % schedule.pool][0] for p in schedule.pend_list}
+    assert live == pending
+    return schedule
+
+
+def test_dr17_lookup_reads():
+    disp = dr17_frame()
+    schedule = assert_pool_bound(disp, 255, 50, 16, 32)
+    # R2 (10,0) takes entry 0, R1 (15,0) entry 1, L (25,1) entry 2; L loses to R1 at (15,1)
+    # and R1 to R2 at (16,2). At (25,2) the lookup reads L's replayed word and R1's word
+    # of its loss, nine pixels back, then R2's record of (18,2), seven pixels back
+    assert schedule.taken == {(0, 10): 0, (0, 15): 1, (1, 25): 2}
+    reads = [(ram, a.entry, a.cause) for (ram, _), events in schedule.log.items()
+             for a in events if a.op == "read" and (a.y, a.x) == (2, 25)]
+    assert sorted(reads) == [("fields", 0, "lookup after hop 2"), ("parent", 1, "hop 2"),
+                             ("parent", 2, "hop 1")]
+    res = S.speckle_errors(disp, np.zeros(disp.shape, np.uint8), 255, 50, 16, [], 32)
+    assert res["removed"] == 24
+    # a double flip in R1's word of its loss keeps the region through repair 1 and
+    # flags (25,1); in R2's record of (18,2), the same
+    for flip in (pflip("parent", 1, 2, max_width=32), pflip("fields", 0, 3, max_width=32)):
+        res = S.speckle_errors(disp, np.full(disp.shape, 0x85, np.uint8), 255, 50, 16, [flip],
+                               32)
+        assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 0)
+        assert flagged(res) == [(1, 25)]
+
+
+def test_pool_bound_on_worst_frames():
+    for w in (16, 33, 64):
+        # every pixel its own region: 2W + 1 live entries at the peak
+        schedule = assert_pool_bound(checkerboard(40, w), 1, 0, 16, w)
+        assert schedule.peak_live == 2 * w + 1
+        for size in (1, 40, 255):
+            assert_pool_bound(worst_frame(48, w), size, 10, 16, w)
+    assert_pool_bound(dr17_frame(), 255, 50, 16, 32)
+
+
+@pytest.mark.parametrize("family", sorted(G.FAMILIES))
+def test_pool_bound_on_scene_families(family):
+    rng = np.random.default_rng(31)
+    for size, diff, rows, h, w in ((100, 16, 16, 48, 64), (5, 0, 4, 40, 16),
+                                   (255, 255, 32, 40, 37), (1, 3, 8, 30, 20)):
+        disp = G.plane(family, w, h, size, diff, rows, rng)
+        assert_pool_bound(disp, size, diff, rows, w)
+
+
+def test_pool_bound_on_random_frames():
+    rng = np.random.default_rng(37)
+    reused = 0
+    for _ in range(150):
+        h, w = int(rng.integers(2, 40)), int(rng.integers(2, 30))
+        disp = (rng.integers(0, int(rng.integers(1, 5)), (h, w)) * 20).astype(np.uint16)
+        disp[rng.random((h, w)) < rng.uniform(0.0, 0.6)] = INVALID
+        size, rows = int(rng.integers(1, 60)), int(rng.choice([4, 8, 16]))
+        schedule = assert_pool_bound(disp, size, 0, rows, w)
+        reused += schedule.counter == schedule.pool
+    assert reused >= 20
+
+
+# FREE AND PENDING LISTS
+
+def test_free_list_words():
+    # a checkerboard of 16 x 16 single pixels at MAX_WIDTH 16 (96 entries): pixels 0 to 95
+    # take entries 0 to 95 from the counter, and the hand-overs of rows 2 to 5 free the
+    # entries of rows 0 to 3 in order, so (0,6) takes the word of position 0, entry 0
+    disp = checkerboard(16, 16)
+    conf = np.full(disp.shape, 0x85, np.uint8)
+    clean = S.speckle_errors(disp, conf, 1, 0, 16, [], 16)
+    assert clean["removed"] == 256
+    schedule = S.pool_log(disp, 1, 0, 16, 16)
+    check_pool_log(schedule)
+    take = [a for a in schedule.log[("free", 0)] if a.op == "read" and a.count == 1]
+    assert [(a.y, a.x, a.value) for a in take] == [(6, 0, 0)]
+    assert schedule.taken[(6, 0)] == 0 and schedule.taken[(6, 1)] == 1
+    res = S.speckle_errors(disp, conf, 1, 0, 16, [pflip("free", 0, 1, 1, 16)], 16)
+    assert (res["corr"], res["uncorr"], res["removed"], flagged(res)) == (1, 0, 256, [])
+    # a damaged word is dropped, (0,6) takes entry 1 instead and is flagged, and its region
+    # is decided as without the error
+    res = S.speckle_errors(disp, conf, 1, 0, 16, [pflip("free", 0, 1, 2, 16)], 16)
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 256)
+    assert flagged(res) == [(6, 0)] and np.array_equal(res["disp"], clean["disp"])
+    damaged = res["schedule"]
+    assert damaged.lost == {0} and damaged.taken[(6, 0)] == 1 and damaged.taken[(6, 1)] == 2
+    check_pool_log(S.pool_log(disp, 1, 0, 16, 16, [pflip("free", 0, 1, 2, 16)]), True)
+    # two damaged words: both entries are dropped, and the region of (0,6) is kept
+    flips = [pflip("free", 0, 1, 2, 16), pflip("free", 1, 1, 2, 16)]
+    res = S.speckle_errors(disp, conf, 1, 0, 16, flips, 16)
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 2, 255)
+    assert flagged(res) == [(6, 0)] and res["disp"][6, 0] == disp[6, 0]
+    assert res["schedule"].lost == {0, 1} and res["schedule"].low_pool == [(6, 0)]
+    # a word read ahead but never taken is never counted: the last frees of the job
+    last = schedule.free_written - 1
+    res = S.speckle_errors(disp, conf, 1, 0, 16, [pflip("free", last % 96, last // 96 + 1,
+                                                        2, 16)], 16)
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 0, 256)
+
+
+def test_pending_list_words():
+    # the worst merge frame: each merge row pushes its 15 losers, each due two rows later
+    disp = worst_frame(12, 16)
+    conf = np.full(disp.shape, 0x85, np.uint8)
+    schedule = S.pool_log(disp, 255, 10, 16, 16)
+    check_pool_log(schedule)
+    clean = S.speckle_errors(disp, conf, 255, 10, 16, [], 16)
+    pushes = [a for a in schedule.log[("pend", 5)] if a.op == "write"]
+    leave = [a for a in schedule.log[("pend", 5)] if a.op == "read"]
+    (push,), (out,) = pushes, leave
+    # row 1 runs right to left from (15,1): the sixth push is the loser met at (9,1), due
+    # at (9,3), 32 pixels later
+    assert (push.y, push.x, push.cause, out.y, out.x) == (1, 9, "merged", 3, 9)
+    assert push.value == (push.entry, 16 + 6)
+    res = S.speckle_errors(disp, conf, 255, 10, 16, [pflip("pend", 5, 1, 1, 16)], 16)
+    assert (res["corr"], res["uncorr"], res["removed"]) == (1, 0, clean["removed"])
+    # damaged, it leaves when it is the head: the five before it leave at their due
+    # points (15,3) to (10,3), so it leaves at (9,3) all the same; its entry is lost and
+    # no region changes
+    res = S.speckle_errors(disp, conf, 255, 10, 16, [pflip("pend", 5, 1, 2, 16)], 16)
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, clean["removed"])
+    assert np.array_equal(res["disp"], clean["disp"])
+    assert flagged(res) == [(3, 9)] and res["schedule"].lost == {push.entry}
+    # the first push, the loser met at (14,1), is the head at once and leaves damaged at
+    # the next pixel, (13,1), whatever its stamp
+    first = [a for a in schedule.log[("pend", 0)] if a.op == "write"][0]
+    assert (first.y, first.x) == (1, 14)
+    flips = [pflip("pend", 0, 1, 2, 16)]
+    res = S.speckle_errors(disp, conf, 255, 10, 16, flips, 16)
+    assert (res["uncorr"], res["removed"], flagged(res)) == (1, clean["removed"], [(1, 13)])
+    damaged = S.pool_log(disp, 255, 10, 16, 16, flips)
+    check_pool_log(damaged, True)
+    # the next word is then the head and leaves at its own due point, (13,3)
+    out = [a for a in damaged.log[("pend", 1)] if a.op == "read"][0]
+    assert (out.y, out.x) == (3, 13)
+
+
+def leaky_job(h, w, every_pend, every_free, until):
+    """A long job of merge rows, with double flips on every every_pend-th pending word and
+    every every_free-th free-list word pushed or freed before row until, then a
+    checkerboard of single pixels (DR-18)."""
+    disp = worst_frame(h, w)
+    board = checkerboard(h - until, w, 200, 220)
+    disp[until:] = board
+    clean = S.pool_log(disp, 255, 10, 16, w)
+    pool = clean.pool
+    flips = []
+    for ram, every in (("pend", every_pend), ("free", every_free)):
+        positions = sorted({address + (a.count - 1) * pool
+                            for (word, address), events in clean.log.items() if word == ram
+                            for a in events if a.op == "write" and a.y < until})
+        for position in positions[::every]:
+            flips.append(pflip(ram, position % pool, position // pool + 1, 2, w))
+    return disp, flips
+
+
+def run_leaky(h, w, every_pend, every_free, until):
+    disp, flips = leaky_job(h, w, every_pend, every_free, until)
+    conf = np.full(disp.shape, 0x85, np.uint8)
+    res = S.speckle_errors(disp, conf, 255, 10, 16, flips, w, log=True)
+    schedule = res["schedule"]
+    live, _ = check_pool_log(schedule, True)
+    pool = schedule.pool
+
+    # every damaged word read counts once and drops its entry
+    damaged = [a for (ram, _), events in schedule.log.items() if ram in ("free", "pend")
+               for a in events if a.op == "read" and a.kind == "uncorr"]
+    read_positions = {ram: {address + (a.count - 1) * pool
+                            for (word, address), events in schedule.log.items() if word == ram
+                            for a in events if a.op == "read"} for ram in ("free", "pend")}
+    hit = [f for f in flips if int(f.address) + (f.writes - 1) * pool
+           in read_positions[f.instance[0]]]
+    assert res["uncorr"] == len(damaged) == len(hit)
+    assert schedule.lost == {a.value if isinstance(a.value, int) else a.value[0]
+                             for a in damaged}
+    assert flagged(res) == sorted({(a.y, a.x) for a in damaged})
+
+    # every entry handed out is not freed (live or lost from the pending list), in the
+    # free list, or lost from the free list
+    free = set(schedule.words["free"][p % pool] for p in schedule.free_list)
+    assert len(free) == len(schedule.free_list) and not free & (live | schedule.lost)
+    assert len(live) + len(free) + len(schedule.lost - live) == schedule.counter
+
+    # while fewer than 8 entries are free a new region is kept, and only its region
+    right, down = S.joins(disp, 10)
+    lab = S.Labelling(disp != INVALID, right, down, 255, 16)
+    kept = {int(lab.labels[pixel]) for pixel in schedule.low_pool}
+    expect = np.isin(lab.labels, sorted(lab.removable - kept))
+    assert np.array_equal(res["removed_mask"], expect)
+    assert res["removed"] == int(expect.sum())
+    return res, schedule
+
+
+def test_repeated_list_errors_down_to_the_low_pool_rule():
+    # 16 wide at MAX_WIDTH 16: 96 entries; a third of the pending words and a fifth of the
+    # free-list words of the first 120 rows are damaged
+    res, schedule = run_leaky(200, 16, 3, 5, 120)
+    assert schedule.min_free < S.POOL_LOW and schedule.low_pool
+    # the checkerboard after them meets the rule: some of its pixels are kept alone
+    board = [pixel for pixel in schedule.low_pool if pixel[0] >= 120]
+    assert board and all(res["disp"][pixel] != INVALID for pixel in board)
+    assert res["removed"] > 0
+
+
+def test_random_pool_flips():
+    # flips on words that the clean log shows read: a single flip counts once per read
+    # and changes nothing; a double flip flags the pixel that the unit notes name for
+    # each damaged read, keeps the region that pixel belongs to for a record word, and
+    # changes no region for a list word; lost row-above words join in
+    rng = np.random.default_rng(41)
+    checked = 0
+    for trial in range(160):
+        h, w = int(rng.integers(3, 24)), int(rng.integers(3, 24))
+        disp = (rng.integers(0, int(rng.integers(2, 5)), (h, w)) * 20).astype(np.uint16)
+        disp[rng.random((h, w)) < rng.uniform(0.0, 0.5)] = INVALID
+        size, rows = int(rng.integers(1, 60)), int(rng.choice([4, 8, 16]))
+        max_width = w if trial % 2 else 1024
+        conf = np.full(disp.shape, 0x85, np.uint8)
+        clean = S.speckle_errors(disp, conf, size, 0, rows, [], max_width, log=True)
+        schedule = clean["schedule"]
+        words = sorted({(ram, address, a.count) for (ram, address), events
+                        in schedule.log.items() for a in events
+                        if a.op == "write" and schedule.reads_of(ram, address, a.count)})
+        if not words:
+            continue
+        picks = [words[i] for i in rng.choice(len(words), min(3, len(words)), replace=False)]
+        single = [pflip(ram, address, count, 1, max_width) for ram, address, count in picks]
+        res = S.speckle_errors(disp, conf, size, 0, rows, single, max_width)
+        assert res["corr"] == sum(len(schedule.reads_of(*pick)) for pick in picks)
+        assert res["uncorr"] == 0 and np.array_equal(res["disp"], clean["disp"])
+        assert np.array_equal(res["conf"], conf)
+
+        double = [pflip(ram, address, count, 2, max_width) for ram, address, count in picks]
+        if trial % 3 == 0:
+            double.append(ram_map_mod.Flip(CLASS_SPECKLE, ("up", None), int(rng.integers(w)),
+                                           int(rng.integers(1, h)), 3))
+        res = S.speckle_errors(disp, conf, size, 0, rows, double, max_width, log=True)
+        damaged = res["schedule"]
+        check_pool_log(damaged, True)
+        expect = set()
+        for (ram, _), events in damaged.log.items():
+            for a in events:
+                if a.op != "read" or a.kind != "uncorr":
+                    continue
+                pixel = {"check": (a.y - 2, a.x), "take": (a.y, a.x),
+                         "leave": (a.y, a.x)}.get(a.cause, (a.y - 1, a.x))
+                if a.cause == "repair":
+                    continue
+                expect.add(pixel)
+                if ram in ("parent", "fields"):
+                    assert not res["removed_mask"][pixel]
+        assert expect <= set(damaged.flags)
+        if all(f.instance[0] in ("free", "pend") for f in double):
+            if len(damaged.low_pool) == len(schedule.low_pool):
+                assert np.array_equal(res["disp"], clean["disp"])
+        checked += 1
+    assert checked >= 120
+
+
+long_case = pytest.mark.skipif(not os.environ.get("ASG_LONG"),
+                               reason="long case, run with ASG_LONG=1")
+
+
+@long_case
+@pytest.mark.parametrize("w, every", [(16, 1), (64, 2), (256, 4)])
+def test_list_errors_in_every_row_of_a_long_job(w, every):
+    # DR-18: a flip armed again in every row of a 2048-row job
+    _, schedule = run_leaky(2048, w, every, 3 * every, 1900)
+    assert schedule.min_free < S.POOL_LOW and schedule.low_pool
+
 
 if __name__ == "__main__":
     sys.exit(pytest.main([os.path.abspath(__file__), "-q"]))

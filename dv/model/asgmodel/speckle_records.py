@@ -20,8 +20,9 @@ KEPT_WORD = ('kept',)
 # write being read for a read. entry is the entry that the access is for (the
 # word's own entry for parent and fields words, the entry named by a list word),
 # value the word written, root the root slot (y, x) of the region that held the
-# entry then, kind the read's outcome (None, 'corr' or 'uncorr').
-Access = namedtuple('Access', 'op count y x cause entry value root kind')
+# entry then, kind the read's outcome (None, 'corr' or 'uncorr'), order the place of the
+# access among all accesses of the pool RAMs in the job.
+Access = namedtuple('Access', 'op count y x cause entry value root kind order')
 
 
 class Undecided(ValueError):
@@ -90,6 +91,7 @@ class PoolSchedule:
         self.write_count = {}
         self.damaged = {}
         self.log = {} if log else None
+        self.order = 0
 
         # pool
         self.counter = 0
@@ -115,6 +117,7 @@ class PoolSchedule:
         self.meets = {}
         self.repair_runs = []
         self.stale = []
+        self.slot_peak = {}
         self.peak_live = 0
         self.min_free = self.pool
         self.live_trace = []
@@ -125,6 +128,7 @@ class PoolSchedule:
         return self.root_slot.get(entry)
 
     def note(self, ram, address, access):
+        self.order += 1
         if self.log is not None:
             self.log.setdefault((ram, address), []).append(access)
 
@@ -142,8 +146,9 @@ class PoolSchedule:
             self.damaged[key] = kind
         if ram in (PARENT, FIELDS):
             self.row_writes.append((self.index, key))
+        self.slot_access[(ram, 'write')] += 1
         self.note(ram, address, Access('write', count, self.y, self.x, cause, entry, value,
-                                       self.root_of(entry), None))
+                                       self.root_of(entry), None, self.order))
 
     def read(self, ram, address, cause, entry=None):
         """A counted read: None, 'corr' or 'uncorr'."""
@@ -152,9 +157,11 @@ class PoolSchedule:
         kind = self.damaged.get(key)
         if ram in (PARENT, FIELDS):
             self.reach(entry)
+        if cause != 'repair':
+            self.slot_access[(ram, 'read')] += 1
         self.note(ram, address, Access('read', self.write_count.get(key, 0), self.y, self.x,
                                        cause, entry, self.words[ram].get(address),
-                                       self.root_of(entry), kind))
+                                       self.root_of(entry), kind, self.order))
         if kind == 'corr':
             self.corr += 1
         elif kind == 'uncorr':
@@ -354,9 +361,8 @@ class PoolSchedule:
             self.keep_above(entry, run)
             return entry, True
         if run is not None and entry == run.root:
-            raise Undecided('the lost-replay repair of pixel (%d, %d) finds the root of the '
-                            'run being labelled, whose record is in the pipeline'
-                            % (self.x, self.y))
+            # the pixel joins its own run, so the read counts but the record decides nothing
+            return entry, run.kept
         record = self.record(entry)
         if record[0] == 'merged':
             raise Undecided('the lost-replay repair of pixel (%d, %d) finds a merged-away '
@@ -546,6 +552,7 @@ class PoolSchedule:
                 self.first_fields = self.third_fields = self.entry_kept = None
                 self.frees = []
                 self.flagged_now = set()
+                self.slot_access = {(ram, op): 0 for ram in POOL_RAMS for op in ('read', 'write')}
                 if y < self.h:
                     run = self.pixel(run)
                     self.count += 1
@@ -557,6 +564,8 @@ class PoolSchedule:
                     self.free_all()
                 for pixel in self.flagged_now:
                     self.flags[pixel] = self.flags.get(pixel, 0) + 1
+                for key, accesses in self.slot_access.items():
+                    self.slot_peak[key] = max(self.slot_peak.get(key, 0), accesses)
             self.up_words[y] = self.row_up
             self.live_trace.append(len(self.live))
         pending = {self.words[PEND][position % self.pool][0] for position in self.pend_list}
