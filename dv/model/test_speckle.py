@@ -1384,6 +1384,24 @@ def test_pending_list_words():
     assert (out.y, out.x) == (3, 13)
 
 
+def test_dr18_pending_word():
+    # SPK_DIFF 0, A (3,10) entry 0, B (5,10) entry 1, row 11 (3..5,11): B loses at (3,11)
+    # and is the first word of the pending list, due at (3,13)
+    disp = np.full((16, 16), INVALID, np.uint16)
+    disp[10, 3] = disp[10, 5] = 7
+    disp[11, 3:6] = 7
+    conf = np.full(disp.shape, 0x85, np.uint8)
+    schedule = S.pool_log(disp, 255, 0, 16, 16)
+    assert [(a.op, a.y, a.x, a.entry) for a in schedule.log[("pend", 0)]] == [
+        ("write", 11, 3, 1), ("read", 13, 3, 1)]
+    assert schedule.log[("free", 1)][0][:6] == ("write", 1, 13, 3, "pending", 1)
+    # damaged, the word is the head at once and leaves at the next pixel, (2,11): B's
+    # entry is lost, (2,11) is flagged and the region is removed as without the error
+    res = S.speckle_errors(disp, conf, 255, 0, 16, [pflip("pend", 0, 1, 2, 16)], 16)
+    assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 5)
+    assert flagged(res) == [(11, 2)] and res["schedule"].lost == {1}
+
+
 def leaky_job(h, w, every_pend, every_free, until):
     """A long job of merge rows, with double flips on every every_pend-th pending word and
     every every_free-th free-list word pushed or freed before row until, then a

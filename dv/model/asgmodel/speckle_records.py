@@ -63,6 +63,12 @@ class PoolSchedule:
     (y, x) read uncorrectable; they are flagged here, so that one decision
     flags a pixel once.
 
+    Undecided is raised only where the specification gives no outcome: a take
+    of an entry that is still live, a list holding more than SPK_POOL words,
+    repair hops that find no entry naming itself in three reads, and a
+    lost-replay repair whose root found holds a merged-away record. No frame
+    without errors reaches them, and the random flips of the tests have not.
+
     After run_frame: corr and uncorr (pool RAM reads), flags (pixel: number of
     decisions that flag it), handed ((completion pixel, root slot) of every
     region handed over), peak_live, min_free, lost (entries dropped or leaked),
