@@ -49,15 +49,16 @@ module asg_spk_label #(
   localparam X_W = CW + 1;
   localparam Y_W = 11;  // heights up to 2033
   localparam SLOTS = HELD << CW;
+  localparam EW = SW;  // records are still named by their root slot
   // Row lines and root lists are addressed {row mod 3, column}, so each row
   // takes a power-of-two block of words at every width.
   localparam LINE_WORDS = 3 << CW;
   localparam GAP_SLOTS = 7;  // empty slots before a row, so it reads the whole row above
   localparam REC_W = `ASG_SPK_REC_W(CW, SW);
-  localparam UP_W = `ASG_SPK_UP_W(SW);
-  localparam ENT_W = `ASG_SPK_ENT_W(SW);
-  localparam T_W = `ASG_SPK_TOKEN_W(CW, SW);
-  localparam EV_W = `ASG_SPK_EVENT_W(CW, SW);
+  localparam UP_W = `ASG_SPK_UP_W(EW);
+  localparam ENT_W = `ASG_SPK_ENT_W(EW);
+  localparam T_W = `ASG_SPK_TOKEN_W(CW, SW, EW);
+  localparam EV_W = `ASG_SPK_EVENT_W(CW, SW, EW);
 
   `include "asg_spk_label_fields.vh"
 
@@ -432,7 +433,8 @@ module asg_spk_label #(
   // REPAIR
   asg_spk_label_fix #(
       .CW(CW),
-      .SW(SW)
+      .SW(SW),
+      .EW(EW)
   ) u_fix (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -471,7 +473,8 @@ module asg_spk_label #(
 
   asg_spk_label_look #(
       .CW(CW),
-      .SW(SW)
+      .SW(SW),
+      .EW(EW)
   ) u_look (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -524,6 +527,7 @@ module asg_spk_label #(
       .CW      (CW),
       .RW      (RW),
       .SW      (SW),
+      .EW      (EW),
       .HELD    (HELD),
       .SPK_ROWS(SPK_ROWS)
   ) u_exec (

@@ -5,13 +5,14 @@ module asg_spk_label_exec #(
     parameter CW       = 10,
     parameter RW       = 5,
     parameter SW       = 15,
+    parameter EW       = 15,
     parameter HELD     = 20,
     parameter SPK_ROWS = 16,
     parameter REC_W    = `ASG_SPK_REC_W(CW, SW),
-    parameter UP_W     = `ASG_SPK_UP_W(SW),
-    parameter ENT_W    = `ASG_SPK_ENT_W(SW),
-    parameter T_W      = `ASG_SPK_TOKEN_W(CW, SW),
-    parameter EV_W     = `ASG_SPK_EVENT_W(CW, SW)
+    parameter UP_W     = `ASG_SPK_UP_W(EW),
+    parameter ENT_W    = `ASG_SPK_ENT_W(EW),
+    parameter T_W      = `ASG_SPK_TOKEN_W(CW, SW, EW),
+    parameter EV_W     = `ASG_SPK_EVENT_W(CW, SW, EW)
 ) (
     input wire clk,
     input wire rst_n,
@@ -143,7 +144,7 @@ module asg_spk_label_exec #(
   // PRECOMPUTE (first cycle of the slot)
   wire [T_W-1:0] tp = stage6_next;
   wire [SW-1:0] p_root = tp[T_ROOT+:SW];
-  wire p_same = tp[T_UP_SLOT] && run_v_reg && run_root_v_reg && (p_root == run_root_reg);
+  wire p_same = tp[T_UP_NAMED] && run_v_reg && run_root_v_reg && (p_root == run_root_reg);
   wire [REC_W-1:0] p_rec = p_same ? run_rec_reg : tp[T_REC+:REC_W];
   wire [RW:0] p_age_run = age_of(row_n_reg, run_root_reg[SW-1:CW]);
   wire [RW:0] p_age_up = age_of(row_n_reg, p_root[SW-1:CW]);
@@ -182,9 +183,9 @@ module asg_spk_label_exec #(
       pre_kept_app_reg <= (p_area_app > {2'b00, size}) || (p_age_run >= ROWS_N);
       pre_kept_adopt_reg <= (p_area_adopt > {2'b00, size}) || (p_age_up >= ROWS_N);
       pre_up_kept_reg    <= tp[T_UP_KEPT] ||
-          (tp[T_UP_SLOT] && !p_same && p_rec[REC_KIND+:2] == KIND_TOMB);
+          (tp[T_UP_NAMED] && !p_same && p_rec[REC_KIND+:2] == KIND_TOMB);
       pre_next_join_reg <= p_next_join;
-      pre_entry_up_reg <= fix_tomb_v && tp[T_UP_SLOT] && (fix_tomb_slot == p_root);
+      pre_entry_up_reg <= fix_tomb_v && tp[T_UP_NAMED] && (fix_tomb_slot == p_root);
       pre_jl_reg <= p_jl;
       pre_rec_reg <= p_rec;
     end

@@ -1,6 +1,6 @@
 // Field offsets of the labeller's records, pipeline tokens and events.
-// Included inside the labeller's modules, whose parameters give CW, SW and the
-// widths of asg_spk_label.vh.
+// Included inside the labeller's modules, whose parameters give CW, SW, EW and
+// the widths of asg_spk_label.vh.
 // Each module uses a part of the layout.
 /* verilator lint_off UNUSEDPARAM */
 
@@ -11,9 +11,10 @@ localparam REC_BAL = 11;  // 2 bits, list A length minus list B length
 localparam REC_HAS_B = 13;
 localparam REC_LAST_ROW = 14;  // 2 bits, row modulo 4
 localparam REC_LAST_COL = 16;  // CW bits
-localparam REC_TAIL_A = 16 + CW;  // SW bits, the winner in a LOST record
+localparam REC_TAIL_A = 16 + CW;  // SW bits, the winner entry in a LOST record
 localparam REC_HEAD_B = 16 + CW + SW;
 localparam REC_TAIL_B = 16 + CW + 2 * SW;
+localparam REC_ROOT = 16 + CW + 3 * SW;  // slot of the region's first pixel
 
 localparam [1:0] KIND_LIVE = 2'd0;
 localparam [1:0] KIND_TOMB = 2'd1;  // region kept
@@ -22,13 +23,13 @@ localparam [1:0] KIND_LOST = 2'd2;  // merged away
 // ROW-ABOVE WORD
 localparam UP_DISP = 0;  // 16 bits
 localparam UP_KEPT = 16;
-localparam UP_LABEL = 17;  // SW bits
-localparam UP_REP_V = 17 + SW;
-localparam UP_REP = 18 + SW;  // SW bits
+localparam UP_LABEL = 17;  // EW bits
+localparam UP_REP_V = 17 + EW;
+localparam UP_REP = 18 + EW;  // EW bits
 
 // ROOT LIST WORD
-localparam ENT_ROOT = 0;
-localparam ENT_V = SW;
+localparam ENT_ROOT = 0;  // EW bits
+localparam ENT_V = EW;
 
 // SOURCE OF A LOOKED-UP VALUE
 localparam [1:0] SRC_NONE = 2'd0;
@@ -46,23 +47,23 @@ localparam T_CUR_V = 20 + CW;
 localparam T_UP_DISP = 21 + CW;  // 16 bits
 localparam T_UP_V = 37 + CW;  // pixel above valid and its word readable
 localparam T_UP_KEPT = 38 + CW;
-localparam T_UP_SLOT = 39 + CW;  // label above names a region
-localparam T_LABEL = 40 + CW;  // SW bits
-localparam T_REP_V = 40 + CW + SW;
-localparam T_REP = 41 + CW + SW;
-localparam T_JU = 41 + CW + 2 * SW;
-localparam T_NEED = 42 + CW + 2 * SW;
-localparam T_P1 = 43 + CW + 2 * SW;
-localparam T_P1_SRC = 43 + CW + 3 * SW;
-localparam T_ROOT = 45 + CW + 3 * SW;
-localparam T_ROOT_SRC = 45 + CW + 4 * SW;
-localparam T_REC = 47 + CW + 4 * SW;
-localparam T_REC_SRC = 47 + CW + 4 * SW + REC_W;
-localparam T_ENT_V = 49 + CW + 4 * SW + REC_W;
-localparam T_ENT = 50 + CW + 4 * SW + REC_W;
-localparam T_ENT_REC = 50 + CW + 5 * SW + REC_W;
-localparam T_ENT_SRC = 50 + CW + 5 * SW + 2 * REC_W;
-localparam T_ECC = 52 + CW + 5 * SW + 2 * REC_W;  // ECC_N pairs {uncorr, corr}
+localparam T_UP_NAMED = 39 + CW;  // label above names a region
+localparam T_LABEL = 40 + CW;  // EW bits
+localparam T_REP_V = 40 + CW + EW;
+localparam T_REP = 41 + CW + EW;
+localparam T_JU = 41 + CW + 2 * EW;
+localparam T_NEED = 42 + CW + 2 * EW;
+localparam T_P1 = 43 + CW + 2 * EW;
+localparam T_P1_SRC = 43 + CW + 3 * EW;
+localparam T_ROOT = 45 + CW + 3 * EW;
+localparam T_ROOT_SRC = 45 + CW + 4 * EW;
+localparam T_REC = 47 + CW + 4 * EW;
+localparam T_REC_SRC = 47 + CW + 4 * EW + REC_W;
+localparam T_ENT_V = 49 + CW + 4 * EW + REC_W;
+localparam T_ENT = 50 + CW + 4 * EW + REC_W;
+localparam T_ENT_REC = 50 + CW + 5 * EW + REC_W;
+localparam T_ENT_SRC = 50 + CW + 5 * EW + 2 * REC_W;
+localparam T_ECC = 52 + CW + 5 * EW + 2 * REC_W;  // ECC_N pairs {uncorr, corr}
 localparam ECC_N = 7;
 
 // ECC pairs of a token, one per read
@@ -75,8 +76,8 @@ localparam E_REC = 5;
 localparam E_ENT = 6;
 
 // EVENT (writes decided for one slot)
-localparam PW_W = 1 + 2 * SW;  // {valid, address, data}
-localparam FW_W = 1 + SW + REC_W;
+localparam PW_W = 1 + 2 * EW;  // {valid, entry, data}
+localparam FW_W = 1 + EW + REC_W;
 localparam EV_PW1 = 0;
 localparam EV_PW2 = PW_W;  // the replay write
 localparam EV_PREC_V = 2 * PW_W;  // record of the replay target

@@ -4,8 +4,9 @@
 module asg_spk_label_fix #(
     parameter CW    = 10,
     parameter SW    = 15,
+    parameter EW    = 12,
     parameter REC_W = `ASG_SPK_REC_W(CW, SW),
-    parameter T_W   = `ASG_SPK_TOKEN_W(CW, SW)
+    parameter T_W   = `ASG_SPK_TOKEN_W(CW, SW, EW)
 ) (
     input wire clk,
     input wire rst_n,
