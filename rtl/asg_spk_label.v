@@ -48,8 +48,8 @@ module asg_spk_label #(
   localparam SW = SLOT_W;
   localparam X_W = CW + 1;
   localparam Y_W = 11;  // heights up to 2033
-  localparam SLOTS = HELD << CW;
-  localparam EW = SW;  // records are still named by their root slot
+  localparam POOL = `ASG_SPK_POOL(MAX_WIDTH);
+  localparam EW = $clog2(POOL);
   // Row lines and root lists are addressed {row mod 3, column}, so each row
   // takes a power-of-two block of words at every width.
   localparam LINE_WORDS = 3 << CW;
@@ -215,6 +215,8 @@ module asg_spk_label #(
 
   // DECISION OUTPUTS
   wire             event_new;
+  wire [     EW:0] parent_first;
+  wire [     EW:0] fields_first;
   wire [ EV_W-1:0] event_out;
   wire [      2:0] exec_link_v;
   wire [ 3*SW-1:0] exec_link_addr;
@@ -228,25 +230,22 @@ module asg_spk_label #(
   wire [ENT_W-1:0] list_wdata;
   wire             reg_push;
   wire [ 4*SW+9:0] reg_data;
-  wire [      4:0] exec_flag_v;
-  wire [ 5*SW-1:0] exec_flag_slot;
+  wire [      2:0] exec_flag_v;
+  wire [ 3*SW-1:0] exec_flag_slot;
   wire [      3:0] exec_corr;
   wire [      3:0] exec_uncorr;
   wire             row_end;
   reg              event_late_reg;  // second write cycle of the last decision
-  reg              event_late2_reg;  // third write cycle, for a repair's write
   reg              up_late_reg;
   reg              list_late_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       event_late_reg <= 1'b0;
-      event_late2_reg <= 1'b0;
       up_late_reg    <= 1'b0;
       list_late_reg  <= 1'b0;
     end else begin
       event_late_reg <= event_new;
-      event_late2_reg <= event_late_reg;
       up_late_reg    <= up_wen;
       list_late_reg  <= list_wen;
     end
@@ -323,38 +322,76 @@ module asg_spk_label #(
   wire [   T_W-1:0] stage5;
   wire              fix_busy;
   wire              fix_parent_ren;
-  wire [    SW-1:0] fix_parent_raddr;
+  wire [    EW-1:0] fix_parent_raddr;
   wire              fix_fields_ren;
-  wire [    SW-1:0] fix_fields_raddr;
+  wire [    EW-1:0] fix_fields_raddr;
   wire              fix_load;
   wire [   T_W-1:0] fix_token;
   wire              fix_tomb_up;
   wire              fix_run_kept;
   wire              fix_tomb_v;
-  wire [    SW-1:0] fix_tomb_slot;
+  wire [    EW-1:0] fix_tomb_entry;
   wire [       1:0] fix_flag_v;
-  wire [  2*SW-1:0] fix_flag_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  2*EW-1:0] fix_flag_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [       1:0] fix_corr;
   wire [       1:0] fix_uncorr;
   wire              run_open;
-  wire [    SW-1:0] run_root;
+  wire [    EW-1:0] run_root;
+
+  // WRITE ADDRESSES OF THE POOL RAMS
+  // Each write port takes its address from a register of its own, loaded
+  // with the first write at the decision and with the later ones from the
+  // event. The addresses come from no read in their cycle, so the register
+  // adds no cycle.
+  wire [    EW-1:0] pw1_data = event_out[EV_PW1+1+EW+:EW];
+  wire [  PW_W-1:0] pw2 = event_out[EV_PW2+:PW_W];
+  wire [ REC_W-1:0] fw1_data = event_out[EV_FW1+1+EW+:REC_W];
+  wire [  FW_W-1:0] fw2 = event_out[EV_FW2+:FW_W];
+  wire [  FW_W-1:0] fw3 = event_out[EV_FW3+:FW_W];
+  reg               parent_wen_reg;
+  reg  [    EW-1:0] parent_waddr_reg;
+  reg               fields_wen_reg;
+  reg  [    EW-1:0] fields_waddr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      parent_wen_reg <= 1'b0;
+      fields_wen_reg <= 1'b0;
+    end else if (slot_b) begin
+      parent_wen_reg <= parent_first[0];
+      fields_wen_reg <= fields_first[0];
+    end else begin
+      parent_wen_reg <= event_new && pw2[0];
+      fields_wen_reg <= (event_new && fw2[0]) || (event_late_reg && fw3[0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_b) begin
+      parent_waddr_reg <= parent_first[EW:1];
+      fields_waddr_reg <= fields_first[EW:1];
+    end else begin
+      parent_waddr_reg <= pw2[EW:1];
+      fields_waddr_reg <= event_new ? fw2[EW:1] : fw3[EW:1];
+    end
+  end
 
   // PARENT RAM
-  wire              hop1_ren;
-  wire [    SW-1:0] hop1_raddr;
-  wire              hop2_ren;
-  wire [    SW-1:0] hop2_raddr;
-  wire [    SW-1:0] parent_rdata;
-  wire              parent_rvalid;
-  wire              parent_corr;
-  wire              parent_uncorr;
-  reg  [       1:0] parent_tag_reg;  // hop 2 reads in flight, oldest in bit 1
-  reg  [       1:0] parent_fix_reg;  // repair reads in flight
-  wire [  PW_W-1:0] pw1 = event_out[EV_PW1+:PW_W];
-  wire [  PW_W-1:0] pw2 = event_out[EV_PW2+:PW_W];
-  wire              parent_wen = (event_new && pw1[0]) || (event_late_reg && pw2[0]);
-  wire [    SW-1:0] parent_waddr = event_new ? pw1[SW:1] : pw2[SW:1];
-  wire [    SW-1:0] parent_wdata = event_new ? pw1[2*SW:SW+1] : pw2[2*SW:SW+1];
+  wire          hop1_ren;
+  wire [EW-1:0] hop1_raddr;
+  wire          hop2_ren;
+  wire [EW-1:0] hop2_raddr;
+  wire [EW-1:0] parent_rdata;
+  wire          parent_rvalid;
+  wire          parent_corr;
+  wire          parent_uncorr;
+  reg  [   1:0] parent_tag_reg;  // hop 2 reads in flight, oldest in bit 1
+  reg  [   1:0] parent_fix_reg;  // repair reads in flight
+  wire          parent_wen = parent_wen_reg;
+  wire [EW-1:0] parent_waddr = parent_waddr_reg;
+  wire [EW-1:0] parent_wdata = event_new ? pw1_data : pw2[2*EW:EW+1];
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -367,8 +404,8 @@ module asg_spk_label #(
   end
 
   asg_ram_2p #(
-      .DEPTH(SLOTS),
-      .WIDTH(SW)
+      .DEPTH(POOL),
+      .WIDTH(EW)
   ) u_parent (
       .clk   (clk),
       .rst_n (ram_rst_n),
@@ -385,23 +422,19 @@ module asg_spk_label #(
 
   // FIELDS RAM
   wire ent_ren;
-  wire [SW-1:0] ent_raddr;
+  wire [EW-1:0] ent_raddr;
   wire rec_ren;
-  wire [SW-1:0] rec_raddr;
+  wire [EW-1:0] rec_raddr;
   wire [REC_W-1:0] fields_rdata;
   wire fields_rvalid;
   wire fields_corr;
   wire fields_uncorr;
   reg [1:0] fields_tag_reg;  // root record reads in flight, oldest in bit 1
   reg [1:0] fields_fix_reg;  // repair reads in flight
-  wire [FW_W-1:0] fw1 = event_out[EV_FW1+:FW_W];
-  wire [FW_W-1:0] fw2 = event_out[EV_FW2+:FW_W];
-  wire [FW_W-1:0] fw3 = event_out[EV_FW3+:FW_W];
-  wire             fields_wen = (event_new && fw1[0]) || (event_late_reg && fw2[0]) ||
-      (event_late2_reg && fw3[0]);
-  wire [SW-1:0] fields_waddr = event_new ? fw1[SW:1] : (event_late_reg ? fw2[SW:1] : fw3[SW:1]);
-  wire [REC_W-1:0] fields_wdata = event_new ? fw1[SW+REC_W:SW+1] :
-      (event_late_reg ? fw2[SW+REC_W:SW+1] : fw3[SW+REC_W:SW+1]);
+  wire fields_wen = fields_wen_reg;
+  wire [EW-1:0] fields_waddr = fields_waddr_reg;
+  wire [REC_W-1:0] fields_wdata = event_new ? fw1_data :
+      (event_late_reg ? fw2[EW+REC_W:EW+1] : fw3[EW+REC_W:EW+1]);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -414,7 +447,7 @@ module asg_spk_label #(
   end
 
   asg_ram_2p #(
-      .DEPTH(SLOTS),
+      .DEPTH(POOL),
       .WIDTH(REC_W)
   ) u_fields (
       .clk   (clk),
@@ -462,7 +495,7 @@ module asg_spk_label #(
       .tomb_up      (fix_tomb_up),
       .run_kept     (fix_run_kept),
       .tomb_v       (fix_tomb_v),
-      .tomb_slot    (fix_tomb_slot),
+      .tomb_slot    (fix_tomb_entry),
       .flag_v       (fix_flag_v),
       .flag_slot    (fix_flag_slot),
       .corr_cnt     (fix_corr),
@@ -523,6 +556,17 @@ module asg_spk_label #(
   );
 
   // DECISION
+  wire          decide = slot_b && stage6[T_V];
+  wire          grant;
+  wire [EW-1:0] grant_entry;
+  wire          want;
+  wire          hand_v;
+  wire [EW-1:0] hand_entry;
+  wire          push1_v;
+  wire [EW-1:0] push1_entry;
+  wire          push2_v;
+  wire [EW-1:0] push2_entry;
+
   asg_spk_label_exec #(
       .CW      (CW),
       .RW      (RW),
@@ -531,44 +575,101 @@ module asg_spk_label #(
       .HELD    (HELD),
       .SPK_ROWS(SPK_ROWS)
   ) u_exec (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (clear),
-      .slot_a       (slot_a),
-      .slot_b       (slot_b),
-      .size         (par_spk_size),
-      .diff         (par_spk_diff),
-      .stage6       (stage6),
-      .stage6_next  (stage6_next),
-      .stage5       (stage5),
-      .fix_tomb_up  (fix_tomb_up),
-      .fix_run_kept (fix_run_kept),
-      .fix_tomb_v   (fix_tomb_v),
-      .fix_tomb_slot(fix_tomb_slot),
-      .fix_flag_v   (fix_flag_v),
-      .fix_flag_slot(fix_flag_slot),
-      .run_open     (run_open),
-      .run_root     (run_root),
-      .row_end      (row_end),
-      .event_new    (event_new),
-      .event_out    (event_out),
-      .link_v       (exec_link_v),
-      .link_addr    (exec_link_addr),
-      .link_data    (exec_link_data),
-      .up_wen       (up_wen),
-      .up_waddr     (up_waddr),
-      .up_wdata     (up_wdata),
-      .list_wen     (list_wen),
-      .list_waddr   (list_waddr),
-      .list_wrow    (list_wrow),
-      .list_wdata   (list_wdata),
-      .reg_push     (reg_push),
-      .reg_data     (reg_data),
-      .flag_v       (exec_flag_v),
-      .flag_slot    (exec_flag_slot),
-      .corr_cnt     (exec_corr),
-      .uncorr_cnt   (exec_uncorr)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .slot_a        (slot_a),
+      .slot_b        (slot_b),
+      .size          (par_spk_size),
+      .diff          (par_spk_diff),
+      .stage6        (stage6),
+      .stage6_next   (stage6_next),
+      .stage5        (stage5),
+      .fix_tomb_up   (fix_tomb_up),
+      .fix_run_kept  (fix_run_kept),
+      .fix_tomb_v    (fix_tomb_v),
+      .fix_tomb_entry(fix_tomb_entry),
+      .fix_flag_v    (fix_flag_v),
+      .run_open      (run_open),
+      .run_root      (run_root),
+      .grant         (grant),
+      .grant_entry   (grant_entry),
+      .want          (want),
+      .hand_v        (hand_v),
+      .hand_entry    (hand_entry),
+      .push1_v       (push1_v),
+      .push1_entry   (push1_entry),
+      .push2_v       (push2_v),
+      .push2_entry   (push2_entry),
+      .row_end       (row_end),
+      .event_new     (event_new),
+      .parent_first  (parent_first),
+      .fields_first  (fields_first),
+      .event_out     (event_out),
+      .link_v        (exec_link_v),
+      .link_addr     (exec_link_addr),
+      .link_data     (exec_link_data),
+      .up_wen        (up_wen),
+      .up_waddr      (up_waddr),
+      .up_wdata      (up_wdata),
+      .list_wen      (list_wen),
+      .list_waddr    (list_waddr),
+      .list_wrow     (list_wrow),
+      .list_wdata    (list_wdata),
+      .reg_push      (reg_push),
+      .reg_data      (reg_data),
+      .flag_v        (exec_flag_v),
+      .flag_slot     (exec_flag_slot),
+      .corr_cnt      (exec_corr),
+      .uncorr_cnt    (exec_uncorr)
   );
+
+  // POOL
+  wire        pool_flag_take;
+  wire        pool_flag_pend;
+  wire [ 1:0] pool_corr;
+  wire [ 1:0] pool_uncorr;
+  wire        pool_hold;
+  // counts for the checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [EW:0] pool_live;
+  wire [EW:0] pool_free;
+  wire [EW:0] pool_pend;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  asg_spk_label_pool #(
+      .MAX_WIDTH(MAX_WIDTH),
+      .CW       (CW),
+      .EW       (EW)
+  ) u_pool (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .width      (width),
+      .decide     (decide),
+      .pixel      (decide && stage6[T_LAB]),
+      .want       (want),
+      .hand_v     (hand_v),
+      .hand_entry (hand_entry),
+      .push1_v    (push1_v),
+      .push1_entry(push1_entry),
+      .push2_v    (push2_v),
+      .push2_entry(push2_entry),
+      .grant      (grant),
+      .grant_entry(grant_entry),
+      .flag_take  (pool_flag_take),
+      .flag_pend  (pool_flag_pend),
+      .corr_cnt   (pool_corr),
+      .uncorr_cnt (pool_uncorr),
+      .hold       (pool_hold),
+      .live_count (pool_live),
+      .free_count (pool_free),
+      .pend_count (pool_pend)
+  );
+
+  // A free-list or pending word dropped at the decision flags the pixel
+  // decided, as a damaged row-line word does.
+  wire [2:0] flag_v = exec_flag_v | {2'b00, pool_flag_take || pool_flag_pend};
 
   // OUTPUTS
   wire link_hold;
@@ -590,7 +691,7 @@ module asg_spk_label #(
       .exec_link_data(exec_link_data),
       .reg_push      (reg_push),
       .reg_data      (reg_data),
-      .exec_flag_v   (exec_flag_v),
+      .exec_flag_v   (flag_v),
       .exec_flag_slot(exec_flag_slot),
       .row_end       (row_end),
       .rows_total    (rows_total),
@@ -620,7 +721,7 @@ module asg_spk_label #(
   // A repair's kept region is written in the third cycle after its decision.
   wire w3_hold = event_new && fw3[0];
   wire frozen = link_hold || w3_hold || reg_hold || flag_hold || mark_full || fix_busy ||
-      label_done;
+      pool_hold || label_done;
 
   assign go = active_reg && !phase_reg && !frozen;
 
@@ -645,8 +746,10 @@ module asg_spk_label #(
     end
   end
 
-  assign ecc_corr_cnt = exec_corr + {2'b00, fix_corr} + {2'b00, stream_corr_reg};
-  assign ecc_uncorr_cnt = exec_uncorr + {2'b00, fix_uncorr} + {2'b00, stream_uncorr_reg};
+  assign ecc_corr_cnt = exec_corr + {2'b00, fix_corr} + {2'b00, stream_corr_reg} +
+      {2'b00, pool_corr};
+  assign ecc_uncorr_cnt = exec_uncorr + {2'b00, fix_uncorr} + {2'b00, stream_uncorr_reg} +
+      {2'b00, pool_uncorr};
 
   // RAM SELECT SUMMARY
   // For the bound checkers only, so it is no port and costs no timing. Every
@@ -657,7 +760,20 @@ module asg_spk_label #(
   wire ram_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The pool writes its lists in the two cycles after a decision and reads
+  // ahead until four words per list are held or in flight. Nothing else
+  // moves its lists, so its selects end four cycles after the last decision.
+  reg [3:0] decided_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      decided_reg <= 4'd0;
+    end else begin
+      decided_reg <= {decided_reg[2:0], decide};
+    end
+  end
+
   assign ram_busy = slot_a || slot_b || fix_busy || take_in || parent_wen || fields_wen ||
-      up_write || list_write;
+      up_write || list_write || (decided_reg != 4'd0);
 
 endmodule

@@ -5,7 +5,7 @@ module asg_spk_label_exec #(
     parameter CW       = 10,
     parameter RW       = 5,
     parameter SW       = 15,
-    parameter EW       = 15,
+    parameter EW       = 12,
     parameter HELD     = 20,
     parameter SPK_ROWS = 16,
     parameter REC_W    = `ASG_SPK_REC_W(CW, SW),
@@ -29,39 +29,51 @@ module asg_spk_label_exec #(
     input wire [T_W-1:0] stage5,
 
     // repair of the token before its decision
-    input wire            fix_tomb_up,    // region above is kept by a damaged word
-    input wire            fix_run_kept,   // the open run is kept by a damaged word
-    input wire            fix_tomb_v,     // a kept region found from a damaged entry
-    input wire [  SW-1:0] fix_tomb_slot,
-    input wire [     1:0] fix_flag_v,
-    input wire [2*SW-1:0] fix_flag_slot,
+    input wire          fix_tomb_up,     // region above is kept by a damaged word
+    input wire          fix_run_kept,    // the open run is kept by a damaged word
+    input wire          fix_tomb_v,      // a kept region found from a damaged entry
+    input wire [EW-1:0] fix_tomb_entry,
+    input wire [   1:0] fix_flag_v,      // {entry's pixel, pixel above}
 
     // open run, for the repair
     output wire          run_open,
-    output wire [SW-1:0] run_root,
+    output wire [EW-1:0] run_root,
+
+    // pool entry for a new region, and the entries given back
+    input  wire          grant,
+    input  wire [EW-1:0] grant_entry,
+    output wire          want,
+    output wire          hand_v,
+    output wire [EW-1:0] hand_entry,
+    output wire          push1_v,
+    output wire [EW-1:0] push1_entry,
+    output wire          push2_v,
+    output wire [EW-1:0] push2_entry,
 
     // last pixel of a row decided
     output wire row_end,
 
     // writes of the decision, one slot wide, valid in the cycle after it
-    output reg             event_new,
-    output reg [ EV_W-1:0] event_out,
-    output reg [      2:0] link_v,
-    output reg [ 3*SW-1:0] link_addr,
-    output reg [ 3*SW-1:0] link_data,
-    output reg             up_wen,
-    output reg [   CW-1:0] up_waddr,
-    output reg [ UP_W-1:0] up_wdata,
-    output reg             list_wen,
-    output reg [   CW-1:0] list_waddr,
-    output reg [      1:0] list_wrow,   // row modulo 3
-    output reg [ENT_W-1:0] list_wdata,
-    output reg             reg_push,
-    output reg [ 4*SW+9:0] reg_data,    // {area, has_b, tail_b, head_b, tail_a, root}
-    output reg [      4:0] flag_v,      // row line, row above, root list, repair
-    output reg [ 5*SW-1:0] flag_slot,
-    output reg [      3:0] corr_cnt,
-    output reg [      3:0] uncorr_cnt
+    output reg              event_new,
+    output reg  [ EV_W-1:0] event_out,
+    output wire [     EW:0] parent_first,  // {entry, valid} of the first writes, with
+    output wire [     EW:0] fields_first,  // the decision
+    output reg  [      2:0] link_v,
+    output reg  [ 3*SW-1:0] link_addr,
+    output reg  [ 3*SW-1:0] link_data,
+    output reg              up_wen,
+    output reg  [   CW-1:0] up_waddr,
+    output reg  [ UP_W-1:0] up_wdata,
+    output reg              list_wen,
+    output reg  [   CW-1:0] list_waddr,
+    output reg  [      1:0] list_wrow,     // row modulo 3
+    output reg  [ENT_W-1:0] list_wdata,
+    output reg              reg_push,
+    output reg  [ 4*SW+9:0] reg_data,      // {area, has_b, tail_b, head_b, tail_a, root}
+    output reg  [      2:0] flag_v,        // {entry's pixel, pixel above, pixel}
+    output reg  [ 3*SW-1:0] flag_slot,
+    output reg  [      3:0] corr_cnt,
+    output reg  [      3:0] uncorr_cnt
 );
 
   `include "asg_spk_label_fields.vh"
@@ -96,6 +108,14 @@ module asg_spk_label_exec #(
     input [15:0] b;
     begin
       abs_diff = (a >= b) ? {1'b0, a - b} : {1'b0, b - a};
+    end
+  endfunction
+
+  function [RW-1:0] row_back1;  // slot row one row up
+    input [RW-1:0] row;
+    begin
+      if (row >= 1) row_back1 = row - 1'b1;
+      else row_back1 = HELD_LAST;
     end
   endfunction
 
@@ -135,21 +155,25 @@ module asg_spk_label_exec #(
   // RUN RECORD
   reg run_v_reg;  // a run of valid pixels is open
   reg run_kept_reg;
-  reg run_root_v_reg;  // the run has a record slot (not a kept label)
-  reg [SW-1:0] run_root_reg;
+  reg run_root_v_reg;  // the run has a record entry (not a kept label)
+  reg [EW-1:0] run_root_reg;
   reg [REC_W-1:0] run_rec_reg;
   reg [15:0] prev_disp_reg;
   reg prev_v_reg;
 
   // PRECOMPUTE (first cycle of the slot)
   wire [T_W-1:0] tp = stage6_next;
-  wire [SW-1:0] p_root = tp[T_ROOT+:SW];
+  wire [EW-1:0] p_root = tp[T_ROOT+:EW];
   wire p_same = tp[T_UP_NAMED] && run_v_reg && run_root_v_reg && (p_root == run_root_reg);
   wire [REC_W-1:0] p_rec = p_same ? run_rec_reg : tp[T_REC+:REC_W];
-  wire [RW:0] p_age_run = age_of(row_n_reg, run_root_reg[SW-1:CW]);
-  wire [RW:0] p_age_up = age_of(row_n_reg, p_root[SW-1:CW]);
+  // Ages and scan order come from the root slots of the records. The region
+  // above's own record is used, since it only matters when it is not the run's.
+  wire [SW-1:0] p_run_slot = run_rec_reg[REC_ROOT+:SW];
+  wire [SW-1:0] p_up_slot = tp[T_REC+REC_ROOT+:SW];
+  wire [RW:0] p_age_run = age_of(row_n_reg, p_run_slot[SW-1:CW]);
+  wire [RW:0] p_age_up = age_of(row_n_reg, p_up_slot[SW-1:CW]);
   wire p_first_odd = row_odd_reg ^ p_age_up[0];
-  wire p_left_col = run_root_reg[CW-1:0] < p_root[CW-1:0];
+  wire p_left_col = p_run_slot[CW-1:0] < p_up_slot[CW-1:0];
   wire            p_run_wins = (p_age_run > p_age_up) ||
       ((p_age_run == p_age_up) && (p_first_odd ? !p_left_col : p_left_col));
   wire [9:0] p_area_merge = {1'b0, run_rec_reg[REC_AREA+:9]} + {1'b0, p_rec[REC_AREA+:9]} + 10'd1;
@@ -185,7 +209,7 @@ module asg_spk_label_exec #(
       pre_up_kept_reg    <= tp[T_UP_KEPT] ||
           (tp[T_UP_NAMED] && !p_same && p_rec[REC_KIND+:2] == KIND_TOMB);
       pre_next_join_reg <= p_next_join;
-      pre_entry_up_reg <= fix_tomb_v && tp[T_UP_NAMED] && (fix_tomb_slot == p_root);
+      pre_entry_up_reg <= fix_tomb_v && tp[T_UP_NAMED] && (fix_tomb_entry == p_root);
       pre_jl_reg <= p_jl;
       pre_rec_reg <= p_rec;
     end
@@ -194,11 +218,13 @@ module asg_spk_label_exec #(
   // DECISION (second cycle of the slot)
   wire [  T_W-1:0] t = stage6;
   wire [   SW-1:0] cur_slot = {row_n_reg, t[T_X+:CW]};
+  wire [   SW-1:0] above_slot = {row_back1(row_n_reg), t[T_X+:CW]};
+  wire [   SW-1:0] entry_slot = {row_back2(row_n_reg), t[T_X+:CW]};
   wire             lab = t[T_LAB];
   wire             valid = lab && t[T_CUR_V];
   wire             jl = pre_jl_reg;
   wire             ju = t[T_JU];
-  wire [   SW-1:0] up_root = t[T_ROOT+:SW];
+  wire [   EW-1:0] up_root = t[T_ROOT+:EW];
   wire             up_kept = pre_up_kept_reg;
   wire [REC_W-1:0] up_rec = pre_rec_reg;
 
@@ -211,10 +237,11 @@ module asg_spk_label_exec #(
   wire             case_merge = case_meet && !run_kept_reg && !up_kept;
 
   // winner and loser of a merge
-  wire [   SW-1:0] win_slot = pre_run_wins_reg ? run_root_reg : up_root;
-  wire [   SW-1:0] lose_slot = pre_run_wins_reg ? up_root : run_root_reg;
+  wire [   EW-1:0] win_entry = pre_run_wins_reg ? run_root_reg : up_root;
+  wire [   EW-1:0] lose_entry = pre_run_wins_reg ? up_root : run_root_reg;
   wire [REC_W-1:0] win_rec = pre_run_wins_reg ? run_rec_reg : up_rec;
   wire [REC_W-1:0] lose_rec = pre_run_wins_reg ? up_rec : run_rec_reg;
+  wire [   SW-1:0] lose_slot = lose_rec[REC_ROOT+:SW];
 
   // join the loser's lists onto the winner's, keeping the balance within one
   wire [      1:0] w_bal = win_rec[REC_BAL+:2];
@@ -292,7 +319,7 @@ module asg_spk_label_exec #(
   reg             n_run_v;
   reg             n_kept;
   reg             n_root_v;
-  reg [   SW-1:0] n_root;
+  reg [   EW-1:0] n_root;
   reg [REC_W-1:0] n_rec;
   reg             n_append;
 
@@ -304,13 +331,15 @@ module asg_spk_label_exec #(
     n_rec    = run_rec_reg;
     n_append = 1'b0;
     if (case_new) begin
-      n_kept = 1'b0;
-      n_root_v = 1'b1;
-      n_root = cur_slot;
+      // Without an entry the new region is kept from its first pixel.
+      n_kept = !grant;
+      n_root_v = grant;
+      n_root = grant_entry;
       n_rec = {REC_W{1'b0}};
       n_rec[REC_AREA+:9] = 9'd1;
       n_rec[REC_BAL+:2] = 2'b01;
       n_rec[REC_TAIL_A+:SW] = cur_slot;
+      n_rec[REC_ROOT+:SW] = cur_slot;
     end else if (case_adopt) begin
       if (up_kept) begin
         n_kept   = 1'b1;
@@ -330,7 +359,7 @@ module asg_spk_label_exec #(
       n_kept = 1'b1;
     end else if (case_merge) begin
       n_kept   = pre_kept_merge_reg;
-      n_root   = win_slot;
+      n_root   = win_entry;
       n_append = 1'b1;
     end
     if (n_append) begin
@@ -352,7 +381,7 @@ module asg_spk_label_exec #(
       run_v_reg      <= 1'b0;
       run_kept_reg   <= 1'b0;
       run_root_v_reg <= 1'b0;
-      run_root_reg   <= {SW{1'b0}};
+      run_root_reg   <= {EW{1'b0}};
       run_rec_reg    <= {REC_W{1'b0}};
       prev_disp_reg  <= 16'hFFFF;
       prev_v_reg     <= 1'b0;
@@ -370,7 +399,7 @@ module asg_spk_label_exec #(
   // WRITES OF THE DECISION
   wire replay = t[T_NEED] && t[T_REP_V];
   // The label's region after this pixel is the winner if it merged here.
-  wire [SW-1:0] replay_target = case_merge ? win_slot : up_root;
+  wire [EW-1:0] replay_target = case_merge ? win_entry : up_root;
   wire replay_rec_run = valid && n_root_v && (replay_target == n_root);
 
   // root-list entry and hand-over
@@ -379,10 +408,25 @@ module asg_spk_label_exec #(
       ent_rec[REC_KIND+:2] == KIND_LIVE && ent_rec[REC_LAST_ROW+:2] == row_4_reg + 2'd2 &&
       ent_rec[REC_LAST_COL+:CW] == t[T_X+:CW];
 
+  // POOL
+  // A region given up at this pixel goes to the pending list: the loser of a
+  // merge, a region above that a kept run meets while its record is live, and
+  // a run's root kept at its end. A kept mark of a damaged word gives nothing
+  // back, since the region's record is not known.
+  assign want        = case_new;
+  assign hand_v      = ent_done;
+  assign hand_entry  = t[T_ENT+:EW];
+  assign push1_v     = case_merge || case_absorb;
+  assign push1_entry = case_merge ? lose_entry : up_root;
+  assign push2_v     = run_end && n_root_v && n_kept;
+  assign push2_entry = n_root;
+
   reg [EV_W-1:0] ev;
   reg [2:0] lv;
   reg [3*SW-1:0] la;
   reg [3*SW-1:0] ld;
+  reg [REC_W-1:0] lost_rec;
+  reg [REC_W-1:0] tomb_rec;
   reg [UP_W-1:0] upw;
   reg [ENT_W-1:0] entw;
   reg [REC_W-1:0] wb;
@@ -395,25 +439,30 @@ module asg_spk_label_exec #(
     lv = 3'b000;
     la = {3 * SW{1'b0}};
     ld = {3 * SW{1'b0}};
+    lost_rec = {REC_W{1'b0}};
+    lost_rec[REC_KIND+:2] = KIND_LOST;
+    lost_rec[REC_TAIL_A+:EW] = win_entry;
+    tomb_rec = {REC_W{1'b0}};
+    tomb_rec[REC_KIND+:2] = KIND_TOMB;
     // parent writes: creation or loser, then the replay
-    if (case_new) begin
-      ev[EV_PW1+:PW_W] = {cur_slot, cur_slot, 1'b1};
+    if (case_new && grant) begin
+      ev[EV_PW1+:PW_W] = {grant_entry, grant_entry, 1'b1};
     end else if (case_merge) begin
-      ev[EV_PW1+:PW_W] = {win_slot, lose_slot, 1'b1};
+      ev[EV_PW1+:PW_W] = {win_entry, lose_entry, 1'b1};
     end
     if (replay) begin
-      ev[EV_PW2+:PW_W] = {replay_target, t[T_REP+:SW], 1'b1};
+      ev[EV_PW2+:PW_W] = {replay_target, t[T_REP+:EW], 1'b1};
       ev[EV_PREC_V] = 1'b1;
       ev[EV_PREC+:REC_W] = replay_rec_run ? n_rec : up_rec;
     end
     // fields writes: loser or kept region above, then the run's record at its end
     if (case_merge) begin
-      ev[EV_FW1+:FW_W] = {{(REC_W - SW - 2) {1'b0}}, win_slot, KIND_LOST, lose_slot, 1'b1};
+      ev[EV_FW1+:FW_W] = {lost_rec, lose_entry, 1'b1};
     end else if (case_absorb || (fix_tomb_up && !pre_same_reg)) begin
-      ev[EV_FW1+:FW_W] = {{(REC_W - 2) {1'b0}}, KIND_TOMB, up_root, 1'b1};
+      ev[EV_FW1+:FW_W] = {tomb_rec, up_root, 1'b1};
     end
     if (fix_tomb_v && !entry_taken) begin
-      ev[EV_FW3+:FW_W] = {{(REC_W - 2) {1'b0}}, KIND_TOMB, fix_tomb_slot, 1'b1};
+      ev[EV_FW3+:FW_W] = {tomb_rec, fix_tomb_entry, 1'b1};
     end
     wb = n_rec;
     wb[REC_KIND+:2] = n_kept ? KIND_TOMB : KIND_LIVE;
@@ -445,11 +494,11 @@ module asg_spk_label_exec #(
     upw[UP_DISP+:16] = valid ? t[T_CUR+:16] : 16'hFFFF;
     if (valid) begin
       upw[UP_KEPT] = n_kept;
-      upw[UP_LABEL+:SW] = n_kept ? {SW{1'b0}} : n_root;
+      upw[UP_LABEL+:EW] = n_kept ? {EW{1'b0}} : n_root;
       upw[UP_REP_V] = case_merge && !n_kept;
-      upw[UP_REP+:SW] = (case_merge && !n_kept) ? lose_slot : {SW{1'b0}};
+      upw[UP_REP+:EW] = (case_merge && !n_kept) ? lose_entry : {EW{1'b0}};
     end
-    entw = {ENT_W{1'b0}};
+    entw = {ENT_W{1'b0}};  // empty entry
     if (run_end && !n_kept) begin
       entw = {1'b1, n_root};
     end
@@ -468,6 +517,9 @@ module asg_spk_label_exec #(
     end
   end
 
+  assign parent_first = {ev[EV_PW1+1+:EW], decide && ev[EV_PW1]};
+  assign fields_first = {ev[EV_FW1+1+:EW], decide && ev[EV_FW1]};
+
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       event_new  <= 1'b0;
@@ -476,7 +528,7 @@ module asg_spk_label_exec #(
       up_wen     <= 1'b0;
       list_wen   <= 1'b0;
       reg_push   <= 1'b0;
-      flag_v     <= 5'b00000;
+      flag_v     <= 3'b000;
       corr_cnt   <= 4'd0;
       uncorr_cnt <= 4'd0;
     end else begin
@@ -485,17 +537,22 @@ module asg_spk_label_exec #(
       up_wen     <= 1'b0;
       list_wen   <= 1'b0;
       reg_push   <= 1'b0;
-      flag_v     <= 5'b00000;
+      flag_v     <= 3'b000;
       corr_cnt   <= 4'd0;
       uncorr_cnt <= 4'd0;
       if (slot_b) begin
         event_out <= decide ? ev : {EV_W{1'b0}};
       end
       if (decide) begin
-        reg_push   <= ent_done;
-        corr_cnt   <= ccount;
+        reg_push <= ent_done;
+        corr_cnt <= ccount;
         uncorr_cnt <= ucount;
-        flag_v     <= {fix_flag_v, t[T_ECC+2*E_LIST+1], up_damaged, lab && t[T_ECC+2*E_LINE+1]};
+        // one flag for each pixel named, whatever its causes
+        flag_v <= {
+          fix_flag_v[1] || t[T_ECC+2*E_LIST+1],
+          fix_flag_v[0],
+          up_damaged || (lab && t[T_ECC+2*E_LINE+1])
+        };
         if (lab) begin
           link_v   <= lv;
           up_wen   <= 1'b1;
@@ -520,9 +577,9 @@ module asg_spk_label_exec #(
         ent_rec[REC_TAIL_B+:SW],
         ent_rec[REC_HEAD_B+:SW],
         ent_rec[REC_TAIL_A+:SW],
-        t[T_ENT+:SW]
+        ent_rec[REC_ROOT+:SW]
       };
-      flag_slot <= {fix_flag_slot, {row_back2(row_n_reg), t[T_X+:CW]}, cur_slot, cur_slot};
+      flag_slot <= {entry_slot, above_slot, cur_slot};
     end
   end
 

@@ -17,19 +17,19 @@ module asg_spk_label_fix #(
     input wire           decided,   // the token was decided
     input wire [T_W-1:0] stage6,
     input wire           run_open,
-    input wire [ SW-1:0] run_root,
+    input wire [ EW-1:0] run_root,
 
     output wire busy,
 
     // reads of the repair, while the pipeline is frozen
     output reg              parent_ren,
-    output reg  [   SW-1:0] parent_raddr,
+    output reg  [   EW-1:0] parent_raddr,
     input  wire             parent_rvalid,
-    input  wire [   SW-1:0] parent_rdata,
+    input  wire [   EW-1:0] parent_rdata,
     input  wire             parent_corr,
     input  wire             parent_uncorr,
     output reg              fields_ren,
-    output reg  [   SW-1:0] fields_raddr,
+    output reg  [   EW-1:0] fields_raddr,
     input  wire             fields_rvalid,
     input  wire [REC_W-1:0] fields_rdata,
     input  wire             fields_corr,
@@ -41,9 +41,9 @@ module asg_spk_label_fix #(
     output reg            tomb_up,     // region above is kept
     output reg            run_kept,    // the open run is kept
     output reg            tomb_v,      // third fields write: a kept region
-    output reg [  SW-1:0] tomb_slot,
+    output reg [  EW-1:0] tomb_slot,
     output reg [     1:0] flag_v,
-    output reg [2*SW-1:0] flag_slot,
+    output reg [2*EW-1:0] flag_slot,
     output reg [     1:0] corr_cnt,
     output reg [     1:0] uncorr_cnt
 );
@@ -66,7 +66,7 @@ module asg_spk_label_fix #(
   wire [T_W-1:0] t = stage6;
   wire lab_need = t[T_V] && t[T_LAB] && t[T_NEED];
   wire [1:0] rec_kind = t[T_REC+REC_KIND+:2];
-  wire run_same = run_open && (t[T_ROOT+:SW] == run_root);
+  wire run_same = run_open && (t[T_ROOT+:EW] == run_root);
   wire hop1_bad = lab_need && t[T_ECC+2*E_HOP1+1];
   wire hop2_bad = lab_need && t[T_ECC+2*E_HOP2+1];
   wire rec_bad = lab_need && t[T_ECC+2*E_REC+1] && t[T_REC_SRC+:2] == SRC_RAM && !run_same;
@@ -78,7 +78,7 @@ module asg_spk_label_fix #(
   reg [3:0] state_reg;
   reg [3:0] after_reg;  // state that takes the read in flight
   reg done_reg;  // token repaired, waiting for its decision
-  reg [SW-1:0] slot_reg;
+  reg [EW-1:0] slot_reg;
   reg [1:0] hops_reg;
   reg wait_fields_reg;
   reg read_uncorr_reg;  // outcome of the last read, held past its rvalid
@@ -91,7 +91,7 @@ module asg_spk_label_fix #(
       state_reg       <= S_IDLE;
       after_reg       <= S_IDLE;
       done_reg        <= 1'b0;
-      slot_reg        <= {SW{1'b0}};
+      slot_reg        <= {EW{1'b0}};
       hops_reg        <= 2'd0;
       wait_fields_reg <= 1'b0;
       read_uncorr_reg <= 1'b0;
@@ -130,11 +130,11 @@ module asg_spk_label_fix #(
             state_reg <= S_IDLE;
           end else if (ent_bad) begin
             flag_v[1]         <= 1'b1;
-            flag_slot[SW+:SW] <= t[T_ENT+:SW];
-            slot_reg          <= t[T_ENT+:SW];
+            flag_slot[EW+:EW] <= t[T_ENT+:EW];
+            slot_reg          <= t[T_ENT+:EW];
             hops_reg          <= 2'd0;
             parent_ren        <= 1'b1;
-            parent_raddr      <= t[T_ENT+:SW];
+            parent_raddr      <= t[T_ENT+:EW];
             wait_fields_reg   <= 1'b0;
             after_reg         <= S_ENT_HOP;
             state_reg         <= S_WAIT;
@@ -168,17 +168,17 @@ module asg_spk_label_fix #(
           if (hop1_bad || hop2_bad) begin
             // owner of the damaged parent word: the label or its parent
             flag_v[0]        <= 1'b1;
-            flag_slot[0+:SW] <= hop1_bad ? t[T_LABEL+:SW] : t[T_P1+:SW];
-            slot_reg         <= hop1_bad ? t[T_LABEL+:SW] : t[T_P1+:SW];
+            flag_slot[0+:EW] <= hop1_bad ? t[T_LABEL+:EW] : t[T_P1+:EW];
+            slot_reg         <= hop1_bad ? t[T_LABEL+:EW] : t[T_P1+:EW];
             fields_ren       <= 1'b1;
-            fields_raddr     <= hop1_bad ? t[T_LABEL+:SW] : t[T_P1+:SW];
+            fields_raddr     <= hop1_bad ? t[T_LABEL+:EW] : t[T_P1+:EW];
             wait_fields_reg  <= 1'b1;
             after_reg        <= S_MARK;
             state_reg        <= S_WAIT;
           end else if (rec_bad) begin
             flag_v[0]        <= 1'b1;
-            flag_slot[0+:SW] <= t[T_ROOT+:SW];
-            slot_reg         <= t[T_ROOT+:SW];
+            flag_slot[0+:EW] <= t[T_ROOT+:EW];
+            slot_reg         <= t[T_ROOT+:EW];
             state_reg        <= S_DONE;
             tomb_up          <= 1'b1;
           end else if (lost) begin
@@ -187,10 +187,10 @@ module asg_spk_label_fix #(
             corr_cnt                <= {1'b0, t[T_ECC+2*E_REC]};
             uncorr_cnt              <= {1'b0, t[T_ECC+2*E_REC+1]};
             token[T_ECC+2*E_REC+:2] <= 2'b00;
-            slot_reg                <= t[T_ROOT+:SW];
+            slot_reg                <= t[T_ROOT+:EW];
             hops_reg                <= 2'd0;
             parent_ren              <= 1'b1;
-            parent_raddr            <= t[T_ROOT+:SW];
+            parent_raddr            <= t[T_ROOT+:EW];
             wait_fields_reg         <= 1'b0;
             after_reg               <= S_HOP;
             state_reg               <= S_WAIT;
@@ -203,10 +203,10 @@ module asg_spk_label_fix #(
         S_MARK: begin
           tomb_up <= 1'b1;
           if (!read_uncorr_reg && fields_rdata[REC_KIND+:2] == KIND_LOST) begin
-            slot_reg        <= fields_rdata[REC_TAIL_A+:SW];
+            slot_reg        <= fields_rdata[REC_TAIL_A+:EW];
             hops_reg        <= 2'd0;
             parent_ren      <= 1'b1;
-            parent_raddr    <= fields_rdata[REC_TAIL_A+:SW];
+            parent_raddr    <= fields_rdata[REC_TAIL_A+:EW];
             wait_fields_reg <= 1'b0;
             after_reg       <= S_HOP;
             state_reg       <= S_WAIT;
@@ -229,7 +229,7 @@ module asg_spk_label_fix #(
             // a damaged parent word on the hops of a lost replay is repaired
             // like one met at a lookup
             flag_v[0]        <= 1'b1;
-            flag_slot[0+:SW] <= slot_reg;
+            flag_slot[0+:EW] <= slot_reg;
             fields_ren       <= 1'b1;
             fields_raddr     <= slot_reg;
             wait_fields_reg  <= 1'b1;
@@ -249,7 +249,7 @@ module asg_spk_label_fix #(
           token[T_REC_SRC+:2] <= SRC_RAM;
           if (read_uncorr_reg) begin
             flag_v[0]        <= 1'b1;
-            flag_slot[0+:SW] <= slot_reg;
+            flag_slot[0+:EW] <= slot_reg;
             tomb_up          <= 1'b1;
           end
           state_reg <= S_DONE;
@@ -271,7 +271,7 @@ module asg_spk_label_fix #(
             token[T_REC+:REC_W] <= {{(REC_W - 2) {1'b0}}, KIND_TOMB};
             token[T_REC_SRC+:2] <= SRC_PIPE;
           end
-          token[T_ROOT+:SW]    <= slot_reg;
+          token[T_ROOT+:EW]    <= slot_reg;
           token[T_ROOT_SRC+:2] <= SRC_PIPE;
           token_load           <= (hop1_bad || hop2_bad || rec_bad || lost);
           done_reg             <= 1'b1;

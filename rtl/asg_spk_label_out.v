@@ -15,8 +15,8 @@ module asg_spk_label_out #(
     input wire [3*SW-1:0] exec_link_data,
     input wire            reg_push,
     input wire [4*SW+9:0] reg_data,
-    input wire [     4:0] exec_flag_v,
-    input wire [5*SW-1:0] exec_flag_slot,
+    input wire [     2:0] exec_flag_v,
+    input wire [3*SW-1:0] exec_flag_slot,
     input wire            row_end,
     input wire [ Y_W+1:0] rows_total,
 
@@ -49,16 +49,17 @@ module asg_spk_label_out #(
   localparam MARK_DEPTH = 4;
   // Counts of regions and flags, compared with a row's mark by the sign of the
   // difference. A count may trail a mark by a full queue and its pending
-  // entries (13 flags), and lead the head mark by what the rows behind it
-  // produce before the marks fill (at most five flags a slot over four rows of
-  // 2^CW slots, less than 2^(SW+2) with SW >= CW + 3). Both stay within half
+  // entries (11 flags), and lead the head mark by what the rows behind it
+  // produce before the marks fill (at most three flags a slot over four rows
+  // of 2^CW slots, less than 2^(SW+2) with SW >= CW + 3). Both stay within half
   // the range at SW + 3 bits.
   localparam CNT_W = SW + 3;
   localparam MARK_W = 2 * CNT_W + 1;  // {last, flags, regions}
   localparam MARK_REG = 0;
   localparam MARK_FLAG = CNT_W;
   localparam MARK_LAST = 2 * CNT_W;
-  localparam FLAG_N_W = 3;  // flags of one decision, up to five
+  localparam FLAG_N = 3;  // flags of one decision: the pixel, the one above, the entry's
+  localparam FLAG_N_W = 2;
 
   // LINK WRITES
   // Up to three links a decision leave one a cycle. A decision with three
@@ -157,40 +158,41 @@ module asg_spk_label_out #(
   assign reg_hold   = ({1'b0, reg_count} + {3'b000, reg_push}) >= REG_DEPTH[3:0];
 
   // FLAGS
-  // A decision flags up to five pixels. Flags are rare, so the pipeline
+  // A decision flags up to three pixels. Flags are rare, so the pipeline
   // freezes while they enter the queue one a cycle.
-  reg     [         4:0] flag_pend_v_reg;
-  reg     [    5*SW-1:0] flag_pend_slot_reg;
-  wire    [         4:0] flag_src_v = event_new ? exec_flag_v : flag_pend_v_reg;
-  wire    [    5*SW-1:0] flag_src_slot = event_new ? exec_flag_slot : flag_pend_slot_reg;
-  reg     [         2:0] flag_pick;
-  wire                   flag_fifo_full;
-  wire                   flag_push = (flag_src_v != 5'b00000) && !flag_fifo_full;
-  wire                   flag_empty;
+  reg     [   FLAG_N-1:0] flag_pend_v_reg;
+  reg     [FLAG_N*SW-1:0] flag_pend_slot_reg;
+  wire    [   FLAG_N-1:0] flag_src_v = event_new ? exec_flag_v : flag_pend_v_reg;
+  wire    [FLAG_N*SW-1:0] flag_src_slot = event_new ? exec_flag_slot : flag_pend_slot_reg;
+  reg     [          1:0] flag_pick;
+  wire                    flag_fifo_full;
+  wire                    flag_push = (flag_src_v != {FLAG_N{1'b0}}) && !flag_fifo_full;
+  wire                    flag_empty;
   // The flag queue is bounded by the freeze on pending flags.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [         3:0] flag_count;
+  wire    [          3:0] flag_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                   flag_pop = flag_valid && flag_ready;
-  reg     [   CNT_W-1:0] flag_loaded_reg;
-  reg     [   CNT_W-1:0] flag_taken_reg;
-  reg     [FLAG_N_W-1:0] flag_load_n;
-  integer                fl;
+  wire                    flag_pop = flag_valid && flag_ready;
+  reg     [    CNT_W-1:0] flag_loaded_reg;
+  reg     [    CNT_W-1:0] flag_taken_reg;
+  reg     [ FLAG_N_W-1:0] flag_load_n;
+  integer                 fl;
 
   always @(*) begin
-    flag_pick   = 3'd0;
+    flag_pick   = 2'd0;
     flag_load_n = {FLAG_N_W{1'b0}};
-    for (fl = 4; fl >= 0; fl = fl - 1) begin
-      if (flag_src_v[fl]) flag_pick = fl[2:0];
+    for (fl = FLAG_N - 1; fl >= 0; fl = fl - 1) begin
+      if (flag_src_v[fl]) flag_pick = fl[1:0];
       if (event_new && exec_flag_v[fl]) flag_load_n = flag_load_n + 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      flag_pend_v_reg <= 5'b00000;
+      flag_pend_v_reg <= {FLAG_N{1'b0}};
     end else begin
-      flag_pend_v_reg <= flag_push ? (flag_src_v & ~(5'b00001 << flag_pick)) : flag_src_v;
+      flag_pend_v_reg <= flag_push ? (flag_src_v & ~({{(FLAG_N - 1) {1'b0}}, 1'b1} << flag_pick)) :
+          flag_src_v;
     end
   end
 
@@ -198,15 +200,13 @@ module asg_spk_label_out #(
     flag_pend_slot_reg <= flag_src_slot;
   end
 
-  // The pick only names one of the five flags.
+  // The pick only names one of the three flags.
   reg [SW-1:0] flag_push_slot;
 
   always @(*) begin
     case (flag_pick)
-      3'd1: flag_push_slot = flag_src_slot[SW+:SW];
-      3'd2: flag_push_slot = flag_src_slot[2*SW+:SW];
-      3'd3: flag_push_slot = flag_src_slot[3*SW+:SW];
-      3'd4: flag_push_slot = flag_src_slot[4*SW+:SW];
+      2'd1: flag_push_slot = flag_src_slot[SW+:SW];
+      2'd2: flag_push_slot = flag_src_slot[2*SW+:SW];
       default: flag_push_slot = flag_src_slot[0+:SW];
     endcase
   end
@@ -229,7 +229,8 @@ module asg_spk_label_out #(
 
   assign flag_valid = !flag_empty;
 
-  assign flag_hold  = (flag_pend_v_reg != 5'b00000) || (event_new && exec_flag_v != 5'b00000);
+  assign flag_hold  = (flag_pend_v_reg != {FLAG_N{1'b0}}) ||
+      (event_new && exec_flag_v != {FLAG_N{1'b0}});
 
   // ROWS LABELLED
   // A row counts once its last pixel is decided and every region and flag it
