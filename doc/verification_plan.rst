@@ -675,6 +675,12 @@ Tests
        removed region joining 64 pieces in an even and in an odd row), U
        shapes and spirals, SPK_SIZE 255, SPK_DIFF 16
      - REQ-SPK-01, 04, REQ-FUN-02
+   * - TOP-SPK-42
+     - a 64x96 forced plane of merge rows (SPK_SIZE 100, every merged region
+       kept) aborted at output row 64, with the counter spent and the free
+       and pending lists in use, then a 64x48 checkerboard that takes more
+       entries than the pool holds, bit-exact
+     - REQ-SPK-01, REQ-JOB-03
    * - TOP-SPK-RND-01 to 06
      - random speckle cases of six fixed seeds (see Random speckle cases),
        with aborts, resets, queued jobs, refused descriptors and writes while
@@ -829,6 +835,37 @@ Tests
        flag's read, so that a pixel of a removed region leaves as lost and
        is not counted in CNT_SPECKLE
      - REQ-SPK-01, 07, REQ-ECC-02
+   * - TOP-SPK-ECC-71, 72
+     - DR-18 on forced planes: merge rows with double flips queued on 56
+       pending words and 10 free-list words, until FREE falls below 8, then a
+       checkerboard whose new regions the low-pool rule keeps. 16x164 on the
+       proof build and 1024x28 on the default build
+     - REQ-SPK-01, 07, REQ-ECC-02, REQ-BLD-01, REQ-FUN-02
+   * - TOP-SPK-ECC-73 to 75
+     - the layout build, 64x40 merge rows: a single and a double flip in a
+       free-list word taken mid-frame, and double flips in both words that
+       one take reads, so the new region is kept
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-76 to 78
+     - single and double flips in a pending word of a merge's loser, and a
+       double flip in a pending kept mark (SPK_SIZE 100)
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-79, 80
+     - a single flip in a loser's parent word read by a later lookup (comb
+       plane), and a double flip in the parent word of R1 of DR-17 after it
+       loses, read at hop 2 by (25,2)
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-81 to 84
+     - single and double flips in merged-away marks read by root-list
+       checks, a double flip in the record of a region that a merge row's
+       lookup reads as it merges, and one in a root's parent word read at
+       hop 1
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-85, 86
+     - the frame of DR-17 with a single flip in R1's parent word and a
+       double flip in R2's record, and single flips in all four pool RAMs
+       in one job
+     - REQ-SPK-01, 07, REQ-ECC-01, 02
    * - TOP-SPK-PRF-11
      - 64x240 dense scene at D = 32 and SPK_SIZE 255 under the throughput
        memory, cycles per pixel printed with no limit
@@ -916,7 +953,7 @@ Requirement coverage
      - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02, TOP-RAM-01
        (word clocks of the flop arrays)
    * - REQ-SPK-01
-     - TOP-SPK-01 to 41, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 69, TOP-SPK-PRF-11;
+     - TOP-SPK-01 to 42, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 86, TOP-SPK-PRF-11;
        TOP-SPK-RND-07 to 47, TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03 to 07 and 12
        under ``make test-long``
    * - REQ-SPK-02
@@ -933,7 +970,8 @@ Requirement coverage
    * - REQ-SPK-07
      - TOP-SPK-ECC-01 to 22 for the delay store, the marks and the links,
        TOP-SPK-ECC-23 to 70 for the labeller's RAMs, within the model's
-       restrictions (see Speckle filter)
+       restrictions (see Speckle filter), TOP-SPK-ECC-71 to 86 for the
+       region pool
 
 Negative tests
 --------------
@@ -1011,6 +1049,24 @@ Negative tests
    * - flip on the row-above word that the last row writes
      - never read, nothing counted
      - TOP-SPK-ECC-46
+   * - double flips in free-list and pending-list words of the region pool
+     - entry dropped for the job, taking pixel or the pixel decided as the
+       word leaves flagged, region decided as without the error; both words
+       of one take damaged keeps the new region; counts, MEMERR, CNT_SPECKLE
+     - TOP-SPK-ECC-74, 75, 77, 78
+   * - double flips in parent and fields words of pool entries, the frame of
+       DR-17 included
+     - region of the entry kept, pixel above the lookup or the entry's pixel
+       flagged, counts, MEMERR, CNT_SPECKLE
+     - TOP-SPK-ECC-80, 82 to 85
+   * - pending-list and free-list double errors in every few rows until FREE
+       falls below 8 (DR-18)
+     - low-pool rule keeps new regions, frame completes, output, counters
+       and CNT_SPECKLE as the model
+     - TOP-SPK-ECC-71, 72
+   * - abort with pool entries taken and pending
+     - aborted record, next job from the counter with empty lists, exact
+     - TOP-SPK-42
    * - uncorrectable grid node
      - node taken as zero, lookups moved, pixels of both cameras poisoned
      - TOP-ECC-10
@@ -1662,8 +1718,8 @@ leave the read to a frozen slot.
 
 The address FIFO of the walker is flops without a code.
 
-Forced planes
-~~~~~~~~~~~~~
+Forced planes and the region pool
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A frame whose regions are single pixels, or whose values are fixed to the
 code, cannot come from a stereo pair, because a valid median output needs
@@ -1681,6 +1737,28 @@ pixels that it removes over the 0 plane, so ``check_output``,
 ``spk_plane.txt`` of the case as address, write count and mask, and come
 from ``gen_speckle.row_line_rewrites``. With the line that loads them taken
 out of the script, TOP-SPK-33 fails on CNT_SPECKLE and the output.
+
+The pool tests use forced planes too, since only they exhaust the counter
+and fill the lists at a chosen row. Their flips are placed from the log of
+the model's pool schedule (``speckle_errors`` with ``log``), which names the
+entry or list position and the write of every access. A RAM arms one flip at
+a time, so the testbench queues them (sites ``spk_free_seq``,
+``spk_pend_seq``, ``spk_parent_seq``, ``spk_fields_seq``): it counts the
+writes of each word at the wrapper's write port and applies the mask 1 ns
+after the chosen write. The generators require every flip to be read, a
+list word exactly once, and the leak tests require the low-pool rule to act
+in the model, which without flips keeps FREE at 63 or more on the same
+frames. The worst frames of TOP-SPK-35 to 38 hold 2W + 1 live entries in the
+model, so FREE falls to 64 at width 1024 and never near 8.
+
+TOP-SPK-ECC-33 to 36, 38, 39, 42 to 46 and 49 to 69 kept their scene draws
+and targets when the records moved into the pool. A parent or fields target
+is now the entry of the same region on the same write of its record word,
+counted from the take of the entry (``SPK_SLOT_TARGETS`` in the test list),
+and the model gives every one of them the counts, CNT_SPECKLE and pixels
+changed that it gave for the slot. The flags now fall on the pixel above the
+lookup or on the entry's pixel, so a store flip that follows a flag
+(TOP-SPK-ECC-38, 66) moves with it.
 
 Random speckle cases
 --------------------

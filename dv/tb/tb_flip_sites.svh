@@ -160,8 +160,9 @@ for (genvar k = 0; k < SPK_ROWS + 4; k++) begin : g_flip_spk
 end
 
 // SPECKLE LABELLER
-// spk_lines, spk_up, spk_list, spk_parent and spk_fields name the labeller's row
-// lines, row-above line, root lists, parent words and fields words, addressed by word.
+// spk_lines, spk_up, spk_list, spk_parent, spk_fields, spk_free and spk_pend name the
+// labeller's row lines, row-above line, root lists, parent and fields words of the
+// pool entries, free list and pending list, addressed by word.
 always @(flip_request) begin
   if (flip_site == "spk_lines") begin
     u_dut.u_spk.u_label.u_lines.arm_flip(flip_addr, flip_writes, flip_mask);
@@ -183,25 +184,39 @@ always @(flip_request) begin
     u_dut.u_spk.u_label.u_fields.arm_flip(flip_addr, flip_writes, flip_mask);
     flip_taken++;
   end
+  if (flip_site == "spk_free") begin
+    u_dut.u_spk.u_label.u_pool.u_free.arm_flip(flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
+  if (flip_site == "spk_pend") begin
+    u_dut.u_spk.u_label.u_pool.u_pend.arm_flip(flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
 end
 
 // FLIP SEQUENCES AND PLANE REWRITES
 // An array arms one flip at a time, so a site named with the suffix _seq queues
 // its flip instead. The testbench counts the writes of every word at the wrapper's
 // write port, from the first flip queued while none waits, and applies the mask at
-// once 1 ns after the chosen write. Site spk_plane reads spk_plane.txt of the case,
-// lines "ADDR WRITES MASK" for the row lines. Its masks are code words, so each
-// turns the disparity written into another one without a SECDED error, and the
-// labeller labels a chosen plane while the delay store keeps the median's.
+// once 1 ns after the chosen write. Site spk_plane at address n reads spk_plane.txt
+// of the case (spk_plane<n>.txt for n above 0), lines "ADDR WRITES MASK" for the
+// row lines of the next job, in place of any left from a job cut short. Its masks
+// are code words, so each turns the disparity written into another one without a
+// SECDED error, and the labeller labels a chosen plane while the delay store keeps
+// the median's.
 
 typedef logic [FLIP_MASK_W-1:0] flip_word_t;
 
 flip_word_t seq_lines_mask[longint];
 flip_word_t seq_parent_mask[longint];
 flip_word_t seq_fields_mask[longint];
+flip_word_t seq_free_mask[longint];
+flip_word_t seq_pend_mask[longint];
 int unsigned seq_lines_writes[longint];
 int unsigned seq_parent_writes[longint];
 int unsigned seq_fields_writes[longint];
+int unsigned seq_free_writes[longint];
+int unsigned seq_pend_writes[longint];
 int seq_queued = 0;
 int seq_landed = 0;
 
@@ -246,6 +261,8 @@ task automatic seq_plane_file(input string name);
     fail({"cannot open ", name});
     return;
   end
+  seq_queued -= seq_lines_mask.num();
+  seq_lines_mask.delete();
   count = 0;
   while ($fscanf(fd, "%h %h %h", addr, writes, mask) == 3) begin
     seq_add(seq_lines_mask, seq_lines_writes, addr, writes, mask);
@@ -257,7 +274,7 @@ endtask
 
 always @(flip_request) begin
   if (flip_site == "spk_plane") begin
-    seq_plane_file("spk_plane.txt");
+    seq_plane_file(flip_addr == 0 ? "spk_plane.txt" : $sformatf("spk_plane%0d.txt", flip_addr));
     flip_taken++;
   end
   if (flip_site == "spk_lines_seq") begin
@@ -270,6 +287,14 @@ always @(flip_request) begin
   end
   if (flip_site == "spk_fields_seq") begin
     seq_add(seq_fields_mask, seq_fields_writes, flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
+  if (flip_site == "spk_free_seq") begin
+    seq_add(seq_free_mask, seq_free_writes, flip_addr, flip_writes, flip_mask);
+    flip_taken++;
+  end
+  if (flip_site == "spk_pend_seq") begin
+    seq_add(seq_pend_mask, seq_pend_writes, flip_addr, flip_writes, flip_mask);
     flip_taken++;
   end
 end
@@ -306,6 +331,30 @@ always @(posedge u_dut.u_spk.u_label.u_fields.clk) begin : seq_fields
     mask = seq_write(seq_fields_mask, seq_fields_writes, addr);
     if (mask != '0) begin
       #1 u_dut.u_spk.u_label.u_fields.arm_flip(addr, 0, mask);
+    end
+  end
+end
+
+always @(posedge u_dut.u_spk.u_label.u_pool.u_free.clk) begin : seq_free
+  logic [31:0] addr;
+  flip_word_t mask;
+  if (u_dut.u_spk.u_label.u_pool.u_free.wen) begin
+    addr = 32'(u_dut.u_spk.u_label.u_pool.u_free.waddr);
+    mask = seq_write(seq_free_mask, seq_free_writes, addr);
+    if (mask != '0) begin
+      #1 u_dut.u_spk.u_label.u_pool.u_free.arm_flip(addr, 0, mask);
+    end
+  end
+end
+
+always @(posedge u_dut.u_spk.u_label.u_pool.u_pend.clk) begin : seq_pend
+  logic [31:0] addr;
+  flip_word_t mask;
+  if (u_dut.u_spk.u_label.u_pool.u_pend.wen) begin
+    addr = 32'(u_dut.u_spk.u_label.u_pool.u_pend.waddr);
+    mask = seq_write(seq_pend_mask, seq_pend_writes, addr);
+    if (mask != '0) begin
+      #1 u_dut.u_spk.u_label.u_pool.u_pend.arm_flip(addr, 0, mask);
     end
   end
 end

@@ -1959,12 +1959,12 @@ SPK_DECIDING = {("lines", "removed"), ("lines", "split"), ("lines", "merge"), ("
 
 
 def spk_data_bits(ram, build):
+    if ram in SPK_LABELLER:
+        return R.labeller_data_bits(ram, build)
     held = M.speckle.held_rows(build.spk_rows)
     column = int(np.ceil(np.log2(build.max_width)))
     slot = int(np.ceil(np.log2(held))) + column
-    # the fields record is 71 bits at the default build
-    return dict(store=24, mark=2, link=slot, lines=16, up=18 + 2 * slot, list=slot + 1,
-                parent=slot, fields=16 + column + 3 * slot)[ram]
+    return dict(store=24, mark=2, link=slot)[ram]
 
 
 def spk_labelling(f, build):
@@ -2114,6 +2114,23 @@ def spk_label_schedule(ram, kind, y, x, f, build):
     return writes, reads, 1
 
 
+def spk_pool_word(f, build, ram, root, writes):
+    """(entry, write count) of the writes-th write of a parent or fields word by the region
+    of a root slot, counted from the take of its entry, in the run without flips."""
+    schedule = spk_record_log(f, build)
+    entry = schedule.taken[root]
+    own = [a for a in schedule.log[(ram, entry)] if a.op == "write" and a.root == root]
+    return entry, own[writes - 1].count
+
+
+def spk_flags_of(f, build, flips):
+    """Pixels that the model flags for labeller flips, with the number of flags each."""
+    conf = np.zeros(f["median"].shape, np.uint8)
+    res = M.speckle.speckle_errors(f["median"], conf, f["size"], f["diff"], build.spk_rows,
+                                   list(flips), build.max_width)
+    return dict(res["flags"])
+
+
 # RECORDS OF MERGING REGIONS
 # Targets in the parent and fields words of regions that merge, drawn from the
 # model's schedule of the record words in a run without flips: every write of a
@@ -2124,28 +2141,32 @@ SPK_RECORD_KINDS = ("winner", "merged_twice", "loser", "loser_root", "two_hops",
 
 
 def spk_record_log(f, build):
+    """The model's pool schedule of the plane without flips, with its log."""
     if "record_log" not in f:
-        S = M.speckle
-        right, down = S.joins(f["median"], f["diff"])
-        f["record_log"] = M.speckle_records.RecordSchedule(
-            f["median"] != 0xFFFF, right, down, f["size"], build.spk_rows, build.max_width,
-            log=True).run_frame()
+        conf = np.zeros(f["median"].shape, np.uint8)
+        f["record_log"] = M.speckle.speckle_errors(
+            f["median"], conf, f["size"], f["diff"], build.spk_rows, [], build.max_width,
+            log=True)["schedule"]
     return f["record_log"]
 
 
-def spk_lifetimes(events):
-    """(writes, cause, owner slot, reads) of each write of a word, reads as (y, x, cause)."""
+def spk_lifetimes(accesses):
+    """(writes, cause, root slot, reads) of each write of a pool word, reads as (y, x, cause).
+
+    The root slot is that of the region whose entry the word belonged to at the write.
+    """
     out = []
-    for event in events:
-        if event[0] == "write":
-            out.append((event[1], event[4], event[5], []))
-        elif out:
-            out[-1][3].append(event[1:4])
+    for access in accesses:
+        if access.op == "write":
+            out.append((access.count, access.cause, access.root, []))
+        elif out and access.count == out[-1][0]:
+            out[-1][3].append((access.y, access.x, access.cause))
     return out
 
 
 def spk_record_candidates(f, build, ram, kind):
-    """(y, x, writes) of the record words of one kind: (x, y) owns the slot."""
+    """(y, x, entry, writes) of the record words of one kind: (x, y) is the root slot of the
+    region that owns the entry at that write."""
     S = M.speckle
     schedule = spk_record_log(f, build)
     lab = spk_labelling(f, build)
@@ -2158,11 +2179,14 @@ def spk_record_candidates(f, build, ram, kind):
     for y, x in zip(*np.nonzero(lab.merge)):
         merges.setdefault(int(labels[y, x]), []).append(int(rank[y, x]))
     out = []
-    for (word, _), events in sorted(schedule.log.items()):
+    for (word, address), events in sorted(schedule.log.items(), key=lambda item: item[0]):
         if word != ram:
             continue
         lifetimes = spk_lifetimes(events)
-        for writes, cause, (y, x), reads in lifetimes:
+        for writes, cause, root, reads in lifetimes:
+            if root is None:
+                continue
+            y, x = root
             name = int(labels[y, x])
             if name < 0 or not reads:
                 continue
@@ -2191,14 +2215,14 @@ def spk_record_candidates(f, build, ram, kind):
                 fits = (ram == "fields" and end is not None and len(order) >= 1
                         and (end[0] + 2, end[1], "check") in reads)
             if fits:
-                out.append((y, x, writes))
+                out.append((y, x, address, writes))
     return out
 
 
-def spk_record_decide(f, build, ram, y, x, writes, bits):
+def spk_record_decide(f, build, ram, address, writes, bits):
     """(corr, uncorr, removal changed) of one record flip in the model, or None if undecided."""
     S = M.speckle
-    flip = R.labeller_flip(ram, x, y, writes, build)
+    flip = R.pool_flip(ram, address, writes, build)
     flip.mask = (1 << bits) - 1
     conf = np.zeros(f["median"].shape, np.uint8)
     try:
@@ -2210,33 +2234,33 @@ def spk_record_decide(f, build, ram, y, x, writes, bits):
     return res["corr"], res["uncorr"], not np.array_equal(res["removed_mask"], clean)
 
 
-def spk_repair_runs(f, build, ram, y, x, writes):
+def spk_repair_runs(f, build, ram, address, writes):
     """How the run of the pixel whose root-list repair meets a double flip in the word takes
     the root found: 'start' (it starts under it) or 'merge' (its merge gives it)."""
-    S = M.speckle
-    right, down = S.joins(f["median"], f["diff"])
-    address = S.labeller_address(ram, x, y, build.max_width, build.spk_rows)
-    schedule = M.speckle_records.RecordSchedule(
-        f["median"] != 0xFFFF, right, down, f["size"], build.spk_rows, build.max_width,
-        [(ram, address, writes, "uncorr")]).run_frame()
+    flip = R.pool_flip(ram, address, writes, build)
+    flip.mask = 3
+    conf = np.zeros(f["median"].shape, np.uint8)
+    schedule = M.speckle.speckle_errors(f["median"], conf, f["size"], f["diff"],
+                                        build.spk_rows, [flip], build.max_width)["schedule"]
     return [how for _, _, how in schedule.repair_runs]
 
 
 def spk_record_pick(f, build, ram, kind, bits, regions, rng):
-    """A decided record target (y, x, writes, corr, uncorr) in a region not in regions, whose
+    """A decided record target (y, x, entry, writes, corr, uncorr) in a region not in regions,
+    whose
     flip is read and, for a double flip in a region to be removed, keeps it; None if none.
     rng None takes the candidates in order."""
     found = spk_record_candidates(f, build, ram, kind)
     if rng is not None:
         found = [found[i] for i in rng.permutation(len(found))]
     tried = 0
-    for y, x, writes in found:
+    for y, x, address, writes in found:
         if int(f["labels"][y, x]) in regions:
             continue
         tried += 1
         if tried > 40:
             break
-        decided = spk_record_decide(f, build, ram, y, x, writes, bits)
+        decided = spk_record_decide(f, build, ram, address, writes, bits)
         if decided is None:
             continue
         corr, uncorr, changed = decided
@@ -2244,10 +2268,10 @@ def spk_record_pick(f, build, ram, kind, bits, regions, rng):
             continue
         if bits == 2 and kind != "kept_merge" and not changed:
             continue
-        if kind.startswith("repair_") and kind[7:] not in spk_repair_runs(f, build, ram, y, x,
+        if kind.startswith("repair_") and kind[7:] not in spk_repair_runs(f, build, ram, address,
                                                                         writes):
             continue
-        return y, x, writes, corr, uncorr
+        return y, x, address, writes, corr, uncorr
     return None
 
 
@@ -2387,8 +2411,18 @@ def spk_picks_fit(picks, build):
     return check
 
 
+def nth_draw(number):
+    """require() of a scene that takes the number-th draw, whatever it holds."""
+    draws = []
+
+    def check(f, p):
+        draws.append(1)
+        return None if len(draws) == number else "draw %d of %d" % (len(draws), number)
+    return check
+
+
 def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", size=255,
-                       diff=16, tries=SCENE_TRIES):
+                       diff=16, tries=SCENE_TRIES, pins=None, scene_try=None):
     """Flips armed before SUBMIT in the filter's RAMs; bit-exact with the model's outcome.
 
     picks: (RAM, kind of target, bits per flip, count or "every" bank left). Each
@@ -2400,12 +2434,23 @@ def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", siz
     or fields word as often as its schedule gives, so that none can pass unread.
     A double flip in a labeller word that decides a removal must change the
     pixels removed.
+
+    pins, one per pick, fix a target as (x, y, write) in the scene_try-th
+    draw of the scene: the pixel and write of a row-line, row-above or
+    root-list word, or for a parent or fields word the root slot of the region
+    and the write of its record word, counted from the take of its entry. They
+    keep the targets that these tests had when records sat in slots.
     """
     held = M.speckle.held_rows(build.spk_rows)
     fits = [pick for pick in picks if pick[1] not in ("flag_read", "write_back")]
-    job, f = speckle_scene_job(rng, build, w, h, 32, family,
-                               all_of(needs_removals(), spk_picks_fit(fits, build)),
-                               tries=tries, spk_size=size, spk_diff=diff)
+    if scene_try:
+        require = nth_draw(scene_try)
+        tries = scene_try
+    else:
+        require = all_of(needs_removals(), spk_picks_fit(fits, build))
+    job, f = speckle_scene_job(rng, build, w, h, 32, family, require, tries=tries,
+                               spk_size=size, spk_diff=diff)
+    pins = pins or [None] * len(picks)
     armed = []
     lines = []
     used = set()
@@ -2413,10 +2458,19 @@ def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", siz
     expect = [0, 0]
     flagged = {}
     changes = False
-    for ram, kind, bits_set, count in picks:
+    for (ram, kind, bits_set, count), pin in zip(picks, pins):
         record = None
-        if kind in ("flag_read", "write_back"):
-            y, x = armed[0][1]
+        if pin is not None:
+            x, y, writes = pin
+            chosen = [(y, x)]
+            regions.add(int(f["labels"][y, x]))
+            if ram in R.POOL_RAMS:
+                address, writes = spk_pool_word(f, build, ram, (y, x), writes)
+                decided = spk_record_decide(f, build, ram, address, writes, bits_set)
+                assert decided is not None, "the model leaves the pinned %s flip open" % ram
+                record = (y, x, address, writes) + decided[:2]
+        elif kind in ("flag_read", "write_back"):
+            y, x = armed[0][3]
             chosen = [(y, x)]
         elif kind in SPK_RECORD_KINDS:
             record = spk_record_pick(f, build, ram, kind, bits_set, regions, rng)
@@ -2431,18 +2485,35 @@ def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", siz
             assert chosen is not None, "no draw of %s targets for the %s" % (kind, ram)
         for y, x in chosen:
             reads = 1 if kind != "removed_input" else 0
+            flag_pixel = (y, x)
             if ram in SPK_LABELLER:
                 if record is not None:
-                    writes, single, double = record[2:]
+                    address, writes, single, double = record[2:]
+                elif pin is not None and ram not in R.POOL_RAMS:
+                    _, single, double = spk_label_schedule(ram, kind, y, x, f, build)
                 else:
                     writes, single, double = spk_label_schedule(ram, kind, y, x, f, build)
+                    if ram in R.POOL_RAMS:
+                        address, writes = spk_pool_word(f, build, ram, (y, x), writes)
                 reads = (single, double)[bits_set - 1]
-                flip = R.labeller_flip(ram, x, y, writes, build)
+                if ram in R.POOL_RAMS:
+                    flip = R.pool_flip(ram, address, writes, build)
+                else:
+                    flip = R.labeller_flip(ram, x, y, writes, build)
                 site, address = "spk_%s" % ram, flip.address
                 assert reads or kind == "last_write", "the %s word of pixel (%d, %d) is never " \
                     "read" % (ram, x, y)
                 if bits_set == 2 and reads:
-                    flagged[(y, x)] = reads
+                    if ram in R.POOL_RAMS:
+                        # the pixel above a lookup or the entry's pixel, which the model names
+                        flip.mask = 3
+                        flags = spk_flags_of(f, build, [flip])
+                        assert flags, "the %s flip of region (%d, %d) flags no pixel" % (ram, x,
+                                                                                       y)
+                        flagged.update(flags)
+                        flag_pixel = min(flags)
+                    else:
+                        flagged[(y, x)] = reads
                     changes |= (ram, kind) in SPK_DECIDING or (
                         ram in ("parent", "fields") and kind != "kept_merge")
             else:
@@ -2457,14 +2528,16 @@ def gen_speckle_secded(test, build, rng, picks, w=64, h=24, family="spiral", siz
             stored = secded_code_width(spk_data_bits(ram, build))
             bits = sorted(int(b) for b in rng.choice(stored, bits_set, replace=False))
             flip.mask = R.bit_mask(bits)
-            armed.append((flip, (y, x), kind))
+            armed.append((flip, (y, x), kind, flag_pixel))
             expect[bits_set - 1] += reads
             lines.append("flip %s %x %x %s" % (site, address, writes,
                                                " ".join("%x" % b for b in bits)))
-            lines.insert(len(lines) - 1, "# %s %s word of pixel (%d, %d), write %d, %d %s" %
-                         (kind, ram, x, y, writes, reads, "read" if reads == 1 else "reads"))
+            owner = "region of root" if ram in R.POOL_RAMS else "pixel"
+            lines.insert(len(lines) - 1, "# %s %s word of %s (%d, %d), write %d, %d %s" %
+                         (kind, ram, owner, x, y, writes, reads,
+                          "read" if reads == 1 else "reads"))
 
-    job.inject = R.inject([flip for flip, _, _ in armed], job.params, build)
+    job.inject = R.inject([armed_flip[0] for armed_flip in armed], job.params, build)
     scratch = C.Case(test.test_id, build)
     C.add_job(scratch, job)
     damaged = M.run_job(job.params, scratch.mem.copy(), build, inject=job.inject, write=False)
@@ -2527,16 +2600,23 @@ def forced_result(job, build, plane, flips=()):
     return res
 
 
+def forced_rewrites(case, job, plane, number=0):
+    """The file of row-line rewrites that gives a job's labeller the plane; the script line
+    that loads it is "flip spk_plane <number> 0 0"."""
+    rewrites = speckle_module().row_line_rewrites(plane, job.result.median,
+                                                  case.build.max_width)
+    name = "spk_plane%s.txt" % (number or "")
+    case.files[name] = "".join("%x %x %x\n" % r for r in rewrites)
+
+
 def forced_case(test, build, job, plane, flips=(), flip_lines=(), memory=RANDOM_LATENCY,
                 notes=()):
     """One job on a forced plane: record, counters, output and removed pixels exact."""
-    G = speckle_module()
     case = C.Case(test.test_id, build)
     C.add_job(case, job)
     job.result = forced_result(job, build, plane, flips)
     p = job.params
-    rewrites = G.row_line_rewrites(plane, job.result.median, build.max_width)
-    case.files["spk_plane.txt"] = "".join("%x %x %x\n" % r for r in rewrites)
+    forced_rewrites(case, job, plane)
     engine = M.Engine(build)
     case.memory_file()
     case.expect_file("expect.txt", [job])
@@ -2569,6 +2649,300 @@ def forced_case(test, build, job, plane, flips=(), flip_lines=(), memory=RANDOM_
     C.check_removed(case, job)
     case.cmd("check_idle")
     return case
+
+
+def gen_forced_abort(test, build, rng, size=(64, 96), rows_done=64):
+    """Abort of a forced merge-row job once its entries come from the free list, then a
+    forced checkerboard that takes more entries than the pool has, bit-exact.
+
+    The first job takes an entry for every pixel of its checkerboard rows and
+    keeps every merged region (SPK_SIZE 100), so its pending list is full of
+    kept marks and losers when the abort comes. The second job must start
+    from the counter and empty lists.
+    """
+    G = speckle_module()
+    w, h = size
+    first = forced_job(rng, build, w, h, size=100, diff=16, base=0x1000_0000)
+    second = forced_job(rng, build, 64, 48, size=1, diff=0, base=0x3000_0000)
+    planes = [G.checker_plane(w, h, 16, merge_rows=True), G.checker_plane(64, 48, 0)]
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    for number, (job, plane) in enumerate(zip((first, second), planes)):
+        C.add_job(case, job)
+        job.result = forced_result(job, build, plane)
+        forced_rewrites(case, job, plane, number)
+    pool = M.speckle_records.pool_size(build.max_width)
+    # row r leaves once row r + SPK_ROWS + 1 is labelled, and every even row takes w entries
+    taken = w * ((rows_done + build.spk_rows + 2) // 2)
+    assert taken > pool, "the first job takes %d entries before the abort" % taken
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[first])
+    case.reads_file("reads_aborted.txt", [], partial=[first])
+    for line in SLOW_DRAIN:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, first.params)
+    engine.submit(first.params)
+    case.cmd("flip", "spk_plane", 0, 0, 0)
+    case.cmd("submit")
+    case.comment("abort once the output reaches row %d of %d, %d entries taken or more"
+                 % (rows_done, h, taken))
+    case.cmd("abort_at", "w", 3 * w * rows_done)
+    engine.abort()
+    case.cmd("wait_status", 0x2, 0x2, 2_000_000)
+    case.cmd("wait_status", 0x73, 0x00, 2_000_000)
+    for record in list(engine.fifo):
+        case.cmd("record", record.value, C.ALL, 0x1000)
+    case.read(C.IRQ_STATUS, engine.irq_status, 0x3)
+    case.read(C.CNT_ABORTED, engine.cnt_aborted)
+    case.cmd("check_idle")
+    case.cmd("check_partial")
+    C.check_removed(case, first, complete=False)
+    case.write(C.IRQ_STATUS, 0x1F)
+    engine.fifo.clear()
+    engine.irq_status = 0
+    case.cmd(*SLOW_DRAIN[0])
+    case.comment("a checkerboard of single pixels after the abort, bit-exact")
+    case.cmd("wait", IDLE_GAP)
+    case.cmd("flip", "spk_plane", 1, 0, 0)
+    next_job(case, engine, build, second)
+    return case
+
+
+# REGION POOL SECDED
+# Flips in the pool RAMs land on a write that the model's pool schedule names
+# (speckle.speckle_errors with log): its log lists every access of each word as
+# (op, write count, pixel, cause, entry, value, root slot, outcome). A flip is
+# queued on its word and write (site spk_<ram>_seq), so one RAM can take many.
+
+def pool_schedule(plane, size, diff, build, flips=()):
+    """(result, schedule) of the model's filter on a forced plane with pool flips."""
+    conf = np.full(plane.shape, 0x80, np.uint8)
+    res = M.speckle.speckle_errors(plane, conf, size, diff, build.spk_rows, list(flips),
+                                   build.max_width, log=True)
+    return res, res["schedule"]
+
+
+def pool_lifetimes(schedule, ram):
+    """[(address, write count, writing access, reads of that write)] of one pool RAM."""
+    out = []
+    for (name, address), accesses in sorted(schedule.log.items()):
+        if name != ram:
+            continue
+        writes = {}
+        for access in accesses:
+            if access.op == "write":
+                writes[access.count] = (address, access.count, access, [])
+                out.append(writes[access.count])
+            elif access.count in writes:
+                writes[access.count][3].append(access)
+    return out
+
+
+def pool_flip_line(ram, address, writes, bits_set, build, rng, queued=True):
+    """(Flip, script line) of a flip of bits_set stored bits on one write of a pool word."""
+    flip = R.pool_flip(ram, address, writes, build)
+    stored = secded_code_width(R.labeller_data_bits(ram, build))
+    bits = sorted(int(b) for b in rng.choice(stored, bits_set, replace=False))
+    flip.mask = R.bit_mask(bits)
+    line = "flip spk_%s%s %x %x %s" % (ram, "_seq" if queued else "", address, writes,
+                                       " ".join("%x" % b for b in bits))
+    return flip, line
+
+
+def gen_pool_leak(test, build, rng, w, merge_rows, checker_rows, pend_flips, free_flips,
+                  size=255, diff=16):
+    """DR-18: pending-list and free-list double errors, armed again and again, leak entries
+    until the low-pool rule keeps regions of the closing checkerboard.
+
+    The merge rows push a loser for every pixel but the first, and every merged
+    region is handed over, so both lists are busy. Pending flips go on pushes
+    that leave the list, spread over the merge rows; free-list flips go on
+    words taken after the counter is spent, each drawn after the ones before
+    are applied, since a dropped word moves the takes that follow.
+    """
+    G = speckle_module()
+    plane = G.leak_plane(w, merge_rows, checker_rows, diff)
+    h = plane.shape[0]
+    _, clean = pool_schedule(plane, size, diff, build)
+    assert clean.min_free >= M.speckle_records.POOL_LOW and not clean.low_pool, \
+        "the low-pool rule acts without errors"
+    pushes = [(address, writes, access) for address, writes, access, reads in
+              pool_lifetimes(clean, "pend")
+              if access.y < merge_rows - 4 and any(r.cause == "leave" for r in reads)]
+    pushes.sort(key=lambda p: (p[2].y, M.speckle.scan_position(p[2].y, p[2].x, w)))
+    chosen = [pushes[int(k)] for k in np.linspace(0, len(pushes) - 1, pend_flips)]
+    flips, lines = [], []
+    for address, writes, access in chosen:
+        flip, line = pool_flip_line("pend", address, writes, 2, build, rng)
+        flips.append(flip)
+        lines.append("# pending word of entry %d pushed at (%d, %d) by a %s"
+                     % (access.entry, access.x, access.y, access.cause))
+        lines.append(line)
+    rows = np.linspace(2, merge_rows - 1, free_flips).astype(int)
+    for row in rows.tolist():
+        _, schedule = pool_schedule(plane, size, diff, build, flips)
+        taken = [(address, writes, reads[0]) for address, writes, access, reads in
+                 pool_lifetimes(schedule, "free")
+                 if reads and reads[0].cause == "take" and reads[0].y >= row
+                 and reads[0].kind is None and (address, writes) not in
+                 {(f.address, f.writes) for f in flips if f.instance[0] == "free"}]
+        assert taken, "no free-list word taken after row %d" % row
+        address, writes, read = min(taken, key=lambda t: (t[2].y, M.speckle.scan_position(
+            t[2].y, t[2].x, w)))
+        flip, line = pool_flip_line("free", address, writes, 2, build, rng)
+        flips.append(flip)
+        lines.append("# free-list word of entry %d taken at (%d, %d)"
+                     % (read.entry, read.x, read.y))
+        lines.append(line)
+    res, schedule = pool_schedule(plane, size, diff, build, flips)
+    unread = [f for f in flips if not any(
+        a.op == "read" and a.count == f.writes and a.kind == "uncorr"
+        for a in schedule.log.get((f.instance[0], int(f.address)), []))]
+    assert not unread and res["uncorr"] == len(flips), "flips not read: %r" % unread
+    job = forced_job(rng, build, w, h, d=build.max_disp if build.max_disp < 32 else 32,
+                     size=size, diff=diff)
+    takes = {}
+    for flip in flips:
+        if flip.instance[0] == "free":
+            for a in schedule.log[("free", int(flip.address))]:
+                if a.op == "read" and a.count == flip.writes:
+                    takes[(a.y, a.x)] = takes.get((a.y, a.x), 0) + 1
+    both = sorted(pixel for pixel, reads in takes.items() if reads == 2)
+    low = [pixel for pixel in schedule.low_pool if pixel not in both]
+    assert low, "the low-pool rule never acts (FREE at least %d)" % schedule.min_free
+    note = ("%d pending and %d free-list double errors over %d merge rows; FREE falls to %d, "
+            "the low-pool rule keeps %d new regions from (%d, %d) on, and %d takes meet two "
+            "damaged words" % (pend_flips, free_flips, merge_rows, schedule.min_free, len(low),
+                               low[0][1], low[0][0], len(both)))
+    return forced_case(test, build, job, plane, flips, lines, notes=[note])
+
+
+def pool_plane(kind, w, h, size, diff, build, rng):
+    """A forced plane: merge rows, a checkerboard, or a family of gen_speckle at pixel scale."""
+    G = speckle_module()
+    if kind == "merge":
+        return G.checker_plane(w, h, diff, merge_rows=True)
+    if kind == "checker":
+        return G.checker_plane(w, h, diff)
+    if kind == "dr17":
+        return G.dr17_plane(w, h)
+    return G.plane(kind, w, h, size, diff, build.spk_rows, rng)
+
+
+def pool_targets(schedule, ram, kind, w):
+    """(address, write, writing access, reads) of the pool words of one kind of target, in
+    labelling order of the write, each read at least once.
+
+    free "taken": a word taken from the free list. pend "merged" or "kept": a
+    pushed loser or kept mark that leaves the list. parent "loser": a loser's
+    word, naming the winner from the merge or from a replay, read by a later lookup. parent "root": a root's own
+    word read by a lookup. fields "merged": a merged-away mark read after the
+    merge. fields "record": a run-end record read by a lookup or a root-list
+    check while its region grows by merges.
+    """
+    out = []
+    for address, writes, access, reads in pool_lifetimes(schedule, ram):
+        if not reads:
+            continue
+        causes = {r.cause for r in reads}
+        if ram == "free":
+            fits = kind == "taken" and causes == {"take"}
+        elif ram == "pend":
+            fits = access.cause == kind and "leave" in causes
+        elif ram == "parent":
+            fits = access.cause in (("loser", "replay") if kind == "loser" else ("creation",))
+        elif kind == "merged":
+            fits = access.cause == "merged"
+        else:
+            fits = access.cause == "record" and bool(causes & {"lookup", "lookup after hop 2"})
+        if fits:
+            out.append((address, writes, access, reads))
+    order = {}
+    for target in out:
+        first = target[3][0]
+        order[id(target)] = (first.y, M.speckle.scan_position(first.y, first.x, w))
+    return sorted(out, key=lambda target: order[id(target)])
+
+
+def gen_pool_secded(test, build, rng, picks, w=64, h=40, plane="merge", size=255, diff=16):
+    """Flips in the pool RAMs of a forced plane, bit-exact with the model's outcome.
+
+    picks: (RAM, kind of target, bits, count). Targets are drawn from those read
+    in the middle third of the rows, or anywhere when none is, one pick after
+    another with the flips before applied.
+    A free-list pick of count 2 damages the two words that one take reads, so
+    the new region takes no entry. Every flip must be read, a list word
+    exactly once (a damaged parent or fields word counts at every read until it
+    is written again), and double flips must flag a pixel.
+    """
+    frame = pool_plane(plane, w, h, size, diff, build, rng)
+    flips, lines = [], []
+    for ram, kind, bits, count in picks:
+        _, schedule = pool_schedule(frame, size, diff, build, flips)
+        found = pool_targets(schedule, ram, kind, w)
+        middle = [target for target in found if h // 3 <= target[3][0].y < h - h // 3]
+        middle = middle or found
+        assert middle, "no %s target in the %s words" % (kind, ram)
+        used = {(f.instance[0], int(f.address), f.writes) for f in flips}
+        start = int(rng.integers(0, len(middle)))
+        picked = None
+        for k in range(len(middle)):
+            target = middle[(start + k) % len(middle)]
+            if (ram, target[0], target[1]) in used:
+                continue
+            if count == 2:
+                # the word after it in the list, which the take reads when the first is dropped
+                def when(access):
+                    return access.y, M.speckle.scan_position(access.y, access.x, w)
+                after = [other for other in found
+                         if other[0] == (target[0] + 1) % schedule.pool
+                         and when(other[3][0]) > when(target[3][0])]
+                if not after:
+                    continue
+                picked = [target, after[0]]
+            else:
+                picked = [target]
+            break
+        assert picked, "no %s target in the %s words left" % (kind, ram)
+        for address, writes, access, reads in picked:
+            flip, line = pool_flip_line(ram, address, writes, bits, build, rng)
+            flips.append(flip)
+            read = reads[0]
+            lines.append("# %s %s word %d, write %d at (%d, %d) (%s, entry %s), read "
+                         "before this flip at (%d, %d) (%s)%s" % (kind, ram, address, writes, access.x, access.y,
+                                              access.cause, access.entry, read.x, read.y,
+                                              read.cause, ", %d reads" % len(reads)
+                                              if len(reads) > 1 else ""))
+            lines.append(line)
+    res, schedule = pool_schedule(frame, size, diff, build, flips)
+    clean, _ = pool_schedule(frame, size, diff, build)
+    for flip in flips:
+        bits = bin(flip.mask).count("1")
+        met = [a for a in schedule.log.get((flip.instance[0], int(flip.address)), [])
+               if a.op == "read" and a.count == flip.writes]
+        assert met and met[0].kind == ("corr", "uncorr")[bits - 1], \
+            "the flip of %s word %d after write %d is not read" % (flip.instance[0],
+                                                                   flip.address, flip.writes)
+        if bits == 2 and flip.instance[0] in ("free", "pend"):
+            assert len(met) == 1, "a list word read %d times" % len(met)
+    for ram, kind, bits, count in picks:
+        if count == 2:
+            pair = [a for f in flips if f.instance[0] == ram
+                    for a in schedule.log[(ram, int(f.address))]
+                    if a.op == "read" and a.count == f.writes]
+            assert len({(a.y, a.x) for a in pair}) == 1, "the two words are not read at one take"
+    doubles = sum(bin(f.mask).count("1") == 2 for f in flips)
+    if doubles:
+        assert res["flags"], "the double flips flag no pixel"
+    else:
+        assert np.array_equal(res["disp"], clean["disp"]) and not res["flags"]
+    job = forced_job(rng, build, w, h, size=size, diff=diff)
+    changed = int((res["removed_mask"] != clean["removed_mask"]).sum())
+    note = ("class 6: corr %d uncorr %d, %d pixels flagged, %d pixels removed (%d without the "
+            "flips), %d pixels changed" % (res["corr"], res["uncorr"], len(res["flags"]),
+                                           res["removed"], clean["removed"], changed))
+    return forced_case(test, build, job, frame, flips, lines, notes=[note])
 
 
 def gen_forced_dr17(test, build, rng, size, w=64, h=8):
@@ -3000,6 +3374,46 @@ TESTS += [
     Test("TOP-SPK-41", SPK + ["REQ-SPK-04", "REQ-FUN-02"], gen_forced_family,
          tags=["speckle", "pool"], seed=241,
          args=dict(w=1024, h=40, family="spiral", require=needs_late_merge(2))),
+    Test("TOP-SPK-42", SPK + ["REQ-JOB-03"], gen_forced_abort,
+         tags=["speckle", "pool", "abort"], seed=242),
+]
+
+# SECDED injection into the region pool on forced planes: pending-list and free-list
+# double errors down to the low-pool rule (DR-18), then single and double flips in the
+# free list, the pending list and the parent and fields words of the entries
+POOL_ECC = SPK + ["REQ-SPK-07"]
+DR17 = dict(plane="dr17", w=64, h=8, size=24, diff=50)
+TESTS += [
+    Test("TOP-SPK-ECC-71", POOL_ECC + ["REQ-ECC-02", "REQ-BLD-01"], gen_pool_leak, "w16_d8_l4",
+         ["speckle", "secded", "negative", "pool", "sweep"], seed=371,
+         args=dict(w=16, merge_rows=160, checker_rows=4, pend_flips=56, free_flips=10)),
+    Test("TOP-SPK-ECC-72", POOL_ECC + ["REQ-ECC-02", "REQ-FUN-02"], gen_pool_leak,
+         tags=["speckle", "secded", "negative", "pool"], seed=372,
+         args=dict(w=1024, merge_rows=24, checker_rows=4, pend_flips=56, free_flips=10)),
+] + [
+    Test("TOP-SPK-ECC-%02d" % k,
+         POOL_ECC + sorted({"REQ-ECC-0%d" % pick[2] for pick in picks}),
+         gen_pool_secded, build,
+         ["speckle", "secded", "pool"] + (["negative"] if any(p[2] == 2 for p in picks)
+                                          else []),
+         seed=300 + k, args=dict(picks=picks, **extra))
+    for k, build, picks, extra in (
+        (73, LAYOUT, [("free", "taken", 1, 1)], {}),
+        (74, LAYOUT, [("free", "taken", 2, 1)], {}),
+        (75, LAYOUT, [("free", "taken", 2, 2)], {}),
+        (76, LAYOUT, [("pend", "merged", 1, 1)], {}),
+        (77, LAYOUT, [("pend", "merged", 2, 1)], {}),
+        (78, LAYOUT, [("pend", "kept", 2, 1)], dict(size=100)),
+        (79, DEFAULT, [("parent", "loser", 1, 1)], dict(plane="comb")),
+        (80, DEFAULT, [("parent", "loser", 2, 1)], DR17),
+        (81, LAYOUT, [("fields", "merged", 1, 1)], {}),
+        (82, DEFAULT, [("fields", "merged", 2, 1)], dict(plane="comb")),
+        (83, LAYOUT, [("fields", "record", 2, 1)], {}),
+        (84, LAYOUT, [("parent", "root", 2, 1)], {}),
+        (85, DEFAULT, [("parent", "loser", 1, 1), ("fields", "record", 2, 1)], DR17),
+        (86, LAYOUT, [("free", "taken", 1, 1), ("pend", "merged", 1, 1),
+                      ("parent", "root", 1, 1), ("fields", "merged", 1, 1)], {}),
+    )
 ]
 
 # The terrain accuracy runs and the 640x480 throughput runs with the filter on
@@ -3074,6 +3488,53 @@ TESTS += [
                           ("link", "link", 1, 2)], w=333, h=20, family="random", size=100)),
 ]
 
+# Targets of the labeller tests from when records sat in slots: the draw of the
+# scene, then per pick (x, y, write) of the word, a parent or fields word named by
+# its region's root slot and counted from the take of its entry (None: drawn as
+# before). The pool entry of that region takes the flip on the same write.
+SPK_SLOT_TARGETS = {
+    33: (1, [(54, 14, 1)]),
+    34: (2, [(1, 9, 1)]),
+    35: (1, [(19, 11, 3)]),
+    36: (1, [(10, 13, 3)]),
+    38: (1, [(34, 9, 1), None]),
+    39: (1, [(46, 15, 6), (28, 19, 19), (26, 13, 5), (28, 16, 1), (17, 5, 1)]),
+    42: (1, [(38, 8, 3), (35, 10, 4), (30, 6, 1)]),
+    43: (32, [(25, 9, 7)]),
+    44: (9, [(41, 9, 6)]),
+    45: (26, [(48, 23, 8), (12, 1, 1), (35, 23, 8), (0, 19, 6)]),
+    46: (2, [(50, 23, 8), (36, 23, 24), (41, 23, 8), (57, 18, 6)]),
+    49: (2, [(24, 13, 1)]),
+    50: (1, [(52, 0, 1)]),
+    51: (1, [(53, 14, 2)]),
+    52: (1, [(33, 0, 13)]),
+    53: (1, [(18, 0, 14)]),
+    54: (1, [(0, 14, 1)]),
+    55: (1, [(21, 19, 2)]),
+    56: (1, [(52, 19, 3)]),
+    57: (1, [(18, 6, 1)]),
+    58: (1, [(26, 17, 1)]),
+    59: (2, [(16, 10, 1)]),
+    60: (1, [(46, 19, 1)]),
+    61: (1, [(33, 18, 1)]),
+    62: (1, [(53, 17, 1)]),
+    63: (1, [(28, 4, 3)]),
+    64: (1, [(15, 12, 2)]),
+    65: (1, [(309, 18, 1), (172, 9, 2)]),
+    66: (1, [(36, 11, 2), None]),
+    67: (1, [(0, 14, 5), (34, 10, 1)]),
+    68: (2, [(28, 2, 2)]),
+    69: (30, [(33, 5, 2)]),
+}
+
+
+def slot_targets(k):
+    if k not in SPK_SLOT_TARGETS:
+        return {}
+    scene_try, pins = SPK_SLOT_TARGETS[k]
+    return dict(scene_try=scene_try, pins=pins)
+
+
 # SECDED injection into the labeller's row lines, row-above line, root lists and
 # the parent and fields words of region roots
 TESTS += [
@@ -3081,7 +3542,7 @@ TESTS += [
          SPK_ECC + sorted({"REQ-ECC-0%d" % pick[2] for pick in picks}),
          gen_speckle_secded,
          tags=["speckle", "secded"] + (["negative"] if any(p[2] == 2 for p in picks) else []),
-         seed=300 + k, args=dict(picks=picks, **extra))
+         seed=300 + k, args=dict(picks=picks, **extra, **slot_targets(k)))
     for k, picks, extra in (
         (23, [("lines", "removed", 1, 1)], {}),
         (24, [("lines", "removed", 2, 1)], {}),
@@ -3127,7 +3588,7 @@ TESTS += [
     Test("TOP-SPK-ECC-42", SPK_ECC + ["REQ-ECC-02", "REQ-BLD-01"], gen_speckle_secded,
          SHORT_ROWS, ["speckle", "secded", "negative", "sweep"], seed=342,
          args=dict(picks=[("lines", "removed", 2, 1), ("list", "completion", 2, 1),
-                          ("fields", "root", 2, 1)], h=24)),
+                          ("fields", "root", 2, 1)], h=24, **slot_targets(42))),
 ]
 
 # SECDED injection into the records of regions that merge: the winner's root, a root
@@ -3139,7 +3600,7 @@ TESTS += [
          SPK_ECC + sorted({"REQ-ECC-0%d" % pick[2] for pick in picks}),
          gen_speckle_secded,
          tags=["speckle", "secded"] + (["negative"] if any(p[2] == 2 for p in picks) else []),
-         seed=300 + k, args=dict(picks=picks, **extra))
+         seed=300 + k, args=dict(picks=picks, **extra, **slot_targets(k)))
     for k, picks, extra in (
         (49, [("parent", "winner", 1, 1)], {}),
         (50, [("parent", "winner", 2, 1)], {}),
@@ -3168,5 +3629,6 @@ TESTS += [
     # rows held 12: records in later uses of their banks
     Test("TOP-SPK-ECC-67", SPK_ECC + ["REQ-ECC-01", "REQ-ECC-02", "REQ-BLD-01"],
          gen_speckle_secded, SHORT_ROWS, ["speckle", "secded", "negative", "sweep"], seed=367,
-         args=dict(picks=[("fields", "winner", 2, 1), ("parent", "kept_merge", 1, 1)], h=24)),
+         args=dict(picks=[("fields", "winner", 2, 1), ("parent", "kept_merge", 1, 1)], h=24,
+                   **slot_targets(67))),
 ]

@@ -617,6 +617,14 @@ def checker_plane(w, h, diff, merge_rows=False, base=BASE):
     return out.astype(np.uint16)
 
 
+def leak_plane(w, merge_rows, checker_rows, diff, base=BASE):
+    """Merge rows (see checker_plane) over merge_rows rows, then a checkerboard of single
+    pixels on levels that join nothing above."""
+    top = checker_plane(w, merge_rows, diff, merge_rows=True, base=base)
+    tail = checker_plane(w, checker_rows, diff, base=base + 8 * (int(diff) + 1))
+    return np.concatenate([top, tail]).astype(np.uint16)
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Write a speckle filter frame and its expected output for the unit testbench.")
