@@ -332,9 +332,6 @@ module asg_spk_label #(
   wire              fix_tomb_v;
   wire [    EW-1:0] fix_tomb_entry;
   wire [       1:0] fix_flag_v;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  2*EW-1:0] fix_flag_slot;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [       1:0] fix_corr;
   wire [       1:0] fix_uncorr;
   wire              run_open;
@@ -495,9 +492,8 @@ module asg_spk_label #(
       .tomb_up      (fix_tomb_up),
       .run_kept     (fix_run_kept),
       .tomb_v       (fix_tomb_v),
-      .tomb_slot    (fix_tomb_entry),
+      .tomb_entry   (fix_tomb_entry),
       .flag_v       (fix_flag_v),
-      .flag_slot    (fix_flag_slot),
       .corr_cnt     (fix_corr),
       .uncorr_cnt   (fix_uncorr)
   );

@@ -36,16 +36,15 @@ module asg_spk_label_fix #(
     input  wire             fields_uncorr,
 
     // repaired token and what the decision must add
-    output reg            token_load,
-    output reg [ T_W-1:0] token,
-    output reg            tomb_up,     // region above is kept
-    output reg            run_kept,    // the open run is kept
-    output reg            tomb_v,      // third fields write: a kept region
-    output reg [  EW-1:0] tomb_slot,
-    output reg [     1:0] flag_v,
-    output reg [2*EW-1:0] flag_slot,
-    output reg [     1:0] corr_cnt,
-    output reg [     1:0] uncorr_cnt
+    output reg           token_load,
+    output reg [T_W-1:0] token,
+    output reg           tomb_up,     // region above is kept
+    output reg           run_kept,    // the open run is kept
+    output reg           tomb_v,      // third fields write: a kept region
+    output reg [ EW-1:0] tomb_entry,
+    output reg [    1:0] flag_v,      // {entry's pixel, pixel above}
+    output reg [    1:0] corr_cnt,
+    output reg [    1:0] uncorr_cnt
 );
 
   `include "asg_spk_label_fields.vh"
@@ -78,7 +77,7 @@ module asg_spk_label_fix #(
   reg [3:0] state_reg;
   reg [3:0] after_reg;  // state that takes the read in flight
   reg done_reg;  // token repaired, waiting for its decision
-  reg [EW-1:0] slot_reg;
+  reg [EW-1:0] entry_reg;
   reg [1:0] hops_reg;
   reg wait_fields_reg;
   reg read_uncorr_reg;  // outcome of the last read, held past its rvalid
@@ -91,7 +90,7 @@ module asg_spk_label_fix #(
       state_reg       <= S_IDLE;
       after_reg       <= S_IDLE;
       done_reg        <= 1'b0;
-      slot_reg        <= {EW{1'b0}};
+      entry_reg       <= {EW{1'b0}};
       hops_reg        <= 2'd0;
       wait_fields_reg <= 1'b0;
       read_uncorr_reg <= 1'b0;
@@ -129,15 +128,14 @@ module asg_spk_label_fix #(
           if (!need) begin
             state_reg <= S_IDLE;
           end else if (ent_bad) begin
-            flag_v[1]         <= 1'b1;
-            flag_slot[EW+:EW] <= t[T_ENT+:EW];
-            slot_reg          <= t[T_ENT+:EW];
-            hops_reg          <= 2'd0;
-            parent_ren        <= 1'b1;
-            parent_raddr      <= t[T_ENT+:EW];
-            wait_fields_reg   <= 1'b0;
-            after_reg         <= S_ENT_HOP;
-            state_reg         <= S_WAIT;
+            flag_v[1]       <= 1'b1;
+            entry_reg       <= t[T_ENT+:EW];
+            hops_reg        <= 2'd0;
+            parent_ren      <= 1'b1;
+            parent_raddr    <= t[T_ENT+:EW];
+            wait_fields_reg <= 1'b0;
+            after_reg       <= S_ENT_HOP;
+            state_reg       <= S_WAIT;
           end else begin
             state_reg <= S_LOOK;
           end
@@ -146,19 +144,19 @@ module asg_spk_label_fix #(
         // The damaged entry's region is kept: its root is found by parent
         // hops and becomes a kept record, or the open run is kept.
         S_ENT_HOP: begin
-          if (!read_uncorr_reg && parent_rdata != slot_reg && hops_reg != MAX_HOPS[1:0]) begin
-            slot_reg     <= parent_rdata;
+          if (!read_uncorr_reg && parent_rdata != entry_reg && hops_reg != MAX_HOPS[1:0]) begin
+            entry_reg    <= parent_rdata;
             hops_reg     <= hops_reg + 1'b1;
             parent_ren   <= 1'b1;
             parent_raddr <= parent_rdata;
             after_reg    <= S_ENT_HOP;
             state_reg    <= S_WAIT;
           end else begin
-            if (run_open && slot_reg == run_root) begin
+            if (run_open && entry_reg == run_root) begin
               run_kept <= 1'b1;
             end else begin
               tomb_v    <= 1'b1;
-              tomb_slot <= slot_reg;
+              tomb_entry <= entry_reg;
             end
             state_reg <= S_LOOK;
           end
@@ -167,27 +165,25 @@ module asg_spk_label_fix #(
         S_LOOK: begin
           if (hop1_bad || hop2_bad) begin
             // owner of the damaged parent word: the label or its parent
-            flag_v[0]        <= 1'b1;
-            flag_slot[0+:EW] <= hop1_bad ? t[T_LABEL+:EW] : t[T_P1+:EW];
-            slot_reg         <= hop1_bad ? t[T_LABEL+:EW] : t[T_P1+:EW];
-            fields_ren       <= 1'b1;
-            fields_raddr     <= hop1_bad ? t[T_LABEL+:EW] : t[T_P1+:EW];
-            wait_fields_reg  <= 1'b1;
-            after_reg        <= S_MARK;
-            state_reg        <= S_WAIT;
+            flag_v[0]       <= 1'b1;
+            entry_reg       <= hop1_bad ? t[T_LABEL+:EW] : t[T_P1+:EW];
+            fields_ren      <= 1'b1;
+            fields_raddr    <= hop1_bad ? t[T_LABEL+:EW] : t[T_P1+:EW];
+            wait_fields_reg <= 1'b1;
+            after_reg       <= S_MARK;
+            state_reg       <= S_WAIT;
           end else if (rec_bad) begin
-            flag_v[0]        <= 1'b1;
-            flag_slot[0+:EW] <= t[T_ROOT+:EW];
-            slot_reg         <= t[T_ROOT+:EW];
-            state_reg        <= S_DONE;
-            tomb_up          <= 1'b1;
+            flag_v[0] <= 1'b1;
+            entry_reg <= t[T_ROOT+:EW];
+            state_reg <= S_DONE;
+            tomb_up   <= 1'b1;
           end else if (lost) begin
             // the merged-away record read counts here, as its root may turn
             // out to be the open run's
             corr_cnt                <= {1'b0, t[T_ECC+2*E_REC]};
             uncorr_cnt              <= {1'b0, t[T_ECC+2*E_REC+1]};
             token[T_ECC+2*E_REC+:2] <= 2'b00;
-            slot_reg                <= t[T_ROOT+:EW];
+            entry_reg               <= t[T_ROOT+:EW];
             hops_reg                <= 2'd0;
             parent_ren              <= 1'b1;
             parent_raddr            <= t[T_ROOT+:EW];
@@ -203,7 +199,7 @@ module asg_spk_label_fix #(
         S_MARK: begin
           tomb_up <= 1'b1;
           if (!read_uncorr_reg && fields_rdata[REC_KIND+:2] == KIND_LOST) begin
-            slot_reg        <= fields_rdata[REC_TAIL_A+:EW];
+            entry_reg       <= fields_rdata[REC_TAIL_A+:EW];
             hops_reg        <= 2'd0;
             parent_ren      <= 1'b1;
             parent_raddr    <= fields_rdata[REC_TAIL_A+:EW];
@@ -216,8 +212,8 @@ module asg_spk_label_fix #(
         end
 
         S_HOP: begin
-          if (!read_uncorr_reg && parent_rdata != slot_reg && hops_reg != MAX_HOPS[1:0]) begin
-            slot_reg     <= parent_rdata;
+          if (!read_uncorr_reg && parent_rdata != entry_reg && hops_reg != MAX_HOPS[1:0]) begin
+            entry_reg    <= parent_rdata;
             hops_reg     <= hops_reg + 1'b1;
             parent_ren   <= 1'b1;
             parent_raddr <= parent_rdata;
@@ -228,16 +224,15 @@ module asg_spk_label_fix #(
           end else if (read_uncorr_reg) begin
             // a damaged parent word on the hops of a lost replay is repaired
             // like one met at a lookup
-            flag_v[0]        <= 1'b1;
-            flag_slot[0+:EW] <= slot_reg;
-            fields_ren       <= 1'b1;
-            fields_raddr     <= slot_reg;
-            wait_fields_reg  <= 1'b1;
-            after_reg        <= S_MARK;
-            state_reg        <= S_WAIT;
+            flag_v[0]       <= 1'b1;
+            fields_ren      <= 1'b1;
+            fields_raddr    <= entry_reg;
+            wait_fields_reg <= 1'b1;
+            after_reg       <= S_MARK;
+            state_reg       <= S_WAIT;
           end else begin
             fields_ren      <= 1'b1;
-            fields_raddr    <= slot_reg;
+            fields_raddr    <= entry_reg;
             wait_fields_reg <= 1'b1;
             after_reg       <= S_REC;
             state_reg       <= S_WAIT;
@@ -248,9 +243,8 @@ module asg_spk_label_fix #(
           token[T_REC+:REC_W] <= fields_rdata;
           token[T_REC_SRC+:2] <= SRC_RAM;
           if (read_uncorr_reg) begin
-            flag_v[0]        <= 1'b1;
-            flag_slot[0+:EW] <= slot_reg;
-            tomb_up          <= 1'b1;
+            flag_v[0] <= 1'b1;
+            tomb_up   <= 1'b1;
           end
           state_reg <= S_DONE;
         end
@@ -271,7 +265,7 @@ module asg_spk_label_fix #(
             token[T_REC+:REC_W] <= {{(REC_W - 2) {1'b0}}, KIND_TOMB};
             token[T_REC_SRC+:2] <= SRC_PIPE;
           end
-          token[T_ROOT+:EW]    <= slot_reg;
+          token[T_ROOT+:EW]    <= entry_reg;
           token[T_ROOT_SRC+:2] <= SRC_PIPE;
           token_load           <= (hop1_bad || hop2_bad || rec_bad || lost);
           done_reg             <= 1'b1;
