@@ -1751,6 +1751,16 @@ in the model, which without flips keeps FREE at 63 or more on the same
 frames. The worst frames of TOP-SPK-35 to 38 hold 2W + 1 live entries in the
 model, so FREE falls to 64 at width 1024 and never near 8.
 
+TOP-SPK-ECC-71 and 72 fail on one flag each and are listed as known issues.
+The model takes a damaged pending word off the list at the first labelled
+pixel at which it is the head, where the unit notes wait for three labelled
+pixels after its push. Their first pending flip is pushed into the empty
+list, so the model flags the next pixel and the RTL the third. With the
+notes' rule in a copy of the model, both cases pass. To show that the other
+pool tests can fail, we moved each double flip of TOP-SPK-ECC-73 to 86 to the
+next word and each single flip past the last write of the job in a copy of
+its script. All 14 copies failed on a counter, the record or the output.
+
 TOP-SPK-ECC-33 to 36, 38, 39, 42 to 46 and 49 to 69 kept their scene draws
 and targets when the records moved into the pool. A parent or fields target
 is now the entry of the same region on the same write of its record word,
