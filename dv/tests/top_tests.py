@@ -2952,6 +2952,10 @@ def gen_forced_dr17(test, build, rng, size, w=64, h=8):
     f = region_features(plane, size, 50, build.spk_rows)
     assert len(f["names"]) == 1 and int(f["area"][0]) == 24
     assert bool(f["removed"][0]) == (size >= 24)
+    _, schedule = pool_schedule(plane, size, 50, build)
+    hops = {access.cause for accesses in schedule.log.values() for access in accesses
+            if access.op == "read" and (access.y, access.x) == (2, 25)}
+    assert {"hop 1", "hop 2"} <= hops, "the lookup at (25,2) makes reads %s" % sorted(hops)
     return forced_case(test, build, job, plane, notes=[
         "the lookup at (25,2) goes from L to R1 to R2 in two hops; the region is %s"
         % ("removed" if size >= 24 else "kept")])
