@@ -851,8 +851,8 @@ Tests
        double flip in a pending kept mark (SPK_SIZE 100)
      - REQ-SPK-01, 07, REQ-ECC-01, 02
    * - TOP-SPK-ECC-79, 80
-     - a single flip in a loser's parent word read by a later lookup (comb
-       plane), and a double flip in the parent word of R1 of DR-17 after it
+     - a single flip in a loser's parent word, written again by a replay and
+       read by later lookups (comb plane), and a double flip in the parent word of R1 of DR-17 after it
        loses, read at hop 2 by (25,2)
      - REQ-SPK-01, 07, REQ-ECC-01, 02
    * - TOP-SPK-ECC-81 to 84
@@ -863,8 +863,8 @@ Tests
      - REQ-SPK-01, 07, REQ-ECC-01, 02
    * - TOP-SPK-ECC-85, 86
      - the frame of DR-17 with a single flip in R1's parent word and a
-       double flip in R2's record, and single flips in all four pool RAMs
-       in one job
+       double flip in R2's record, both read by the lookup at (25,2) after
+       hop 2, and single flips in all four pool RAMs in one job
      - REQ-SPK-01, 07, REQ-ECC-01, 02
    * - TOP-SPK-PRF-11
      - 64x240 dense scene at D = 32 and SPK_SIZE 255 under the throughput

@@ -2836,10 +2836,12 @@ def pool_targets(schedule, ram, kind, w):
 
     free "taken": a word taken from the free list. pend "merged" or "kept": a
     pushed loser or kept mark that leaves the list. parent "loser": a loser's
-    word, naming the winner from the merge or from a replay, read by a later lookup. parent "root": a root's own
-    word read by a lookup. fields "merged": a merged-away mark read after the
-    merge. fields "record": a run-end record read by a lookup or a root-list
-    check while its region grows by merges.
+    word, naming the winner from the merge or from a replay, read by a later
+    lookup. parent "hop2": a word read at hop 2. parent "root": a root's own
+    word read by a lookup. fields
+    "merged": a merged-away mark read after the merge. fields "record": a
+    run-end record read by a lookup while its region grows by merges. fields
+    "hop2": a record read by a lookup after hop 2.
     """
     out = []
     for address, writes, access, reads in pool_lifetimes(schedule, ram):
@@ -2850,10 +2852,14 @@ def pool_targets(schedule, ram, kind, w):
             fits = kind == "taken" and causes == {"take"}
         elif ram == "pend":
             fits = access.cause == kind and "leave" in causes
+        elif ram == "parent" and kind == "hop2":
+            fits = "hop 2" in causes
         elif ram == "parent":
             fits = access.cause in (("loser", "replay") if kind == "loser" else ("creation",))
         elif kind == "merged":
             fits = access.cause == "merged"
+        elif kind == "hop2":
+            fits = "lookup after hop 2" in causes
         else:
             fits = access.cause == "record" and bool(causes & {"lookup", "lookup after hop 2"})
         if fits:
@@ -2909,11 +2915,11 @@ def gen_pool_secded(test, build, rng, picks, w=64, h=40, plane="merge", size=255
             flip, line = pool_flip_line(ram, address, writes, bits, build, rng)
             flips.append(flip)
             read = reads[0]
-            lines.append("# %s %s word %d, write %d at (%d, %d) (%s, entry %s), read "
-                         "before this flip at (%d, %d) (%s)%s" % (kind, ram, address, writes, access.x, access.y,
-                                              access.cause, access.entry, read.x, read.y,
-                                              read.cause, ", %d reads" % len(reads)
-                                              if len(reads) > 1 else ""))
+            lines.append("# %s %s word %d, write %d at (%d, %d) (%s, entry %s), read before "
+                         "this flip at (%d, %d) (%s)%s"
+                         % (kind, ram, address, writes, access.x, access.y, access.cause,
+                            access.entry, read.x, read.y, read.cause,
+                            ", %d reads" % len(reads) if len(reads) > 1 else ""))
             lines.append(line)
     res, schedule = pool_schedule(frame, size, diff, build, flips)
     clean, _ = pool_schedule(frame, size, diff, build)
@@ -3409,12 +3415,12 @@ TESTS += [
         (77, LAYOUT, [("pend", "merged", 2, 1)], {}),
         (78, LAYOUT, [("pend", "kept", 2, 1)], dict(size=100)),
         (79, DEFAULT, [("parent", "loser", 1, 1)], dict(plane="comb")),
-        (80, DEFAULT, [("parent", "loser", 2, 1)], DR17),
+        (80, DEFAULT, [("parent", "hop2", 2, 1)], DR17),
         (81, LAYOUT, [("fields", "merged", 1, 1)], {}),
         (82, DEFAULT, [("fields", "merged", 2, 1)], dict(plane="comb")),
         (83, LAYOUT, [("fields", "record", 2, 1)], {}),
         (84, LAYOUT, [("parent", "root", 2, 1)], {}),
-        (85, DEFAULT, [("parent", "loser", 1, 1), ("fields", "record", 2, 1)], DR17),
+        (85, DEFAULT, [("parent", "hop2", 1, 1), ("fields", "hop2", 2, 1)], DR17),
         (86, LAYOUT, [("free", "taken", 1, 1), ("pend", "merged", 1, 1),
                       ("parent", "root", 1, 1), ("fields", "merged", 1, 1)], {}),
     )
