@@ -17,6 +17,7 @@ import gen_speckle as G  # noqa: E402
 from asgmodel import Build, Engine, Inject, Memory, Params, run_job  # noqa: E402
 from asgmodel import ram_map as ram_map_mod  # noqa: E402
 from asgmodel import speckle as S  # noqa: E402
+from asgmodel import speckle_records as records  # noqa: E402
 from asgmodel.secded import CLASS_SPECKLE  # noqa: E402
 
 INVALID = 0xFFFF
@@ -1009,11 +1010,16 @@ def test_cup_pool_lists():
         ("write", 3, 0, "hand-over", 0)]
     assert [(a.op, a.y, a.x, a.cause, a.entry) for a in log.log[("free", 1)]] == [
         ("write", 3, 0, "pending", 1)]
-    # a double flip in the pending word drops B at the next pixel, (0,2), whatever its
-    # stamp, and flags that pixel
+    # a double flip in the pending word is not looked at before the third pixel after the
+    # push: B leaves at (2,2), stamp 7 against count 10, is dropped and flags that pixel
     res = errors(disp, 6, [pflip("pend", 0, 1)])
-    assert (res["corr"], res["uncorr"], res["removed"], flagged(res)) == (0, 1, 5, [(2, 0)])
+    assert (res["corr"], res["uncorr"], res["removed"], flagged(res)) == (0, 1, 5, [(2, 2)])
     assert res["schedule"].lost == {1}
+    damaged = S.pool_log(disp, 6, 0, ROWS, flips=[pflip("pend", 0, 1)])
+    assert [(a.op, a.y, a.x, a.kind) for a in damaged.log[("pend", 0)]] == [
+        ("write", 1, 0, None), ("read", 2, 2, "uncorr")]
+    assert [(a.cause, a.entry) for a in damaged.log[("free", 0)]] == [("hand-over", 0)]
+    assert ("free", 1) not in damaged.log
     res = errors(disp, 6, [pflip("pend", 0, 1, 1)])
     assert (res["corr"], res["uncorr"], res["removed"], flagged(res)) == (1, 0, 5, [])
     # the free list is never read while the counter has entries
@@ -1370,15 +1376,18 @@ def test_pending_list_words():
     assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, clean["removed"])
     assert np.array_equal(res["disp"], clean["disp"])
     assert flagged(res) == [(3, 9)] and res["schedule"].lost == {push.entry}
-    # the first push, the loser met at (14,1), is the head at once and leaves damaged at
-    # the next pixel, (13,1), whatever its stamp
+    # the first push, the loser met at (14,1), is the head at once; damaged, it waits for
+    # the third pixel after its push and leaves at (11,1), while the pushes of (13,1) and
+    # (12,1) queue behind it
     first = [a for a in schedule.log[("pend", 0)] if a.op == "write"][0]
-    assert (first.y, first.x) == (1, 14)
+    assert (first.y, first.x, first.value[1]) == (1, 14, 17)
     flips = [pflip("pend", 0, 1, 2, 16)]
     res = S.speckle_errors(disp, conf, 255, 10, 16, flips, 16)
-    assert (res["uncorr"], res["removed"], flagged(res)) == (1, clean["removed"], [(1, 13)])
+    assert (res["uncorr"], res["removed"], flagged(res)) == (1, clean["removed"], [(1, 11)])
     damaged = S.pool_log(disp, 255, 10, 16, 16, flips)
     check_pool_log(damaged, True)
+    (out,) = [a for a in damaged.log[("pend", 0)] if a.op == "read"]
+    assert (out.y, out.x, out.kind) == (1, 11, "uncorr")
     # the next word is then the head and leaves at its own due point, (13,3)
     out = [a for a in damaged.log[("pend", 1)] if a.op == "read"][0]
     assert (out.y, out.x) == (3, 13)
@@ -1395,12 +1404,94 @@ def test_dr18_pending_word():
     assert [(a.op, a.y, a.x, a.entry) for a in schedule.log[("pend", 0)]] == [
         ("write", 11, 3, 1), ("read", 13, 3, 1)]
     assert schedule.log[("free", 1)][0][:6] == ("write", 1, 13, 3, "pending", 1)
-    # damaged, the word is the head at once and leaves at the next pixel, (2,11): B's
-    # entry is lost, (2,11) is flagged and the region is removed as without the error
-    res = S.speckle_errors(disp, conf, 255, 0, 16, [pflip("pend", 0, 1, 2, 16)], 16)
+    push = schedule.log[("pend", 0)][0]
+    assert push.value == (1, (11 * 16 + 12) % 128)
+    # corrected, the word leaves at its due point as a clean one and counts there
+    res = S.speckle_errors(disp, conf, 255, 0, 16, [pflip("pend", 0, 1, 1, 16)], 16, log=True)
+    assert (res["corr"], res["uncorr"], res["removed"], flagged(res)) == (1, 0, 5, [])
+    assert [(a.op, a.y, a.x, a.kind) for a in res["schedule"].log[("pend", 0)]] == [
+        ("write", 11, 3, None), ("read", 13, 3, "corr")]
+    # damaged, the word is the head at once but its damage is not looked at before the
+    # third pixel after the push: it leaves at (0,11), the pixel count then less the stamp
+    # is 3, B's entry is lost, (0,11) is flagged, and the region is removed as without the
+    # error. Nothing more leaves, so B's entry is never freed.
+    res = S.speckle_errors(disp, conf, 255, 0, 16, [pflip("pend", 0, 1, 2, 16)], 16, log=True)
     assert (res["corr"], res["uncorr"], res["removed"]) == (0, 1, 5)
-    assert flagged(res) == [(11, 2)] and res["schedule"].lost == {1}
+    assert np.array_equal(res["removed_mask"], disp != INVALID)
+    damaged = res["schedule"]
+    assert flagged(res) == [(11, 0)] and damaged.flags == {(11, 0): 1} and damaged.lost == {1}
+    (write, out) = damaged.log[("pend", 0)]
+    assert (write.op, write.y, write.x, out.op, out.y, out.x, out.kind) == (
+        "write", 11, 3, "read", 11, 0, "uncorr")
+    order = S.labelling_order(16, 16)
+    assert order[out.y, out.x] - order[write.y, write.x] == 3
+    assert not damaged.pend_list and damaged.free_written == 1
+    assert [(a.cause, a.entry) for a in damaged.log[("free", 0)]] == [("hand-over", 0)]
 
+
+
+def test_flags_once_per_decision():
+    # the DR-18 pending word leaves damaged at (0,11), whose row-line word is damaged too:
+    # two reads count, and the decision flags the pixel once, with one write-back of its
+    # store word (write 2 of the use; a write 3 never comes)
+    disp = np.full((16, 16), INVALID, np.uint16)
+    disp[10, 3] = disp[10, 5] = 7
+    disp[11, 3:6] = 7
+    conf = np.full(disp.shape, 0x85, np.uint8)
+    line = ram_map_mod.Flip(CLASS_SPECKLE, ("lines", None),
+                            S.labeller_address("lines", 0, 11, 16, 16), 11 // 3 + 1, 3)
+    for writes, count in ((2, 1), (3, 0)):
+        store = ram_map_mod.Flip(CLASS_SPECKLE, ("store", 11), 0, writes, 1)
+        res = S.speckle_errors(disp, conf, 255, 0, 16, [pflip("pend", 0, 1, 2, 16), line, store],
+                               16)
+        assert (res["corr"], res["uncorr"], res["flags"]) == (count, 2, {(11, 0): 1})
+        assert res["removed"] == 5 and res["conf"][11, 0] == 0xC5
+    # two decisions flag (1,1) of BLOCKS: its own, for the damaged row-line word, and the
+    # root-list check of (1,3) for its dropped entry; two write-backs follow, so the store
+    # word of the use takes a fourth write before row 9 (bank 1) writes it again
+    disp, _ = picture(BLOCKS, dict(a=10, b=20, c=30))
+    for extra, flags, count in (([], 1, 0), ([lflip("list", 1, 1, 1)], 2, 1)):
+        res = errors(disp, 6, [lflip("lines", 1, 1, 1), flip("store", 1, 1, 4, 1)] + extra)
+        assert (res["corr"], res["uncorr"], res["flags"]) == (count, 1 + len(extra),
+                                                            {(1, 1): flags})
+
+
+def test_repair_hops_read_at_most_three_parent_words():
+    valid = np.ones((2, 4), bool)
+    right, down = S.joins(np.zeros((2, 4), np.uint16), 0)
+
+    def schedule(parents, damaged=()):
+        pool = records.PoolSchedule(valid, right, down, 8, 4, 16, log=True)
+        pool.y, pool.x, pool.flagged_now = 1, 2, set()
+        pool.live = set(parents)
+        pool.words["parent"] = dict(parents)
+        for entry in damaged:
+            pool.damaged[("parent", entry)] = "uncorr"
+        return pool
+
+    def reads(pool):
+        return sorted(entry for (ram, entry), events in pool.log.items() for a in events
+                      if a.op == "read" and ram == "parent")
+
+    # 1 -> 2 -> 3, which names itself on the third read
+    chain = {0: 1, 1: 2, 2: 3, 3: 3}
+    pool = schedule(chain)
+    assert pool.hops(1, (0, 2), "test") == (3, False) and reads(pool) == [1, 2, 3]
+    assert not pool.flagged_now and pool.corr == pool.uncorr == 0
+    # from 0 the third read names another entry: no outcome is given
+    pool = schedule(chain)
+    with pytest.raises(S.Undecided):
+        pool.hops(0, (0, 2), "test")
+    assert reads(pool) == [0, 1, 2]
+    # a damaged word ends the hops at its entry and flags the pixel given
+    pool = schedule(chain, damaged=[2])
+    assert pool.hops(0, (0, 2), "test") == (2, True) and reads(pool) == [0, 1, 2]
+    assert pool.flagged_now == {(0, 2)} and pool.uncorr == 1
+    # a corrected word is read as a clean one
+    pool = schedule(chain)
+    pool.damaged[("parent", 2)] = "corr"
+    assert pool.hops(1, (0, 2), "test") == (3, False)
+    assert not pool.flagged_now and (pool.corr, pool.uncorr) == (1, 0)
 
 def leaky_job(h, w, every_pend, every_free, until):
     """A long job of merge rows, with double flips on every every_pend-th pending word and

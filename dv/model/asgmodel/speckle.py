@@ -490,8 +490,10 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024, log=Fals
       entry's pixel, is flagged;
     - free-list word: its entry is dropped, the next word is taken, and the
       taking pixel is flagged; a second damaged word keeps the new region;
-    - pending-list word: its entry is dropped when it leaves, and the pixel
-      decided then is flagged.
+    - pending-list word: it leaves at the first labelled pixel's decision at
+      which it is the head and three or more labelled pixels have been decided
+      since its push; its entry is dropped, and the pixel decided then is
+      flagged.
 
     The labeller flags a pixel once per decision, whatever the number of
     causes. The regions are those of the joins left by the row lines and the

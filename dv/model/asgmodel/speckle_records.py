@@ -10,6 +10,7 @@ REPAIR_HOPS = 3
 POOL_LOW = 8
 POOL_MARGIN = 64
 STAMP_EXTRA_BITS = 3
+PEND_READ_AGE = 3
 
 KEPT = ('kept',)
 INVALID_WORD = ('invalid',)
@@ -253,13 +254,21 @@ class PoolSchedule:
                    entry)
 
     def leave(self):
-        """The head of the pending list at a labelled pixel's decision: its entry or None."""
+        """The head of the pending list at a labelled pixel's decision: its entry or None.
+
+        A clean head leaves when due, 2W pixels after its push. A damaged head leaves at
+        the first decision PEND_READ_AGE or more pixels after its push, and its damage is
+        not looked at before.
+        """
         if not self.pend_list:
             return None
         address = self.pend_list[0] % self.pool
         entry, stamp = self.words[PEND][address]
+        age = (self.count - stamp) % self.stamp_modulo
+        if age < PEND_READ_AGE:
+            return None
         damaged = self.damaged.get((PEND, address)) == 'uncorr'
-        if not damaged and (self.count - stamp) % self.stamp_modulo < 2 * self.w:
+        if not damaged and age < 2 * self.w:
             return None
         self.pend_list.popleft()
         self.read(PEND, address, 'leave', entry)
