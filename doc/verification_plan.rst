@@ -1751,12 +1751,10 @@ in the model, which without flips keeps FREE at 63 or more on the same
 frames. The worst frames of TOP-SPK-35 to 38 hold 2W + 1 live entries in the
 model, so FREE falls to 64 at width 1024 and never near 8.
 
-TOP-SPK-ECC-71 and 72 fail on one flag each and are listed as known issues.
-The model takes a damaged pending word off the list at the first labelled
-pixel at which it is the head, where the unit notes wait for three labelled
-pixels after its push. Their first pending flip is pushed into the empty
-list, so the model flags the next pixel and the RTL the third. With the
-notes' rule in a copy of the model, both cases pass. To show that the other
+The first pending flip of TOP-SPK-ECC-71 and 72 is pushed into the empty
+list, so it reaches the head at once and leaves at the third labelled pixel
+after its push, which the unit notes require. Both failed on that one flag
+while the model took the word off at the next pixel. To show that the other
 pool tests can fail, we moved each double flip of TOP-SPK-ECC-73 to 86 to the
 next word and each single flip past the last write of the job in a copy of
 its script. All 14 copies failed on a counter, the record or the output.
