@@ -22,39 +22,60 @@ SRAM_LIBS   = -y $(SRAM_MODELS) -v $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_
 VERILATOR ?= verilator
 SLANG     ?= slang
 
+# PARALLEL RUNS
+# $(call parallel_runs,PREFIX,RUNS,CONFIGS) runs the command $(PREFIX)RUN for each
+# run and build, $(JOBS) at a time. Each run leaves its script, log and exit code
+# in $(BUILD_DIR)/<target>/RUN.<build>. A run that fails, crashes, cannot start
+# or leaves no exit code fails the target, once every run has ended.
+define parallel_runs
+@rm -rf $(BUILD_DIR)/$@; mkdir -p $(BUILD_DIR)/$@
+@$(foreach r,$(2),$(foreach c,$(3),printf '%s\n' 'IFS=: read n w d l s <<< "$(c)"' '$($(1)$(r))' > $(BUILD_DIR)/$@/$(r).$(firstword $(subst :, ,$(c))).sh;))
+@printf '%s\n' $(foreach r,$(2),$(foreach c,$(3),$(BUILD_DIR)/$@/$(r).$(firstword $(subst :, ,$(c))))) | \
+  xargs -n 1 -P $(JOBS) bash -c 'start=$$(date +%s); bash $$1.sh > $$1.log 2>&1; \
+  echo "$$? $$(( $$(date +%s) - start ))" > $$1.rc' run || true
+@pass=0; fail=0; for r in $(2); do for c in $(3); do \
+  n=$${c%%:*}; f=$(BUILD_DIR)/$@/$$r.$$n; read rc secs 2>/dev/null < $$f.rc || rc=missing; \
+  if [ "$$rc" = 0 ]; then echo "PASS $$r $$n ($$secs s)"; pass=$$((pass + 1)); \
+  else echo "FAIL $$r $$n (exit code $$rc, see $$f.log)"; sed -n '1,20s/^/  /p' $$f.log 2>/dev/null; \
+  fail=$$((fail + 1)); fi; \
+  done; done; echo "$@: $$pass passed, $$fail failed"; [ $$fail = 0 ]
+endef
+
 .PHONY: all lint lint-verilator lint-slang check-pdk test test-python test-unit test-top \
         test-long test-mutants netlist-test coverage formal elab ci clean
 
 all: lint test elab
 
 # LINT
-lint: lint-verilator lint-slang
-
+# Verilator and slang read every build twice, with the behavioural RAM and with
+# the PDK's SRAM models. Verilator with the SRAM models takes longest (close to a
+# minute at sweep_b), so those runs are listed first and start first.
 check-pdk:
 	@test -n "$(PDK_ROOT)" && test -d "$(SRAM_MODELS)" || \
 	  { echo "PDK_ROOT does not point at the IHP SG13G2 kit"; exit 1; }
 
-lint-verilator: check-pdk
-	@set -e; for c in $(CONFIGS); do \
-	  IFS=: read n w d l s <<< "$$c"; \
-	  echo "lint verilator $$n, behavioural RAM"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl +define+ASG_BEHAVIOURAL_RAM -f $(RTL_F) \
-	    --top-module asg_top -GMAX_WIDTH=$$w -GMAX_DISP=$$d -GLANES=$$l -GSPK_ROWS=$$s || exit 1; \
-	  echo "lint verilator $$n, SRAM macros"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) $(SRAM_LIBS) +define+FUNCTIONAL \
-	    dv/lint.vlt --top-module asg_top -GMAX_WIDTH=$$w -GMAX_DISP=$$d -GLANES=$$l \
-	    -GSPK_ROWS=$$s || exit 1; \
-	done
+lint lint-verilator lint-slang: check-pdk
 
-lint-slang: check-pdk
-	@set -e; for c in $(CONFIGS); do \
-	  IFS=: read n w d l s <<< "$$c"; \
-	  echo "lint slang $$n"; \
-	  $(SLANG) -q -Werror --top asg_top -Irtl -DASG_BEHAVIOURAL_RAM -f $(RTL_F) \
-	    -G MAX_WIDTH=$$w -G MAX_DISP=$$d -G LANES=$$l -G SPK_ROWS=$$s || exit 1; \
-	  $(SLANG) -q -Werror --top asg_top -Irtl -f $(RTL_F) $(SRAM_LIBS) --libext .v \
-	    -G MAX_WIDTH=$$w -G MAX_DISP=$$d -G LANES=$$l -G SPK_ROWS=$$s || exit 1; \
-	done
+# one command per lint run, for the build's fields in $n $w $d $l $s
+LINT_RUNS           = verilator_sram verilator_ram slang_sram slang_ram
+LINT_verilator_ram  = $(VERILATOR) --lint-only -Wall -Irtl +define+ASG_BEHAVIOURAL_RAM -f $(RTL_F) \
+                      --top-module asg_top -GMAX_WIDTH=$$w -GMAX_DISP=$$d -GLANES=$$l -GSPK_ROWS=$$s
+LINT_verilator_sram = $(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) $(SRAM_LIBS) +define+FUNCTIONAL \
+                      dv/lint.vlt --top-module asg_top -GMAX_WIDTH=$$w -GMAX_DISP=$$d -GLANES=$$l \
+                      -GSPK_ROWS=$$s
+LINT_slang_ram      = $(SLANG) -q -Werror --top asg_top -Irtl -DASG_BEHAVIOURAL_RAM -f $(RTL_F) \
+                      -G MAX_WIDTH=$$w -G MAX_DISP=$$d -G LANES=$$l -G SPK_ROWS=$$s
+LINT_slang_sram     = $(SLANG) -q -Werror --top asg_top -Irtl -f $(RTL_F) $(SRAM_LIBS) --libext .v \
+                      -G MAX_WIDTH=$$w -G MAX_DISP=$$d -G LANES=$$l -G SPK_ROWS=$$s
+
+lint:
+	$(call parallel_runs,LINT_,$(LINT_RUNS),$(CONFIGS))
+
+lint-verilator:
+	$(call parallel_runs,LINT_,$(filter verilator_%,$(LINT_RUNS)),$(CONFIGS))
+
+lint-slang:
+	$(call parallel_runs,LINT_,$(filter slang_%,$(LINT_RUNS)),$(CONFIGS))
 
 # TESTS
 # Unit and top-level tests run in the simulator of tools/tools.mk; the top-level
@@ -135,12 +156,12 @@ formal:
 
 # CI
 # The proofs are single-threaded solver runs, and the other stages leave cores
-# idle in their serial parts (lint, elaboration, the model tests, builds, the
-# coverage merge, the longest test of each set), so make ci runs the proofs beside
-# them. The mutants run last and alone, because their equivalence proofs take
-# five minutes or more against a 15-minute limit. Each stage writes its own log
-# in $(CI_DIR), printed when the stage ends, and a stage that fails, crashes or
-# times out fails the run.
+# idle in their serial parts (elaboration, the model tests, builds, the coverage
+# merge, the longest lint run and test of each set), so make ci runs the proofs
+# beside them. The mutants run last and alone, because their equivalence proofs
+# take five minutes or more against a 15-minute limit. Each stage writes its own
+# log in $(CI_DIR), printed when the stage ends, and a stage that fails, crashes
+# or times out fails the run.
 CI_DIR    = $(BUILD_DIR)/ci
 CI_STAGES = lint elab test-python test-unit test-top coverage
 CI_LAST   = test-mutants

@@ -85,9 +85,11 @@ make ci            # what CI runs: the proofs beside lint, elab, tests and cover
 ```
 
 The tools behind these targets, their versions and options are listed in
-`tools/README.rst`. `.ci/run` installs what the checks need and runs
-`make ci`: the formal proofs beside lint, elab, the tests and coverage, then
-the mutants, with a log and a verdict for each stage. On a clean clone it
+`tools/README.rst`. Lint runs its Verilator and slang reads of every build
+side by side, one per core (`JOBS`), and leaves a log for each in `build/lint`.
+`.ci/run` installs what the checks need and runs `make ci`: the formal proofs
+beside lint, elab, the tests and coverage, then the mutants, with a log and a
+verdict for each stage. On a clean clone it
 took 32 minutes on an 8-core machine shared with two power runs and a
 proof. It was not timed on a 2-core machine, which will take several times
 as long. Layout, power and the
