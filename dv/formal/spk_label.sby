@@ -21,12 +21,14 @@ smtbmc bitwuzla
 
 [script]
 read_verilog -sv -D ASG_BEHAVIOURAL_RAM -I rtl asg_spk_label_look.v
-chparam -set CW 4 -set SW 7 asg_spk_label_look
-frame4x3: read_slang -Wno-error=undefined-param-override -D ASG_BEHAVIOURAL_RAM -D SPK_LABEL_WIDTH=4 -D SPK_LABEL_HEIGHT=3 -D SPK_LABEL_LAST=79 -I rtl --top asg_spk_label -G MAX_WIDTH=16 -G SPK_ROWS=4 asg_ram_read.v asg_ram_1p.v asg_ram_2p.v asg_fifo.v asg_spk_label_exec.v asg_spk_label_fix.v asg_spk_label_out.v asg_spk_label.v spk_label.sv
-frame3x4: read_slang -Wno-error=undefined-param-override -D ASG_BEHAVIOURAL_RAM -D SPK_LABEL_WIDTH=3 -D SPK_LABEL_HEIGHT=4 -D SPK_LABEL_LAST=99 -I rtl --top asg_spk_label -G MAX_WIDTH=16 -G SPK_ROWS=4 asg_ram_read.v asg_ram_1p.v asg_ram_2p.v asg_fifo.v asg_spk_label_exec.v asg_spk_label_fix.v asg_spk_label_out.v asg_spk_label.v spk_label.sv
-cover: read_slang -Wno-error=undefined-param-override -D ASG_BEHAVIOURAL_RAM -D SPK_LABEL_WIDTH=4 -D SPK_LABEL_HEIGHT=3 -D SPK_LABEL_LAST=79 -I rtl --top asg_spk_label -G MAX_WIDTH=16 -G SPK_ROWS=4 asg_ram_read.v asg_ram_1p.v asg_ram_2p.v asg_fifo.v asg_spk_label_exec.v asg_spk_label_fix.v asg_spk_label_out.v asg_spk_label.v spk_label.sv
+chparam -set CW 4 -set SW 7 -set EW 7 asg_spk_label_look
+frame4x3: read_slang -Wno-error=undefined-param-override -D ASG_BEHAVIOURAL_RAM -D SPK_LABEL_WIDTH=4 -D SPK_LABEL_HEIGHT=3 -D SPK_LABEL_LAST=79 -I rtl --top asg_spk_label -G MAX_WIDTH=16 -G SPK_ROWS=4 asg_ram_read.v asg_ram_1p.v asg_ram_2p.v asg_fifo.v asg_spk_label_exec.v asg_spk_label_fix.v asg_spk_label_out.v asg_spk_label_pool.v asg_spk_label.v spk_label.sv
+frame3x4: read_slang -Wno-error=undefined-param-override -D ASG_BEHAVIOURAL_RAM -D SPK_LABEL_WIDTH=3 -D SPK_LABEL_HEIGHT=4 -D SPK_LABEL_LAST=99 -I rtl --top asg_spk_label -G MAX_WIDTH=16 -G SPK_ROWS=4 asg_ram_read.v asg_ram_1p.v asg_ram_2p.v asg_fifo.v asg_spk_label_exec.v asg_spk_label_fix.v asg_spk_label_out.v asg_spk_label_pool.v asg_spk_label.v spk_label.sv
+cover: read_slang -Wno-error=undefined-param-override -D ASG_BEHAVIOURAL_RAM -D SPK_LABEL_WIDTH=4 -D SPK_LABEL_HEIGHT=3 -D SPK_LABEL_LAST=79 -I rtl --top asg_spk_label -G MAX_WIDTH=16 -G SPK_ROWS=4 asg_ram_read.v asg_ram_1p.v asg_ram_2p.v asg_fifo.v asg_spk_label_exec.v asg_spk_label_fix.v asg_spk_label_out.v asg_spk_label_pool.v asg_spk_label.v spk_label.sv
 prep -top asg_spk_label
 flatten
+# memories as flops, so that a cover trace is written in seconds, not minutes
+memory_map
 delete -port asg_spk_label/par_width asg_spk_label/par_height
 cd asg_spk_label
 frame4x3: connect -set par_width 16'd4
@@ -54,5 +56,6 @@ rtl/asg_spk_label_look.v
 rtl/asg_spk_label_exec.v
 rtl/asg_spk_label_fix.v
 rtl/asg_spk_label_out.v
+rtl/asg_spk_label_pool.v
 rtl/asg_spk_label.v
 dv/formal/spk_label.sv

@@ -36,12 +36,16 @@ endmodule
 
 // FRAME STORE
 // Stands in for the flop array of the RAM wrappers and keeps only the words
-// of the frame under check: columns below the frame width, and rows (slot
-// rows, or the rows modulo 3 of the row lines and root lists) below the
-// frame height or 3. Every other word reads as a free value and its writes
-// are dropped, and so does a word read in the cycle it is written, as from a
-// macro. The array can only show more behaviours than the real one.
-// Addresses are {row, column} with 4 column bits at MAX_WIDTH 16.
+// of the frame under check. The row lines, root lists and row-above line are
+// addressed {row, column} with 4 column bits at MAX_WIDTH 16, and keep the
+// columns below the frame width in the rows (modulo 3) below the frame
+// height or 3. The pool RAMs (parent and fields words, free and pending
+// lists) are addressed by entry or list position, and keep one word per
+// pixel of the frame: a frame of n pixels takes at most n entries, all from
+// the counter, and frees and pushes at most n. Every other word reads as a
+// free value and its writes are dropped, and so does a word read in the
+// cycle it is written, as from a macro. The array can only show more
+// behaviours than the real one.
 module asg_ram_array #(
     parameter DEPTH  = 64,
     parameter WIDTH  = 32,
@@ -57,20 +61,24 @@ module asg_ram_array #(
 );
 
   localparam COL_W = 4;
+  localparam POOL_RAM = (DEPTH == `ASG_SPK_POOL(16));
+  localparam PIXELS = `SPK_LABEL_WIDTH * `SPK_LABEL_HEIGHT;
   localparam ROWS = (DEPTH >> COL_W) > 0 ? (DEPTH >> COL_W) : 1;
   localparam ROWS_RUN = (`SPK_LABEL_HEIGHT > 3) ? `SPK_LABEL_HEIGHT : 3;
   localparam KEPT_ROWS = (ROWS < ROWS_RUN) ? ROWS : ROWS_RUN;
-  localparam KEPT = KEPT_ROWS * `SPK_LABEL_WIDTH;
+  localparam KEPT = POOL_RAM ? PIXELS : KEPT_ROWS * `SPK_LABEL_WIDTH;
 
   reg [WIDTH-1:0] memory[0:KEPT-1];
   wire [WIDTH-1:0] other;  // undriven, so free in every cycle
 
   function automatic in_frame(input [ADDR_W-1:0] addr);
-    in_frame = (addr[COL_W-1:0] < `SPK_LABEL_WIDTH) && ((addr >> COL_W) < KEPT_ROWS);
+    if (POOL_RAM) in_frame = (addr < PIXELS);
+    else in_frame = (addr[COL_W-1:0] < `SPK_LABEL_WIDTH) && ((addr >> COL_W) < KEPT_ROWS);
   endfunction
 
   function automatic integer index(input [ADDR_W-1:0] addr);
-    index = (addr >> COL_W) * `SPK_LABEL_WIDTH + addr[COL_W-1:0];
+    if (POOL_RAM) index = addr;
+    else index = (addr >> COL_W) * `SPK_LABEL_WIDTH + addr[COL_W-1:0];
   endfunction
 
   always @(posedge clk) begin
@@ -101,13 +109,14 @@ module asg_spk_label_formal #(
     parameter HELD       = 8,
     parameter CW         = 4,
     parameter SW         = 7,
+    parameter EW         = 7,
     parameter ROW_CNT_W  = 11,
     parameter REC_W      = `ASG_SPK_REC_W(CW, SW),
-    parameter T_W        = `ASG_SPK_TOKEN_W(CW, SW),
-    parameter EV_W       = `ASG_SPK_EVENT_W(CW, SW),
-    parameter WIDTH_RUN  = `SPK_LABEL_WIDTH,          // frame of the bounded run
+    parameter T_W        = `ASG_SPK_TOKEN_W(CW, SW, EW),
+    parameter EV_W       = `ASG_SPK_EVENT_W(CW, SW, EW),
+    parameter WIDTH_RUN  = `SPK_LABEL_WIDTH,                // frame of the bounded run
     parameter HEIGHT_RUN = `SPK_LABEL_HEIGHT,
-    parameter LAST_STEP  = `SPK_LABEL_LAST            // every row decided by this step
+    parameter LAST_STEP  = `SPK_LABEL_LAST                  // every row decided by this step
 ) (
     input wire                     clk,
     input wire                     rst_n,
@@ -127,7 +136,7 @@ module asg_spk_label_formal #(
     input wire                     event_new,
     input wire [         EV_W-1:0] event_out,
     input wire                     run_open,
-    input wire [           SW-1:0] run_root,
+    input wire [           EW-1:0] run_root,
     input wire                     row_end,
     input wire                     fix_busy,
     input wire                     line_rvalid,
@@ -139,7 +148,41 @@ module asg_spk_label_formal #(
     input wire                     parent_rvalid,
     input wire                     parent_uncorr,
     input wire                     fields_rvalid,
-    input wire                     fields_uncorr
+    input wire                     fields_uncorr,
+    // pool events
+    input wire                     decide,
+    input wire                     want,
+    input wire                     grant,
+    input wire [           EW-1:0] grant_entry,
+    input wire                     hand_v,
+    input wire [           EW-1:0] hand_entry,
+    input wire                     push1_v,
+    input wire [           EW-1:0] push1_entry,
+    input wire                     push2_v,
+    input wire [           EW-1:0] push2_entry,
+    input wire                     leave_free,
+    input wire [           EW-1:0] back_entry,
+    input wire [             EW:0] live_count,
+    input wire [           SW-1:0] cur_slot,
+    // reads and writes of the record words
+    input wire                     hop1_ren,
+    input wire [           EW-1:0] hop1_raddr,
+    input wire                     hop2_ren,
+    input wire [           EW-1:0] hop2_raddr,
+    input wire                     fix_parent_ren,
+    input wire [           EW-1:0] fix_parent_raddr,
+    input wire                     rec_ren,
+    input wire [           EW-1:0] rec_raddr,
+    input wire                     ent_ren,
+    input wire [           EW-1:0] ent_raddr,
+    input wire                     fix_fields_ren,
+    input wire [           EW-1:0] fix_fields_raddr,
+    input wire                     parent_wen,
+    input wire [           EW-1:0] parent_waddr,
+    input wire [           EW-1:0] parent_wdata,
+    input wire                     fields_wen,
+    input wire [           EW-1:0] fields_waddr,
+    input wire [        REC_W-1:0] fields_wdata
 );
 
   `include "asg_spk_label_fields.vh"
@@ -180,29 +223,56 @@ module asg_spk_label_formal #(
     assume (pix_valid && reg_ready && flag_ready);
   end
 
-  // PARENT WORDS
-  // A shadow of the parent word of one slot, free at the start and then held,
-  // written as the decisions make it.
-  reg  [  SW-1:0] watched;
+  // WATCHED ENTRY
+  // One entry, free at the start and then held, whose state is kept from the
+  // pool's events in the order of the unit notes (take, hand-over, the
+  // pending word that leaves, pushes), with the parent word the decisions
+  // write for it and the root slot of the region that took it.
+  localparam [1:0] FREE = 2'd0;
+  localparam [1:0] LIVE = 2'd1;
+  localparam [1:0] PENDING = 2'd2;
+
+  reg  [  EW-1:0] watched;
+  reg  [     1:0] state_reg;
+  reg  [     1:0] state_next;
+  reg  [  SW-1:0] owner_reg;
   reg             parent_known_reg;
-  reg  [  SW-1:0] parent_reg;
+  reg  [  EW-1:0] parent_reg;
   wire [PW_W-1:0] pw1 = event_out[EV_PW1+:PW_W];
   wire [PW_W-1:0] pw2 = event_out[EV_PW2+:PW_W];
+
+  wire            take_w = decide && want && grant && (grant_entry == watched);
+  wire            hand_w = decide && hand_v && (hand_entry == watched);
+  wire            leave_w = decide && leave_free && (back_entry == watched);
+  wire            push1_w = decide && push1_v && (push1_entry == watched);
+  wire            push2_w = decide && push2_v && (push2_entry == watched);
+
+  always @* begin
+    state_next = state_reg;
+    if (take_w) state_next = LIVE;
+    if (hand_w || leave_w) state_next = FREE;
+    if (push1_w || push2_w) state_next = PENDING;
+  end
 
   always @(posedge clk) begin
     watched <= watched;
     if (!rst_n || job_start) begin
+      state_reg        <= FREE;
       parent_known_reg <= 1'b0;
-    end else if (event_new) begin
-      if (pw2[0] && (pw2[SW:1] == watched)) begin
+    end else begin
+      state_reg <= state_next;
+      if (take_w) owner_reg <= cur_slot;
+      if (event_new && pw2[0] && (pw2[EW:1] == watched)) begin
         parent_known_reg <= 1'b1;
-        parent_reg       <= pw2[2*SW:SW+1];
-      end else if (pw1[0] && (pw1[SW:1] == watched)) begin
+        parent_reg       <= pw2[2*EW:EW+1];
+      end else if (event_new && pw1[0] && (pw1[EW:1] == watched)) begin
         parent_known_reg <= 1'b1;
-        parent_reg       <= pw1[2*SW:SW+1];
+        parent_reg       <= pw1[2*EW:EW+1];
       end
     end
   end
+
+  wire held = (state_reg == LIVE) || (state_reg == PENDING);
 
   // DAMAGED READS
   reg damaged_reg;
@@ -217,7 +287,7 @@ module asg_spk_label_formal #(
     end
   end
 
-  // PROPERTIES
+  // LOOKUP INVARIANT
   // A decision that takes the region above from a lookup takes a root, and
   // unless it is the root of the run being labelled, a record read or
   // forwarded for it that does not say merged away. The repair would hide a
@@ -226,7 +296,7 @@ module asg_spk_label_formal #(
   wire          looked_up = stage6[T_V] && stage6[T_LAB] && stage6[T_NEED] &&
       (stage6[T_ROOT_SRC+:2] != SRC_NONE) && !stage6[T_ECC+2*E_HOP1+1] &&
       !stage6[T_ECC+2*E_HOP2+1];
-  wire [SW-1:0] looked_root = stage6[T_ROOT+:SW];
+  wire [EW-1:0] looked_root = stage6[T_ROOT+:EW];
   wire from_run = run_open && (looked_root == run_root);
   wire [1:0] looked_kind = stage6[T_REC+REC_KIND+:2];
 
@@ -236,12 +306,52 @@ module asg_spk_label_formal #(
       !((stage6[T_REC_SRC+:2] != SRC_NONE) && (looked_kind != KIND_LOST));
   wire repair_bad = fix_busy && !damaged_reg;
 
+  // ENTRIES NEVER REACHED AFTER THEIR FREE
+  // The frames take every entry from the counter, so an entry is never taken
+  // twice, and one that is read or used while free was freed too early and
+  // would be reached after its reuse. A take names a free entry, a hand-over
+  // and a push a live one, a pending word that leaves a pending one. Every
+  // parent or fields word read or written, and every label, replay loser,
+  // root-list entry and root that a decision uses, names a live or pending
+  // entry. A live record carries the root slot of the region that took the
+  // entry, so no entry holds two regions, and a merged-away or kept mark is
+  // written only for a pending entry.
+  wire take_bad = take_w && (state_reg != FREE);
+  wire give_bad = (hand_w && (state_reg != LIVE)) || (leave_w && (state_reg != PENDING)) ||
+      ((push1_w || push2_w) && (state_reg != LIVE)) || (push1_w && push2_w) ||
+      (hand_w && (push1_w || push2_w));
+  wire read_bad = !held && ((hop1_ren && (hop1_raddr == watched)) ||
+                            (hop2_ren && (hop2_raddr == watched)) ||
+                            (fix_parent_ren && (fix_parent_raddr == watched)) ||
+                            (rec_ren && (rec_raddr == watched)) ||
+                            (ent_ren && (ent_raddr == watched)) ||
+                            (fix_fields_ren && (fix_fields_raddr == watched)));
+  wire write_bad = !held && ((parent_wen && ((parent_waddr == watched) ||
+                                             (parent_wdata == watched))) ||
+                             (fields_wen && (fields_waddr == watched)));
+  wire use_bad = decide && !held && stage6[T_LAB] && stage6[T_NEED] &&
+      ((stage6[T_LABEL+:EW] == watched) || (stage6[T_REP_V] && (stage6[T_REP+:EW] == watched)) ||
+       (looked_up && (looked_root == watched)));
+  wire entry_bad = decide && !held && stage6[T_ENT_V] && (stage6[T_ENT+:EW] == watched);
+  wire [1:0] written_kind = fields_wdata[REC_KIND+:2];
+  wire owner_bad = fields_wen && (fields_waddr == watched) && (written_kind == KIND_LIVE) &&
+      (fields_wdata[REC_ROOT+:SW] != owner_reg);
+  wire mark_bad = fields_wen && (fields_waddr == watched) && (written_kind != KIND_LIVE) &&
+      (state_reg != PENDING);
+  wire pool_bad = take_bad || give_bad || read_bad || write_bad || use_bad || entry_bad ||
+      owner_bad || mark_bad;
+
+  // Without damaged words at most 2W + 3 entries are live.
+  wire live_bad = (live_count > 2 * WIDTH_RUN + 3);
+
   // Each failure is also kept, so that a run which checks only its last step
   // still checks every step before it.
   reg failed_reg = 1'b0;
 
   always @(posedge clk) begin
-    if (!first_cycle && (root_bad || record_bad || repair_bad)) failed_reg <= 1'b1;
+    if (!first_cycle && (root_bad || record_bad || repair_bad || pool_bad || live_bad)) begin
+      failed_reg <= 1'b1;
+    end
   end
 
   always @* begin
@@ -249,6 +359,15 @@ module asg_spk_label_formal #(
       assert (!root_bad);
       assert (!record_bad);
       assert (!repair_bad);
+      assert (!take_bad);
+      assert (!give_bad);
+      assert (!read_bad);
+      assert (!write_bad);
+      assert (!use_bad);
+      assert (!entry_bad);
+      assert (!owner_bad);
+      assert (!mark_bad);
+      assert (!live_bad);
       assert (!failed_reg);
     end
   end
@@ -274,17 +393,20 @@ module asg_spk_label_formal #(
 
   // REACHABILITY
   // A lookup, one of a label that lost a merge, one that resolves two hops
-  // (label, first parent, root all different), and a replay that moves a
-  // parent word to another slot.
-  wire [SW-1:0] looked_p1 = stage6[T_P1+:SW];
-  wire [SW-1:0] looked_label = stage6[T_LABEL+:SW];
+  // (label, first parent, root all different), a replay that moves a parent
+  // word to another entry, and the watched entry freed by a hand-over and
+  // from the pending list.
+  wire [EW-1:0] looked_p1 = stage6[T_P1+:EW];
+  wire [EW-1:0] looked_label = stage6[T_LABEL+:EW];
 
   always @* begin
     if (!first_cycle) begin
       cover (slot_b && looked_up);
       cover (slot_b && looked_up && (looked_root != looked_label));
       cover (slot_b && looked_up && (looked_p1 != looked_label) && (looked_root != looked_p1));
-      cover (event_new && pw2[0] && (pw2[SW:1] != pw2[2*SW:SW+1]));
+      cover (event_new && pw2[0] && (pw2[EW:1] != pw2[2*EW:EW+1]));
+      cover (hand_w);
+      cover (leave_w);
     end
   end
 
@@ -295,5 +417,12 @@ bind asg_spk_label asg_spk_label_formal #(
     .HELD     (HELD),
     .CW       (CW),
     .SW       (SW),
+    .EW       (EW),
     .ROW_CNT_W(ROW_CNT_W)
-) u_formal (.*);
+) u_formal (
+    .*,
+    .leave_free(u_pool.leave_free),
+    .back_entry(u_pool.pq0_entry),
+    .live_count(u_pool.live_count),
+    .cur_slot  (u_exec.cur_slot)
+);
