@@ -4,9 +4,10 @@ Mutation check
 The mutation check measures whether the tests would notice a plausible
 one-line mistake in the RTL. Each mutant is a deliberate test bug: it is
 applied to a copy of the tree, never to the product, and the copy is thrown
-away after its run. The table ``dv/mutants/mutants.tsv`` holds 33 mutants,
-26 of the first draw and seven of two later ones. The first 30 were drawn once across the units by ``dv/mutants/draw.py``,
-about half of them in control logic. M32 to M35 were drawn later on the lines
+away after its run. The table ``dv/mutants/mutants.tsv`` holds 50 mutants,
+26 of the first draw and 24 of four later ones. The first 30 were drawn once
+across the units by ``dv/mutants/draw.py``, about half of them in control
+logic. M32 to M35 were drawn later on the lines
 of the cache mode of asg_rcache, two in control logic and two in the
 datapath, and the table was committed before they were run. Each row names
 the file and line, the old text, the new text and the check that catches it.
@@ -24,12 +25,52 @@ they were run. A row whose line has moved keeps its id with the line number
 of today's RTL. M39 and M44 moved with their lines to ``asg_spk_rows.v`` when
 the delay store and emission left the unit top.
 
+M46 left the table when the speckle labeller was moved onto pool entries. Its
+line, the root-list forward of ``asg_spk_label_look.v``, now compares entry
+numbers rather than slots, so its old text is gone. The same rework gave the
+labeller the new file ``asg_spk_label_pool.v``, and M47 to M56 were drawn on
+it and on the changed lines of the other five ``asg_spk_label*.v`` files with
+the seed ``asg-mutants-5``, five in control logic and five in the datapath.
+The table was committed before they were run. Their ids start at M47, so the
+id of the removed M46 is not given to a new row.
+
 A file given to ``draw.py`` as ``file:first-last`` (spans separated by
 commas) is drawn from those lines only. The cache-mode draw used the seed
 ``asg-mutants-2`` on ``asg_rcache_tap.v``, ``asg_rcache_tag.v``,
 ``asg_rcache_fill.v`` and ``asg_rcache_quad.v`` whole, lines 135-145 and
 183-325 of ``asg_rcache.v`` and lines 101-104 and 129-133 of
 ``asg_rcache_data.v``.
+The labeller draw took ``asg_spk_label_pool.v`` whole and, in the other five
+files, the lines that the rework added or changed, as listed by ``git diff -U0``
+against the labeller before the rework (136 candidate lines, 36 of them
+control):
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+   * - ``asg_spk_label.v``
+     - 51-52, 58-61, 218-219, 233-234, 325, 327, 333, 338-376, 379-391,
+       404-405, 422, 424, 431-434, 447, 466-467, 495, 505-506, 555-565, 570,
+       574-620, 623-669, 690, 720, 745-748, 759-771, 773
+   * - ``asg_spk_label_look.v``
+     - 7, 9-12, 38, 40, 43, 49, 51, 77-78, 87, 93, 96, 105, 120, 122, 132,
+       136, 138, 163, 165, 168, 170, 181, 194-195, 204-205, 240, 254-255,
+       257, 262, 266, 271, 273-274, 276, 288, 297, 307, 310-311, 321, 325,
+       341, 346-347, 358, 368, 379, 392
+   * - ``asg_spk_label_exec.v``
+     - 8, 12-15, 32-36, 40-51, 57-76, 114-121, 158-159, 166-167, 169-174,
+       176, 210, 212, 221-222, 227, 240-241, 244, 322, 334-337, 342, 362,
+       384, 402, 411-423, 428-429, 442-446, 448-449, 451, 454, 460, 462, 465,
+       497, 499, 501, 520-522, 531, 540, 547-548, 550-555, 580, 582
+   * - ``asg_spk_label_fix.v``
+     - 7, 9, 20, 26, 28, 32, 39-47, 68, 80, 93, 131-138, 147-148, 155, 159,
+       168-174, 176-179, 186, 189, 202, 205, 215-216, 227-232, 235, 246-247,
+       268
+   * - ``asg_spk_label_out.v``
+     - 18-19, 52-54, 61-62, 161, 163-170, 173, 175-179, 182, 184-185, 192,
+       194-195, 203, 208-209, 232-233
 
 Running
 -------
