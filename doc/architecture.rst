@@ -64,7 +64,8 @@ Units
    * - asg_spk
      - speckle filter, removes small regions of the median plane, passes the
        stream through with its clock off when SPK_SIZE is 0
-     - SPK_ROWS + 4 rows of pixels, region records, links and marks
+     - SPK_ROWS + 4 rows of pixels, links and marks, a pool of
+       2 x MAX_WIDTH + 64 region records
    * - asg_wr
      - AXI write manager for both planes, 8 writes in flight
      - flops

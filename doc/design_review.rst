@@ -291,6 +291,69 @@ for every finding. The tests named below pass on the RTL with the filter.
        targets at SPK_SIZE 100) under ``make test-long``, TOP-SPK-14 and 29
        (dense scenes, the second under back-pressure)
 
+Speckle labeller records in a pool
+----------------------------------
+
+The plan's rework of the labeller's records got the same review before its
+design work, by a reviewer who had no part in it, with the requirements, the
+whole plan and the filter's notes and specification as built. The plan was
+changed for every finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 8 26 32
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-17
+     - Records kept at the region's last run end, with a parent word per slot
+       naming where the record is. SPK_DIFF 50, row 0 (10,0) = 100 and
+       (15,0) = 0, row 1 (10,1) = 100 and (15..25,1) = 20, row 2
+       (10..15,2) = 80, (16..18,2) = 60 and (25,2) = 20. The lookup at (25,2)
+       needs a third parent read in its slot, which a two-port RAM cannot
+       give, and the per-slot parent words stay.
+     - medium
+     - That layout is dropped. Records go into a recycled pool, and labels
+       and parent words name entries. The labeller's notes give every read
+       and write of each pool RAM in a slot.
+     - TOP-SPK-33 and 34 (this frame removed and kept; the case generator
+       checks that the lookup at (25,2) reads two parent words and one
+       record), the DR-17 model test, the table of reads and writes in the
+       labeller's notes (RAMs of the labeller)
+   * - DR-18
+     - Pool with a fixed margin. A double error in a pending-list word names
+       no region, so its entry is never freed. Re-armed in every row of a
+       long job it leaks more entries than any margin, and a checkerboard
+       then finds no entry, so the labeller hangs or gives one entry to two
+       regions.
+     - high
+     - A damaged free-list or pending-list word drops its entry for the job
+       and flags the pixel the notes name. While fewer than 8 entries are
+       free, a new region takes no entry and is kept. Kept marks that a
+       damaged word causes free nothing, so no entry is freed twice.
+     - TOP-SPK-ECC-71 (proof build, 16 x 164) and 72 (default build,
+       1024 x 28): repeated pending-list and free-list double errors until the
+       low-pool rule acts, then a checkerboard, bit-exact with exact
+       counters. TOP-SPK-35 to 38 (worst frames without errors at widths 64
+       and 1024, bit-exact, so the rule never acts), the pool checker's bound
+       of 2W + 3 live entries
+   * - DR-19
+     - Every labeller RAM address registered in front of its macros, to
+       mend the fan-out into 60 macros: each chained hop takes a cycle more,
+       the lookup of (25,2) above three more, and a row starts after 18
+       cycles instead of 14.
+     - medium
+     - Only addresses that do not come from a read are registered (the write
+       addresses of the parent and fields words). The pool's RAMs are 25
+       macros in all, so a hop address drives the 3 macros of the parent
+       words.
+     - ``make synth`` at the default build (see the synthesis notes),
+       TOP-SPK-PRF-11 (rate of a dense scene at width 64, unchanged with the
+       pool); the labeller keeps its seven empty slots, 14 cycles a row
+
 Open findings
 -------------
 
