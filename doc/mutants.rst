@@ -119,11 +119,21 @@ test row and a proof are each stopped after 15 minutes. On a loaded machine
 the proofs can run past that: with a load average of about 40 on the eight
 cores, M07 took six minutes and M04 took 17.
 
+The 17 rows of the speckle filter are quick. With three rows at a time and
+a load average of about 12, M39 to M45 took 46 seconds and M47 to M56 took
+95 seconds. The longest are M55 and M56, which leave the pool registers
+unknown after reset and run the pool testbench to its watchdog. An assertion
+that fails in every cycle of such a run writes up to 3 GB to the log (M49
+and M55), and the unit runner holds that output in memory. In the first run
+of M55 the runner was stopped for want of memory, so its exit code was not
+the testbench's. That run is not counted, and M55 was run again alone, where
+it failed on ``a_enables_known`` of the RAM checker and on the watchdog.
+
 Equivalence proofs
 ------------------
 
-Eight mutants survived every test. On reading the RTL we found all eight
-equivalent, so no test can kill them. Six are proved and two are waived. A
+Nine mutants survived every test. On reading the RTL we found all nine
+equivalent, so no test can kill them. Seven are proved and two are waived. A
 proof runs eqy on the unit at its
 default parameters, with the original RTL in ``gold/`` and the mutated copy in
 ``gate/`` of the row's build folder. Submodules that the mutant does not touch
@@ -215,6 +225,15 @@ their proofs need an invariant over pipeline state that we did not complete:
 
 Results
 -------
+
+All ten rows of the labeller draw were killed by the unit testbench named in
+the table when it was committed, so no new test was needed. M39 to M45 were
+run again on the reworked labeller and are still killed by their checks. Two
+kills rest on assertions alone. M50 enables a fields write in the cycle after
+a reset or clear, which lands on an entry that is written again before it is
+read, so the labeller's output matches the model and only ``a_write_live`` and
+``a_record_owner`` of the pool checker fail. M56 leaves the pool counts unknown after reset, and
+the pool testbench stops at its watchdog.
 
 .. list-table::
    :header-rows: 1
@@ -357,6 +376,78 @@ Results
      - sgm
      - data
      - killed by the ``asg_sgm`` testbench
+   * - M39
+     - spk
+     - data
+     - killed by the ``asg_spk`` testbench (``a_store_em_port``)
+   * - M40
+     - spk
+     - data
+     - killed by the ``asg_spk_label`` testbench (``a_history_entries``)
+   * - M41
+     - spk
+     - data
+     - killed by the ``asg_spk_label`` testbench (``a_lookup_current``)
+   * - M42
+     - spk
+     - data
+     - killed by the ``asg_spk`` testbench (list balance of the walk)
+   * - M43
+     - spk
+     - control
+     - killed by the ``asg_spk_label`` testbench (``a_events_known``)
+   * - M44
+     - spk
+     - control
+     - killed by the ``asg_spk`` testbench (``a_last_x_in_range``)
+   * - M45
+     - spk
+     - control
+     - killed by the ``asg_spk_walk`` testbench (a slot visited twice)
+   * - M47
+     - spk
+     - data
+     - killed by the ``asg_spk_label_pool`` testbench (grant refused at 8 free
+       entries)
+   * - M48
+     - spk
+     - data
+     - killed by the ``asg_spk_label`` testbench (``a_flag_slot``)
+   * - M49
+     - spk
+     - data
+     - killed by the ``asg_spk_label_pool`` testbench (``a_waddr_range``, a
+       free-list read before its write)
+   * - M50
+     - spk
+     - data
+     - killed by the ``asg_spk_label`` testbench (``a_write_live``,
+       ``a_record_owner``)
+   * - M51
+     - spk
+     - control
+     - killed by the ``asg_spk_label_pool`` testbench (wrong ``grant_entry``)
+   * - M52
+     - spk
+     - data
+     - killed by the ``asg_spk_label_pool`` testbench (free and pending counts)
+   * - M53
+     - spk
+     - control
+     - killed by the ``asg_spk_label`` testbench (``a_record_owner``)
+   * - M54
+     - spk
+     - control
+     - killed by the ``asg_spk_label`` testbench (``a_write_live``)
+   * - M55
+     - spk
+     - control
+     - killed by the ``asg_spk_label_pool`` testbench (``a_enables_known``,
+       watchdog)
+   * - M56
+     - spk
+     - control
+     - killed by the ``asg_spk_label_pool`` testbench (watchdog)
 
 Directed checker tests
 ----------------------
