@@ -22,6 +22,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 TIMEOUT = 900
+OUTPUT_KEEP = 1 << 20
 SEEDS = (1, 2)
 COMPILE_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error", re.M)
 SIMULATE = ROOT / "tools" / "simulate.py"
@@ -89,6 +90,27 @@ def sim_command(sim, unit, seed, root, params=(), coverage=None, cases=None):
     return [build, run]
 
 
+def run_capped(cmd, root, spool):
+    """Run a step with its output spooled to a file, and keep at most the first and
+    last OUTPUT_KEEP bytes, since a checker that fires in every cycle until
+    the watchdog can print gigabytes."""
+    with open(spool, "w") as out:
+        res = subprocess.run(cmd, cwd=root, stdout=out, stderr=subprocess.STDOUT,
+                             timeout=TIMEOUT)
+    size = spool.stat().st_size
+    with open(spool, "rb") as out:
+        if size <= 2 * OUTPUT_KEEP:
+            text = out.read().decode(errors="replace")
+        else:
+            head = out.read(OUTPUT_KEEP).decode(errors="replace")
+            out.seek(size - OUTPUT_KEEP)
+            text = "%s\n[%d bytes left out]\n%s" % (head, size - 2 * OUTPUT_KEEP,
+                                                  out.read().decode(errors="replace"))
+    res.stdout = text
+    spool.unlink()
+    return res
+
+
 def run_unit(sim, unit, seed, root, log_dir, coverage=None, cases=(None, "")):
     start = time.time()
     log = log_dir / ("%s_seed%d.log" % (unit, seed))
@@ -99,13 +121,15 @@ def run_unit(sim, unit, seed, root, log_dir, coverage=None, cases=(None, "")):
     for step, cmd in enumerate(sim_command(sim, unit, seed, root, coverage=coverage,
                                            cases=cases[0])):
         try:
-            res = subprocess.run(cmd, cwd=root, stdout=subprocess.PIPE,
-                                 stderr=subprocess.STDOUT, text=True, timeout=TIMEOUT)
+            res = run_capped(cmd, root, log_dir / ("%s_seed%d_step%d.out" % (unit, seed, step)))
         except subprocess.TimeoutExpired:
             log.write_text("\n".join(text) + "\ntimed out\n")
             return False, "timed out after %d s" % TIMEOUT, time.time() - start
         text.append(" ".join(shlex.quote(c) for c in cmd))
         text.append(res.stdout)
+        if res.returncode < 0:
+            log.write_text("\n".join(text))
+            return False, "killed by signal %d" % -res.returncode, time.time() - start
         if res.returncode != 0:
             log.write_text("\n".join(text))
             # A Verilator build is the first step; the simulator reports

@@ -118,8 +118,11 @@ def run_test(test, tree, cases, log):
         return "error"
     log.write_text(" ".join(cmd) + "\n" + res.stdout)
     out = res.stdout
+    # A runner or simulator ended by a signal (out of memory, for one) is no kill.
+    if res.returncode < 0:
+        return "error"
     if kind == "unit":
-        if "build error" in out:
+        if "build error" in out or "killed by signal" in out:
             return "error"
         return "pass" if res.returncode == 0 else "fail"
     if re.search(r"^\S+:\d+:(\d+:)? error", out, re.M) and "ProcAssertFail" not in out \
