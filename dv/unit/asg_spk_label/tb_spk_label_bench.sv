@@ -650,8 +650,9 @@ module tb_spk_label_bench #(
   // last three are the worst frames of the entry pool at the full width: a
   // checkerboard of single pixels, and checkerboard rows that alternate with
   // rows merging every region above into one run, once with large regions
-  // and once with every merged run kept.
-  localparam int DIRECTED = 8;
+  // and once with every merged run kept. The last is the frame of the design
+  // review whose lookup at (25,2) needs both parent reads.
+  localparam int DIRECTED = 9;
   localparam int POOL_FRAME = 5;
 
   function automatic bit directed_frame(int k);
@@ -698,6 +699,21 @@ module tb_spk_label_bench #(
             164
         };
         lines = 5;
+      end
+      8: begin
+        if (MAX_WIDTH < 26) return 0;
+        w = 26;
+        h = 8;
+        size = 255;
+        diff = 50;
+        disp[10] = 100;
+        disp[15] = 0;
+        disp[w+10] = 100;
+        for (int x = 15; x <= 25; x++) disp[w+x] = 20;
+        for (int x = 10; x <= 15; x++) disp[2*w+x] = 80;
+        for (int x = 16; x <= 18; x++) disp[2*w+x] = 60;
+        disp[2*w+25] = 20;
+        return 1;
       end
       5, 6, 7: begin
         w = MAX_WIDTH;
