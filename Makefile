@@ -122,7 +122,7 @@ coverage:
 # FORMAL PROOFS (proof build, each run with its own time-out)
 # Listed longest first, as make formal last timed them, so that no long run
 # starts last while the other job slots stand idle.
-FORMAL_RUNS = spk_label:frame3x4 spk_label:cover spk_label:frame4x3 \
+FORMAL_RUNS = spk_label:frame3x4 spk_label:frame4x3 spk_label:cover \
               wr_once:share3 sgm_rows:upleft_state1 wr_once:share11 \
               sgm_rows:upleft_state0 sgm_rows:upright_state1 sgm_rows:upright_state0 \
               sgm_rows:up_state3 sgm_rows:upleft_state2 sgm_rows:up_state0 \
