@@ -107,16 +107,16 @@ module asg_spk_label_pool_sva #(
   // the pushes. The number of takes of an entry tells its regions apart. An
   // entry dropped from the pending list still has readers until it would
   // have been due, so it stays readable until then.
-  logic [   1:0] state      [ENTRIES];
-  int            taken      [ENTRIES];
-  logic [SW-1:0] owner      [ENTRIES];  // root slot of the region that took it
-  int            stale_end  [ENTRIES];
+  logic [   1:0] state     [ENTRIES];
+  int            taken     [ENTRIES];
+  logic [SW-1:0] owner     [ENTRIES];  // root slot of the region that took it
+  int            stale_end [ENTRIES];
   int            counter;
-  int            free_ring  [POOL];
+  int            free_ring [   POOL];
   int            free_head;
   int            free_size;
-  int            pend_ring  [POOL];
-  int            stamp_ring [POOL];
+  int            pend_ring [   POOL];
+  int            stamp_ring[   POOL];
   int            pend_head;
   int            pend_size;
   int            live;
@@ -129,17 +129,17 @@ module asg_spk_label_pool_sva #(
     return int'(e) < POOL;
   endfunction
 
-  wire       labelled = decide && stage6[T_LAB];
-  wire       granted = decide && want && grant;
+  wire          labelled = decide && stage6[T_LAB];
+  wire          granted = decide && want && grant;
   wire [EW-1:0] label = stage6[T_LABEL+:EW];
   wire [EW-1:0] loser = stage6[T_REP+:EW];
   wire [EW-1:0] listed = stage6[T_ENT+:EW];
   wire [CW-1:0] column = stage6[T_X+:CW];
-  int            head_entry;
-  int            head_stamp;
-  int            second_entry;
-  bit            head_due;
-  int            free_now;
+  int           head_entry;
+  int           head_stamp;
+  int           second_entry;
+  bit           head_due;
+  int           free_now;
 
   always_comb begin
     head_entry   = free_ring[free_head];
@@ -247,9 +247,28 @@ module asg_spk_label_pool_sva #(
   // leave an input floating.
   a_events_known :
   assert property (!$isunknown(
-      {decide, want, grant, hand_v, push1_v, push2_v, take_count, take_list, drop_first, leave,
-       leave_free, leave_drop, event_new, up_write, list_write, parent_wen, fields_wen, live_count,
-       free_count, pend_count}
+      {
+        decide,
+        want,
+        grant,
+        hand_v,
+        push1_v,
+        push2_v,
+        take_count,
+        take_list,
+        drop_first,
+        leave,
+        leave_free,
+        leave_drop,
+        event_new,
+        up_write,
+        list_write,
+        parent_wen,
+        fields_wen,
+        live_count,
+        free_count,
+        pend_count
+      }
   ));
 
   // TAKES
@@ -282,10 +301,12 @@ module asg_spk_label_pool_sva #(
   // the entry that the same decision took). The entries given up in one
   // decision are distinct.
   wire hand_live = in_pool(hand_entry) && state[hand_entry] == LIVE;
-  wire push1_live = in_pool(push1_entry) &&
-      (state[push1_entry] == LIVE || (granted && push1_entry == grant_entry));
-  wire push2_live = in_pool(push2_entry) &&
-      (state[push2_entry] == LIVE || (granted && push2_entry == grant_entry));
+  wire push1_live = in_pool(
+      push1_entry
+  ) && (state[push1_entry] == LIVE || (granted && push1_entry == grant_entry));
+  wire push2_live = in_pool(
+      push2_entry
+  ) && (state[push2_entry] == LIVE || (granted && push2_entry == grant_entry));
   wire distinct = !(hand_v && push1_v && hand_entry == push1_entry) &&
       !(hand_v && push2_v && hand_entry == push2_entry) &&
       !(push1_v && push2_v && push1_entry == push2_entry);
@@ -318,16 +339,20 @@ module asg_spk_label_pool_sva #(
   // READS
   // Every parent or fields word read (lookup, root-list check, repair) names
   // a live or pending entry.
-  wire hop1_ok = in_pool(hop1_raddr) &&
-      readable(state[hop1_raddr], stale_end[hop1_raddr], pixels);
-  wire hop2_ok = in_pool(hop2_raddr) &&
-      readable(state[hop2_raddr], stale_end[hop2_raddr], pixels);
-  wire fix_parent_ok = in_pool(fix_parent_raddr) &&
-      readable(state[fix_parent_raddr], stale_end[fix_parent_raddr], pixels);
+  wire hop1_ok = in_pool(hop1_raddr) && readable(state[hop1_raddr], stale_end[hop1_raddr], pixels);
+  wire hop2_ok = in_pool(hop2_raddr) && readable(state[hop2_raddr], stale_end[hop2_raddr], pixels);
+  wire fix_parent_ok = in_pool(
+      fix_parent_raddr
+  ) && readable(
+      state[fix_parent_raddr], stale_end[fix_parent_raddr], pixels
+  );
   wire rec_ok = in_pool(rec_raddr) && readable(state[rec_raddr], stale_end[rec_raddr], pixels);
   wire ent_ok = in_pool(ent_raddr) && readable(state[ent_raddr], stale_end[ent_raddr], pixels);
-  wire fix_fields_ok = in_pool(fix_fields_raddr) &&
-      readable(state[fix_fields_raddr], stale_end[fix_fields_raddr], pixels);
+  wire fix_fields_ok = in_pool(
+      fix_fields_raddr
+  ) && readable(
+      state[fix_fields_raddr], stale_end[fix_fields_raddr], pixels
+  );
 
   a_read_live :
   assert property ((!hop1_ren || hop1_ok) && (!hop2_ren || hop2_ok) &&
@@ -338,11 +363,20 @@ module asg_spk_label_pool_sva #(
   // A record word is written only for a live or pending entry, a parent word
   // names one, and a live record carries the root slot of the region that
   // took its entry, so no entry holds two regions.
-  wire parent_write_ok = in_pool(parent_waddr) && in_pool(parent_wdata) &&
-      readable(state[parent_waddr], stale_end[parent_waddr], pixels) &&
-      readable(state[parent_wdata], stale_end[parent_wdata], pixels);
-  wire fields_write_ok = in_pool(fields_waddr) &&
-      readable(state[fields_waddr], stale_end[fields_waddr], pixels);
+  wire parent_write_ok = in_pool(
+      parent_waddr
+  ) && in_pool(
+      parent_wdata
+  ) && readable(
+      state[parent_waddr], stale_end[parent_waddr], pixels
+  ) && readable(
+      state[parent_wdata], stale_end[parent_wdata], pixels
+  );
+  wire fields_write_ok = in_pool(
+      fields_waddr
+  ) && readable(
+      state[fields_waddr], stale_end[fields_waddr], pixels
+  );
   wire fields_owner_ok = fields_wdata[REC_KIND+:2] != KIND_LIVE ||
       fields_wdata[REC_ROOT+:SW] == owner[fields_waddr];
   wire hand_owner_ok = stage6[T_ENT_REC+REC_ROOT+:SW] == owner[hand_entry];
@@ -370,13 +404,13 @@ module asg_spk_label_pool_sva #(
   // a replay's loser or a root-list entry used by a decision names the same
   // region still, and the root of a lookup is the end of the label's chain of
   // parent words, each link still current.
-  wire [PW_W-1:0] pw1 = event_out[EV_PW1+:PW_W];
-  wire [PW_W-1:0] pw2 = event_out[EV_PW2+:PW_W];
-  int          label_taken  [MAX_WIDTH];
-  int          loser_taken  [MAX_WIDTH];
-  int          listed_taken [4 << CW];
-  logic [EW-1:0] parent_of  [ENTRIES];
-  int          parent_taken [ENTRIES];
+  wire  [PW_W-1:0] pw1 = event_out[EV_PW1+:PW_W];
+  wire  [PW_W-1:0] pw2 = event_out[EV_PW2+:PW_W];
+  int              label_taken                   [MAX_WIDTH];
+  int              loser_taken                   [MAX_WIDTH];
+  int              listed_taken                  [  4 << CW];
+  logic [  EW-1:0] parent_of                     [  ENTRIES];
+  int              parent_taken                  [  ENTRIES];
 
   always_ff @(posedge clk) begin
     if (up_write) begin
@@ -397,12 +431,15 @@ module asg_spk_label_pool_sva #(
   end
 
   wire [1:0] list_row = (row_3 == 2'd2) ? 2'd0 : row_3 + 2'd1;  // row - 2 modulo 3
-  wire label_ok = readable(state[label], stale_end[label], pixels) &&
-      taken[label] == label_taken[column];
-  wire loser_ok = readable(state[loser], stale_end[loser], pixels) &&
-      taken[loser] == loser_taken[column];
-  wire listed_ok = readable(state[listed], stale_end[listed], pixels) &&
-      taken[listed] == listed_taken[{list_row, column}];
+  wire label_ok = readable(
+      state[label], stale_end[label], pixels
+  ) && taken[label] == label_taken[column];
+  wire loser_ok = readable(
+      state[loser], stale_end[loser], pixels
+  ) && taken[loser] == loser_taken[column];
+  wire listed_ok = readable(
+      state[listed], stale_end[listed], pixels
+  ) && taken[listed] == listed_taken[{list_row, column}];
 
   // chain of up to four links from the label
   wire [EW-1:0] hop_1 = parent_of[label];
@@ -448,63 +485,63 @@ bind asg_spk_label asg_spk_label_pool_sva #(
     .EW       (EW),
     .POOL     (POOL)
 ) u_pool_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .clear           (clear),
-    .job_start       (job_start),
-    .par_width       (par_width),
-    .decide          (decide),
-    .stage6          (stage6),
-    .cur_slot        (u_exec.cur_slot),
-    .row_3           (u_exec.row_3_reg),
-    .want            (want),
-    .grant           (grant),
-    .grant_entry     (grant_entry),
-    .hand_v          (hand_v),
-    .hand_entry      (hand_entry),
-    .push1_v         (push1_v),
-    .push1_entry     (push1_entry),
-    .push2_v         (push2_v),
-    .push2_entry     (push2_entry),
-    .take_count      (u_pool.take_count),
-    .take_list       (u_pool.take_list),
-    .drop_first      (u_pool.drop_first),
-    .drop_second     (u_pool.drop_second),
-    .leave           (u_pool.leave),
-    .leave_free      (u_pool.leave_free),
-    .leave_drop      (u_pool.leave_drop),
-    .back_entry      (u_pool.pq0_entry),
-    .live_count      (u_pool.live_count),
-    .free_count      (u_pool.free_count),
-    .pend_count      (u_pool.pend_count),
-    .hop1_ren        (hop1_ren),
-    .hop1_raddr      (hop1_raddr),
-    .hop2_ren        (hop2_ren),
-    .hop2_raddr      (hop2_raddr),
-    .fix_parent_ren  (fix_parent_ren),
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .job_start(job_start),
+    .par_width(par_width),
+    .decide(decide),
+    .stage6(stage6),
+    .cur_slot(u_exec.cur_slot),
+    .row_3(u_exec.row_3_reg),
+    .want(want),
+    .grant(grant),
+    .grant_entry(grant_entry),
+    .hand_v(hand_v),
+    .hand_entry(hand_entry),
+    .push1_v(push1_v),
+    .push1_entry(push1_entry),
+    .push2_v(push2_v),
+    .push2_entry(push2_entry),
+    .take_count(u_pool.take_count),
+    .take_list(u_pool.take_list),
+    .drop_first(u_pool.drop_first),
+    .drop_second(u_pool.drop_second),
+    .leave(u_pool.leave),
+    .leave_free(u_pool.leave_free),
+    .leave_drop(u_pool.leave_drop),
+    .back_entry(u_pool.pq0_entry),
+    .live_count(u_pool.live_count),
+    .free_count(u_pool.free_count),
+    .pend_count(u_pool.pend_count),
+    .hop1_ren(hop1_ren),
+    .hop1_raddr(hop1_raddr),
+    .hop2_ren(hop2_ren),
+    .hop2_raddr(hop2_raddr),
+    .fix_parent_ren(fix_parent_ren),
     .fix_parent_raddr(fix_parent_raddr),
-    .rec_ren         (rec_ren),
-    .rec_raddr       (rec_raddr),
-    .ent_ren         (ent_ren),
-    .ent_raddr       (ent_raddr),
-    .fix_fields_ren  (fix_fields_ren),
+    .rec_ren(rec_ren),
+    .rec_raddr(rec_raddr),
+    .ent_ren(ent_ren),
+    .ent_raddr(ent_raddr),
+    .fix_fields_ren(fix_fields_ren),
     .fix_fields_raddr(fix_fields_raddr),
-    .event_new       (event_new),
-    .parent_wen      (parent_wen),
-    .parent_waddr    (parent_waddr),
-    .parent_wdata    (parent_wdata),
-    .fields_wen      (fields_wen),
-    .fields_waddr    (fields_waddr),
-    .fields_wdata    (fields_wdata),
-    .event_out       (event_out),
-    .up_write        (up_write),
-    .up_waddr        (up_waddr),
-    .up_wdata        (up_wdata),
-    .list_write      (list_write),
-    .list_wrow       (list_wrow),
-    .list_waddr      (list_waddr),
-    .list_wdata      (list_wdata),
-    .damaged_read    ({
+    .event_new(event_new),
+    .parent_wen(parent_wen),
+    .parent_waddr(parent_waddr),
+    .parent_wdata(parent_wdata),
+    .fields_wen(fields_wen),
+    .fields_waddr(fields_waddr),
+    .fields_wdata(fields_wdata),
+    .event_out(event_out),
+    .up_write(up_write),
+    .up_waddr(up_waddr),
+    .up_wdata(up_wdata),
+    .list_write(list_write),
+    .list_wrow(list_wrow),
+    .list_waddr(list_waddr),
+    .list_wdata(list_wdata),
+    .damaged_read({
       line_rvalid && line_uncorr,
       up_rvalid && up_uncorr,
       list_rvalid && list_uncorr,
