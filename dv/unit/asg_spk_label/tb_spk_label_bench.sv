@@ -646,12 +646,12 @@ module tb_spk_label_bench #(
   // Chains of merges that need the second hop of a lookup, the comb of the
   // design review, and a lost replay (row-above word of pixel 2,8 damaged)
   // whose chain was last changed seven pixels before, so that only the
-  // repair's third hop finds the root; then the same frame undamaged. The
-  // last three are the worst frames of the entry pool at the full width: a
-  // checkerboard of single pixels, and checkerboard rows that alternate with
-  // rows merging every region above into one run, once with large regions
-  // and once with every merged run kept. The last is the frame of the design
-  // review whose lookup at (25,2) needs both parent reads.
+  // repair's third hop finds the root; then the same frame undamaged. Three
+  // worst frames of the entry pool at the full width follow: a checkerboard
+  // of single pixels, and checkerboard rows that alternate with rows merging
+  // every region above into one run, once with large regions and once with
+  // every merged run kept. The last is the frame of the design review whose
+  // lookup at (25,2) needs both parent reads.
   localparam int DIRECTED = 9;
   localparam int POOL_FRAME = 5;
 
@@ -1072,7 +1072,7 @@ module tb_spk_label_bench #(
         $display("ERROR %m: the lost replay took no repair");
         errors++;
       end
-      if (CORNER < 0 && job >= POOL_FRAME && job < DIRECTED) begin
+      if (CORNER < 0 && job >= POOL_FRAME && job < POOL_FRAME + 3) begin
         $display("%m: job %0d (%0dx%0d, size %0d): at most %0d live pool entries, bound %0d", job, w,
                  h, size, most_live, 2 * w + 3);
       end
