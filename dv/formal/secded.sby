@@ -3,7 +3,8 @@ word32
 word7
 word8
 word16
-word41
+word48
+word14
 
 [options]
 mode prove
@@ -18,7 +19,8 @@ word32: read_slang -I rtl --top asg_secded_formal -G DATA_W=32 asg_secded_enc.v 
 word7: read_slang -I rtl --top asg_secded_formal -G DATA_W=7 asg_secded_enc.v asg_secded_dec.v secded.sv
 word8: read_slang -I rtl --top asg_secded_formal -G DATA_W=8 asg_secded_enc.v asg_secded_dec.v secded.sv
 word16: read_slang -I rtl --top asg_secded_formal -G DATA_W=16 asg_secded_enc.v asg_secded_dec.v secded.sv
-word41: read_slang -I rtl --top asg_secded_formal -G DATA_W=41 asg_secded_enc.v asg_secded_dec.v secded.sv
+word48: read_slang -I rtl --top asg_secded_formal -G DATA_W=48 asg_secded_enc.v asg_secded_dec.v secded.sv
+word14: read_slang -I rtl --top asg_secded_formal -G DATA_W=14 asg_secded_enc.v asg_secded_dec.v secded.sv
 prep -top asg_secded_formal
 
 [files]
