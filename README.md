@@ -44,11 +44,13 @@ SG13G2 at 96 MHz.
   parameter, 16 by default). A removed pixel is written as 0xFFFF and keeps
   its confidence byte, VALID included. The filter holds SPK_ROWS + 4 rows,
   labels them one row behind the input in alternating directions, and marks a
-  small region through its linked slot lists once it is complete. It takes a
-  pixel every two cycles, so at one group a pixel (LANES = D) it sets the
-  rate of the engine to two cycles a pixel. Its RAMs hold 3.4 Mbit with check
-  bits at the default build (delay store, marks and links 1.17 Mbit, the
-  labeller's lines, root lists and region records 2.24 Mbit).
+  small region through its linked slot lists once it is complete. Region
+  records live in a pool of 2 x MAX_WIDTH + 64 entries that are recycled
+  through a free list. It takes a pixel every two cycles, so at one group a
+  pixel (LANES = D) it sets the rate of the engine to two cycles a pixel. Its
+  RAMs hold 1.69 Mbit with check bits at the default build (delay store,
+  marks and links 1.17 Mbit, the labeller's lines, root lists, record pool
+  and its lists 0.52 Mbit).
 - SECDED on every RAM with per-class counters and fixed double-error rules.
 - One clock-gate wrapper per unit clock. With the queue empty every unit clock
   and every RAM select is off.
@@ -123,9 +125,9 @@ requirement. The bypass figures are given for comparison only.
 | reset alone, in mid-traffic and with 8 reads and 8 writes outstanding, then an access in the first cycle | outputs low in reset, next job bit-exact | all pass (TOP-RST-01 to 04, TOP-APB-01) | `make test` |
 | APB transfers back to back, refused descriptors, counters read right after each record | as specified | all pass (TOP-APB-01, 02, TOP-REF-01 to 03, TOP-CNT-01 to 03) | `make test` |
 | cycles per pixel, rectified 64x240 and 1024x480, D = 32, fixed 200-cycle latency (design review DR-05) | none (the test uses 2.3) | 2.627 (TOP-PRF-09, known issue), 2.194 (TOP-PRF-10) | `make test` |
-| line and branch coverage of the RTL with the speckle filter (Verilator points) | 90% | 99.6% lines (823/826), 99.7% branches (1584/1588) | `make coverage` |
+| line and branch coverage of the RTL with the speckle filter and its record pool (Verilator points) | 90% | 99.8% lines (840/842), 100.0% branches (1636/1636) | `make coverage` |
 | cover points of the verification plan | all hit | 189 of 189 | `make coverage` |
-| mutants (deliberate test bugs on copies), 41 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 8 on the speckle filter | killed or proved, at most 2 waived | 32 killed, 7 proved equivalent, 2 waived (M21, M23) | `make test-mutants` |
+| mutants (deliberate test bugs on copies), 50 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 7 on the speckle filter (one line is gone), 10 on the labeller's record pool | killed or proved, at most 2 waived | 41 killed, 7 proved equivalent, 2 waived (M21, M23) | `make test-mutants` |
 | idle checker: deliberate RAM select, clock enable and flop-array word enable left on | fires | 4 of 4 caught | `make test-mutants` |
 | formal proofs at 16/8/4 | unbounded | all unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, write order and pixel bytes of asg_wr, cache set invariant, speckle order and walker (63 runs with those below) | `make formal` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack by the synthesis estimate (the sign-off basis of `syn/README.rst`) | +0.027 ns (487,496 cells, 120 SRAM macros, 29.9 mm2); plain netlist timing, not the sign-off, -2.335 ns | `make synth` |
@@ -136,17 +138,19 @@ Speckle filter, measured on the RTL with the filter:
 
 | Figure | Requirement | Result | Make target |
 |---|---|---|---|
-| bit-exact jobs with the filter on: widths 64, 333, 1024, D = 32, 96 and 112, SPK_SIZE 1, 100, 255, SPK_DIFF 0, 16, 255, heights 8 to 21, rectified and bypassed, combs, U shapes, spirals, slivers, borders, checkerboard, limits, dense scenes, SPK_ROWS 8 build | exact, CNT_SPECKLE exact, no 0xFFFF with VALID but removed pixels | all pass (TOP-SPK-01 to 32) | `make test` |
+| bit-exact jobs with the filter on: widths 64, 333, 1024, D = 32, 96 and 112, SPK_SIZE 1, 100, 255, SPK_DIFF 0, 16, 255, heights 8 to 21, rectified and bypassed, combs, U shapes, spirals, slivers, borders, checkerboard, limits, dense scenes, SPK_ROWS 8 build; on planes given to the labeller, the frame of design review DR-17, the worst frames of the record pool at widths 64 and 1024, combs, U shapes and spirals at 1024, an abort with entries taken and pending | exact, CNT_SPECKLE exact, no 0xFFFF with VALID but removed pixels | all pass (TOP-SPK-01 to 42) | `make test` |
 | random speckle cases: seeded job sequences over four builds with the filter's fields, geometry, scene and memory timing drawn, queued jobs, aborts, resets and refused descriptors | exact, CNT_SPECKLE exact (bounded after an abort) | TOP-SPK-RND-01 to 06 and 07 to 47 (long) pass; 1,223 seeds of three profiles run while the generator grew, no failure from the RTL (verification plan, Random speckle cases) | `make test`, `make test-long` |
-| SECDED single and double flips in every RAM of the filter, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-SPK-ECC-01 to 70), records of merging regions included | `make test` |
+| SECDED single and double flips in every RAM of the filter, mid-frame, the record pool's free and pending lists included, and repeated list errors until fewer than 8 entries are free (design review DR-18) | bit-exact, exact counters, frame completes | all pass (TOP-SPK-ECC-01 to 86), records of merging regions included | `make test` |
 | cycles per pixel, 640x480, 16 lanes, rectified, filter on (SPK_SIZE 100, SPK_DIFF 16), D = 128: radial 8-bit, identity 12-bit | at most 8.5 | 8.235, 8.234 (TOP-SPK-PRF-04, 07) | `make test-long` |
 | cycles per pixel, 640x480, 16 lanes, rectified, filter on, D = 32: identity 8-bit, identity 12-bit, radial 8-bit | at most 2.3 | 2.096, 2.093, 2.103 (TOP-SPK-PRF-05, 03, 06) | `make test-long` |
 | cycles per pixel, scene dense in removals, D = 32: 64x240 and 640x480 (SPK_SIZE 255) | none | 2.521, 2.221 (TOP-SPK-PRF-11, 12) | `make test`, `make test-long` |
 | terrain 320x240 with the filter on, 8 bits, 12 bits, radial 8-bit rectified: within 1 px, density | 95%, 90% | 99.65%, 99.07%; 99.79%, 97.73%; 99.59%, 99.22% (TOP-SPK-ACC-01 to 03) | `make test-long` |
-| mutants on the filter, M39 to M46 | killed or proved | 8 killed | `make test-mutants` |
-| synthesis, default build with the filter, slow corner, 96 MHz | no negative slack by the estimate | +0.152 ns (552,468 cells, 267 macros, 57.6 mm2); plain -21.4 ns | `make synth` |
-| formal at the proof build (SPK_ROWS 4): each pixel leaves once and in raster order behind an abstract labeller, the walker marks only its own region's slots, a removal is reached, labelling never takes a merged-away record | proved | order and walker unbounded (k-induction), cover reached in step 25; labeller invariant bounded, on every frame of 4 x 3 and 3 x 4 pixels | `make formal` |
-| layout of asg_spk in three parts: asg_spk_label and asg_spk_walk at the layout build, asg_spk_rows at SPK_ROWS 8 | routed, no DRC, no negative slack at slow and fast, proved equal | all pass: 24,176, 15,979 and 26,673 cells, worst setup +0.090, +0.029 and 0.000 ns (a clock-gate latch borrowing), hold +0.297, +0.401 and +0.323 ns | `make pnr-unit UNIT=<run>` |
+| mutants on the filter, M39 to M45 and M47 to M56 | killed or proved | 17 killed | `make test-mutants` |
+| synthesis, default build with the filter and its record pool, slow corner, 96 MHz | no negative slack by the estimate | +0.213 ns (552,901 cells, 205 macros, 43.5 mm2; with per-slot records 552,468 cells, 267 macros, 57.6 mm2); plain -2.535 ns on the lookup loop of the caches, -1.669 ns at worst in the filter (-21.4 ns with per-slot records) | `make synth` |
+| synthesis of the filter alone and of its labeller, default build | none | asg_spk 65,825 cells, 85 macros, 13.5 mm2; asg_spk_label 29,311 cells, 25 macros, 6.3 mm2 (20.5 mm2 with per-slot records) | `make synth-unit UNIT=asg_spk`, `make synth-unit UNIT=asg_spk_label` |
+| formal at the proof build (SPK_ROWS 4): each pixel leaves once and in raster order behind an abstract labeller, the walker marks only its own region's slots, a removal is reached, labelling never takes a merged-away record, and no lookup, write or decision uses a freed pool entry, no entry is held by two regions, at most 2W + 3 entries are live | proved | order and walker unbounded (k-induction), cover reached in step 25; labeller and pool invariants bounded, on every frame of 4 x 3 and 3 x 4 pixels (80 and 100 steps), which take at most 12 entries from the counter, so reuse is checked in simulation only | `make formal` |
+| layout of asg_spk in three parts: asg_spk_label (with its record pool) and asg_spk_walk at the layout build, asg_spk_rows at SPK_ROWS 8 | routed, no DRC, no negative slack at slow and fast, proved equal | all pass: 25,630, 15,979 and 26,673 cells, worst setup +0.306, +0.029 and 0.000 ns (a clock-gate latch borrowing), hold +0.347, +0.401 and +0.323 ns | `make pnr-unit UNIT=<run>` |
+| layout of the whole asg_spk at MAX_WIDTH 1024 and SPK_ROWS 4 (51,662 cells, over the 40,000 of one run, since no legal size is smaller), so that the paths between its parts are timed | routed, no DRC, no negative slack at slow and fast, proved equal | pass: setup +0.013 ns, hold +0.178 ns, paths between the parts at least +0.602 ns setup and +0.219 ns hold | `make pnr-unit UNIT=asg_spk_1024_s4 PNR_RUNS=asg_spk_1024_s4:asg_spk:1024:64:16:4` |
 
 The accuracy figures are those of the model's output, which the engine
 matched bit for bit in the same runs. The accuracy runs use the 5x5 window.
@@ -165,8 +169,9 @@ release is built and runs at the top level, and every gate of the
 requirements passed on the RTL of release 1.0. With the filter off the planes
 are those of release 1.0, and every test of release 1.0 passes.
 
-The speckle filter (asg_spk) runs at the top level in every job and has been
-through the gates that the requirements set for it: the CI stages (lint and
+The speckle filter (asg_spk) runs at the top level in every job, with its
+region records in a recycled pool, and has been through the gates that the
+requirements set for it: the CI stages (lint and
 elab at SPK_ROWS 8 and 16, the tests, coverage and its mutants), the long
 throughput and accuracy runs with the filter on, `make formal` (each pixel
 leaves once and in raster order, the walker marks only slots of its own
@@ -175,43 +180,63 @@ every frame of 4 x 3 and 3 x 4 pixels), full-size synthesis by the estimate,
 the layout of its three parts and `make netlist-test` with the filter on.
 These points of it stay open:
 
-- Formal. The labeller's invariant, that labelling never takes a record that
-  was merged away, is a bounded check over every frame of 4 x 3 and 3 x 4
-  pixels at the proof build, not an unbounded proof (`dv/formal/README.rst`,
-  Speckle labeller). The order proof of asg_spk holds behind an abstract
-  labeller whose contract is assumed, and it tracks positions, not the words
-  that leave.
+- Formal. The labeller's invariants (labelling never takes a record that
+  was merged away, no read, write or decision uses a freed pool entry, no
+  entry is held by two regions) are bounded checks over every frame of
+  4 x 3 and 3 x 4 pixels at the proof build, not unbounded proofs
+  (`dv/formal/README.rst`, Speckle labeller). Those frames take at most 12
+  entries from the counter, so the free list, entry reuse, dropped words and
+  the low-pool rule are checked in simulation only, by the pool checker and
+  the tests. No proof frame reaches a second parent hop that changes the
+  root; the unit bench catches a labeller that stops after one hop. The
+  order proof of asg_spk holds behind an abstract labeller whose contract is
+  assumed, and it tracks positions, not the words that leave.
 - Layout. asg_spk is laid out as its three parts (`syn/pnr/README.rst`,
   Split): the labeller and the walker at the layout build, and the rows block
-  at SPK_ROWS 8, since at SPK_ROWS 16 it has 43,577 cells. No run covers the
-  paths between the three parts. The walker met setup by 0.029 ns on a path
-  from its link input to its done output, and the bypass multiplexer runs
-  from port to port.
-- Area. The region records that the plan places in every slot of the held
-  rows take 2.24 Mbit in two-port macros, because each needs two reads and
-  two writes a pixel. The labeller alone is 20.5 mm2 and the engine with the
-  filter 57.6 mm2 at the default build, against 29.9 mm2 without it. This is
-  the largest cost of the filter and the first thing to revisit.
-- Timing. The estimate meets the clock at the default build (+0.152 ns), but
-  plain netlist timing gives -21.4 ns, from the record addresses of the
-  labeller into 60 two-port macros at the default build.
+  at SPK_ROWS 8, since at SPK_ROWS 16 it has 43,577 cells. The whole unit was
+  laid out once by hand at MAX_WIDTH 1024 and SPK_ROWS 4, its smallest legal
+  size, at 51,662 cells, which is over the 40,000 cells of one run, and is not
+  part of `make pnr`. The labeller's runs repair setup with 0.2 ns in hand,
+  because hold repair put delay cells on a path from `rst_n`, which resets
+  every field of the lookup pipeline; resetting only its valid bits would
+  remove that path. The walker met setup by 0.029 ns, and the bypass
+  multiplexer runs from port to port.
+- Area. The region records moved from every slot of the held rows into a
+  pool of 2 x MAX_WIDTH + 64 entries: the labeller's RAMs fell from 2.24 to
+  0.52 Mbit, the labeller from 20.5 to 6.3 mm2 and the engine from 57.6 to
+  43.5 mm2 at the default build (`make synth`), against 29.9 mm2 without
+  the filter. The rest of the filter's 13.5 mm2 is the rows block: the delay
+  store, marks and links in 60 one-port macros.
+- Timing. The estimate meets the clock at the default build (+0.213 ns).
+  Plain netlist timing gives -2.535 ns on the lookup loop of the caches,
+  against -2.335 ns without the filter, so the plan's budget (no worse than
+  without the filter) is missed by 0.2 ns in one run. That loop is outside
+  the filter, and its plain figure moved between -1.7 and -2.7 ns between
+  runs of unchanged RTL (`syn/README.rst`). The filter's worst plain path,
+  from the labeller's link write into the rows block's link macros, is
+  -1.669 ns.
 - Power. Both ratios are met with the filter off and on (`make power`,
-  `make power POWER_SPECKLE=1`), measured before the fixes of the labeller's
-  repairs and counts, and each of those runs lost one case to the machine's
-  memory, which was run again alone on the same netlist. The filter draws
-  97 mW at D = 32 with the filter on, mostly its marks, kept as word-gated
-  flop arrays at the power build, and the address FIFO.
-- SECDED. The tests inject into every RAM of the filter, records of regions
-  that merge included, and all pass. The labeller's notes now fix the points
-  of its schedule that the model still leaves open (frozen slots in the
-  window, roots taken from the window, runs started under a kept region), so
-  the model refuses record flips whose reads depend on them. When a repair
-  meets a second damaged parent word on its hops, that read is counted but
-  its slot is not flagged, against the rule of the interface specification
-  for a region record.
+  `make power POWER_SPECKLE=1`); see the figures above for the RTL they were
+  measured on.
+- SECDED. The tests inject into every RAM of the filter, the pool's free and
+  pending lists and the records of regions that merge included, and all
+  pass. The model now follows every point of the labeller's schedule and
+  refuses no record flip. A damaged record word flags the pixel above the
+  lookup or the pixel of the root-list entry, which belongs to the region,
+  so every damaged word that one lookup meets, a second one on a repair's
+  hops included, flags that pixel. Two damaged words in one region can
+  still end a repair's hops on a merged-away entry, which then gets the kept
+  mark while the real root may be handed over and removed. The labeller's
+  notes give that outcome, but the interface rule for a region record keeps
+  the whole region, so this is a known corruption under two errors in one
+  region, found by reading the notes and not covered by a test.
+  Every damaged pool word that names no region drops its entry for the job,
+  and with fewer than 8 entries free a new region is kept, so a long job
+  with many errors keeps small regions it would otherwise remove.
 - Rate. The labeller spends 14 cycles at the end of each row, so a row of
   width W takes 2 + 14/W cycles a pixel at the input (2.2 at width 64, 2.02
-  at 640). The throughput figures are met with it.
+  at 640). The throughput figures are met with it, and the dense scene at
+  width 64 gives 2.521 cycles a pixel with the pool as before (TOP-SPK-PRF-11).
 
 `dv/known_issues.txt` lists every test that fails today, with its reason, and
 CI passes with it. None of the known issues is a gate of release 1.0. The open
