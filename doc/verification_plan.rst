@@ -1858,15 +1858,28 @@ seeds, in the mixed (default), dense or wide profile.
    * - 8000 to 8149
      - mixed, as committed, on the RTL with the labeller's record fixes
      - 150 passed
+   * - 10000 to 10427
+     - mixed, on the RTL with the region pool
+     - 428 passed
+   * - 11000 to 11213
+     - dense, on the RTL with the region pool
+     - 214 passed
+   * - 12000 to 12070
+     - wide, on the RTL with the region pool
+     - 70 passed; 12055 stopped on the bus watchdog of the testbench (see
+       below)
 
-These ran in Verilator, three at a time, and no failure came from the RTL.
-Over the 300 cases of the second run, 1,137 jobs were drawn: 204 with the
-filter off, 143 rectified, and 101 aborts and 75 resets, with 410,813 pixels
-removed in all. To show that the cases can fail, we applied each of the
-filter's mutants M39 to M46 to a copy and ran TOP-SPK-RND-01 to 06 on it.
-Six were killed, on the planes, CNT_SPECKLE or a bound checker. Of the other
-two, M43 was killed by TOP-SPK-RND-26 of the long set and M41 by none of the
-47 cases; the unit testbenches kill both.
+The runs up to seed 8149 were made in Verilator, three at a time, and no
+failure came from the RTL. Over the 300 cases of the second run, 1,137 jobs
+were drawn: 204 with the filter off, 143 rectified, and 101 aborts and 75
+resets, with 410,813 pixels removed in all. To show that the cases can fail,
+we applied each of the eight mutants then drawn on the filter (M39 to M46) to
+a copy and ran TOP-SPK-RND-01 to 06 on it. Six were killed, on the planes,
+CNT_SPECKLE or a bound checker. Of the other two, M43 was killed by
+TOP-SPK-RND-26 of the long set and M41 by none of the 47 cases. The unit
+testbenches kill both. M46 has since left the mutant table, because its line
+went with the region pool, and the ten mutants drawn on the pool (M47 to M56)
+were not run on the random cases. Their unit testbenches kill all ten.
 
 TOP-SPK-RND-01 to 06 took 37 to 44 s together and TOP-SPK-RND-07 to 47 391 s,
 one test at a time in the simulator of ``make test`` on three cores.
@@ -1889,6 +1902,32 @@ check read the job width inside a function, which takes the value after the
 clock edge's updates, while the slot was the sampled value. The width is now
 an argument, so both are sampled, and TOP-SPK-32 and TOP-SPK-RND-01 pass in
 both simulators.
+
+On the RTL with the region pool, TOP-SPK-RND-01 to 47 pass in the simulator
+of ``make test``, one test at a time (49 s for 01 to 06 and 422 s for 07 to
+47, with a load average of 10 to 30 on the machine). We then ran 713 new
+seeds in Verilator in 50 minutes with its builds, two to four at a time, six
+mixed, three dense and one wide in every ten (the last three rows of the
+table). They drew 2,667 jobs over 252 cases of the default build, 247 of
+the SPK_ROWS 8 build, 172 of the layout build and 42 of the proof build: 149
+refused, 380 with the filter off and 351 rectified, with 211 aborts and 166
+resets and 900,574 pixels removed in all. Every case but one passed.
+
+Seed 12055 of the wide profile stops in its wait for the interrupt on the
+bus watchdog of tb_top, which ends a wait after 100,000 cycles without an
+AXI handshake. Its second job (1024x14 at D = 128, window 3, SPK_SIZE 34,
+SPK_DIFF 140, the blob scene) is shorter than SPK_HELD, so the filter holds
+the whole plane until its last row, and the bus stays silent for between
+115,000 and 130,000 cycles. With the limit raised to 130,000 cycles
+(``+idle_limit``) the job is bit-exact, CNT_SPECKLE included. It stops in
+the same way in both simulators, from another random start state, with the
+memory at a fixed latency of one cycle, at SPK_SIZE 255, at SPK_DIFF 16 and
+on the labeller before the region pool, and it completes with the filter
+off, so it is not a fault of the pool. The budget of 120,000 ideal cycles a
+case allows so long a held frame only near full width at D = 128, and it
+was the only one of the 713 cases. The next longest, 1009x8 at D = 112
+(seed 12045), passed. The seed is kept to show the case until either the
+watchdog's limit or the generator's draw is changed.
 
 Formal proofs
 -------------
@@ -2145,10 +2184,14 @@ testbenches pass on both seeds (22 runs), and so do the model tests (76
 tests). The default set also ran in Verilator under ``make coverage`` with
 the same results: 100% of lines (690), 99.9% of branches (1121 of 1122) and
 169 of 169 cover points over 115 runs. ``make formal`` passed its 52 runs and
-``make test-mutants`` its 33 rows and 3 directed bugs (24 killed, 7 proved
-equivalent, 2 waived). These ran in one ``.ci/run``. ``make test-long`` was
-run on the final RTL, and every throughput and accuracy test passed with the
-figures below.
+``make test-mutants`` the 33 rows and 3 directed bugs that its tables then
+held (24 killed, 7 proved equivalent, 2 waived). These ran in one
+``.ci/run``. The mutant table now holds 50 rows, M01 to M56 less the six that
+left it (M08, M09, M12, M15, M27 and M46), and the directed table holds D01
+to D04. Of the 50 rows, 41 are killed, 7 proved equivalent and 2 waived, as
+listed in the results of the mutation check. ``make test-long`` was run on
+the final RTL, and every throughput and accuracy test passed with the figures
+below.
 
 The speckle filter's tests were generated and run against the RTL without
 the filter (``python3 dv/run_tests.py "TOP-SPK-*" TOP-REG-01 TOP-APB-01``),
