@@ -686,9 +686,10 @@ Tests
        with aborts, resets, queued jobs, refused descriptors and writes while
        a job runs, on the default, SPK_ROWS 8 and proof builds
      - REQ-SPK-01 to 04, REQ-MEM-04, REQ-JOB-01, 03, REQ-RST-02, REQ-BLD-01
-   * - TOP-SPK-RND-07 to 47
-     - 41 more fixed seeds, 10 of them of the dense profile, on every build
-       the generator draws, under ``make test-long``
+   * - TOP-SPK-RND-07 to 48
+     - 42 more fixed seeds, 10 of them of the dense profile and one of the
+       wide profile, on every build the generator draws, under
+       ``make test-long``
      - REQ-SPK-01 to 04, REQ-MEM-04, REQ-JOB-01, 03, REQ-RST-02, REQ-BLD-01
    * - TOP-SPK-ECC-01 to 07
      - single and double flips, mid-frame, in the store word of a removed
@@ -954,7 +955,7 @@ Requirement coverage
        (word clocks of the flop arrays)
    * - REQ-SPK-01
      - TOP-SPK-01 to 42, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 86, TOP-SPK-PRF-11;
-       TOP-SPK-RND-07 to 47, TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03 to 07 and 12
+       TOP-SPK-RND-07 to 48, TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03 to 07 and 12
        under ``make test-long``
    * - REQ-SPK-02
      - scoreboard in every test, TOP-SPK-01, 23 to 26, TOP-SPK-RND-01 to 06
@@ -1867,7 +1868,8 @@ seeds, in the mixed (default), dense or wide profile.
    * - 12000 to 12070
      - wide, on the RTL with the region pool
      - 70 passed; 12055 stopped on the bus watchdog of the testbench (see
-       below)
+       below), and passes as TOP-SPK-RND-48 with the limit the generator
+       now sets
 
 The runs up to seed 8149 were made in Verilator, three at a time, and no
 failure came from the RTL. Over the 300 cases of the second run, 1,137 jobs
@@ -1926,8 +1928,12 @@ on the labeller before the region pool, and it completes with the filter
 off, so it is not a fault of the pool. The budget of 120,000 ideal cycles a
 case allows so long a held frame only near full width at D = 128, and it
 was the only one of the 713 cases. The next longest, 1009x8 at D = 112
-(seed 12045), passed. The seed is kept to show the case until either the
-watchdog's limit or the generator's draw is changed.
+(seed 12045), passed. The fault was the testbench's: the generator now sets
+the silence limit of each case (``idle_limit`` in the case script) to twice
+the group cycles of the tallest frame the filter can hold whole, width times
+the smaller of the height and SPK_ROWS + 4 times the groups, when that is
+above 100,000 cycles. The seed is now TOP-SPK-RND-48 of the long set and
+passes bit-exact.
 
 Formal proofs
 -------------

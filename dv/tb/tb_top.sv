@@ -748,6 +748,10 @@ module tb_top #(
           void'($sscanf(line_text, "wait %h", a0));
           repeat (int'(a0)) tick();
         end
+        "idle_limit": begin
+          void'($sscanf(line_text, "idle_limit %h", a0));
+          idle_limit = longint'(a0);
+        end
         "wait_irq": begin
           void'($sscanf(line_text, "wait_irq %h", a0));
           n = 0;

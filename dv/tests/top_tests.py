@@ -1940,8 +1940,11 @@ def gen_speckle_replay_sweep(test, build, rng, **args):
 # step kind on the builds of that set, and more under make test-long.
 SPK_RANDOM_SHORT = [(2016, "mixed"), (2048, "mixed"), (2000, "mixed"), (2097, "mixed"),
                     (2039, "mixed"), (3002, "dense")]
+# Wide seed 12055 holds a whole 14-row frame in the filter with the bus quiet for
+# about 115,000 cycles, which found the testbench's default silence limit too short.
 SPK_RANDOM_LONG = [(seed, "mixed") for seed in range(4000, 4030)] + \
-                  [(seed, "dense") for seed in range(5000, 5010)] + [(4169, "mixed")]
+                  [(seed, "dense") for seed in range(5000, 5010)] + [(4169, "mixed"),
+                                                                      (12055, "wide")]
 
 
 # SPECKLE FILTER SECDED

@@ -91,6 +91,9 @@ def draw_disparities(rng, build):
     return weighted(rng, (0.7, build.min_disp), (0.3, lambda: int(rng.choice(steps))))
 
 
+IDLE_LIMIT = 100_000  # the testbench's default
+
+
 def fit_budget(build, w, h, d, budget, keep_width=False):
     """Width, then height, cut until the job's ideal cycles fit the budget; the
     height first with keep_width."""
@@ -504,6 +507,10 @@ def generate(test, build, rng, steps=None, budget=CASE_CYCLES, profile="mixed"):
     segments = draw_segments(case, build, rng, steps, budget, profile)
     describe_case(flow, test, steps, segments)
     case.memory_file()
+    limit = idle_limit(build, [job for _, jobs in segments for job in jobs])
+    if limit > IDLE_LIMIT:
+        case.comment("the filter may hold a whole frame while the bus is quiet")
+        case.cmd("idle_limit", limit)
     case.write(C.IRQ_ENABLE, 0x1F)
     flow.engine.irq_enable = 0x1F
     for kind, jobs in segments:
@@ -554,6 +561,17 @@ def replay_sweep(test, build, rng, done, cut, stops, memory, profile="mixed"):
     case.read(C.STATUS, 0)
     case.cmd("check_idle")
     return case
+
+
+def idle_limit(build, jobs):
+    """Bus silence the testbench allows while it waits for the engine. Once a frame
+    is read, the speckle filter writes nothing until it has labelled SPK_ROWS + 3
+    rows, so a frame that the input caches hold whole can keep the bus quiet for
+    its group cycles; twice those are allowed."""
+    quiet = [job.params.width * min(job.params.height, build.spk_rows + 4) *
+             max(1, job.params.ndisp // build.lanes)
+             for job in jobs if job.params.spk_size]
+    return max([IDLE_LIMIT] + [2 * q for q in quiet])
 
 
 def draw_segments(case, build, rng, steps, budget, profile):

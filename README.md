@@ -118,8 +118,8 @@ requirement. The bypass figures are given for comparison only.
 | energy per frame, 128x64, D = 32 against D = 128, typical corner, bypass and rectified | at most 35% | 27.9%, 28.5% | `make power`, `make power POWER_RECTIFY=1` |
 | power with the queue empty against active power, typical corner, bypass and rectified | at most 5% | 3.3%, 3.2% | `make power`, `make power POWER_RECTIFY=1` |
 | active power, 128x64, D = 32 and 128, bypass and rectified (flop arrays clocked word by word) | none | 566, 533, 581, 546 mW, 31 to 34% below release 1.0 as first built | `make power`, `make power POWER_RECTIFY=1` |
-| with the speckle filter in the RTL, filter off: energy per frame D = 32 against D = 128, queue empty against active power | at most 35%, at most 5% | 27.9%, 3.5% (568.8 and 534.3 mW, 18.95 mW queue empty) | `make power` |
-| with the speckle filter on (SPK_SIZE 100, SPK_DIFF 16): energy per frame D = 32 against D = 128, queue empty against active power | at most 35%, at most 5% | 29.4%, 3.2% (630.8 and 601.5 mW) | `make power POWER_SPECKLE=1` |
+| with the speckle filter and the labeller's record pool in the RTL, filter off: energy per frame D = 32 against D = 128, queue empty against active power | at most 35%, at most 5% | 28.0%, 3.5% (568.6 and 534.2 mW, 18.94 mW queue empty) | `make power` |
+| with the speckle filter on (SPK_SIZE 100, SPK_DIFF 16), record pool: energy per frame D = 32 against D = 128, queue empty against active power | at most 35%, at most 5% | 29.4%, 3.1% (631.2 and 602.7 mW; asg_spk 98.0 and 87.4 mW, its labeller 33.9 and 26.8 mW) | `make power POWER_SPECKLE=1` |
 | SECDED single and double flips in every RAM class and every RAM of the classes with several, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-ECC-01 to 27) | `make test` |
 | abort with reads and writes outstanding, SLVERR, DECERR and illegal responses, full queue and completion FIFO | no write after the abort acknowledge, next job bit-exact, one record per accepted job | all pass (TOP-ABT-01 to 06, TOP-ERR-01 to 14, TOP-QUE-01, 02) | `make test` |
 | reset alone, in mid-traffic and with 8 reads and 8 writes outstanding, then an access in the first cycle | outputs low in reset, next job bit-exact | all pass (TOP-RST-01 to 04, TOP-APB-01) | `make test` |
@@ -139,7 +139,7 @@ Speckle filter, measured on the RTL with the filter:
 | Figure | Requirement | Result | Make target |
 |---|---|---|---|
 | bit-exact jobs with the filter on: widths 64, 333, 1024, D = 32, 96 and 112, SPK_SIZE 1, 100, 255, SPK_DIFF 0, 16, 255, heights 8 to 21, rectified and bypassed, combs, U shapes, spirals, slivers, borders, checkerboard, limits, dense scenes, SPK_ROWS 8 build; on planes given to the labeller, the frame of design review DR-17, the worst frames of the record pool at widths 64 and 1024, combs, U shapes and spirals at 1024, an abort with entries taken and pending | exact, CNT_SPECKLE exact, no 0xFFFF with VALID but removed pixels | all pass (TOP-SPK-01 to 42) | `make test` |
-| random speckle cases: seeded job sequences over four builds with the filter's fields, geometry, scene and memory timing drawn, queued jobs, aborts, resets and refused descriptors | exact, CNT_SPECKLE exact (bounded after an abort) | TOP-SPK-RND-01 to 06 and 07 to 47 (long) pass; 1,223 seeds of three profiles run while the generator grew, no failure from the RTL (verification plan, Random speckle cases) | `make test`, `make test-long` |
+| random speckle cases: seeded job sequences over four builds with the filter's fields, geometry, scene and memory timing drawn, queued jobs, aborts, resets and refused descriptors | exact, CNT_SPECKLE exact (bounded after an abort) | TOP-SPK-RND-01 to 06 and 07 to 48 (long) pass; 1,936 seeds of three profiles run, 713 of them on the RTL with the record pool, no failure from the RTL; one wide seed stopped on the testbench's bus-silence limit, which the generator now sets per case (verification plan, Random speckle cases) | `make test`, `make test-long` |
 | SECDED single and double flips in every RAM of the filter, mid-frame, the record pool's free and pending lists included, and repeated list errors until fewer than 8 entries are free (design review DR-18) | bit-exact, exact counters, frame completes | all pass (TOP-SPK-ECC-01 to 86), records of merging regions included | `make test` |
 | cycles per pixel, 640x480, 16 lanes, rectified, filter on (SPK_SIZE 100, SPK_DIFF 16), D = 128: radial 8-bit, identity 12-bit | at most 8.5 | 8.235, 8.234 (TOP-SPK-PRF-04, 07) | `make test-long` |
 | cycles per pixel, 640x480, 16 lanes, rectified, filter on, D = 32: identity 8-bit, identity 12-bit, radial 8-bit | at most 2.3 | 2.096, 2.093, 2.103 (TOP-SPK-PRF-05, 03, 06) | `make test-long` |
@@ -216,8 +216,14 @@ These points of it stay open:
   from the labeller's link write into the rows block's link macros, is
   -1.669 ns.
 - Power. Both ratios are met with the filter off and on (`make power`,
-  `make power POWER_SPECKLE=1`); see the figures above for the RTL they were
-  measured on.
+  `make power POWER_SPECKLE=1`), measured on the RTL with the labeller's
+  record pool, every case in one run. The filter draws 98 mW at D = 32 with
+  the filter on (the labeller 34 mW, its pool 2.3 mW), mostly registers: the
+  marks of the held rows, kept as word-gated flop arrays at the power build,
+  and the walker's address FIFO. With the filter off it draws 1.2 mW at
+  D = 32 in the held rows' macros, whose write data follows the stream.
+  The rectified run (`make power POWER_RECTIFY=1`) on this RTL is given
+  in `syn/README.rst` as far as it went.
 - SECDED. The tests inject into every RAM of the filter, the pool's free and
   pending lists and the records of regions that merge included, and all
   pass. The model now follows every point of the labeller's schedule and
