@@ -2840,8 +2840,8 @@ def pool_targets(schedule, ram, kind, w):
     free "taken": a word taken from the free list. pend "merged" or "kept": a
     pushed loser or kept mark that leaves the list. parent "loser": a loser's
     word, naming the winner from the merge or from a replay, read by a later
-    lookup. parent "hop2": a word read at hop 2. parent "root": a root's own
-    word read by a lookup. fields
+    lookup. parent "hop2": a word read at hop 2. parent "repair": a word read on
+    a repair's hops. parent "root": a root's own word read by a lookup. fields
     "merged": a merged-away mark read after the merge. fields "record": a
     run-end record read by a lookup while its region grows by merges. fields
     "hop2": a record read by a lookup after hop 2.
@@ -2857,6 +2857,8 @@ def pool_targets(schedule, ram, kind, w):
             fits = access.cause == kind and "leave" in causes
         elif ram == "parent" and kind == "hop2":
             fits = "hop 2" in causes
+        elif ram == "parent" and kind == "repair":
+            fits = "repair" in causes
         elif ram == "parent":
             fits = access.cause in (("loser", "replay") if kind == "loser" else ("creation",))
         elif kind == "merged":
@@ -2935,6 +2937,12 @@ def gen_pool_secded(test, build, rng, picks, w=64, h=40, plane="merge", size=255
                                                                    flip.address, flip.writes)
         if bits == 2 and flip.instance[0] in ("free", "pend"):
             assert len(met) == 1, "a list word read %d times" % len(met)
+    for (ram, kind, bits, count), flip in zip(picks, flips):
+        if kind == "repair":
+            met = [a for a in schedule.log[(ram, int(flip.address))]
+                   if a.op == "read" and a.count == flip.writes and a.cause == "repair"]
+            assert any(a.kind == ("corr", "uncorr")[bits - 1] for a in met), \
+                "no repair meets the flip of %s word %d" % (ram, flip.address)
     for ram, kind, bits, count in picks:
         if count == 2:
             pair = [a for f in flips if f.instance[0] == ram
@@ -3409,7 +3417,7 @@ TESTS += [
          gen_pool_secded, build,
          ["speckle", "secded", "pool"] + (["negative"] if any(p[2] == 2 for p in picks)
                                           else []),
-         seed=300 + k, args=dict(picks=picks, **extra))
+         seed=390 if k == 87 else 300 + k, args=dict(picks=picks, **extra))
     for k, build, picks, extra in (
         (73, LAYOUT, [("free", "taken", 1, 1)], {}),
         (74, LAYOUT, [("free", "taken", 2, 1)], {}),
@@ -3426,6 +3434,9 @@ TESTS += [
         (85, DEFAULT, [("parent", "hop2", 1, 1), ("fields", "hop2", 2, 1)], DR17),
         (86, LAYOUT, [("free", "taken", 1, 1), ("pend", "merged", 1, 1),
                       ("parent", "root", 1, 1), ("fields", "merged", 1, 1)], {}),
+        # the lookup at (25,2) of DR-17 meets a damaged loser word at hop 1, and the
+        # repair's hops meet a second damaged parent word; both flag the pixel above
+        (87, DEFAULT, [("parent", "loser", 2, 1), ("parent", "repair", 2, 1)], DR17),
     )
 ]
 
