@@ -1806,6 +1806,19 @@ def gen_speckle_sequence(test, build, rng, settings, queued=False):
 SLOW_DRAIN = [("latency", 150, 200), ("reorder", 1), ("ready_low", 20)]
 
 
+def abort_ends(case, engine):
+    """Wait for a speckle job's abort to be acknowledged, then check its records,
+    counters and the partial planes."""
+    case.cmd("wait_status", 0x2, 0x2, 2_000_000)
+    case.cmd("wait_status", 0x73, 0x00, 2_000_000)
+    for record in list(engine.fifo):
+        case.cmd("record", record.value, C.ALL, 0x1000)
+    case.read(C.IRQ_STATUS, engine.irq_status, 0x3)
+    case.read(C.CNT_ABORTED, engine.cnt_aborted)
+    case.cmd("check_idle")
+    case.cmd("check_partial")
+
+
 def gen_speckle_abort(test, build, rng, rows_left=None, rows_done=4, size=(200, 40),
                       queued=1, memory=SLOW_DRAIN):
     """Abort with the filter holding rows, then a job with the filter on is exact.
@@ -1841,14 +1854,7 @@ def gen_speckle_abort(test, build, rng, rows_left=None, rows_done=4, size=(200, 
                  % (row, h, build.spk_rows + 4))
     case.cmd("abort_at", "w", 3 * w * row)
     engine.abort()
-    case.cmd("wait_status", 0x2, 0x2, 2_000_000)
-    case.cmd("wait_status", 0x73, 0x00, 2_000_000)
-    for record in list(engine.fifo):
-        case.cmd("record", record.value, C.ALL, 0x1000)
-    case.read(C.IRQ_STATUS, engine.irq_status, 0x3)
-    case.read(C.CNT_ABORTED, engine.cnt_aborted)
-    case.cmd("check_idle")
-    case.cmd("check_partial")
+    abort_ends(case, engine)
     if extra:
         # Whether the records of queued jobs, which never start, load CNT_SPECKLE with
         # 0 is left open by the specification, so only the bound that holds either way
@@ -2692,14 +2698,7 @@ def gen_forced_abort(test, build, rng, size=(64, 96), rows_done=64):
                  % (rows_done, h, taken))
     case.cmd("abort_at", "w", 3 * w * rows_done)
     engine.abort()
-    case.cmd("wait_status", 0x2, 0x2, 2_000_000)
-    case.cmd("wait_status", 0x73, 0x00, 2_000_000)
-    for record in list(engine.fifo):
-        case.cmd("record", record.value, C.ALL, 0x1000)
-    case.read(C.IRQ_STATUS, engine.irq_status, 0x3)
-    case.read(C.CNT_ABORTED, engine.cnt_aborted)
-    case.cmd("check_idle")
-    case.cmd("check_partial")
+    abort_ends(case, engine)
     C.check_removed(case, first, complete=False)
     case.write(C.IRQ_STATUS, 0x1F)
     engine.fifo.clear()
