@@ -1283,6 +1283,32 @@ def test_dr17_lookup_reads():
         assert flagged(res) == [(1, 25)]
 
 
+def test_dr17_repair_that_stops_on_a_second_damaged_parent_word():
+    # L's replayed word (write 3 of entry 2) is damaged at hop 1 of (25,2). Repair 1 reads
+    # L's merged-away mark and hops to R1, whose word of its loss (write 2 of entry 1) is
+    # damaged too, so R1's entry is the root found and takes the kept mark. (25,2) starts
+    # its run under that mark and names no entry, while R2 keeps its record of (18,2) and
+    # is handed over there with the other 23 pixels
+    disp = dr17_frame()
+    conf = np.full(disp.shape, 0x85, np.uint8)
+    flips = [pflip("parent", 2, 3, max_width=32), pflip("parent", 1, 2, max_width=32)]
+    for size in (24, 23):
+        res = S.speckle_errors(disp, conf, size, 50, 16, flips, 32, log=True)
+        assert (res["corr"], res["uncorr"], res["removed"]) == (0, 2, 23)
+        assert flagged(res) == [(1, 25)]
+        expect = disp != INVALID
+        expect[2, 25] = False
+        assert np.array_equal(res["removed_mask"], expect)
+        assert res["disp"][2, 25] == 20
+        schedule = res["schedule"]
+        assert schedule.handed == [((2, 18), (0, 10))]
+        assert schedule.pixel_entry[(2, 25)] is None
+        assert schedule.writes_at(25, 2) == [("fields", 1, 4, "kept by damage", 1)]
+    # without the flips, SPK_SIZE 23 keeps all 24 pixels
+    clean = S.speckle_errors(disp, conf, 23, 50, 16, [], 32, log=True)
+    assert clean["removed"] == 0
+
+
 def test_pool_bound_on_worst_frames():
     for w in (16, 33, 64):
         # every pixel its own region: 2W + 1 live entries at the peak

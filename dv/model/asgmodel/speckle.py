@@ -498,7 +498,10 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024, log=Fals
     The labeller flags a pixel once per decision, whatever the number of
     causes. The regions are those of the joins left by the row lines and the
     row-above line, so a dead pixel or a broken vertical join can split a
-    region; the regions removed are those that the schedule hands over.
+    region. The pixels removed are those in the lists of the regions that the
+    schedule hands over. A run kept by a damaged lookup whose repair stops
+    short of the region's root names no entry, so its pixels stay out of the
+    lists of the region it joins, which can still be handed over without them.
 
     Restrictions, where the labeller's order decides rather than the
     specification: a link flip must land in a use whose link writes
@@ -605,6 +608,7 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024, log=Fals
 
     # POOL AND LABELLER FLAGS
     walked = np.array(sorted(lab.removable), np.int64)
+    listed = np.isin(labels, walked)
     if log or any(f.instance[0] in LABELLER_RAMS for f in flips):
         schedule = record_schedule(
             valid, right, down, size, rows, max_width,
@@ -619,9 +623,17 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024, log=Fals
         for pixel, times in schedule.flags.items():
             flag(pixel, times)
         handed = {int(labels[root]) for _, root in schedule.handed}
-        if not handed <= lab.removable:
-            raise RuntimeError('the pool schedule hands over a region that the rule keeps')
         walked = np.array(sorted(handed), np.int64)
+        listed = np.zeros((h, w), bool)
+        for pixel in schedule.listed:
+            listed[pixel] = True
+        whole = {name for name in handed
+                 if np.array_equal(labels == name, listed & (labels == name))}
+        if not whole <= lab.removable:
+            raise RuntimeError('the pool schedule hands over a region that the rule keeps')
+        if of(LINK) and not np.array_equal(listed, np.isin(labels, walked)):
+            raise Undecided('a region is handed over without the pixels of a run that a '
+                            'damaged lookup kept, and link_writes takes whole regions')
         result['schedule'] = schedule
 
     # LINKS
@@ -648,7 +660,7 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024, log=Fals
         if damaged:
             walk_damaged.append(region)
             flag(damaged[0])
-    marked = np.isin(labels, walked) & ~np.isin(labels, walk_damaged)
+    marked = listed & ~np.isin(labels, walk_damaged)
 
     # DELAY STORE
     store_lost = np.zeros((h, w), bool)

@@ -72,7 +72,8 @@ class PoolSchedule:
 
     After run_frame: corr and uncorr (pool RAM reads), flags (pixel: number of
     decisions that flag it), handed ((completion pixel, root slot) of every
-    region handed over), peak_live, min_free, lost (entries dropped or leaked),
+    region handed over), listed (pixels in the lists of the regions handed
+    over), peak_live, min_free, lost (entries dropped or leaked),
     stale (reads or writes of an entry that was not live) and, with log,
     log[(ram, address)] as a list of Access.
     """
@@ -115,6 +116,8 @@ class PoolSchedule:
         self.up_words = {}
         self.entries = {}
         self.pixel_entry = {}
+        self.pixel_root = {}
+        self.merged_into = {}
         self.taken = {}
         self.low_pool = []
         self.corr = self.uncorr = 0
@@ -492,6 +495,7 @@ class PoolSchedule:
                     winner, loser = (run.root, root) if self.older(run.root, root) \
                         else (root, run.root)
                     parent_writes.append((loser, winner, 'loser'))
+                    self.merged_into[self.root_slot[loser]] = self.root_slot[winner]
                     self.first_fields = (loser, ('merged', winner), 'merged', True)
                     self.area[winner] = before + self.area[root] + 1
                     run.root = winner
@@ -537,6 +541,9 @@ class PoolSchedule:
                 self.push(write[0], write[2])
         self.entries[here] = entry
         self.pixel_entry[here] = run.root if valid else None
+        if valid and run.root is not None:
+            # appended to the lists of the run's region
+            self.pixel_root[here] = self.root_slot[run.root]
         if not valid:
             self.row_up[x] = INVALID_WORD
         elif run.kept:
@@ -585,6 +592,13 @@ class PoolSchedule:
             self.live_trace.append(len(self.live))
         pending = {self.words[PEND][position % self.pool][0] for position in self.pend_list}
         self.leaked = self.live - pending
+        handed = {root for _, root in self.handed}
+        self.listed = set()
+        for pixel, root in self.pixel_root.items():
+            while root in self.merged_into:
+                root = self.merged_into[root]
+            if root in handed:
+                self.listed.add(pixel)
         return self
 
     # LOG QUERIES
