@@ -206,8 +206,9 @@ An entry goes onto the pending list, in this order and at most twice a slot:
 
 A kept mark that a damaged word causes (a damaged record of the region above,
 or the repair's third write) pushes nothing, because the state of that entry
-is not known and a second push would free it twice. Such an entry is not used
-again in the job. The delay of two rows keeps every label, replay and window
+is not known and a second push would free it twice. Such an entry is freed
+only by a push made before the mark, if any, and is otherwise not used again
+in the job. The delay of two rows keeps every label, replay and window
 write of an entry's region ahead of its reuse: the stale labels of a
 merged-away or kept entry lie in its own row and the next, and the replays of
 a loser are made in the next row.
@@ -490,7 +491,8 @@ causes of one decision flag is passed once.
        last row's last pixel) is kept; any other entry has no effect
      - the entry's pixel
    * - parent word of L or P1, at a lookup
-     - the region of the word's entry is kept (repair 1)
+     - the region of the root that repair 1 finds from the word's entry is
+       kept
      - the pixel above
    * - fields word of the root, at a lookup
      - that region is kept: its entry gets a kept mark; the read counts at the

@@ -140,7 +140,7 @@ Speckle filter, measured on the RTL with the filter:
 |---|---|---|---|
 | bit-exact jobs with the filter on: widths 64, 333, 1024, D = 32, 96 and 112, SPK_SIZE 1, 100, 255, SPK_DIFF 0, 16, 255, heights 8 to 21, rectified and bypassed, combs, U shapes, spirals, slivers, borders, checkerboard, limits, dense scenes, SPK_ROWS 8 build; on planes given to the labeller, the frame of design review DR-17, the worst frames of the record pool at widths 64 and 1024, combs, U shapes and spirals at 1024, an abort with entries taken and pending | exact, CNT_SPECKLE exact, no 0xFFFF with VALID but removed pixels | all pass (TOP-SPK-01 to 42) | `make test` |
 | random speckle cases: seeded job sequences over four builds with the filter's fields, geometry, scene and memory timing drawn, queued jobs, aborts, resets and refused descriptors | exact, CNT_SPECKLE exact (bounded after an abort) | TOP-SPK-RND-01 to 06 and 07 to 48 (long) pass; 1,936 seeds of three profiles run, 713 of them on the RTL with the record pool, no failure from the RTL; one wide seed stopped on the testbench's bus-silence limit, which the generator now sets per case (verification plan, Random speckle cases) | `make test`, `make test-long` |
-| SECDED single and double flips in every RAM of the filter, mid-frame, the record pool's free and pending lists included, and repeated list errors until fewer than 8 entries are free (design review DR-18) | bit-exact, exact counters, frame completes | all pass (TOP-SPK-ECC-01 to 86), records of merging regions included | `make test` |
+| SECDED single and double flips in every RAM of the filter, mid-frame, the record pool's free and pending lists included, and repeated list errors until fewer than 8 entries are free (design review DR-18) | bit-exact, exact counters, frame completes | all pass (TOP-SPK-ECC-01 to 87), records of merging regions included | `make test` |
 | cycles per pixel, 640x480, 16 lanes, rectified, filter on (SPK_SIZE 100, SPK_DIFF 16), D = 128: radial 8-bit, identity 12-bit | at most 8.5 | 8.235, 8.234 (TOP-SPK-PRF-04, 07) | `make test-long` |
 | cycles per pixel, 640x480, 16 lanes, rectified, filter on, D = 32: identity 8-bit, identity 12-bit, radial 8-bit | at most 2.3 | 2.096, 2.093, 2.103 (TOP-SPK-PRF-05, 03, 06) | `make test-long` |
 | cycles per pixel, scene dense in removals, D = 32: 64x240 and 640x480 (SPK_SIZE 255) | none | 2.521, 2.221 (TOP-SPK-PRF-11, 12) | `make test`, `make test-long` |
@@ -230,12 +230,14 @@ These points of it stay open:
   refuses no record flip. A damaged record word flags the pixel above the
   lookup or the pixel of the root-list entry, which belongs to the region,
   so every damaged word that one lookup meets, a second one on a repair's
-  hops included, flags that pixel. Two damaged words in one region can
-  still end a repair's hops on a merged-away entry, which then gets the kept
-  mark while the real root may be handed over and removed. The labeller's
-  notes give that outcome, but the interface rule for a region record keeps
-  the whole region, so this is a known corruption under two errors in one
-  region, found by reading the notes and not covered by a test.
+  hops included, flags that pixel (TOP-SPK-ECC-87). Two damaged words in one
+  region can still end a repair's hops on a merged-away entry, which then
+  gets the kept mark while the real root is handed over and removed without
+  the pixels kept under that mark. In TOP-SPK-ECC-87 (the DR-17 frame) 23 of
+  the region's 24 pixels are removed. The labeller's notes give that outcome
+  and the hardware and model agree, but the interface rule for a region
+  record keeps the whole region, so this is a known deviation under two
+  errors in one region.
   Every damaged pool word that names no region drops its entry for the job,
   and with fewer than 8 entries free a new region is kept, so a long job
   with many errors keeps small regions it would otherwise remove.
