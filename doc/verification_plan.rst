@@ -867,6 +867,12 @@ Tests
        double flip in R2's record, both read by the lookup at (25,2) after
        hop 2, and single flips in all four pool RAMs in one job
      - REQ-SPK-01, 07, REQ-ECC-01, 02
+   * - TOP-SPK-ECC-87
+     - the frame of DR-17 with double flips in the loser's parent word that
+       the lookup at (25,2) reads at hop 1 and in the parent word that its
+       repair then hops to: one flag on (25,1), (25,2) kept under the root
+       the repair found and the other 23 pixels removed
+     - REQ-SPK-01, 07, REQ-ECC-02
    * - TOP-SPK-PRF-11
      - 64x240 dense scene at D = 32 and SPK_SIZE 255 under the throughput
        memory, cycles per pixel printed with no limit
@@ -954,7 +960,7 @@ Requirement coverage
      - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02, TOP-RAM-01
        (word clocks of the flop arrays)
    * - REQ-SPK-01
-     - TOP-SPK-01 to 42, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 86, TOP-SPK-PRF-11;
+     - TOP-SPK-01 to 42, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 87, TOP-SPK-PRF-11;
        TOP-SPK-RND-07 to 48, TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03 to 07 and 12
        under ``make test-long``
    * - REQ-SPK-02
@@ -971,7 +977,7 @@ Requirement coverage
    * - REQ-SPK-07
      - TOP-SPK-ECC-01 to 22 for the delay store, the marks and the links,
        TOP-SPK-ECC-23 to 70 for the labeller's RAMs, within the model's
-       restrictions (see Speckle filter), TOP-SPK-ECC-71 to 86 for the
+       restrictions (see Speckle filter), TOP-SPK-ECC-71 to 87 for the
        region pool
 
 Negative tests
@@ -1057,9 +1063,10 @@ Negative tests
      - TOP-SPK-ECC-74, 75, 77, 78
    * - double flips in parent and fields words of pool entries, the frame of
        DR-17 included
-     - region of the entry kept, pixel above the lookup or the entry's pixel
-       flagged, counts, MEMERR, CNT_SPECKLE
-     - TOP-SPK-ECC-80, 82 to 85
+     - region of the root found kept, pixel above the lookup or the entry's
+       pixel flagged, counts, MEMERR, CNT_SPECKLE
+     - TOP-SPK-ECC-80, 82 to 85, 87 (a second damaged parent word on a
+       repair's hops)
    * - pending-list and free-list double errors in every few rows until FREE
        falls below 8 (DR-18)
      - low-pool rule keeps new regions, frame completes, output, counters
