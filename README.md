@@ -115,9 +115,9 @@ requirement. The bypass figures are given for comparison only.
 | terrain 320x240, 12 bits, 5x5: within 1 px, density | 95%, 90% | 99.71%, 97.90% (TOP-ACC-02) | `make test-long` |
 | radially distorted terrain 320x240, 8 bits, 5x5, rectified: within 1 px, density | 95%, 90% | 99.55%, 99.29% (TOP-ACC-03) | `make test-long` |
 | slanted plane 320x240, 5x5: subpixel RMS | at most 0.3 px | 0.111 px (TOP-ACC-04) | `make test-long` |
-| energy per frame, 128x64, D = 32 against D = 128, typical corner, bypass and rectified | at most 35% | 27.9%, 28.5% | `make power`, `make power POWER_RECTIFY=1` |
-| power with the queue empty against active power, typical corner, bypass and rectified | at most 5% | 3.3%, 3.2% | `make power`, `make power POWER_RECTIFY=1` |
-| active power, 128x64, D = 32 and 128, bypass and rectified (flop arrays clocked word by word) | none | 566, 533, 581, 546 mW, 31 to 34% below release 1.0 as first built | `make power`, `make power POWER_RECTIFY=1` |
+| energy per frame, 128x64, D = 32 against D = 128, typical corner, bypass and rectified, on the RTL with the filter's record pool (filter off) | at most 35% | 28.0%, 28.5% | `make power`, `make power POWER_RECTIFY=1` |
+| power with the queue empty against active power, typical corner, bypass and rectified, same RTL | at most 5% | 3.5%, 3.5% | `make power`, `make power POWER_RECTIFY=1` |
+| active power, 128x64, D = 32 and 128, bypass and rectified (flop arrays clocked word by word), same RTL | none | 569, 534, 584, 548 mW (566, 533, 581, 546 mW on release 1.0, 31 to 34% below it as first built) | `make power`, `make power POWER_RECTIFY=1` |
 | with the speckle filter and the labeller's record pool in the RTL, filter off: energy per frame D = 32 against D = 128, queue empty against active power | at most 35%, at most 5% | 28.0%, 3.5% (568.6 and 534.2 mW, 18.94 mW queue empty) | `make power` |
 | with the speckle filter on (SPK_SIZE 100, SPK_DIFF 16), record pool: energy per frame D = 32 against D = 128, queue empty against active power | at most 35%, at most 5% | 29.4%, 3.1% (631.2 and 602.7 mW; asg_spk 98.0 and 87.4 mW, its labeller 33.9 and 26.8 mW) | `make power POWER_SPECKLE=1` |
 | SECDED single and double flips in every RAM class and every RAM of the classes with several, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-ECC-01 to 27) | `make test` |
@@ -222,8 +222,8 @@ These points of it stay open:
   marks of the held rows, kept as word-gated flop arrays at the power build,
   and the walker's address FIFO. With the filter off it draws 1.2 mW at
   D = 32 in the held rows' macros, whose write data follows the stream.
-  The rectified run (`make power POWER_RECTIFY=1`) on this RTL is given
-  in `syn/README.rst` as far as it went.
+  The rectified run (`make power POWER_RECTIFY=1`) meets both on this RTL
+  too (28.5%, 3.5%).
 - SECDED. The tests inject into every RAM of the filter, the pool's free and
   pending lists and the records of regions that merge included, and all
   pass. The model now follows every point of the labeller's schedule and
