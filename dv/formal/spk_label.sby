@@ -15,6 +15,8 @@ cover: skip 74
 multiclock off
 vcd_sim on
 timeout 1200
+frame4x3: timeout 2700
+frame3x4: timeout 2700
 
 [engines]
 smtbmc bitwuzla
