@@ -91,10 +91,10 @@ The tools behind these targets, their versions and options are listed in
 side by side, one per core (`JOBS`), and leaves a log for each in `build/lint`.
 `.ci/run` installs what the checks need and runs `make ci`: the formal proofs
 beside lint, elab, the tests and coverage, then the mutants, with a log and a
-verdict for each stage. On a clean clone it
-took 32 minutes on an 8-core machine shared with two power runs and a
-proof. It was not timed on a 2-core machine, which will take several times
-as long. Layout, power and the
+verdict for each stage. On a clean clone `make ci` took 29 minutes on an
+8-core machine with nothing else running, led by the labeller's 3 x 4 frame
+proof (22 minutes beside the other stages). It was not timed on a 2-core
+machine, which will take several times as long. Layout, power and the
 netlist run are release gates outside CI.
 
 ## Measured results
