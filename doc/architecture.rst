@@ -87,7 +87,9 @@ Conventions
   of group g being disparity g LANES + l, packed from bit 0 upward. ``first``
   marks group 0 and ``last`` group G - 1 of a pixel.
 - ``job_clear`` is a one-cycle pulse after every job end, done or not. Every
-  unit returns all job state to idle on it, exactly as on reset.
+  unit returns all job state to idle on it, exactly as on reset. Units other
+  than asg_regs, asg_rd and asg_wr take ``unit_clear`` on their
+  ``job_clear`` port, which also pulses between the passes of a stripe job.
 - Register names end in ``_reg``, their next values in ``_next``. Reset is
   synchronous and active low on ``rst_n``.
 - Every count and flag that enters asg_regs or asg_pwr from another unit
@@ -106,7 +108,8 @@ Job control signals
      - Meaning
    * - job_start
      - regs
-     - one-cycle pulse, the active parameters are stable from this cycle
+     - one-cycle pulse at the start of every pass (once in a job that is not
+       a stripe job), the active parameters are stable from this cycle
    * - job_active
      - regs
      - high from job_start to job_clear
@@ -117,12 +120,21 @@ Job control signals
    * - job_clear
      - regs
      - one-cycle pulse, all job state returns to idle
+   * - unit_clear
+     - regs
+     - one-cycle pulse with job_clear and after every pass but the last,
+       taken as job_clear by every unit except asg_regs, asg_rd and asg_wr
    * - par_*
      - regs
-     - active parameter set, stable from job_start to job_clear
+     - active parameter set of the pass, stable from job_start to the next
+       unit_clear
    * - wr_done
      - wr
-     - every pixel of both planes written and answered OKAY
+     - every pixel of the pass written and every write answered OKAY
+   * - wr_pass_done
+     - wr
+     - every pixel of the pass accepted, and nothing held of the pass needs
+       its parameters any more; low from job_start
    * - rd_idle, wr_idle
      - rd, wr
      - no burst outstanding (and, for rd, no zero word owed to a client),
@@ -136,9 +148,10 @@ Job control signals
    * - cache_miss_l, cache_miss_r
      - rcache
      - a strip was allocated in the cycle before
-   * - spk_removed
-     - spk
-     - a removed pixel was handed to asg_wr
+   * - wr_removed
+     - wr
+     - a pixel of the core columns with disparity 0xFFFF and VALID set was
+       accepted, counted in CNT_SPECKLE
    * - ecc_corr_inc, ecc_uncorr_inc
      - pwr
      - per RAM class, number of reads with that outcome, one cycle after the
@@ -150,12 +163,65 @@ The active parameter ports are ``par_left_addr``, ``par_right_addr``,
 ``par_*_stride``, ``par_width``, ``par_height``, ``par_ndisp``, ``par_p1``,
 ``par_p2``, ``par_shift``, ``par_window``, ``par_thresh``, ``par_ratio``,
 ``par_pix12``, ``par_rectify``, ``par_spk_size`` and ``par_spk_diff``, with the
-widths of the register fields.
+widths of the register fields, and the pass ports below.
 
 Job sequence in asg_regs: IDLE, then LOAD (head of the queue to the active
 set), RUN (job_start, then wait for wr_done, an error or an abort), DRAIN
 (job_stop, wait for rd_idle and wr_idle, bounded by the drain timeout), CLEAR
 (job_clear, records pushed), and back to IDLE.
+
+Stripe passes
+~~~~~~~~~~~~~
+
+asg_regs runs a stripe job (W > MAX_WIDTH) as passes, following the pass
+procedure of the interface specification, and hands every unit each pass as
+a job of its own. The geometry of the next pass is computed in flops of
+asg_regs while a pass runs. In the RUN state of a pass that is not the last,
+``wr_pass_done`` leads to a changeover: asg_regs waits for ``rd_idle`` (unused
+prefetches of the caches, bounded by the drain timeout), pulses
+``unit_clear``, loads the next pass into the active set and pulses
+``job_start``. asg_wr and asg_rd are not cleared, so the write bursts of the
+pass before drain under the next pass. An error or an abort in a changeover
+goes to DRAIN as in a pass. A job that is not a stripe job has one pass with
+the values below, so its ports carry the values they had before stripe mode
+and it runs in the same cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Value in pass k, input columns [a, e), core [c0, c1)
+     - Value in a job that is not a stripe job
+   * - par_width
+     - e - a
+     - W
+   * - par_src_width
+     - W, for the clamp and the strip columns of the caches
+     - W
+   * - par_strip_last
+     - ((e - 1) bpp) >> 7, last strip column of the caches' right prefetch
+       (5 bits)
+     - ((W - 1) bpp) >> 7
+   * - par_left_addr, par_right_addr
+     - LEFT_ADDR + a bpp without rectify, LEFT_ADDR with rectify
+     - LEFT_ADDR
+   * - par_grid_addr
+     - GRID_ADDR + a / 2 (node a / 16)
+     - GRID_ADDR
+   * - par_disp_addr, par_conf_addr
+     - DISP_ADDR + 2 c0, CONF_ADDR + c0
+     - DISP_ADDR, CONF_ADDR
+   * - par_core_first
+     - c0 - a, pixels that asg_wr drops at the start of each row (11 bits)
+     - 0
+   * - par_core_width
+     - c1 - c0, pixels of each row that asg_wr writes
+     - W
+
+Every other unit sees a job of width e - a. A source column (0 to 2047), a
+strip column (0 to 31) and a row byte offset (0 to 4095) are held in fields
+sized for W = 2048 at every build; a pass column, a node index of the pass and
+every RAM address stay sized by MAX_WIDTH. The stripe geometry adds no RAM.
 
 Streams
 -------

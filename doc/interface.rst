@@ -238,7 +238,7 @@ Register map
    * - 0x004
      - VERSION
      - RO
-     - 0x00010100
+     - 0x00010200
      - register map version
    * - 0x008
      - BUILD
@@ -365,6 +365,11 @@ Register map
      - RW
      - 0
      - [7:0] SPK_SIZE, [15:8] SPK_DIFF, see Speckle filter
+   * - 0x080
+     - STRIPE
+     - RW
+     - 0
+     - [7:0] PASS, [15:8] MARGIN, both in units of 16 pixels, see Stripe mode
    * - 0x100
      - CNT_DONE
      - RO
@@ -414,7 +419,8 @@ Register map
 Counters are 32 bits wide and wrap. CMD.CLEAR_COUNTERS clears every counter
 from 0x100 to 0x158. An increment in the same cycle as the clear is lost.
 CNT_CYCLES and CNT_SPECKLE are loaded when a job ends, with the figures of
-that job, aborted and failed jobs included.
+that job, aborted and failed jobs included. In a stripe job they and
+CNT_MISSES cover every pass (see Stripe mode).
 
 The RAM classes are 0 cache data, 1 census pixel lines, 2 descriptor lines,
 3 path rows, 4 grid rows, 5 median lines and 6 speckle filter.
@@ -445,7 +451,8 @@ Job descriptor
      - Rule checked at SUBMIT
      - REFUSE bit
    * - W
-     - MIN_WIDTH <= W <= MAX_WIDTH
+     - MIN_WIDTH <= W <= MAX_WIDTH, or MAX_WIDTH < W <= 2048 without rectify
+       and MAX_WIDTH < W <= 2033 with rectify (a stripe job)
      - 16 WIDTH
    * - H
      - 8 <= H <= 2033
@@ -465,10 +472,16 @@ Job descriptor
    * - strides
      - LEFT_STRIDE and RIGHT_STRIDE at least W bytes (8-bit) or 2W bytes and even (12-bit), DISP_STRIDE at least 2W and even, CONF_STRIDE at least W, GRID_STRIDE at least 8 NX and a multiple of 8 with rectify
      - 22 STRIDE
+   * - STRIPE, only for W > MAX_WIDTH
+     - 16 PASS <= MAX_WIDTH, 16 MARGIN >= D + 16 and 16 PASS - 32 MARGIN >= 64
+     - 23 STRIPE
 
 NX = ceil((W - 1) / 16) + 1 and NY = ceil((H - 1) / 16) + 1 are the grid
 dimensions. The height limit keeps the last grid row, at y = 16 (NY - 1), inside
-the signed 12.4 range, which ends at 2047.9375. The gradient shift, census
+the signed 12.4 range, which ends at 2047.9375, and the width limit of 2033
+with rectify does the same for the last grid column. The STRIPE rules are
+checked with the descriptor's D, whether or not D itself passes, and the
+STRIPE register is ignored for W <= MAX_WIDTH. The gradient shift, census
 threshold, uniqueness ratio, SPK_SIZE and SPK_DIFF take every value of their
 fields. The grid
 fields are not checked without rectify.
@@ -548,6 +561,168 @@ STATUS.HALTED and IRQ_STATUS.HALT are set, and every later SUBMIT is refused
 until reset. RREADY and BREADY stay high while halted, and every response that
 arrives is counted as a protocol error.
 
+Stripe mode
+-----------
+
+A job wider than MAX_WIDTH is a stripe job. The row stores of the engine are
+MAX_WIDTH wide, so such a job runs as a sequence of passes over vertical
+stripes of the image. Each pass is at most 16 PASS pixels wide and writes only
+the core columns of its stripe. The cores of the passes tile the columns
+[0, W) of both output planes exactly, so every pixel is written once per job.
+A job with W <= MAX_WIDTH is not a stripe job and runs as one pass over the
+whole image, exactly as without this mode.
+
+Passes
+~~~~~~
+
+All pass boundaries are multiples of 16 except W. With P = 16 PASS and
+M = 16 MARGIN, pass k reads the input columns [a(k), e(k)) and writes the core
+columns [c(k), c(k+1)). Software can compute them as follows:
+
+.. code-block:: text
+
+   a = 0, c = 0
+   loop
+       e = min(W, a + P)
+       if e = W:  pass (a, e, c, W), last pass, stop
+       pass (a, e, c, e - M)
+       c = e - M
+       a = c - M
+       if a + P >= W and W - a < MIN_WIDTH:  a = 16 ((W - MIN_WIDTH) >> 4)
+
+The input of a pass after the first starts M columns before its first core
+column. The last step keeps a last pass at least MIN_WIDTH wide. For a
+descriptor that passes the STRIPE rules it never applies, because the last
+pass is then wider than 2M >= 2 (D + 16) columns, and the engine does not
+implement it. A job has at most 32 passes.
+
+The STRIPE rules give the D that a build accepts in stripe jobs: 16 MARGIN can
+be at most (MAX_WIDTH - 64) / 2, rounded down to a multiple of 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - MAX_WIDTH
+     - Largest MARGIN
+     - D accepted in stripe jobs
+   * - 1024
+     - 30
+     - every D of the build
+   * - 512, 640
+     - 14, 18
+     - every D of the build
+   * - 256
+     - 6
+     - D <= 80
+   * - 16 (proof build)
+     - 0
+     - none, no stripe job is accepted
+
+The margin bound D + 16 covers every column that the costs of a core pixel
+reach: D - 1 columns of the right image to the left, three for the census and
+two for the box on either side, one for the median, and D - 1 columns to the
+right for the right disparity of the left-right check. The rest of the margin
+lets the horizontal and diagonal paths, which restart at a stripe edge as at
+the image border, settle before the core. We recommend 16 MARGIN = D + 32. We
+recommend PASS = 40 (640 pixels) for 12-bit jobs with rectify, because a
+1024-pixel 12-bit pass fills every line of the cache with one band of strips,
+and PASS = MAX_WIDTH / 16 otherwise.
+
+Passes of the default build at PASS = 64 and MARGIN = (D + 32) / 16, given as
+input columns and core columns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - W
+     - D
+     - Pass 0
+     - Pass 1
+     - Pass 2
+   * - 1025
+     - 128
+     - [0, 1024), core [0, 864)
+     - [704, 1025), core [864, 1025)
+     -
+   * - 1025
+     - 32
+     - [0, 1024), core [0, 960)
+     - [896, 1025), core [960, 1025)
+     -
+   * - 1500
+     - 128
+     - [0, 1024), core [0, 864)
+     - [704, 1500), core [864, 1500)
+     -
+   * - 1500
+     - 32
+     - [0, 1024), core [0, 960)
+     - [896, 1500), core [960, 1500)
+     -
+   * - 2048
+     - 128
+     - [0, 1024), core [0, 864)
+     - [704, 1728), core [864, 1568)
+     - [1408, 2048), core [1568, 2048)
+   * - 2048
+     - 32
+     - [0, 1024), core [0, 960)
+     - [896, 1920), core [960, 1856)
+     - [1792, 2048), core [1856, 2048)
+
+What a pass computes
+~~~~~~~~~~~~~~~~~~~~
+
+A pass is exactly a job of width e - a on the sub-image of its input columns,
+with the job's H, D, penalties, window, thresholds, pixel size and speckle
+fields, and every rule of Processing applied to that sub-image. Column x of
+the pass is column a + x of the job.
+
+- Without rectify, the pass images are the columns [a, e) of the source
+  images, so the census and the box replicate the pass's edge columns.
+- With rectify, the pass grid is made of the nodes a / 16 to
+  a / 16 + NX(e - a) - 1 of every grid row, so output pixel x of the pass
+  takes the source coordinates of output pixel a + x of the job. Source
+  coordinates stay absolute: the taps are clamped to the whole W x H source
+  image, and the cache addresses the whole image rows (see Rectification
+  cache).
+- The speckle filter runs over the whole pass, so a region that crosses a
+  seam is judged with the margin pixels that the pass holds.
+
+Pixel (x, y) of the pass is written at pixel (a + x, y) of the output planes,
+with the plane's address and stride, when c(k) <= a + x < c(k+1). Other pixels
+of the pass are not written. The result of a stripe job is therefore not the
+result of a full-width run of the same images, because the paths restart at
+every stripe edge.
+
+Order, ends and events
+~~~~~~~~~~~~~~~~~~~~~~
+
+The passes run one after another. A pass starts once every pixel of the pass
+before has been handed to the write engine and no read burst is outstanding.
+Write bursts of the pass before may still be outstanding. No RAM word is read
+in a pass before that pass wrote it. The wait for read responses at the end of
+a pass is bounded by DRAIN_TIMEOUT like a drain, with the same outcome.
+
+Within a pass the bursts of each plane are issued with non-decreasing AWADDR,
+as for any job. Every burst of a pass is issued after every burst of the pass
+before. At a seam, the last core pixel of a row and the first core pixel of
+the next pass can lie in one beat, which two bursts then write with disjoint
+strobes.
+
+A stripe job has one tag, one completion record and one interrupt. It ends
+done after the last B response of its last pass. CNT_CYCLES counts the cycles
+of the whole job, from the start of its first pass to its end, and STATUS.RUNNING
+is high for CNT_CYCLES + 2 cycles as for any job. CNT_MISSES counts the strip
+fills of every pass. CNT_SPECKLE counts the pixels written with disparity
+0xFFFF and VALID set, so a removed pixel outside the cores is not counted.
+SECDED counts follow from the reads of each pass as given for a job, and
+double errors flag and change only pixels of the pass that reads the word.
+
+Abort, bus and protocol errors, the drain timeout and reset act on a stripe
+job at any point of any pass, and between passes, exactly as on any job: no
+further pass starts, and the job gets its one record.
+
 Memory formats
 --------------
 
@@ -601,11 +776,13 @@ Every burst is INCR with 8-byte beats, 1 to 16 beats long, starts at an 8-byte
 aligned address and never crosses a 4 KiB boundary. At most 8 read bursts and
 8 write bursts are outstanding. A read burst covers only beats that hold at
 least one byte of a job's input plane row. Each write burst lies inside one row
-of an output plane, and its strobes mark exactly the bytes of that row, so every
-byte of an output plane is written exactly once per job and no other byte is
-written. The bursts of each plane are issued with non-decreasing AWADDR and
-ascending bytes. Where a row starts inside the last beat of the row before, two
-bursts share that beat address with disjoint strobes.
+of an output plane, and its strobes mark exactly the bytes of that row (of its
+core columns, in a stripe job), so every byte of an output plane is written
+exactly once per job and no other byte is written. Within a pass the bursts of
+each plane are issued with non-decreasing AWADDR and ascending bytes. Where a
+row starts inside the last beat of the row before, two bursts share that beat
+address with disjoint strobes, and so do two passes at a seam (see Stripe
+mode).
 Bursts of the two planes interleave in any order. AW is issued only when every
 W beat of the burst is ready, and W beats follow the order of AW.
 
@@ -685,7 +862,11 @@ holding one strip of 8 rows by 128 bytes. The cache is transparent to the
 pixel values, but its policy decides the read addresses, their order within
 the camera's ID, CNT_MISSES and which RAM word holds a pixel, so it is fixed
 here. bpp is 1 for 8-bit and 2 for 12-bit pixels, RB = W bpp is the row
-length in bytes and NC = ceil(RB / 128) is the number of strip columns.
+length in bytes and NC = ceil(RB / 128) is the number of strip columns, both
+of the whole source image, also in a pass of a stripe job. CL = ((e - 1) bpp)
+>> 7 is the strip column of the last input column e - 1 of the pass (e = W
+for a job that is not a stripe job, so CL = NC - 1). Every rule below applies
+to each pass of a stripe job as to a job.
 
 Strip column c holds the row bytes 128c to 128c + 127. Its bands are
 staggered by o(c) = c mod 8 rows, so band b of column c covers the rows
@@ -699,7 +880,7 @@ bands. Source pixel (x, y) therefore lies in strip (c, b) with
    w = ((x bpp) >> 3) & 15     strip word
 
 Strip (c, b) may only be held in set (c + 2b) mod 4, which has four ways.
-Each set keeps its ways in an age order. At job start every line is empty and
+Each set keeps its ways in an age order. At pass start every line is empty and
 the order of each set is way 0 (oldest) to way 3, so empty ways are taken
 first without a rule of their own. To allocate a strip, the oldest way of its
 set is the victim. The line takes the strip and becomes the newest of its
@@ -714,8 +895,8 @@ three steps in this order:
    already held becomes the newest of its set, and a strip not held is
    allocated.
 2. Right prefetch. When the strip of tap 0 differs from the strip of tap 0 of
-   the previous coordinate of the job, or the coordinate is the first of the
-   job, and c + 1 < NC for the column c of tap 0, the strip of column c + 1
+   the previous coordinate of the pass, or the coordinate is the first of the
+   pass, and c + 1 <= CL for the column c of tap 0, the strip of column c + 1
    that holds the row of tap 0 is allocated if it is not held.
 3. Prefetch below. When tap 0 lies in strip row 6 or 7 of its strip (c, b)
    and b + 1 < NB(c), strip (c, b + 1) is allocated if it is not held.
