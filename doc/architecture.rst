@@ -139,6 +139,10 @@ Job control signals
      - rd, wr
      - no burst outstanding (and, for rd, no zero word owed to a client),
        registered from the next state so that it is exact in every cycle
+   * - rd_empty
+     - rd
+     - rd_idle, and every client's credit back at its full count, so no word
+       is on its way to a client or held in one
    * - rd_resp, wr_resp
      - rd, wr
      - an R beat or B was accepted this cycle
@@ -177,10 +181,17 @@ asg_regs runs a stripe job (W > MAX_WIDTH) as passes, following the pass
 procedure of the interface specification, and hands every unit each pass as
 a job of its own. The geometry of the next pass is computed in flops of
 asg_regs while a pass runs. In the RUN state of a pass that is not the last,
-``wr_pass_done`` leads to a changeover: asg_regs waits for ``rd_idle`` (unused
+``wr_pass_done`` leads to a changeover: asg_regs waits for ``rd_empty`` (unused
 prefetches of the caches, bounded by the drain timeout), pulses
 ``unit_clear``, loads the next pass into the active set and pulses
-``job_start``. asg_wr and asg_rd are not cleared, so the write bursts of the
+``job_start``. ``rd_idle`` is not enough here, because a word of the last
+burst can still be in the realignment registers of asg_rd, or its credit not
+yet returned, when the count of outstanding bursts reaches zero; a word that
+landed after ``unit_clear`` would be taken as the first word of the next
+pass's first fill. In the start cycle of a later pass asg_regs ignores
+``wr_done`` and ``wr_pass_done``, which may still show the pass before, and an
+error or abort from the changeover on goes to DRAIN, since write bursts of the
+pass before can be outstanding. asg_wr and asg_rd are not cleared, so the write bursts of the
 pass before drain under the next pass. An error or an abort in a changeover
 goes to DRAIN as in a pass. A job that is not a stripe job has one pass with
 the values below, so its ports carry the values they had before stripe mode
