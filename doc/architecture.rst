@@ -141,8 +141,9 @@ Job control signals
        registered from the next state so that it is exact in every cycle
    * - rd_empty
      - rd
-     - rd_idle, and every client's credit back at its full count, so no word
-       is on its way to a client or held in one
+     - rd_idle, no request or burst held in asg_rd, and every client's
+       credit back at its full count, so no word is on its way to a client or
+       held in one; registered from the next state
    * - rd_resp, wr_resp
      - rd, wr
      - an R beat or B was accepted this cycle
