@@ -172,9 +172,7 @@ module asg_spk_label #(
       front_gap_reg   <= 3'd0;
       front_buf_reg   <= 2'd0;
       front_list_reg  <= 2'd1;
-      front_token_reg <= {T_W{1'b0}};
     end else if (slot_a) begin
-      front_token_reg <= token;
       if (front_issue) begin
         front_on_reg <= !front_last;
         front_i_reg  <= front_last ? {X_W{1'b0}} : front_i_reg + 1'b1;
@@ -187,6 +185,15 @@ module asg_spk_label #(
       end else if (front_gap_reg != 3'd0) begin
         front_gap_reg <= front_gap_reg - 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_a) begin
+      front_token_reg <= token;
+    end
+    if (!rst_n || clear) begin
+      front_token_reg[T_V] <= 1'b0;
     end
   end
 
@@ -302,15 +309,29 @@ module asg_spk_label #(
   reg [EV_W-1:0] hist3_reg;
   reg [EV_W-1:0] hist4_reg;
 
+  // Only the write valid bits of an event are reset.
+  integer h;
+
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      hist2_reg <= {EV_W{1'b0}};
-      hist3_reg <= {EV_W{1'b0}};
-      hist4_reg <= {EV_W{1'b0}};
-    end else if (slot_b) begin
+    if (slot_b) begin
       hist2_reg <= event_out;
       hist3_reg <= hist2_reg;
       hist4_reg <= hist3_reg;
+    end
+    if (!rst_n || clear) begin
+      for (h = 0; h < 2; h = h + 1) begin
+        hist2_reg[EV_PW1+h*PW_W] <= 1'b0;
+        hist3_reg[EV_PW1+h*PW_W] <= 1'b0;
+        hist4_reg[EV_PW1+h*PW_W] <= 1'b0;
+      end
+      for (h = 0; h < 3; h = h + 1) begin
+        hist2_reg[EV_FW1+h*FW_W] <= 1'b0;
+        hist3_reg[EV_FW1+h*FW_W] <= 1'b0;
+        hist4_reg[EV_FW1+h*FW_W] <= 1'b0;
+      end
+      hist2_reg[EV_PREC_V] <= 1'b0;
+      hist3_reg[EV_PREC_V] <= 1'b0;
+      hist4_reg[EV_PREC_V] <= 1'b0;
     end
   end
 

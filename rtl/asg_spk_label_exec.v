@@ -381,18 +381,20 @@ module asg_spk_label_exec #(
       run_v_reg      <= 1'b0;
       run_kept_reg   <= 1'b0;
       run_root_v_reg <= 1'b0;
-      run_root_reg   <= {EW{1'b0}};
-      run_rec_reg    <= {REC_W{1'b0}};
-      prev_disp_reg  <= 16'hFFFF;
       prev_v_reg     <= 1'b0;
     end else if (decide && lab) begin
       run_v_reg      <= n_run_v && !run_end;
       run_kept_reg   <= n_kept;
       run_root_v_reg <= n_root_v;
-      run_root_reg   <= n_root;
-      run_rec_reg    <= n_rec;
-      prev_disp_reg  <= t[T_CUR+:16];
       prev_v_reg     <= valid && !t[T_LAST];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (decide && lab) begin
+      run_root_reg  <= n_root;
+      run_rec_reg   <= n_rec;
+      prev_disp_reg <= t[T_CUR+:16];
     end
   end
 
@@ -523,7 +525,6 @@ module asg_spk_label_exec #(
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       event_new  <= 1'b0;
-      event_out  <= {EV_W{1'b0}};
       link_v     <= 3'b000;
       up_wen     <= 1'b0;
       list_wen   <= 1'b0;
@@ -540,9 +541,6 @@ module asg_spk_label_exec #(
       flag_v     <= 3'b000;
       corr_cnt   <= 4'd0;
       uncorr_cnt <= 4'd0;
-      if (slot_b) begin
-        event_out <= decide ? ev : {EV_W{1'b0}};
-      end
       if (decide) begin
         reg_push <= ent_done;
         corr_cnt <= ccount;
@@ -559,6 +557,24 @@ module asg_spk_label_exec #(
           list_wen <= 1'b1;
         end
       end
+    end
+  end
+
+  // Only the write valid bits of an event are reset.
+  integer v;
+
+  always @(posedge clk) begin
+    if (slot_b) begin
+      event_out <= decide ? ev : {EV_W{1'b0}};
+    end
+    if (!rst_n || clear) begin
+      for (v = 0; v < 2; v = v + 1) begin
+        event_out[EV_PW1+v*PW_W] <= 1'b0;
+      end
+      for (v = 0; v < 3; v = v + 1) begin
+        event_out[EV_FW1+v*FW_W] <= 1'b0;
+      end
+      event_out[EV_PREC_V] <= 1'b0;
     end
   end
 

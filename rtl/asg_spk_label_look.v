@@ -413,18 +413,10 @@ module asg_spk_label_look #(
   end
 
   // SHIFT
-  // A job command clears only the valid bit of each token, since nothing of a
-  // token that is not valid is used. The fields stay out of the clear, so that
-  // job_clear and job_start do not reach the select of every field.
+  // Only the valid bits are reset, since nothing of a token that is not valid
+  // is used. A job command clears them too.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      st1_reg <= {T_W{1'b0}};
-      st2_reg <= {T_W{1'b0}};
-      st3_reg <= {T_W{1'b0}};
-      st4_reg <= {T_W{1'b0}};
-      st5_reg <= {T_W{1'b0}};
-      st6_reg <= {T_W{1'b0}};
-    end else if (slot_b) begin
+    if (slot_b) begin
       st1_reg <= front_token;
       st2_reg <= st1_upd;
       st3_reg <= st2_upd;
@@ -440,7 +432,7 @@ module asg_spk_label_look #(
       // a repair loads its token while the pipeline is frozen
       st6_reg <= fix_load ? fix_token : st6_upd;
     end
-    if (clear) begin
+    if (!rst_n || clear) begin
       st1_reg[T_V] <= 1'b0;
       st2_reg[T_V] <= 1'b0;
       st3_reg[T_V] <= 1'b0;

@@ -244,16 +244,15 @@ module asg_spk_label_pool_sva #(
 
   // CONNECTIONS
   // The bind reaches into the labeller by name, so a renamed signal would
-  // leave an input floating.
+  // leave an input floating. The requests of a decision come from token
+  // fields that are not reset, so they are known only at a decision.
+  a_requests_known :
+  assert property (decide |-> !$isunknown({want, hand_v, push1_v, push2_v}));
   a_events_known :
   assert property (!$isunknown(
       {
         decide,
-        want,
         grant,
-        hand_v,
-        push1_v,
-        push2_v,
         take_count,
         take_list,
         drop_first,
