@@ -961,7 +961,8 @@ The speckle filter's RAMs and the reads and writes that each pixel makes in
 them are fixed in the architecture notes of the filter (asg_spk), so that the
 read that meets an injected flip follows from the injection point. A double
 error never stops the frame and never removes a pixel that the rule keeps
-without it, except through the joins that the rule for that RAM breaks:
+without it, except through the joins that the rule for that RAM breaks and
+in the one case of region records given below:
 
 - a delay-store word: the pixel is written with disparity 0xFFFF and
   confidence byte 0x40 (MEMERR alone), and it takes part in the region search
@@ -974,7 +975,8 @@ without it, except through the joins that the rule for that RAM breaks:
 - a link word: the whole region that holds the pixel owning the word is kept,
   and that pixel has MEMERR set;
 - a region record (a parent or fields word of a pool entry): the whole region
-  that owns the record is kept. MEMERR is set on the pixel above the pixel
+  that owns the record is kept, however many of its record words are
+  damaged, except as given below. MEMERR is set on the pixel above the pixel
   whose lookup read the word, or on the pixel whose root-list entry led to the
   read, as the notes of the filter give, and that pixel belongs to the region;
 - a free-list word: its entry is not used again in the job, the pixel that
@@ -988,6 +990,18 @@ without it, except through the joins that the rule for that RAM breaks:
   entry is the one that completes a region (the last pixel, in the order of
   labelling, of the region's last row) that region is kept;
 - a mark word: the pixel is written as it came, with MEMERR set.
+
+The exception is an entry of the region that lost a merge and whose parent
+word and fields word are both damaged when a repair reads them. No word but
+those two names the region that the entry merged into, so the repair takes
+that entry as the region's root and the kept mark lands on it. The pixels
+labelled under that mark from then on are kept: the run of the pixel whose
+lookup or root-list check started the repair, and every region that a kept
+run meets later. The rest of the region keeps its record without those
+pixels, and is removed when that record is within SPK_SIZE and SPK_ROWS, so
+it can be removed although the whole region is larger than SPK_SIZE. The
+notes of the filter give each read of the repair, and MEMERR is set as for
+any other record word.
 
 A region of the filter that is not kept holds an entry of a pool of
 2 x MAX_WIDTH + 64 records, which are reused during the job. Entries that

@@ -393,9 +393,12 @@ only a slot that hands a region over.
 Counting. Row-line, row-above and root-list reads are always used, so they
 count in the cycle after they return. A parent or fields read of the lookup
 or the root-list check counts at the decision of its pixel, six slots or more
-after the read, because only then is it known to be used. The reads of a
-repair count in the cycle after they return. A parent or fields read of a
-pixel that a job clear drops before its decision is never counted.
+after the read, because only then is it known to be used. A root's fields
+read that starts a repair (a damaged word or a merged-away mark) counts when
+the repair starts instead, because the root that the repair finds may be the
+open run's, whose record read does not count. The reads of a repair count in
+the cycle after they return. A parent or fields read of a pixel that a job
+clear drops before its decision is never counted.
 
 For pixel (x, y) of row y:
 
@@ -495,8 +498,7 @@ causes of one decision flag is passed once.
        kept
      - the pixel above
    * - fields word of the root, at a lookup
-     - that region is kept: its entry gets a kept mark; the read counts at the
-       pixel's decision like a clean one
+     - the region of the root that repair 4 finds from that root is kept
      - the pixel above
    * - fields word of an entry's root, at a root-list check
      - the region of that entry is kept (repair 2); the entry is not handed
@@ -521,37 +523,59 @@ A pixel needs a repair when its token, with the writes of the decision just
 before it applied, still holds a damaged word or a root marked merged away.
 A root that the last replay has corrected therefore starts no repair.
 The pipeline freezes for a repair, before the pixel's decision, and then
-reads, with no window, after every write of the pixels before:
+reads, with no window, after every write of the pixels before.
 
-1. Damaged parent word of entry S: S's fields word. If it marks S merged
-   away, the parent words from the winner it names, up to three hops, until a
-   word names its own entry; else S is the root. The root found gets a kept
-   mark with the pixel's decision, or the run being labelled is kept if it is
-   that root.
-2. Damaged fields word at a root-list check: the parent words from the
-   entry, up to three hops, to the root; the root gets a kept mark (third
-   fields write) or the run being labelled is kept. Here the run being
-   labelled is the run of the pixel after its decision when it holds the root
-   found: the open run with that root, a run that the pixel starts under it,
-   or a run whose merge at the pixel takes it, as winner or as loser. That
-   run is kept. When the run names the root found, the third write is not made
-   and the run end writes the kept mark; when the root found loses the merge,
-   the third write follows the merged-away mark. In the two extra rows there
-   is no run, so the third write is always made.
+Every repair finds a root with the same search from an entry S. It reads S's
+parent word. A clean word that names S ends the search at S, and one that
+names another entry goes on from that entry. When the parent word is
+damaged, the search reads S's fields word: a clean merged-away mark goes on
+from the winner that the mark names, and any other fields word, damaged
+included, ends the search at S. A search reads at most three parent words,
+and the entry where it ends is the root found. The repairs are:
+
+1. Damaged parent word of entry S at a lookup: S's fields word. If it marks
+   S merged away, a search from the winner it names; else S is the root
+   found. The root found gets a kept mark with the pixel's decision, or the
+   run being labelled is kept if it is that root.
+2. Damaged fields word at a root-list check: a search from the entry; the
+   root found gets a kept mark (third fields write) or the run being labelled
+   is kept. Here the run being labelled is the run of the pixel after its
+   decision when it holds the root found: the open run with that root, a run
+   that the pixel starts under it, or a run whose merge at the pixel takes
+   it, as winner or as loser. That run is kept. When the run names the root
+   found, the third write is not made and the run end writes the kept mark;
+   when the root found loses the merge, the third write follows the
+   merged-away mark. In the two extra rows there is no run, so the third
+   write is always made.
 3. A root whose fields word says merged away, which only a lost replay
    causes: the parent words from that root, up to three hops, then the fields
    word of the root found; the pixel then proceeds with that record. A
    damaged fields word here keeps that region as in the table. A damaged
-   parent word met on these hops is repaired as in repair 1, so the root it
-   leads to gets a kept mark.
+   parent word met on these hops is repaired as in repair 1 from its entry,
+   so the root that it leads to gets a kept mark.
+4. Damaged fields word of the root at a lookup: a search from that root. The
+   root found gets a kept mark, or the run being labelled is kept if it is
+   that root, as in repair 1. The root that the lookup reached names itself
+   unless a lost replay left it merged away, so the search usually ends with
+   one clean parent read.
 
-Each read of a repair counts. A damaged parent word read by a repair ends
-its hops, and its entry is taken as the root found (in repair 3, the entry
-whose fields word repair 1 reads). A damaged fields word of S in repair 1
-leaves S as the root. A parent word stays damaged until it is written again,
-so every later lookup that reads it meets it once more, counts, and is
-repaired the same way. A kept mark written by a repair, or because a record
-read was damaged, frees nothing (see Region pool).
+Each read of a repair counts. A parent word stays damaged until it is
+written again, so every later lookup that reads it meets it once more,
+counts, and is repaired the same way. A kept mark written by a repair, or
+because a record read was damaged, frees nothing (see Region pool).
+
+With these repairs a region is kept whole however many of its record words
+are damaged, except when a search ends at an entry whose parent and fields
+words are both damaged. That entry is taken as the root found. When it is
+in fact a merged-away entry, the kept mark lands on it and not on the
+region's root, so only the pixels labelled under that mark from then on are
+kept: the run of the repaired pixel, and every region that a kept run meets
+later. The region's root keeps its record without the pixels kept under the
+mark, and it is handed over and decided by that record. No other word names
+the winner of a merged-away entry, so no read of a repair can find the root.
+Finding it another way would take a search of the held rows' labels or a
+pass over a row's root lists, up to W reads, and a row end has 14 cycles, so
+the labeller keeps this outcome and the interface specification states it.
 
 Outputs to the unit
 ~~~~~~~~~~~~~~~~~~~
