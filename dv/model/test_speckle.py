@@ -1283,18 +1283,41 @@ def test_dr17_lookup_reads():
         assert flagged(res) == [(1, 25)]
 
 
-def test_dr17_repair_that_stops_on_a_second_damaged_parent_word():
+def test_dr17_repair_past_a_second_damaged_parent_word():
     # L's replayed word (write 3 of entry 2) is damaged at hop 1 of (25,2). Repair 1 reads
-    # L's merged-away mark and hops to R1, whose word of its loss (write 2 of entry 1) is
-    # damaged too, so R1's entry is the root found and takes the kept mark. (25,2) starts
-    # its run under that mark and names no entry, while R2 keeps its record of (18,2) and
-    # is handed over there with the other 23 pixels
+    # L's merged-away mark and searches from R1, whose word of its loss (write 2 of entry 1)
+    # is damaged too. R1's merged-away mark names R2, whose word names itself, so R2 gets
+    # the kept mark and the whole region is kept
     disp = dr17_frame()
     conf = np.full(disp.shape, 0x85, np.uint8)
     flips = [pflip("parent", 2, 3, max_width=32), pflip("parent", 1, 2, max_width=32)]
     for size in (24, 23):
         res = S.speckle_errors(disp, conf, size, 50, 16, flips, 32, log=True)
-        assert (res["corr"], res["uncorr"], res["removed"]) == (0, 2, 23)
+        assert (res["corr"], res["uncorr"], res["removed"]) == (0, 2, 0)
+        assert flagged(res) == [(1, 25)]
+        schedule = res["schedule"]
+        assert schedule.handed == []
+        assert schedule.writes_at(25, 2) == [("fields", 0, 4, "kept by damage", 0)]
+        reads = sorted((ram, a.entry, a.cause, a.kind) for (ram, _), events
+                       in schedule.log.items() for a in events
+                       if a.op == "read" and (a.y, a.x) == (2, 25))
+        assert reads == [("fields", 1, "repair", None), ("fields", 2, "repair", None),
+                         ("parent", 0, "repair", None), ("parent", 1, "repair", "uncorr"),
+                         ("parent", 2, "hop 1", "uncorr")]
+
+
+def test_dr17_repair_that_stops_on_an_entry_with_both_words_damaged():
+    # as above, with R1's merged-away mark (write 3 of its fields word) damaged as well:
+    # the search ends at R1, which takes the kept mark. (25,2) starts its run under that
+    # mark and names no entry, while R2 keeps its record of (18,2) and is handed over there
+    # with the other 23 pixels, also at SPK_SIZE 23, which keeps all 24 without the flips
+    disp = dr17_frame()
+    conf = np.full(disp.shape, 0x85, np.uint8)
+    flips = [pflip("parent", 2, 3, max_width=32), pflip("parent", 1, 2, max_width=32),
+             pflip("fields", 1, 3, max_width=32)]
+    for size in (24, 23):
+        res = S.speckle_errors(disp, conf, size, 50, 16, flips, 32, log=True)
+        assert (res["corr"], res["uncorr"], res["removed"]) == (0, 3, 23)
         assert flagged(res) == [(1, 25)]
         expect = disp != INVALID
         expect[2, 25] = False
@@ -1482,42 +1505,56 @@ def test_flags_once_per_decision():
                                                             {(1, 1): flags})
 
 
-def test_repair_hops_read_at_most_three_parent_words():
+def test_repair_search_reads_at_most_three_parent_words():
     valid = np.ones((2, 4), bool)
     right, down = S.joins(np.zeros((2, 4), np.uint16), 0)
 
-    def schedule(parents, damaged=()):
+    def schedule(parents, damaged=(), records_=None, bad_fields=()):
         pool = records.PoolSchedule(valid, right, down, 8, 4, 16, log=True)
         pool.y, pool.x, pool.flagged_now = 1, 2, set()
         pool.live = set(parents)
         pool.words["parent"] = dict(parents)
+        pool.words["fields"] = dict(records_ or {})
         for entry in damaged:
             pool.damaged[("parent", entry)] = "uncorr"
+        for entry in bad_fields:
+            pool.damaged[("fields", entry)] = "uncorr"
         return pool
 
-    def reads(pool):
-        return sorted(entry for (ram, entry), events in pool.log.items() for a in events
-                      if a.op == "read" and ram == "parent")
+    def reads(pool, ram="parent"):
+        return sorted(entry for (word, entry), events in pool.log.items() for a in events
+                      if a.op == "read" and word == ram)
 
     # 1 -> 2 -> 3, which names itself on the third read
     chain = {0: 1, 1: 2, 2: 3, 3: 3}
     pool = schedule(chain)
-    assert pool.hops(1, (0, 2), "test") == (3, False) and reads(pool) == [1, 2, 3]
+    assert pool.search(1, (0, 2), "test") == 3 and reads(pool) == [1, 2, 3]
     assert not pool.flagged_now and pool.corr == pool.uncorr == 0
     # from 0 the third read names another entry: no outcome is given
     pool = schedule(chain)
     with pytest.raises(S.Undecided):
-        pool.hops(0, (0, 2), "test")
+        pool.search(0, (0, 2), "test")
     assert reads(pool) == [0, 1, 2]
-    # a damaged word ends the hops at its entry and flags the pixel given
-    pool = schedule(chain, damaged=[2])
-    assert pool.hops(0, (0, 2), "test") == (2, True) and reads(pool) == [0, 1, 2]
+    # a damaged word reads its entry's fields word; a record that is not merged away
+    # ends the search at that entry, and the pixel given is flagged
+    pool = schedule(chain, damaged=[2], records_={2: ("record", (0, 0), (0, 0))})
+    assert pool.search(0, (0, 2), "test") == 2 and reads(pool) == [0, 1, 2]
+    assert reads(pool, "fields") == [2]
     assert pool.flagged_now == {(0, 2)} and pool.uncorr == 1
+    # a clean merged-away mark goes on from its winner, within the three reads
+    pool = schedule(chain, damaged=[1], records_={1: ("merged", 3)})
+    assert pool.search(0, (0, 2), "test") == 3 and reads(pool) == [0, 1, 3]
+    assert pool.uncorr == 1
+    # a damaged fields word ends the search at its entry
+    pool = schedule(chain, damaged=[1], records_={1: ("merged", 3)}, bad_fields=[1])
+    assert pool.search(0, (0, 2), "test") == 1 and reads(pool) == [0, 1]
+    assert pool.uncorr == 2
     # a corrected word is read as a clean one
     pool = schedule(chain)
     pool.damaged[("parent", 2)] = "corr"
-    assert pool.hops(1, (0, 2), "test") == (3, False)
+    assert pool.search(1, (0, 2), "test") == 3
     assert not pool.flagged_now and (pool.corr, pool.uncorr) == (1, 0)
+
 
 def leaky_job(h, w, every_pend, every_free, until):
     """A long job of merge rows, with double flips on every every_pend-th pending word and
@@ -1589,10 +1626,11 @@ def test_repeated_list_errors_down_to_the_low_pool_rule():
 def test_random_pool_flips():
     # flips on words that the clean log shows read: a single flip counts once per read
     # and changes nothing; a double flip flags the pixel that the unit notes name for
-    # each damaged read, keeps the region that pixel belongs to for a record word, and
-    # changes no region for a list word; lost row-above words join in
+    # each damaged read, keeps the whole region that pixel belongs to for a record word
+    # unless a repair met an entry with both words damaged, and changes no region for a
+    # list word; lost row-above words join in
     rng = np.random.default_rng(41)
-    checked = 0
+    checked = whole = 0
     for trial in range(160):
         h, w = int(rng.integers(3, 24)), int(rng.integers(3, 24))
         disp = (rng.integers(0, int(rng.integers(2, 5)), (h, w)) * 20).astype(np.uint16)
@@ -1621,6 +1659,13 @@ def test_random_pool_flips():
         res = S.speckle_errors(disp, conf, size, 0, rows, double, max_width, log=True)
         damaged = res["schedule"]
         check_pool_log(damaged, True)
+        parts = S.regions_of(damaged.valid, damaged.right, damaged.down)
+        bad = {}
+        for (ram, address), events in damaged.log.items():
+            for a in events:
+                if a.op == "read" and a.kind == "uncorr":
+                    bad.setdefault((a.y, a.x, address), set()).add(ram)
+        both = any(rams >= {"parent", "fields"} for rams in bad.values())
         expect = set()
         for (ram, _), events in damaged.log.items():
             for a in events:
@@ -1633,12 +1678,15 @@ def test_random_pool_flips():
                 expect.add(pixel)
                 if ram in ("parent", "fields"):
                     assert not res["removed_mask"][pixel]
+                    if not both:
+                        whole += 1
+                        assert not (res["removed_mask"] & (parts == parts[pixel])).any()
         assert expect <= set(damaged.flags)
         if all(f.instance[0] in ("free", "pend") for f in double):
             if len(damaged.low_pool) == len(schedule.low_pool):
                 assert np.array_equal(res["disp"], clean["disp"])
         checked += 1
-    assert checked >= 120
+    assert checked >= 120 and whole >= 200
 
 
 long_case = pytest.mark.skipif(not os.environ.get("ASG_LONG"),

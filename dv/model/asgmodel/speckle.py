@@ -486,7 +486,7 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024, log=Fals
       whose completion entry it was (its last pixel in labelling order) is
       never handed over, so it is kept and its entry is never freed;
     - parent or fields word: the region that owns the word is kept (repairs 1
-      to 3) and the pixel above the looking-up pixel, or the root-list
+      to 4) and the pixel above the looking-up pixel, or the root-list
       entry's pixel, is flagged;
     - free-list word: its entry is dropped, the next word is taken, and the
       taking pixel is flagged; a second damaged word keeps the new region;
@@ -499,9 +499,10 @@ def speckle_errors(disp, conf, size, diff, rows, flips, max_width=1024, log=Fals
     causes. The regions are those of the joins left by the row lines and the
     row-above line, so a dead pixel or a broken vertical join can split a
     region. The pixels removed are those in the lists of the regions that the
-    schedule hands over. A run kept by a damaged lookup whose repair stops
-    short of the region's root names no entry, so its pixels stay out of the
-    lists of the region it joins, which can still be handed over without them.
+    schedule hands over. A repair stops short of the region's root only at an
+    entry whose parent and fields words are both damaged. The run that it
+    keeps then names no entry, so its pixels stay out of the lists of the
+    region it joins, which can still be handed over without them.
 
     Restrictions, where the labeller's order decides rather than the
     specification: a link flip must land in a use whose link writes

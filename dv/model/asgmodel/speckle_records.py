@@ -66,7 +66,7 @@ class PoolSchedule:
 
     Undecided is raised only where the specification gives no outcome: a take
     of an entry that is still live, a list holding more than SPK_POOL words,
-    repair hops that find no entry naming itself in three reads, and a
+    a repair search that finds no root in three parent reads, and a
     lost-replay repair whose root found holds a merged-away record. No frame
     without errors reaches them, and the random flips of the tests have not.
 
@@ -317,6 +317,8 @@ class PoolSchedule:
             self.flag(above)
             if ram == PARENT:
                 return self.repair_parent(entry, run, above), True
+            # repair 4: the root that the lookup reached may have lost a merge
+            root = self.search(root, above, 'the record repair')
             self.keep_above(root, run)
             return root, True
         if run is not None and root == run_root:
@@ -335,28 +337,39 @@ class PoolSchedule:
         else:
             self.first_fields = (root, KEPT, 'kept by damage', False)
 
-    def hops(self, entry, pixel, what):
-        """Up to three parent reads from an entry to one that names itself: (entry, damaged)."""
+    def search(self, entry, pixel, what):
+        """The root found from an entry, in at most three parent reads.
+
+        A damaged parent word reads the entry's fields word: a clean merged-away mark
+        goes on from its winner, anything else ends the search at the entry.
+        """
         for _ in range(REPAIR_HOPS):
             if self.read(PARENT, entry, 'repair') == 'uncorr':
                 self.flag(pixel)
-                return entry, True
+                winner = self.winner(entry, pixel)
+                if winner is None:
+                    return entry
+                entry = winner
+                continue
             following = self.parent(entry)
             if following == entry:
-                return entry, False
+                return entry
             entry = following
-        raise Undecided('%s of pixel (%d, %d) finds no root in three hops'
+        raise Undecided('%s of pixel (%d, %d) finds no root in three parent reads'
                         % (what, self.x, self.y))
+
+    def winner(self, entry, pixel):
+        """The winner that a clean merged-away mark of the entry names, else None."""
+        if self.read(FIELDS, entry, 'repair') == 'uncorr':
+            self.flag(pixel)
+            return None
+        record = self.record(entry)
+        return record[1] if record[0] == 'merged' else None
 
     def repair_parent(self, entry, run, pixel):
         """Repair 1: the root of the damaged parent word's entry, kept."""
-        if self.read(FIELDS, entry, 'repair') == 'uncorr':
-            self.flag(pixel)
-            root = entry
-        elif self.record(entry)[0] == 'merged':
-            root, _ = self.hops(self.record(entry)[1], pixel, 'the parent repair')
-        else:
-            root = entry
+        winner = self.winner(entry, pixel)
+        root = entry if winner is None else self.search(winner, pixel, 'the parent repair')
         self.keep_above(root, run)
         return root
 
@@ -410,7 +423,7 @@ class PoolSchedule:
 
     def repair_entry(self, entry, pixel):
         """Repair 2: the entry's root is kept, by a third fields write or by the run."""
-        root, _ = self.hops(entry, pixel, 'the root-list repair')
+        root = self.search(entry, pixel, 'the root-list repair')
         self.kept.add(self.root_of(root))
         self.entry_kept = root
         self.third_fields = (root, KEPT, 'repair kept', False)
