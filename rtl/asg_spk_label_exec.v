@@ -506,9 +506,7 @@ module asg_spk_label_exec #(
     end
     // SECDED events of the parent and fields reads this token used. Row-line,
     // row-above and root-list reads count on return in the labeller top. The
-    // root's record read is unused only when the root is the open run's. A
-    // repair that keeps a damaged record replaces the record but leaves its
-    // outcome, so the read still counts here.
+    // root's record read is unused only when the root is the open run's.
     ccount = 4'd0;
     ucount = 4'd0;
     for (e = E_HOP1; e < ECC_N; e = e + 1) begin

@@ -61,6 +61,7 @@ module asg_spk_label_fix #(
   localparam [3:0] S_REC = 4'd6;  // fields word of the root found
   localparam [3:0] S_WAIT = 4'd7;  // read in flight
   localparam [3:0] S_DONE = 4'd8;
+  localparam [3:0] S_ENT_MARK = 4'd9;  // fields word of a damaged parent word on the entry's hops
 
   wire [T_W-1:0] t = stage6;
   wire lab_need = t[T_V] && t[T_LAB] && t[T_NEED];
@@ -151,11 +152,39 @@ module asg_spk_label_fix #(
             parent_raddr <= parent_rdata;
             after_reg    <= S_ENT_HOP;
             state_reg    <= S_WAIT;
+          end else if (read_uncorr_reg && hops_reg != MAX_HOPS[1:0]) begin
+            fields_ren      <= 1'b1;
+            fields_raddr    <= entry_reg;
+            wait_fields_reg <= 1'b1;
+            after_reg       <= S_ENT_MARK;
+            state_reg       <= S_WAIT;
           end else begin
             if (run_open && entry_reg == run_root) begin
               run_kept <= 1'b1;
             end else begin
-              tomb_v    <= 1'b1;
+              tomb_v     <= 1'b1;
+              tomb_entry <= entry_reg;
+            end
+            state_reg <= S_LOOK;
+          end
+        end
+
+        // A merged-away entry whose parent word is damaged names its winner
+        // in its fields word, so the hops go on from there.
+        S_ENT_MARK: begin
+          if (!read_uncorr_reg && fields_rdata[REC_KIND+:2] == KIND_LOST) begin
+            entry_reg       <= fields_rdata[REC_TAIL_A+:EW];
+            hops_reg        <= hops_reg + 1'b1;
+            parent_ren      <= 1'b1;
+            parent_raddr    <= fields_rdata[REC_TAIL_A+:EW];
+            wait_fields_reg <= 1'b0;
+            after_reg       <= S_ENT_HOP;
+            state_reg       <= S_WAIT;
+          end else begin
+            if (run_open && entry_reg == run_root) begin
+              run_kept <= 1'b1;
+            end else begin
+              tomb_v     <= 1'b1;
               tomb_entry <= entry_reg;
             end
             state_reg <= S_LOOK;
@@ -167,16 +196,29 @@ module asg_spk_label_fix #(
             // owner of the damaged parent word: the label or its parent
             flag_v[0]       <= 1'b1;
             entry_reg       <= hop1_bad ? t[T_LABEL+:EW] : t[T_P1+:EW];
+            hops_reg        <= 2'd0;
             fields_ren      <= 1'b1;
             fields_raddr    <= hop1_bad ? t[T_LABEL+:EW] : t[T_P1+:EW];
             wait_fields_reg <= 1'b1;
             after_reg       <= S_MARK;
             state_reg       <= S_WAIT;
           end else if (rec_bad) begin
-            flag_v[0] <= 1'b1;
-            entry_reg <= t[T_ROOT+:EW];
-            state_reg <= S_DONE;
-            tomb_up   <= 1'b1;
+            // The root reached may have lost a merge that a lost replay hid,
+            // so the kept mark goes to the root that its parent words reach.
+            // The damaged record read counts here, as that root may turn out
+            // to be the open run's.
+            flag_v[0]               <= 1'b1;
+            tomb_up                 <= 1'b1;
+            corr_cnt                <= {1'b0, t[T_ECC+2*E_REC]};
+            uncorr_cnt              <= {1'b0, t[T_ECC+2*E_REC+1]};
+            token[T_ECC+2*E_REC+:2] <= 2'b00;
+            entry_reg               <= t[T_ROOT+:EW];
+            hops_reg                <= 2'd1;
+            parent_ren              <= 1'b1;
+            parent_raddr            <= t[T_ROOT+:EW];
+            wait_fields_reg         <= 1'b0;
+            after_reg               <= S_HOP;
+            state_reg               <= S_WAIT;
           end else if (lost) begin
             // the merged-away record read counts here, as its root may turn
             // out to be the open run's
@@ -198,9 +240,10 @@ module asg_spk_label_fix #(
         // A merged-away owner names its winner; the root is found from there.
         S_MARK: begin
           tomb_up <= 1'b1;
-          if (!read_uncorr_reg && fields_rdata[REC_KIND+:2] == KIND_LOST) begin
+          if (!read_uncorr_reg && fields_rdata[REC_KIND+:2] == KIND_LOST &&
+              hops_reg != MAX_HOPS[1:0]) begin
             entry_reg       <= fields_rdata[REC_TAIL_A+:EW];
-            hops_reg        <= 2'd0;
+            hops_reg        <= hops_reg + 1'b1;
             parent_ren      <= 1'b1;
             parent_raddr    <= fields_rdata[REC_TAIL_A+:EW];
             wait_fields_reg <= 1'b0;
@@ -219,17 +262,19 @@ module asg_spk_label_fix #(
             parent_raddr <= parent_rdata;
             after_reg    <= S_HOP;
             state_reg    <= S_WAIT;
-          end else if (tomb_up) begin
-            state_reg <= S_DONE;
           end else if (read_uncorr_reg) begin
-            // a damaged parent word on the hops of a lost replay is repaired
-            // like one met at a lookup
+            // A damaged parent word on the hops reads its entry's fields
+            // word. On the hops of a lost replay it starts the repair of a
+            // damaged word met at a lookup, with hops of its own.
             flag_v[0]       <= 1'b1;
+            hops_reg        <= tomb_up ? hops_reg : 2'd0;
             fields_ren      <= 1'b1;
             fields_raddr    <= entry_reg;
             wait_fields_reg <= 1'b1;
             after_reg       <= S_MARK;
             state_reg       <= S_WAIT;
+          end else if (tomb_up) begin
+            state_reg <= S_DONE;
           end else begin
             fields_ren      <= 1'b1;
             fields_raddr    <= entry_reg;

@@ -800,7 +800,8 @@ module tb_spk_label_bench #(
   //   not freeze a slot for a repair;
   // - two single pixels of row 1 whose root slots differ in bits 0 and 1,
   //   the right one with double flips in its record and its parent word, so
-  //   that the repair of its root-list entry reads a damaged parent word;
+  //   that the repair of its root-list entry reads a damaged parent word and
+  //   then the damaged record again;
   // - the lost replay of directed frame 3 with a double flip in the record
   //   that the repair reads for the root it finds;
   // - an abort three cycles after a corrected row-line read, which must have
@@ -867,7 +868,7 @@ module tb_spk_label_bench #(
         corner_damage = 1'b1;
         kept_root[w+3] = 1'b1;
         exp_flag[slot_of(w+3)] = 1'b1;
-        exp_uncorr = 2;
+        exp_uncorr = 3;
       end
       CORNER_LOST_RECORD: begin
         void'(directed_frame(3));
