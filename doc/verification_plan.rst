@@ -870,8 +870,21 @@ Tests
    * - TOP-SPK-ECC-87
      - the frame of DR-17 with double flips in the loser's parent word that
        the lookup at (25,2) reads at hop 1 and in the parent word that its
-       repair then hops to: one flag on (25,1), (25,2) kept under the root
-       the repair found and the other 23 pixels removed
+       repair then reads: one flag on (25,1), and the repair goes on from the
+       merged-away mark of the second word's entry, so all 24 pixels are kept
+     - REQ-SPK-01, 07, REQ-ECC-02
+   * - TOP-SPK-ECC-88
+     - U plane, a double flip in the row-above word of a pixel of a removable
+       region joined to the pixel above, and one in a record of that region's
+       entry that a lookup reads after the cut: both pixels flagged, the part
+       of the region that holds the record kept whole, counters exact
+     - REQ-SPK-01, 07, REQ-ECC-02
+   * - TOP-SPK-ECC-89
+     - the flips of TOP-SPK-ECC-87 with a double flip in the merged-away mark
+       of the second word's entry as well: the repair stops at that entry,
+       (25,2) is kept under its mark and the other 23 pixels are removed, as
+       the interface specification states for an entry with both words
+       damaged
      - REQ-SPK-01, 07, REQ-ECC-02
    * - TOP-SPK-PRF-11
      - 64x240 dense scene at D = 32 and SPK_SIZE 255 under the throughput
@@ -960,7 +973,7 @@ Requirement coverage
      - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02, TOP-RAM-01
        (word clocks of the flop arrays)
    * - REQ-SPK-01
-     - TOP-SPK-01 to 42, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 87, TOP-SPK-PRF-11;
+     - TOP-SPK-01 to 42, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 89, TOP-SPK-PRF-11;
        TOP-SPK-RND-07 to 48, TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03 to 07 and 12
        under ``make test-long``
    * - REQ-SPK-02
@@ -977,7 +990,7 @@ Requirement coverage
    * - REQ-SPK-07
      - TOP-SPK-ECC-01 to 22 for the delay store, the marks and the links,
        TOP-SPK-ECC-23 to 70 for the labeller's RAMs, within the model's
-       restrictions (see Speckle filter), TOP-SPK-ECC-71 to 87 for the
+       restrictions (see Speckle filter), TOP-SPK-ECC-71 to 89 for the
        region pool
 
 Negative tests
@@ -1066,7 +1079,8 @@ Negative tests
      - region of the root found kept, pixel above the lookup or the entry's
        pixel flagged, counts, MEMERR, CNT_SPECKLE
      - TOP-SPK-ECC-80, 82 to 85, 87 (a second damaged parent word on a
-       repair's hops)
+       repair's hops), 88 (with a cut join in the region), 89 (an entry with
+       both words damaged, the stated exception)
    * - pending-list and free-list double errors in every few rows until FREE
        falls below 8 (DR-18)
      - low-pool rule keeps new regions, frame completes, output, counters

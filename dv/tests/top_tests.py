@@ -2961,6 +2961,76 @@ def gen_pool_secded(test, build, rng, picks, w=64, h=40, plane="merge", size=255
     return forced_case(test, build, job, frame, flips, lines, notes=[note])
 
 
+def gen_pool_secded_cut(test, build, rng, ram, kind, w=64, h=40, plane="u", size=255,
+                        diff=16):
+    """A double flip in a row-above word and one in a record word of the same region.
+
+    The row-above word is that of a pixel of a removable region joined to the pixel
+    above, drawn in the middle third of the rows. With that join cut, the record
+    word is a pool target of the region's entry whose first read comes after the
+    cut. The part of the region that holds the record's flagged pixel, with the join
+    cut, must be kept whole, and the pixel below the cut flagged.
+    """
+    S = M.speckle
+    frame = pool_plane(plane, w, h, size, diff, build, rng)
+    f = region_features(frame, size, diff, build.spk_rows)
+    valid = frame != 0xFFFF
+    right, down = S.joins(frame, diff)
+    small = f["names"][f["removed"]]
+    cuts = [(y, x) for y in range(max(1, h // 3), h - h // 3) for x in range(w)
+            if down[y - 1, x] and f["labels"][y, x] in small]
+    assert cuts, "no removable region with a join above in the middle rows"
+    start = int(rng.integers(0, len(cuts)))
+    for k in range(len(cuts)):
+        y, x = cuts[(start + k) % len(cuts)]
+        up = R.labeller_flip("up", x, y, y, build)
+        up.mask = 3
+        _, schedule = pool_schedule(frame, size, diff, build, [up])
+        after = (y, S.scan_position(y, x, w))
+        entries = {entry for pixel, entry in schedule.taken.items()
+                   if f["labels"][pixel] == f["labels"][y, x]}
+        found = [target for target in pool_targets(schedule, ram, kind, w)
+                 if target[2].entry in entries and
+                 (target[3][0].y, S.scan_position(target[3][0].y, target[3][0].x, w)) > after]
+        if found:
+            break
+    else:
+        raise AssertionError("no %s %s target after a cut join" % (kind, ram))
+    address, writes, access, reads = found[int(rng.integers(0, len(found)))]
+    flip, line = pool_flip_line(ram, address, writes, 2, build, rng)
+    stored = secded_code_width(R.labeller_data_bits("up", build))
+    bits = sorted(int(b) for b in rng.choice(stored, 2, replace=False))
+    up.mask = R.bit_mask(bits)
+    lines = ["# row-above word of pixel (%d, %d), write %d: the join above is cut"
+             % (x, y, y),
+             "flip spk_up %x %x %s" % (up.address, y, " ".join("%x" % b for b in bits)),
+             "# %s %s word %d, write %d at (%d, %d) (%s, entry %s), first read at (%d, %d) (%s)"
+             % (kind, ram, address, writes, access.x, access.y, access.cause, access.entry,
+                reads[0].x, reads[0].y, reads[0].cause),
+             line]
+    flips = [up, flip]
+    res, schedule = pool_schedule(frame, size, diff, build, flips)
+    met = [a for a in schedule.log[(ram, int(address))]
+           if a.op == "read" and a.count == writes and a.kind == "uncorr"]
+    assert met, "the record flip is not read"
+    assert (y, x) in schedule.flags, "the pixel below the cut is not flagged"
+    cut = down.copy()
+    cut[y - 1, x] = False
+    parts = S.regions_of(valid, right, cut)
+    flagged = [pixel for pixel in schedule.flags if pixel != (y, x)]
+    assert flagged, "the record flip flags no pixel"
+    for pixel in flagged:
+        part = parts == parts[pixel]
+        assert not (res["removed_mask"] & part).any(), \
+            "the region of flagged pixel %r is not kept whole" % (pixel,)
+    clean, _ = pool_schedule(frame, size, diff, build)
+    job = forced_job(rng, build, w, h, size=size, diff=diff)
+    note = ("class 6: corr %d uncorr %d, %d pixels flagged, %d pixels removed (%d without the "
+            "flips)" % (res["corr"], res["uncorr"], len(res["flags"]), res["removed"],
+                        clean["removed"]))
+    return forced_case(test, build, job, frame, flips, lines, notes=[note])
+
+
 def gen_forced_dr17(test, build, rng, size, w=64, h=8):
     """The frame of DR-17 (SPK_DIFF 50), one region of 24 pixels over three rows."""
     plane = speckle_module().dr17_plane(w, h)
@@ -3416,7 +3486,7 @@ TESTS += [
          gen_pool_secded, build,
          ["speckle", "secded", "pool"] + (["negative"] if any(p[2] == 2 for p in picks)
                                           else []),
-         seed=390 if k == 87 else 300 + k, args=dict(picks=picks, **extra))
+         seed=390 if k in (87, 89) else 300 + k, args=dict(picks=picks, **extra))
     for k, build, picks, extra in (
         (73, LAYOUT, [("free", "taken", 1, 1)], {}),
         (74, LAYOUT, [("free", "taken", 2, 1)], {}),
@@ -3436,7 +3506,16 @@ TESTS += [
         # the lookup at (25,2) of DR-17 meets a damaged loser word at hop 1, and the
         # repair's hops meet a second damaged parent word; both flag the pixel above
         (87, DEFAULT, [("parent", "loser", 2, 1), ("parent", "repair", 2, 1)], DR17),
+        # the same, with the merged-away mark of the second word's entry damaged too: the
+        # repair stops there, and the rest of the region is removed
+        (89, DEFAULT, [("parent", "loser", 2, 1), ("parent", "repair", 2, 1),
+                       ("fields", "merged", 2, 1)], DR17),
     )
+] + [
+    # a cut join and a damaged record, read by a lookup as the region grows, in one region
+    Test("TOP-SPK-ECC-88", POOL_ECC + ["REQ-ECC-02"], gen_pool_secded_cut,
+         tags=["speckle", "secded", "negative", "pool"], seed=388,
+         args=dict(ram="fields", kind="record", plane="u")),
 ]
 
 # The terrain accuracy runs and the 640x480 throughput runs with the filter on
