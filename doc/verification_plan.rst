@@ -886,6 +886,13 @@ Tests
        the interface specification states for an entry with both words
        damaged
      - REQ-SPK-01, 07, REQ-ECC-02
+   * - TOP-SPK-ECC-90
+     - a bar over rows 0 and 1 and two runs in row 2, the second taking the
+       region's record from the window, with a double flip in the record
+       that the first run's end writes: the first read is the root-list check
+       of (12,2), whose repair finds the open run's own root, so the run and
+       the region of 33 pixels are kept and (12,0) is flagged
+     - REQ-SPK-01, 07, REQ-ECC-02
    * - TOP-SPK-PRF-11
      - 64x240 dense scene at D = 32 and SPK_SIZE 255 under the throughput
        memory, cycles per pixel printed with no limit
@@ -973,7 +980,7 @@ Requirement coverage
      - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02, TOP-RAM-01
        (word clocks of the flop arrays)
    * - REQ-SPK-01
-     - TOP-SPK-01 to 42, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 89, TOP-SPK-PRF-11;
+     - TOP-SPK-01 to 42, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 90, TOP-SPK-PRF-11;
        TOP-SPK-RND-07 to 48, TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03 to 07 and 12
        under ``make test-long``
    * - REQ-SPK-02
@@ -990,7 +997,7 @@ Requirement coverage
    * - REQ-SPK-07
      - TOP-SPK-ECC-01 to 22 for the delay store, the marks and the links,
        TOP-SPK-ECC-23 to 70 for the labeller's RAMs, within the model's
-       restrictions (see Speckle filter), TOP-SPK-ECC-71 to 89 for the
+       restrictions (see Speckle filter), TOP-SPK-ECC-71 to 90 for the
        region pool
 
 Negative tests
@@ -1080,7 +1087,8 @@ Negative tests
        pixel flagged, counts, MEMERR, CNT_SPECKLE
      - TOP-SPK-ECC-80, 82 to 85, 87 (a second damaged parent word on a
        repair's hops), 88 (with a cut join in the region), 89 (an entry with
-       both words damaged, the stated exception)
+       both words damaged, the stated exception), 90 (a check's repair that
+       finds the open run's root)
    * - pending-list and free-list double errors in every few rows until FREE
        falls below 8 (DR-18)
      - low-pool rule keeps new regions, frame completes, output, counters

@@ -156,6 +156,15 @@ module asg_spk_label_sva #(
   a_history_entries :
   assert property (event_ok(hist2_reg) && event_ok(hist3_reg) && event_ok(hist4_reg));
 
+  // The replay's record comes with the replay write and with nothing else.
+  function automatic bit replay_ok(logic [EV_W-1:0] e);
+    return e[EV_PREC_V] == e[EV_PW2];
+  endfunction
+
+  a_history_replay_record :
+  assert property (replay_ok(event_out) && replay_ok(hist2_reg) && replay_ok(hist3_reg) &&
+                   replay_ok(hist4_reg));
+
   // LIST BALANCE
   // List A is never more than one slot longer or shorter than list B, which
   // lets the walker read one link a cycle from the two lists in turn.

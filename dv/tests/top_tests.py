@@ -3031,6 +3031,31 @@ def gen_pool_secded_cut(test, build, rng, ram, kind, w=64, h=40, plane="u", size
     return forced_case(test, build, job, frame, flips, lines, notes=[note])
 
 
+def gen_forced_check_repair(test, build, rng, w=64, h=8):
+    """A root-list check that meets a damaged record while the run being labelled is
+    already the region's.
+
+    Rows 0 and 1 hold a bar at columns 2 to 12, row 2 a run at 2 to 4 and one at 6 to
+    13. The second run of row 2 takes the region's record from the window, so the
+    first read of the record that the end of the first run wrote (write 3 of entry 0)
+    is the check of (12,2), whose repair finds the open run's own root: that run is
+    kept, and with it the region.
+    """
+    plane = np.full((h, w), 0xFFFF, np.uint16)
+    plane[0:2, 2:13] = 10
+    plane[2, 2:5] = 10
+    plane[2, 6:14] = 10
+    flip, line = pool_flip_line("fields", 0, 3, 2, build, rng)
+    res, schedule = pool_schedule(plane, 255, 16, build, [flip])
+    reads = [a for a in schedule.log[("fields", 0)] if a.op == "read" and a.count == 3]
+    assert [(a.y, a.x, a.cause, a.kind) for a in reads] == [(2, 12, "check", "uncorr")]
+    assert schedule.repair_runs == [(2, 12, "merge")] and res["removed"] == 0
+    job = forced_job(rng, build, w, h, size=255, diff=16)
+    return forced_case(test, build, job, plane, [flip],
+                       ["# the record of the run end (4,2), read by the check of (12,2)", line],
+                       notes=["the region of 33 pixels is kept, and (12,0) is flagged"])
+
+
 def gen_forced_dr17(test, build, rng, size, w=64, h=8):
     """The frame of DR-17 (SPK_DIFF 50), one region of 24 pixels over three rows."""
     plane = speckle_module().dr17_plane(w, h)
@@ -3516,6 +3541,8 @@ TESTS += [
     Test("TOP-SPK-ECC-88", POOL_ECC + ["REQ-ECC-02"], gen_pool_secded_cut,
          tags=["speckle", "secded", "negative", "pool"], seed=388,
          args=dict(ram="fields", kind="record", plane="u")),
+    Test("TOP-SPK-ECC-90", POOL_ECC + ["REQ-ECC-02"], gen_forced_check_repair, LAYOUT,
+         tags=["speckle", "secded", "negative", "pool"], seed=390),
 ]
 
 # The terrain accuracy runs and the 640x480 throughput runs with the filter on
