@@ -4,8 +4,8 @@ Mutation check
 The mutation check measures whether the tests would notice a plausible
 one-line mistake in the RTL. Each mutant is a deliberate test bug: it is
 applied to a copy of the tree, never to the product, and the copy is thrown
-away after its run. The table ``dv/mutants/mutants.tsv`` holds 50 mutants,
-26 of the first draw and 24 of four later ones. The first 30 were drawn once
+away after its run. The table ``dv/mutants/mutants.tsv`` holds 59 mutants,
+26 of the first draw and 33 of five later ones. The first 30 were drawn once
 across the units by ``dv/mutants/draw.py``, about half of them in control
 logic. M32 to M35 were drawn later on the lines
 of the cache mode of asg_rcache, two in control logic and two in the
@@ -33,6 +33,29 @@ it and on the changed lines of the other five ``asg_spk_label*.v`` files with
 the seed ``asg-mutants-5``, five in control logic and five in the datapath.
 The table was committed before they were run. Their ids start at M47, so the
 id of the removed M46 is not given to a new row.
+
+M40 left the table when the labeller's write history stopped resetting its
+data fields: its line, the reset of the whole third history event in
+``asg_spk_label.v``, is gone, and only the write valid bits of the events are
+reset now. M57 to M66 were then drawn with the seed ``asg-mutants-6`` on the
+lines of the labeller that this change and the repairs' root search added or
+changed, as listed by ``git diff -U0`` against the labeller before them (43
+candidate lines, 9 of them control), five in control logic and five in the
+datapath. The table was committed before they were run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+   * - ``asg_spk_label.v``
+     - 191-199, 312-314, 316, 321-335
+   * - ``asg_spk_label_look.v``
+     - 416-417, 419, 435
+   * - ``asg_spk_label_exec.v``
+     - 393-400, 509, 561-578
+   * - ``asg_spk_label_fix.v``
+     - 64, 155-182, 187, 199, 206-221, 243-244, 246, 266-268, 270, 276-277
 
 A file given to ``draw.py`` as ``file:first-last`` (spans separated by
 commas) is drawn from those lines only. The cache-mode draw used the seed
@@ -226,6 +249,36 @@ their proofs need an invariant over pipeline state that we did not complete:
 Results
 -------
 
+Of M57 to M66, six were killed by the check named in the table and one by a
+test added for it, and three survive and stand in ``dv/known_issues.txt``.
+M62 sets the replay record's valid bit of a history event at reset, which
+the window reads only together with the replay write, so the labeller's
+output is unchanged; the new assertion ``a_history_replay_record`` of the
+labeller checker, that the replay's record comes with the replay write and
+with nothing else, kills it. M57 drops the keeping of the open run when a
+root-list repair finds that run's own root, which no test reached, and
+TOP-SPK-ECC-90 was added for it: a check that meets a damaged record while
+the run being labelled is already the region's. The three that survive:
+
+* M58 changes the hop count of a root-list repair's search after a
+  merged-away mark, which matters only once a search has read three parent
+  words without a root. The specification gives no outcome there, so no
+  bit-exact test can kill it, and it is not equivalent.
+* M63 takes a clean live record for a merged-away mark in that search. It
+  needs a damaged parent word of a second entry that the check's repair
+  reads before any lookup does, and no frame we tried gives one.
+* M65 stops clearing the front token's valid bit at a job command. The front
+  token is loaded in the first cycle of every running slot, before the
+  lookup stage reads it, so the mutant is equivalent, but no proof has been
+  written.
+
+The check of ``run.py`` for ``top:`` rows runs the simulator without the
+random initial state and the seed that ``run_tests.py`` gives it. In that
+form TOP-ABT-01 fails ``a_bypass_stream`` on the unmutated tree, so
+``run.py --find`` reports any mutant that reaches it as killed by it. We
+did not use those verdicts: every ``top:`` check of M57 to M66 was run once on
+the unmutated tree in the same way, and it passed.
+
 All ten rows of the labeller draw were killed by the unit testbench named in
 the table when it was committed, so no new test was needed. M39 to M45 were
 run again on the reworked labeller and are still killed by their checks. Two
@@ -380,10 +433,6 @@ the pool testbench stops at its watchdog.
      - spk
      - data
      - killed by the ``asg_spk`` testbench (``a_store_em_port``)
-   * - M40
-     - spk
-     - data
-     - killed by the ``asg_spk_label`` testbench (``a_history_entries``)
    * - M41
      - spk
      - data
@@ -448,6 +497,46 @@ the pool testbench stops at its watchdog.
      - spk
      - control
      - killed by the ``asg_spk_label_pool`` testbench (watchdog)
+   * - M57
+     - spk
+     - data
+     - killed by TOP-SPK-ECC-90
+   * - M58
+     - spk
+     - data
+     - survives (``dv/known_issues.txt``)
+   * - M59
+     - spk
+     - data
+     - killed by TOP-SPK-ECC-85 (the job never ends: the repair waits for a read that is never made)
+   * - M60
+     - spk
+     - control
+     - killed by the ``asg_spk_label`` testbench
+   * - M61
+     - spk
+     - data
+     - killed by the ``asg_spk_label`` testbench (``a_history_entries``)
+   * - M62
+     - spk
+     - data
+     - killed by the ``asg_spk_label`` testbench (``a_history_replay_record``)
+   * - M63
+     - spk
+     - control
+     - survives (``dv/known_issues.txt``)
+   * - M64
+     - spk
+     - control
+     - killed by TOP-SPK-ECC-44
+   * - M65
+     - spk
+     - control
+     - survives (``dv/known_issues.txt``)
+   * - M66
+     - spk
+     - control
+     - killed by the ``asg_spk_label`` testbench
 
 Directed checker tests
 ----------------------
