@@ -45,14 +45,6 @@ export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff.tcl
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 0.4
 
-# The labeller resets its token stages from rst_n through hold buffers, and its
-# routed wires took 0.157 ns of setup slack after the last repair, so the runs
-# that contain it repair setup with 0.2 ns in hand.
-PNR_SETUP_MARGIN_RUNS = asg_spk_label asg_spk_1024_s4
-ifneq ($(filter $(PNR_NAME),$(PNR_SETUP_MARGIN_RUNS)),)
-export SETUP_SLACK_MARGIN = 0.2
-endif
-
 # FINISH
 # Fill cells alone, because the decap cells break rule M1.b.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
