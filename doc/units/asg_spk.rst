@@ -125,6 +125,13 @@ entry in the first slot, looks up the region above in the next four, and
 decides the pixel in the seventh. Nothing is searched: a lookup is at most two
 parent reads and one record read.
 
+Reset and job commands clear only the valid bits of the six token stages and
+the front token, and the write valid bits of the decision's event and its
+three history copies. Their other fields, and the record of the run being
+labelled, load without reset, because nothing reads a field of a token or a
+write that is not valid. This keeps ``rst_n`` off the fields, where hold
+repair had put delay cells on its paths.
+
 Regions and records
 ~~~~~~~~~~~~~~~~~~~
 
