@@ -994,14 +994,14 @@ in the one case of region records given below:
 The exception is an entry of the region that lost a merge and whose parent
 word and fields word are both damaged when a repair reads them. No word but
 those two names the region that the entry merged into, so the repair takes
-that entry as the region's root and the kept mark lands on it. The pixels
-labelled under that mark from then on are kept: the run of the pixel whose
-lookup or root-list check started the repair, and every region that a kept
-run meets later. The rest of the region keeps its record without those
-pixels, and is removed when that record is within SPK_SIZE and SPK_ROWS, so
-it can be removed although the whole region is larger than SPK_SIZE. The
-notes of the filter give each read of the repair, and MEMERR is set as for
-any other record word.
+that entry as the region's root and the kept mark lands on it. Only the
+pixels whose lookups reach that entry from then on are kept under the mark
+(when a lookup started the repair, its pixel and the rest of that pixel's
+run), together with every region that such a kept run meets later. The rest
+of the region keeps its record without those pixels, and is removed when
+that record is within SPK_SIZE and SPK_ROWS, so it can be removed although
+the whole region is larger than SPK_SIZE. The notes of the filter give each
+read of the repair, and MEMERR is set as for any other record word.
 
 A region of the filter that is not kept holds an entry of a pool of
 2 x MAX_WIDTH + 64 records, which are reused during the job. Entries that

@@ -537,8 +537,9 @@ parent word. A clean word that names S ends the search at S, and one that
 names another entry goes on from that entry. When the parent word is
 damaged, the search reads S's fields word: a clean merged-away mark goes on
 from the winner that the mark names, and any other fields word, damaged
-included, ends the search at S. A search reads at most three parent words,
-and the entry where it ends is the root found. The repairs are:
+included, ends the search at S. The entry where it ends is the root found.
+A search that has not ended after three parent reads has no outcome given
+here, and the model refuses such a frame. The repairs are:
 
 1. Damaged parent word of entry S at a lookup: S's fields word. If it marks
    S merged away, a search from the winner it names; else S is the root
@@ -576,8 +577,8 @@ are damaged, except when a search ends at an entry whose parent and fields
 words are both damaged. That entry is taken as the root found. When it is
 in fact a merged-away entry, the kept mark lands on it and not on the
 region's root, so only the pixels labelled under that mark from then on are
-kept: the run of the repaired pixel, and every region that a kept run meets
-later. The region's root keeps its record without the pixels kept under the
+kept (the repaired pixel and the rest of its run, when a lookup started the
+repair), together with every region that a kept run meets later. The region's root keeps its record without the pixels kept under the
 mark, and it is handed over and decided by that record. No other word names
 the winner of a merged-away entry, so no read of a repair can find the root.
 Finding it another way would take a search of the held rows' labels or a
