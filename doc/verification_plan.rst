@@ -893,6 +893,13 @@ Tests
        of (12,2), whose repair finds the open run's own root, so the run and
        the region of 33 pixels are kept and (12,0) is flagged
      - REQ-SPK-01, 07, REQ-ECC-02
+   * - TOP-SPK-ECC-91
+     - a last row that ends E's run, then merges E into P and P into Q in one
+       run, with double flips in E's merged-away mark and in the parent word
+       of P's loss: the check of E's entry in the first extra row searches
+       past P's damaged word through P's clean mark, so Q's region of 17
+       pixels is kept and the single pixel Z removed
+     - REQ-SPK-01, 07, REQ-ECC-02
    * - TOP-SPK-PRF-11
      - 64x240 dense scene at D = 32 and SPK_SIZE 255 under the throughput
        memory, cycles per pixel printed with no limit
@@ -980,7 +987,7 @@ Requirement coverage
      - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02, TOP-RAM-01
        (word clocks of the flop arrays)
    * - REQ-SPK-01
-     - TOP-SPK-01 to 42, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 90, TOP-SPK-PRF-11;
+     - TOP-SPK-01 to 42, TOP-SPK-RND-01 to 06, TOP-SPK-ECC-01 to 91, TOP-SPK-PRF-11;
        TOP-SPK-RND-07 to 48, TOP-SPK-ACC-01 to 03, TOP-SPK-PRF-03 to 07 and 12
        under ``make test-long``
    * - REQ-SPK-02
@@ -997,7 +1004,7 @@ Requirement coverage
    * - REQ-SPK-07
      - TOP-SPK-ECC-01 to 22 for the delay store, the marks and the links,
        TOP-SPK-ECC-23 to 70 for the labeller's RAMs, within the model's
-       restrictions (see Speckle filter), TOP-SPK-ECC-71 to 90 for the
+       restrictions (see Speckle filter), TOP-SPK-ECC-71 to 91 for the
        region pool
 
 Negative tests
@@ -1088,7 +1095,8 @@ Negative tests
      - TOP-SPK-ECC-80, 82 to 85, 87 (a second damaged parent word on a
        repair's hops), 88 (with a cut join in the region), 89 (an entry with
        both words damaged, the stated exception), 90 (a check's repair that
-       finds the open run's root)
+       finds the open run's root), 91 (a check's repair past a damaged
+       parent word of a merged-away winner)
    * - pending-list and free-list double errors in every few rows until FREE
        falls below 8 (DR-18)
      - low-pool rule keeps new regions, frame completes, output, counters

@@ -3056,6 +3056,48 @@ def gen_forced_check_repair(test, build, rng, w=64, h=8):
                        notes=["the region of 33 pixels is kept, and (12,0) is flagged"])
 
 
+def gen_forced_winner_repair(test, build, rng, w=64, h=8):
+    """A root-list check in the extra rows whose repair meets a damaged parent word of a
+    merged-away winner, and goes on from that winner's merged-away mark.
+
+    Rows 4 to 7 hold Q (column 1, from row 4), P (column 5, from row 5) and E (columns
+    8 to 10 in row 6, column 10 in row 7), and a single pixel Z at (0,4) takes entry 0.
+    Row 7 ends E's run at (10,7), then a second run from (8,7) to (1,7) takes E, merges
+    it into P at (5,7) and P into Q at (1,7). E's merged-away mark and the parent word
+    that P's loss writes are damaged. The check of (10,6) in the first extra row reads
+    E's mark, and its repair reads E's parent word, P's damaged one, P's clean mark and
+    Q's word, so Q is kept with its 17 pixels. No lookup reads P's word before that.
+    """
+    plane = np.full((h, w), 0xFFFF, np.uint16)
+    plane[4, 0] = 200
+    plane[4:8, 1] = 10
+    plane[5:8, 5] = 10
+    plane[6, 8:11] = 10
+    plane[7, 10] = 10
+    plane[7, 1:9] = 10
+    _, clean = pool_schedule(plane, 255, 16, build)
+    entry_e, entry_p = clean.taken[(6, 8)], clean.taken[(5, 5)]
+    mark = [a.count for a in clean.log[("fields", entry_e)]
+            if a.op == "write" and a.cause == "merged"]
+    loss = [a.count for a in clean.log[("parent", entry_p)]
+            if a.op == "write" and a.cause == "loser"]
+    assert len(mark) == 1 and len(loss) == 1
+    flip_mark, line_mark = pool_flip_line("fields", entry_e, mark[0], 2, build, rng)
+    flip_loss, line_loss = pool_flip_line("parent", entry_p, loss[0], 2, build, rng)
+    res, schedule = pool_schedule(plane, 255, 16, build, [flip_mark, flip_loss])
+    repair = [(ram, address, a.kind) for (ram, address), events in schedule.log.items()
+              for a in events if a.op == "read" and a.cause == "repair" and (a.y, a.x) == (8, 10)]
+    assert sorted(repair) == sorted([("parent", entry_e, None), ("parent", entry_p, "uncorr"),
+                                     ("fields", entry_p, None),
+                                     ("parent", clean.taken[(4, 1)], None)]), repair
+    assert res["removed"] == 1
+    job = forced_job(rng, build, w, h, size=255, diff=16)
+    return forced_case(test, build, job, plane, [flip_mark, flip_loss],
+                       ["# E's merged-away mark, written at (5,7)", line_mark,
+                        "# the parent word of P's loss, written at (1,7)", line_loss],
+                       notes=["Q's region of 17 pixels is kept, and Z is removed"])
+
+
 def gen_forced_dr17(test, build, rng, size, w=64, h=8):
     """The frame of DR-17 (SPK_DIFF 50), one region of 24 pixels over three rows."""
     plane = speckle_module().dr17_plane(w, h)
@@ -3543,6 +3585,8 @@ TESTS += [
          args=dict(ram="fields", kind="record", plane="u")),
     Test("TOP-SPK-ECC-90", POOL_ECC + ["REQ-ECC-02"], gen_forced_check_repair, LAYOUT,
          tags=["speckle", "secded", "negative", "pool"], seed=390),
+    Test("TOP-SPK-ECC-91", POOL_ECC + ["REQ-ECC-02"], gen_forced_winner_repair, LAYOUT,
+         tags=["speckle", "secded", "negative", "pool"], seed=391),
 ]
 
 # The terrain accuracy runs and the 640x480 throughput runs with the filter on
