@@ -249,8 +249,8 @@ their proofs need an invariant over pipeline state that we did not complete:
 Results
 -------
 
-Of M57 to M66, six were killed by the check named in the table and one by a
-test added for it, and three survive and stand in ``dv/known_issues.txt``.
+Of M57 to M66, six were killed by the check named in the table and two by
+tests added for them, and two survive and stand in ``dv/known_issues.txt``.
 M62 sets the replay record's valid bit of a history event at reset, which
 the window reads only together with the replay write, so the labeller's
 output is unchanged; the new assertion ``a_history_replay_record`` of the
@@ -258,15 +258,17 @@ labeller checker, that the replay's record comes with the replay write and
 with nothing else, kills it. M57 drops the keeping of the open run when a
 root-list repair finds that run's own root, which no test reached, and
 TOP-SPK-ECC-90 was added for it: a check that meets a damaged record while
-the run being labelled is already the region's. The three that survive:
+the run being labelled is already the region's. M63 inverts the test for a
+merged-away mark in the search of a root-list repair. It needs a
+damaged parent word of a second entry that the check's repair reads before
+any lookup does, and TOP-SPK-ECC-91 was added for it: a check in the first
+extra row, after the last row merged three regions in one run. The two that
+survive:
 
 * M58 changes the hop count of a root-list repair's search after a
   merged-away mark, which matters only once a search has read three parent
   words without a root. The specification gives no outcome there, so no
   bit-exact test can kill it, and it is not equivalent.
-* M63 takes a clean live record for a merged-away mark in that search. It
-  needs a damaged parent word of a second entry that the check's repair
-  reads before any lookup does, and no frame we tried gives one.
 * M65 stops clearing the front token's valid bit at a job command. The front
   token is loaded in the first cycle of every running slot, before the
   lookup stage reads it, so the mutant is equivalent, but no proof has been
@@ -277,7 +279,8 @@ random initial state and the seed that ``run_tests.py`` gives it. In that
 form TOP-ABT-01 fails ``a_bypass_stream`` on the unmutated tree, so
 ``run.py --find`` reports any mutant that reaches it as killed by it. We
 did not use those verdicts: every ``top:`` check of M57 to M66 was run once on
-the unmutated tree in the same way, and it passed.
+the unmutated tree in the same way, and it passed. M39, M41 to M45 and M47
+to M56 were run again on this RTL and are still killed by their checks.
 
 All ten rows of the labeller draw were killed by the unit testbench named in
 the table when it was committed, so no new test was needed. M39 to M45 were
@@ -504,7 +507,7 @@ the pool testbench stops at its watchdog.
    * - M58
      - spk
      - data
-     - survives (``dv/known_issues.txt``)
+     - survives TOP-SPK-ECC-91 (``dv/known_issues.txt``)
    * - M59
      - spk
      - data
@@ -524,7 +527,7 @@ the pool testbench stops at its watchdog.
    * - M63
      - spk
      - control
-     - survives (``dv/known_issues.txt``)
+     - killed by TOP-SPK-ECC-91
    * - M64
      - spk
      - control
