@@ -166,12 +166,12 @@ module asg_spk_label #(
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      front_y_reg     <= {(Y_W + 2) {1'b0}};
-      front_i_reg     <= {X_W{1'b0}};
-      front_on_reg    <= 1'b0;
-      front_gap_reg   <= 3'd0;
-      front_buf_reg   <= 2'd0;
-      front_list_reg  <= 2'd1;
+      front_y_reg    <= {(Y_W + 2) {1'b0}};
+      front_i_reg    <= {X_W{1'b0}};
+      front_on_reg   <= 1'b0;
+      front_gap_reg  <= 3'd0;
+      front_buf_reg  <= 2'd0;
+      front_list_reg <= 2'd1;
     end else if (slot_a) begin
       if (front_issue) begin
         front_on_reg <= !front_last;
