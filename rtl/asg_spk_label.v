@@ -9,7 +9,9 @@ module asg_spk_label #(
     parameter CW        = $clog2(MAX_WIDTH),
     parameter RW        = $clog2(HELD),
     parameter SLOT_W    = RW + CW,
-    parameter ROW_CNT_W = 11
+    parameter ROW_CNT_W = 11,
+    parameter POOL      = `ASG_SPK_POOL(MAX_WIDTH),
+    parameter POOL_LOW  = 8
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -48,7 +50,6 @@ module asg_spk_label #(
   localparam SW = SLOT_W;
   localparam X_W = CW + 1;
   localparam Y_W = 11;  // heights up to 2033
-  localparam POOL = `ASG_SPK_POOL(MAX_WIDTH);
   localparam EW = $clog2(POOL);
   // Row lines and root lists are addressed {row mod 3, column}, so each row
   // takes a power-of-two block of words at every width.
@@ -636,7 +637,9 @@ module asg_spk_label #(
   asg_spk_label_pool #(
       .MAX_WIDTH(MAX_WIDTH),
       .CW       (CW),
-      .EW       (EW)
+      .POOL     (POOL),
+      .EW       (EW),
+      .POOL_LOW (POOL_LOW)
   ) u_pool (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -3,7 +3,8 @@ module asg_spk_label_pool #(
     parameter MAX_WIDTH = 1024,
     parameter CW        = $clog2(MAX_WIDTH),
     parameter POOL      = 2 * MAX_WIDTH + 64,
-    parameter EW        = $clog2(POOL)
+    parameter EW        = $clog2(POOL),
+    parameter POOL_LOW  = 8
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -41,7 +42,7 @@ module asg_spk_label_pool #(
   localparam PQ_W = PEND_W + 2;  // {uncorr, corr, entry, stamp}
   localparam DEPTH = 4;  // read-ahead words per list, reads in flight included
   localparam [NW-1:0] POOL_N = POOL[NW-1:0];
-  localparam [NW-1:0] LOW = 8;
+  localparam [NW-1:0] LOW = POOL_LOW[NW-1:0];
   localparam [EW-1:0] LAST_ADDR = POOL_N[EW-1:0] - 1'b1;
 
   // POOL STATE
