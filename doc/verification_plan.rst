@@ -1071,7 +1071,9 @@ Negative tests
        falls below 8 (DR-18)
      - low-pool rule keeps new regions, frame completes, output, counters
        and CNT_SPECKLE as the model
-     - TOP-SPK-ECC-71, 72
+     - TOP-SPK-ECC-71, 72; over 2048 rows at widths 16, 64 and 256 in the
+       model only (``test_list_errors_in_every_row_of_a_long_job``, under
+       ``make test-long``)
    * - abort with pool entries taken and pending
      - aborted record, next job from the counter with empty lists, exact
      - TOP-SPK-42
@@ -1758,6 +1760,17 @@ list word exactly once, and the leak tests require the low-pool rule to act
 in the model, which without flips keeps FREE at 63 or more on the same
 frames. The worst frames of TOP-SPK-35 to 38 hold 2W + 1 live entries in the
 model, so FREE falls to 64 at width 1024 and never near 8.
+
+The model's own pool tests in ``dv/model/test_speckle.py`` hold three long
+cases (``test_list_errors_in_every_row_of_a_long_job``), which repeat DR-18
+over a 2048-row job of merge rows at widths 16, 64 and 256. A double flip
+lands on every pending word written before row 1,900 (every second word at
+64, every fourth at 256) and on every third free-list word (every sixth,
+every twelfth), and a checkerboard of single pixels fills the rows after.
+Each checks the counts and flags, the entries lost, and that FREE falls
+below 8 and the low-pool rule keeps exactly the new regions. They took 202 s
+together, 174 s of it at width 256, so they are skipped unless ``ASG_LONG``
+is set and ``make test-long`` runs them before the long top-level tests.
 
 The first pending flip of TOP-SPK-ECC-71 and 72 is pushed into the empty
 list, so it reaches the head at once and leaves at the third labelled pixel
