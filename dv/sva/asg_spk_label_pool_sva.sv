@@ -8,6 +8,7 @@ module asg_spk_label_pool_sva #(
     parameter SW        = 15,
     parameter EW        = 12,
     parameter POOL      = 2112,
+    parameter POOL_LOW  = 8,
     parameter REC_W     = `ASG_SPK_REC_W(CW, SW),
     parameter UP_W      = `ASG_SPK_UP_W(EW),
     parameter ENT_W     = `ASG_SPK_ENT_W(EW),
@@ -80,7 +81,7 @@ module asg_spk_label_pool_sva #(
   `include "asg_spk_label_fields.vh"
 
   localparam int ENTRIES = 1 << EW;  // every entry name, POOL and above included
-  localparam int LOW = 8;
+  localparam int LOW = POOL_LOW;
 
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] LIVE = 2'd1;
@@ -482,7 +483,8 @@ bind asg_spk_label asg_spk_label_pool_sva #(
     .CW       (CW),
     .SW       (SW),
     .EW       (EW),
-    .POOL     (POOL)
+    .POOL     (POOL),
+    .POOL_LOW (POOL_LOW)
 ) u_pool_sva (
     .clk(clk),
     .rst_n(rst_n),
