@@ -1,7 +1,7 @@
 # LAYOUT RUNS
-# name:top:MAX_WIDTH:MAX_DISP:LANES:SPK_ROWS, each under 40,000 cells. Units
-# that exceed that at the layout build (256, 64, 16, 16) go as their parts or at
-# reduced sizes.
+# name:top:MAX_WIDTH:MAX_DISP:LANES:SPK_ROWS, each under 40,000 cells except
+# the whole speckle filter (asg_spk_1024_s4). Units that exceed that at the
+# layout build (256, 64, 16, 16) go as their parts or at reduced sizes.
 PNR_RUNS = \
   asg_wr:asg_wr:256:64:16:16 \
   asg_regs:asg_regs:256:64:16:16 \
@@ -19,7 +19,8 @@ PNR_RUNS = \
   asg_select:asg_select:256:64:16:16 \
   asg_rd:asg_rd:256:64:16:16 \
   asg_pwr:asg_pwr:256:64:16:16 \
-  asg_cost_lines:asg_cost_lines:256:64:16:16
+  asg_cost_lines:asg_cost_lines:256:64:16:16 \
+  asg_spk_1024_s4:asg_spk:1024:64:16:4
 
 # Runs whose first proof step goes module by module, because the whole unit had
 # no answer in 30 minutes and its modules each prove in minutes.
