@@ -125,7 +125,7 @@ coverage:
 # FORMAL PROOFS (proof build, each run with its own time-out)
 # Listed longest first, as make formal last timed them, so that no long run
 # starts last while the other job slots stand idle.
-FORMAL_RUNS = spk_label:frame3x4 spk_label:frame4x3 spk_label:cover \
+FORMAL_RUNS = spk_label:frame3x4 spk_label:frame4x3 spk_label:cover3x4 spk_label:cover \
               wr_once:share3 sgm_rows:upleft_state1 wr_once:share11 \
               sgm_rows:upleft_state0 sgm_rows:upright_state1 sgm_rows:upright_state0 \
               sgm_rows:up_state3 sgm_rows:upleft_state2 sgm_rows:up_state0 \
@@ -141,7 +141,8 @@ FORMAL_RUNS = spk_label:frame3x4 spk_label:frame4x3 spk_label:cover \
               sgm_rows:upright_top sgm_bound:left0 regs_count:inc1 sgm_bound:left4 \
               wr_once:share0 regs_jobs:order sgm_bound:left2 spk_walk:prove \
               ram_code:row_bank rcache_tag:prove spk_walk:cover secded:word48 \
-              secded:word32 secded:word16 secded:word14 secded:word8 secded:word7
+              secded:word32 secded:word26 secded:word16 secded:word14 secded:word11 \
+              secded:word8 secded:word7 secded:word5 secded:word4
 FORMAL_JOBS ?= $(NPROC)
 
 formal:

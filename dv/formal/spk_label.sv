@@ -40,9 +40,7 @@ endmodule
 // addressed {row, column} with 4 column bits at MAX_WIDTH 16, and keep the
 // columns below the frame width in the rows (modulo 3) below the frame
 // height or 3. The pool RAMs (parent and fields words, free and pending
-// lists) are addressed by entry or list position, and keep one word per
-// pixel of the frame: a frame of n pixels takes at most n entries, all from
-// the counter, and frees and pushes at most n. Every other word reads as a
+// lists) have SPK_LABEL_POOL words, all kept. Every other word reads as a
 // free value and its writes are dropped, and so does a word read in the
 // cycle it is written, as from a macro. The array can only show more
 // behaviours than the real one.
@@ -61,18 +59,17 @@ module asg_ram_array #(
 );
 
   localparam COL_W = 4;
-  localparam POOL_RAM = (DEPTH == `ASG_SPK_POOL(16));
-  localparam PIXELS = `SPK_LABEL_WIDTH * `SPK_LABEL_HEIGHT;
+  localparam POOL_RAM = (DEPTH == `SPK_LABEL_POOL);
   localparam ROWS = (DEPTH >> COL_W) > 0 ? (DEPTH >> COL_W) : 1;
   localparam ROWS_RUN = (`SPK_LABEL_HEIGHT > 3) ? `SPK_LABEL_HEIGHT : 3;
   localparam KEPT_ROWS = (ROWS < ROWS_RUN) ? ROWS : ROWS_RUN;
-  localparam KEPT = POOL_RAM ? PIXELS : KEPT_ROWS * `SPK_LABEL_WIDTH;
+  localparam KEPT = POOL_RAM ? DEPTH : KEPT_ROWS * `SPK_LABEL_WIDTH;
 
   reg [WIDTH-1:0] memory[0:KEPT-1];
   wire [WIDTH-1:0] other;  // undriven, so free in every cycle
 
   function automatic in_frame(input [ADDR_W-1:0] addr);
-    if (POOL_RAM) in_frame = (addr < PIXELS);
+    if (POOL_RAM) in_frame = (addr < DEPTH);
     else in_frame = (addr[COL_W-1:0] < `SPK_LABEL_WIDTH) && ((addr >> COL_W) < KEPT_ROWS);
   endfunction
 
@@ -109,8 +106,10 @@ module asg_spk_label_formal #(
     parameter HELD       = 8,
     parameter CW         = 4,
     parameter SW         = 7,
-    parameter EW         = 7,
+    parameter EW         = 4,
     parameter ROW_CNT_W  = 11,
+    parameter POOL       = 9,
+    parameter POOL_LOW   = 5,
     parameter REC_W      = `ASG_SPK_REC_W(CW, SW),
     parameter T_W        = `ASG_SPK_TOKEN_W(CW, SW, EW),
     parameter EV_W       = `ASG_SPK_EVENT_W(CW, SW, EW),
@@ -163,6 +162,8 @@ module asg_spk_label_formal #(
     input wire                     leave_free,
     input wire [           EW-1:0] back_entry,
     input wire [             EW:0] live_count,
+    input wire [             EW:0] free_count,
+    input wire                     count_below,
     input wire [           SW-1:0] cur_slot,
     // reads and writes of the record words
     input wire                     hop1_ren,
@@ -236,6 +237,7 @@ module asg_spk_label_formal #(
   reg  [     1:0] state_reg;
   reg  [     1:0] state_next;
   reg  [  SW-1:0] owner_reg;
+  reg  [     1:0] lives_reg;  // takes of the watched entry, up to 3
   reg             parent_known_reg;
   reg  [  EW-1:0] parent_reg;
   wire [PW_W-1:0] pw1 = event_out[EV_PW1+:PW_W];
@@ -259,9 +261,11 @@ module asg_spk_label_formal #(
     if (!rst_n || job_start) begin
       state_reg        <= FREE;
       parent_known_reg <= 1'b0;
+      lives_reg        <= 2'd0;
     end else begin
       state_reg <= state_next;
       if (take_w) owner_reg <= cur_slot;
+      if (take_w && (lives_reg != 2'd3)) lives_reg <= lives_reg + 1'b1;
       if (event_new && pw2[0] && (pw2[EW:1] == watched)) begin
         parent_known_reg <= 1'b1;
         parent_reg       <= pw2[2*EW:EW+1];
@@ -307,9 +311,8 @@ module asg_spk_label_formal #(
   wire repair_bad = fix_busy && !damaged_reg;
 
   // ENTRIES NEVER REACHED AFTER THEIR FREE
-  // The frames take every entry from the counter, so an entry is never taken
-  // twice, and one that is read or used while free was freed too early and
-  // would be reached after its reuse. A take names a free entry, a hand-over
+  // The pool of these runs is small enough that the 3 x 4 frame takes an
+  // entry back from the free list. A take names a free entry, a hand-over
   // and a push a live one, a pending word that leaves a pending one. Every
   // parent or fields word read or written, and every label, replay loser,
   // root-list entry and root that a decision uses, names a live or pending
@@ -338,8 +341,15 @@ module asg_spk_label_formal #(
       (fields_wdata[REC_ROOT+:SW] != owner_reg);
   wire mark_bad = fields_wen && (fields_waddr == watched) && (written_kind != KIND_LIVE) &&
       (state_reg != PENDING);
+
   wire pool_bad = take_bad || give_bad || read_bad || write_bad || use_bad || entry_bad ||
       owner_bad || mark_bad;
+
+  // LOW-POOL RULE
+  // No word is damaged in these runs, so a new region takes an entry exactly
+  // when FREE is at least the threshold at its decision.
+  wire enough = (free_count >= POOL_LOW);
+  wire low_bad = decide && want && (grant != enough);
 
   // Without damaged words at most 2W + 3 entries are live.
   wire live_bad = (live_count > 2 * WIDTH_RUN + 3);
@@ -349,7 +359,8 @@ module asg_spk_label_formal #(
   reg failed_reg = 1'b0;
 
   always @(posedge clk) begin
-    if (!first_cycle && (root_bad || record_bad || repair_bad || pool_bad || live_bad)) begin
+    if (!first_cycle && (root_bad || record_bad || repair_bad || pool_bad || low_bad ||
+                         live_bad)) begin
       failed_reg <= 1'b1;
     end
   end
@@ -367,6 +378,7 @@ module asg_spk_label_formal #(
       assert (!entry_bad);
       assert (!owner_bad);
       assert (!mark_bad);
+      assert (!low_bad);
       assert (!live_bad);
       assert (!failed_reg);
     end
@@ -394,21 +406,43 @@ module asg_spk_label_formal #(
   // REACHABILITY
   // A lookup, one of a label that lost a merge, one that resolves two hops
   // (label, first parent, root all different), a replay that moves a parent
-  // word to another entry, and the watched entry freed by a hand-over and
-  // from the pending list.
+  // word to another entry, the watched entry freed by a hand-over and from
+  // the pending list and taken again from the free list, and a new region
+  // kept under the low-pool rule.
   wire [EW-1:0] looked_p1 = stage6[T_P1+:EW];
   wire [EW-1:0] looked_label = stage6[T_LABEL+:EW];
 
-  always @* begin
-    if (!first_cycle) begin
-      cover (slot_b && looked_up);
-      cover (slot_b && looked_up && (looked_root != looked_label));
-      cover (slot_b && looked_up && (looked_p1 != looked_label) && (looked_root != looked_p1));
-      cover (event_new && pw2[0] && (pw2[EW:1] != pw2[2*EW:EW+1]));
-      cover (hand_w);
-      cover (leave_w);
-    end
+  // Each event is kept, so that a run which checks only its last steps
+  // still sees it.
+  localparam COVERS = 8;
+
+  wire [COVERS-1:0] events = {
+    decide && want && !enough,
+    take_w && !count_below && (lives_reg != 2'd0),
+    leave_w,
+    hand_w,
+    event_new && pw2[0] && (pw2[EW:1] != pw2[2*EW:EW+1]),
+    slot_b && looked_up && (looked_p1 != looked_label) && (looked_root != looked_p1),
+    slot_b && looked_up && (looked_root != looked_label),
+    slot_b && looked_up
+  };
+  reg [COVERS-1:0] seen_reg = {COVERS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!first_cycle) seen_reg <= seen_reg | events;
   end
+
+  // A frame checks the covers that it can reach (SPK_LABEL_COVERS).
+  localparam [COVERS-1:0] COVER_MASK = `SPK_LABEL_COVERS;
+
+  genvar c;
+  generate
+    for (c = 0; c < COVERS; c = c + 1) begin : g_cover
+      if (COVER_MASK[c]) begin : g_on
+        always @* cover (seen_reg[c]);
+      end
+    end
+  endgenerate
 
 endmodule
 
@@ -418,11 +452,15 @@ bind asg_spk_label asg_spk_label_formal #(
     .CW       (CW),
     .SW       (SW),
     .EW       (EW),
-    .ROW_CNT_W(ROW_CNT_W)
+    .ROW_CNT_W(ROW_CNT_W),
+    .POOL     (POOL),
+    .POOL_LOW (POOL_LOW)
 ) u_formal (
     .*,
-    .leave_free(u_pool.leave_free),
-    .back_entry(u_pool.pq0_entry),
-    .live_count(u_pool.live_count),
-    .cur_slot  (u_exec.cur_slot)
+    .leave_free (u_pool.leave_free),
+    .back_entry (u_pool.pq0_entry),
+    .live_count (u_pool.live_count),
+    .free_count (u_pool.free_count),
+    .count_below(u_pool.count_below),
+    .cur_slot   (u_exec.cur_slot)
 );
