@@ -129,7 +129,7 @@ requirement. The bypass figures are given for comparison only.
 | cover points of the verification plan | all hit | 189 of 189 | `make coverage` |
 | mutants (deliberate test bugs on copies), 50 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 7 on the speckle filter (one line is gone), 10 on the labeller's record pool | killed or proved, at most 2 waived | 41 killed, 7 proved equivalent, 2 waived (M21, M23) | `make test-mutants` |
 | idle checker: deliberate RAM select, clock enable and flop-array word enable left on | fires | 4 of 4 caught | `make test-mutants` |
-| formal proofs at 16/8/4 | unbounded | all unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, write order and pixel bytes of asg_wr, cache set invariant, speckle order and walker (63 runs with those below) | `make formal` |
+| formal proofs at 16/8/4 | unbounded | all unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, write order and pixel bytes of asg_wr, cache set invariant, speckle order and walker (69 runs with those below) | `make formal` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack by the synthesis estimate (the sign-off basis of `syn/README.rst`) | +0.027 ns (487,496 cells, 120 SRAM macros, 29.9 mm2); plain netlist timing, not the sign-off, -2.335 ns | `make synth` |
 | layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | 14 of 14 on release 1.0 with the word-gated flop arrays: routed with no DRC violation, worst setup 0.000 ns (a clock-gate enable latch borrowing) and +0.022 ns elsewhere, hold +0.154 ns, every routed netlist proved equal to its RTL (asg_select module by module); asg_regs and asg_pwr laid out again with the filter, both pass | `make pnr`, `make pnr-unit` |
 | synthesized netlist: bit-exact jobs from X, control outputs known after reset | pass | pass (TOP-GLS-01, and TOP-GLS-02 with the speckle filter on) | `make netlist-test` |
@@ -148,9 +148,9 @@ Speckle filter, measured on the RTL with the filter:
 | mutants on the filter, M39 to M45 and M47 to M56 | killed or proved | 17 killed | `make test-mutants` |
 | synthesis, default build with the filter and its record pool, slow corner, 96 MHz | no negative slack by the estimate | +0.213 ns (552,901 cells, 205 macros, 43.5 mm2; with per-slot records 552,468 cells, 267 macros, 57.6 mm2); plain -2.535 ns on the lookup loop of the caches, -1.669 ns at worst in the filter (-21.4 ns with per-slot records) | `make synth` |
 | synthesis of the filter alone and of its labeller, default build | none | asg_spk 65,825 cells, 85 macros, 13.5 mm2; asg_spk_label 29,311 cells, 25 macros, 6.3 mm2 (20.5 mm2 with per-slot records) | `make synth-unit UNIT=asg_spk`, `make synth-unit UNIT=asg_spk_label` |
-| formal at the proof build (SPK_ROWS 4): each pixel leaves once and in raster order behind an abstract labeller, the walker marks only its own region's slots, a removal is reached, labelling never takes a merged-away record, and no lookup, write or decision uses a freed pool entry, no entry is held by two regions, at most 2W + 3 entries are live | proved | order and walker unbounded (k-induction), cover reached in step 25; labeller and pool invariants bounded, on every frame of 4 x 3 and 3 x 4 pixels (80 and 100 steps), which take at most 12 entries from the counter, so reuse is checked in simulation only | `make formal` |
+| formal at the proof build (SPK_ROWS 4): each pixel leaves once and in raster order behind an abstract labeller, the walker marks only its own region's slots, a removal is reached, labelling never takes a merged-away record, and no lookup, write or decision uses a freed pool entry, no entry is held by two regions, at most 2W + 3 entries are live, a new region takes an entry exactly when FREE is at least the threshold | proved | order and walker unbounded (k-induction), cover reached in step 25; labeller and pool invariants bounded, on every frame of 4 x 3 and 3 x 4 pixels (80 and 100 steps), with a proof pool of 9 entries and a threshold of 5: the 3 x 4 frame takes an entry back from the free list at its last pixel, both frames reach the low-pool rule (covers `cover` and `cover3x4`) | `make formal` |
 | layout of asg_spk in three parts: asg_spk_label (with its record pool) and asg_spk_walk at the layout build, asg_spk_rows at SPK_ROWS 8 | routed, no DRC, no negative slack at slow and fast, proved equal | all pass: 25,630, 15,979 and 26,673 cells, worst setup +0.306, +0.029 and 0.000 ns (a clock-gate latch borrowing), hold +0.347, +0.401 and +0.323 ns | `make pnr-unit UNIT=<run>` |
-| layout of the whole asg_spk at MAX_WIDTH 1024 and SPK_ROWS 4 (51,662 cells, over the 40,000 of one run, since no legal size is smaller), so that the paths between its parts are timed | routed, no DRC, no negative slack at slow and fast, proved equal | pass: setup +0.013 ns, hold +0.178 ns, paths between the parts at least +0.602 ns setup and +0.219 ns hold | `make pnr-unit UNIT=asg_spk_1024_s4 PNR_RUNS=asg_spk_1024_s4:asg_spk:1024:64:16:4` |
+| layout of the whole asg_spk at MAX_WIDTH 1024 and SPK_ROWS 4, run `asg_spk_1024_s4` of `make pnr` (51,857 cells, the one run over 40,000, since no legal size is smaller), so that the paths between its parts are timed, on the RTL that resets only the valid bits of the lookup stages | routed, no DRC, no negative slack at slow and fast, proved equal | fails (known issue): routed, no DRC, proved equal, hold +0.231 ns, but setup at the slow corner -0.104 ns with the 0.2 ns repair margin and -0.232 ns without it, from `rst_n`, `job_clear` and `par_spk_size` into the labeller; paths between the parts at least +0.683 ns setup and +0.231 ns hold | `make pnr-unit UNIT=asg_spk_1024_s4` |
 
 The accuracy figures are those of the model's output, which the engine
 matched bit for bit in the same runs. The accuracy runs use the 5x5 window.
@@ -182,24 +182,28 @@ These points of it stay open:
 
 - Formal. The labeller's invariants (labelling never takes a record that
   was merged away, no read, write or decision uses a freed pool entry, no
-  entry is held by two regions) are bounded checks over every frame of
-  4 x 3 and 3 x 4 pixels at the proof build, not unbounded proofs
-  (`dv/formal/README.rst`, Speckle labeller). Those frames take at most 12
-  entries from the counter, so the free list, entry reuse, dropped words and
-  the low-pool rule are checked in simulation only, by the pool checker and
-  the tests. No proof frame reaches a second parent hop that changes the
+  entry is held by two regions, the low-pool rule) are bounded checks over
+  every frame of 4 x 3 and 3 x 4 pixels at the proof build, not unbounded
+  proofs (`dv/formal/README.rst`, Speckle labeller). These runs give the
+  pool 9 entries and a threshold of 5, the smallest at which the read-ahead
+  of the free list keeps up. The 3 x 4 frame then takes an entry back from
+  the free list, but only at its last pixel, so what follows a reuse, the
+  order of the free list and dropped words are checked in simulation only,
+  by the pool checker and the tests. No proof frame reaches a second parent hop that changes the
   root; the unit bench catches a labeller that stops after one hop. The
   order proof of asg_spk holds behind an abstract labeller whose contract is
   assumed, and it tracks positions, not the words that leave.
 - Layout. asg_spk is laid out as its three parts (`syn/pnr/README.rst`,
   Split): the labeller and the walker at the layout build, and the rows block
-  at SPK_ROWS 8, since at SPK_ROWS 16 it has 43,577 cells. The whole unit was
-  laid out once by hand at MAX_WIDTH 1024 and SPK_ROWS 4, its smallest legal
-  size, at 51,662 cells, which is over the 40,000 cells of one run, and is not
-  part of `make pnr`. The labeller's runs repair setup with 0.2 ns in hand,
-  because hold repair put delay cells on a path from `rst_n`, which resets
-  every field of the lookup pipeline; resetting only its valid bits would
-  remove that path. The walker met setup by 0.029 ns, and the bypass
+  at SPK_ROWS 8, since at SPK_ROWS 16 it has 43,577 cells. The whole unit is
+  the run `asg_spk_1024_s4` of `make pnr`, at MAX_WIDTH 1024 and SPK_ROWS 4,
+  its smallest legal size, with 51,857 cells. On the RTL that resets only the
+  valid bits of the lookup stages it misses setup at the slow corner, by
+  0.232 ns without the 0.2 ns repair margin and by 0.104 ns with it, which
+  the run keeps (known issue). The paths run from `rst_n` and `job_clear`
+  through hold buffers into the token of the labeller's repair stage, which
+  loads only in the branch under its reset and clear, and from
+  `par_spk_size` into the read register of the fields RAM. The walker met setup by 0.029 ns, and the bypass
   multiplexer runs from port to port.
 - Area. The region records moved from every slot of the held rows into a
   pool of 2 x MAX_WIDTH + 64 entries: the labeller's RAMs fell from 2.24 to
