@@ -93,8 +93,9 @@ test-unit:
 test-top:
 	$(PYTHON) dv/run_tests.py --sim $(TOP_SIM) -j $(JOBS) --out $(BUILD_DIR)/top
 
-# The model's long pool cases take about three and a half minutes, most of it
-# the width of 256, so they stay out of CI.
+# The model's long pool cases take a minute on a quiet machine and three and a
+# half on a loaded one, most of it the width of 256. They stay out of CI, which
+# already takes its half hour.
 test-long:
 	ASG_LONG=1 $(PYTHON) -m pytest -q dv/model/test_speckle.py -k long_job
 	$(PYTHON) dv/run_tests.py --long --sim $(TOP_SIM) -j $(JOBS) --out $(BUILD_DIR)/top

@@ -1768,9 +1768,11 @@ lands on every pending word written before row 1,900 (every second word at
 64, every fourth at 256) and on every third free-list word (every sixth,
 every twelfth), and a checkerboard of single pixels fills the rows after.
 Each checks the counts and flags, the entries lost, and that FREE falls
-below 8 and the low-pool rule keeps exactly the new regions. They took 202 s
-together, 174 s of it at width 256, so they are skipped unless ``ASG_LONG``
-is set and ``make test-long`` runs them before the long top-level tests.
+below 8 and the low-pool rule keeps exactly the new regions. They took 55 s
+together on a machine at a load average of 14 (43 s of it at width 256), and
+202 s at a load average near 70. They are skipped unless ``ASG_LONG`` is set, and ``make test-long``
+runs them before the long top-level tests, because ``make ci`` already takes
+its half hour.
 
 The first pending flip of TOP-SPK-ECC-71 and 72 is pushed into the empty
 list, so it reaches the head at once and leaves at the third labelled pixel
