@@ -36,6 +36,7 @@
 `define ASG_ADDR_W            32
 `define ASG_STRIDE_W          16
 `define ASG_WIDTH_W           16
+`define ASG_COL_W             11  // column of a stripe job, 0 to 2047
 `define ASG_HEIGHT_W          16
 `define ASG_HEIGHT_MIN        16'd8
 `define ASG_HEIGHT_MAX        16'd2033

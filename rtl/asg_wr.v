@@ -20,6 +20,12 @@ module asg_wr #(
     input wire [ `ASG_WIDTH_W-1:0] par_width,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`ASG_HEIGHT_W-1:0] par_height,
+    // Core columns of the pass. Only the bits up to MAX_WIDTH are used, as
+    // the core lies inside the pass.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [   `ASG_COL_W-1:0] par_core_first,
+    input wire [ `ASG_WIDTH_W-1:0] par_core_width,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // output pixels
     input  wire                   s_out_valid,
@@ -60,10 +66,12 @@ module asg_wr #(
 
     // status and events
     output wire wr_done,
+    output wire wr_pass_done,
     output wire wr_idle,
     output wire wr_resp,
     output wire wr_bus_err,
-    output wire wr_prot_err
+    output wire wr_prot_err,
+    output wire wr_removed
 );
 
   localparam X_W = $clog2(MAX_WIDTH) + 1;
@@ -85,18 +93,25 @@ module asg_wr #(
   localparam OUTST_W = 4;
   localparam OUTST_MAX = `ASG_AXI_OUTSTANDING;
   localparam BEAT_ENTRY_W = DATA_W + STRB_W;
-  localparam BURST_ENTRY_W = BEAT_W + LEN_W;
+  localparam BURST_ENTRY_W = 1 + BEAT_W + LEN_W;  // pass tag, first beat, length
   localparam ORDER_ENTRY_W = 1 + LEN_W;
 
   // PIXEL COUNTERS
-  reg                             run_reg;  // job started, pixels still expected
+  reg                             run_reg;  // pass started, pixels still expected
+  reg                             started_reg;  // a pass started since the clear
   reg  [                 X_W-1:0] x_reg;
   reg  [                 Y_W-1:0] y_reg;
   reg  [                 X_W-1:0] x_last_reg;
   reg  [                 Y_W-1:0] y_last_reg;
+  reg  [                 X_W-1:0] core_lo_reg;  // first and last core column of the pass
+  reg  [                 X_W-1:0] core_hi_reg;
   wire                            pix_take;
   wire                            row_end;
   wire                            frame_end;
+  wire                            in_core;
+  wire                            core_ready;
+  wire                            core_take;
+  wire                            core_end;
 
   // BUFFERS
   wire [              PLANES-1:0] beat_push;
@@ -124,22 +139,33 @@ module asg_wr #(
   assign row_end = (x_reg == x_last_reg);
   assign frame_end = row_end && (y_reg == y_last_reg);
 
+  // Pixels outside the core columns are accepted and dropped. The core test
+  // uses registers only, so s_out_valid still meets a single gate.
+  assign in_core = (x_reg >= core_lo_reg) && (x_reg <= core_hi_reg);
+  assign core_ready = s_out_ready && in_core;
+  assign core_take = s_out_valid && core_ready;
+  assign core_end = (x_reg == core_hi_reg);
+
   // A pixel can close one beat and one burst of each plane.
   assign s_out_ready = run_reg && (beat_full == {PLANES{1'b0}}) && (burst_full == {PLANES{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      run_reg    <= 1'b0;
-      x_reg      <= {X_W{1'b0}};
-      y_reg      <= {Y_W{1'b0}};
-      x_last_reg <= {X_W{1'b0}};
-      y_last_reg <= {Y_W{1'b0}};
+      run_reg     <= 1'b0;
+      x_reg       <= {X_W{1'b0}};
+      y_reg       <= {Y_W{1'b0}};
+      x_last_reg  <= {X_W{1'b0}};
+      y_last_reg  <= {Y_W{1'b0}};
+      core_lo_reg <= {X_W{1'b0}};
+      core_hi_reg <= {X_W{1'b0}};
     end else if (job_start) begin
-      run_reg    <= 1'b1;
-      x_reg      <= {X_W{1'b0}};
-      y_reg      <= {Y_W{1'b0}};
-      x_last_reg <= par_width[X_W-1:0] - 1'b1;
-      y_last_reg <= par_height - 1'b1;
+      run_reg     <= 1'b1;
+      x_reg       <= {X_W{1'b0}};
+      y_reg       <= {Y_W{1'b0}};
+      x_last_reg  <= par_width[X_W-1:0] - 1'b1;
+      y_last_reg  <= par_height - 1'b1;
+      core_lo_reg <= par_core_first[X_W-1:0];
+      core_hi_reg <= par_core_first[X_W-1:0] + par_core_width[X_W-1:0] - 1'b1;
     end else if (pix_take) begin
       if (row_end) begin
         x_reg <= {X_W{1'b0}};
@@ -149,6 +175,31 @@ module asg_wr #(
       end
       if (frame_end) begin
         run_reg <= 1'b0;
+      end
+    end
+  end
+
+  // PASS TAGS
+  // Bursts carry the parity of their pass. AW takes only bursts of the oldest
+  // pass still buffered, so a burst of a pass never overtakes one of the pass
+  // before on the other plane. wr_pass_done waits until no burst of an older
+  // pass is buffered, so at most two passes share the buffers.
+  reg               pass_tag_reg;  // pass of the packers
+  reg               aw_tag_reg;  // oldest pass with bursts buffered
+  wire [PLANES-1:0] burst_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      pass_tag_reg <= 1'b0;
+      aw_tag_reg   <= 1'b0;
+    end else begin
+      if (job_start && started_reg) begin
+        pass_tag_reg <= !pass_tag_reg;
+      end
+      // Every burst of the older pass is buffered before the next pass starts,
+      // so none is left once no buffer head carries its tag.
+      if ((aw_tag_reg != pass_tag_reg) && (burst_ready == {PLANES{1'b0}})) begin
+        aw_tag_reg <= pass_tag_reg;
       end
     end
   end
@@ -172,9 +223,9 @@ module asg_wr #(
             .job_clear    (job_clear),
             .par_addr     (par_disp_addr),
             .par_stride   (par_disp_stride),
-            .s_pix_valid  (pix_take),
+            .s_pix_valid  (core_take),
             .s_pix_data   (s_out_disp),
-            .s_pix_eol    (row_end),
+            .s_pix_eol    (core_end),
             .m_beat_valid (beat_push[p]),
             .m_beat_data  (pack_data),
             .m_beat_strb  (pack_strb),
@@ -192,9 +243,9 @@ module asg_wr #(
             .job_clear    (job_clear),
             .par_addr     (par_conf_addr),
             .par_stride   (par_conf_stride),
-            .s_pix_valid  (pix_take),
+            .s_pix_valid  (core_take),
             .s_pix_data   (s_out_conf),
-            .s_pix_eol    (row_end),
+            .s_pix_eol    (core_end),
             .m_beat_valid (beat_push[p]),
             .m_beat_data  (pack_data),
             .m_beat_strb  (pack_strb),
@@ -204,8 +255,9 @@ module asg_wr #(
         );
       end
 
-      assign beat_entry[p*BEAT_ENTRY_W+:BEAT_ENTRY_W]    = {pack_strb, pack_data};
-      assign burst_entry[p*BURST_ENTRY_W+:BURST_ENTRY_W] = {burst_beat, burst_len};
+      assign beat_entry[p*BEAT_ENTRY_W+:BEAT_ENTRY_W] = {pack_strb, pack_data};
+      assign burst_entry[p*BURST_ENTRY_W+:BURST_ENTRY_W] = {pass_tag_reg, burst_beat, burst_len};
+      assign burst_ready[p] = !burst_empty[p] && (burst_head[(p+1)*BURST_ENTRY_W-1] == aw_tag_reg);
 
       asg_fifo #(
           .WIDTH  (BEAT_ENTRY_W),
@@ -257,10 +309,10 @@ module asg_wr #(
   wire               b_retire;
 
   assign aw_load  = (!aw_valid_reg || m_axi_awready) && !job_stop &&
-      (outst_reg < OUTST_MAX[OUTST_W-1:0]) && (burst_empty != {PLANES{1'b1}});
+      (outst_reg < OUTST_MAX[OUTST_W-1:0]) && (burst_ready != {PLANES{1'b0}});
   // Alternate between the planes when both have a burst waiting.
-  assign aw_plane = burst_empty[PLANE_DISP] ? PLANE_CONF[0] :
-      (burst_empty[PLANE_CONF] ? PLANE_DISP[0] : !rr_reg);
+  assign aw_plane = !burst_ready[PLANE_DISP] ? PLANE_CONF[0] :
+      (!burst_ready[PLANE_CONF] ? PLANE_DISP[0] : !rr_reg);
   assign burst_pop = aw_load ? ({{(PLANES - 1) {1'b0}}, 1'b1} << aw_plane) : {PLANES{1'b0}};
   assign aw_handshake = aw_valid_reg && m_axi_awready;
 
@@ -279,7 +331,7 @@ module asg_wr #(
   always @(posedge clk) begin
     if (aw_load) begin
       aw_plane_reg <= aw_plane;
-      {aw_beat_reg, aw_len_reg} <= burst_head[aw_plane*BURST_ENTRY_W+:BURST_ENTRY_W];
+      {aw_beat_reg, aw_len_reg} <= burst_head[aw_plane*BURST_ENTRY_W+:BURST_ENTRY_W-1];
     end
   end
 
@@ -497,7 +549,6 @@ module asg_wr #(
   // DONE AND IDLE
   // Done waits for the last OKAY response. An error response in the job holds
   // it low, because that job ends with an error status.
-  reg  started_reg;
   reg  error_reg;
   reg  done_reg;
   reg  idle_reg;
@@ -510,8 +561,8 @@ module asg_wr #(
   // queued burst becomes active.
   assign w_busy_next = w_active_reg || !order_empty || aw_handshake ||
       (w_valid_reg && !m_axi_wready);
-  assign done_next = started_reg && !run_reg && !error_reg && (burst_empty == {PLANES{1'b1}}) &&
-      !aw_valid_reg && !w_busy && (outst_reg == {OUTST_W{1'b0}});
+  assign done_next = started_reg && !run_reg && !job_start && !error_reg &&
+      (burst_empty == {PLANES{1'b1}}) && !aw_valid_reg && !w_busy && (outst_reg == {OUTST_W{1'b0}});
 
   // The idle flag is registered from the next state, so that it always equals
   // the idle condition of the current state. A flag one cycle late would read
@@ -531,15 +582,47 @@ module asg_wr #(
       error_reg   <= 1'b0;
       done_reg    <= 1'b0;
     end else begin
+      // An error of an earlier pass holds for the rest of the job.
       if (job_start) begin
         started_reg <= 1'b1;
-        error_reg   <= 1'b0;
+      end
+      if (job_start && !started_reg) begin
+        error_reg <= 1'b0;
       end else if (b_valid_reg && (b_prot || b_bus)) begin
         error_reg <= 1'b1;
       end
       done_reg <= done_next;
     end
   end
+
+  // PASS DONE
+  // The last pixel of the pass closes the last beat and burst of both planes,
+  // which carry their addresses, so from then on nothing reads the pass's
+  // parameters.
+  reg pass_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      pass_done_reg <= 1'b0;
+    end else begin
+      pass_done_reg <= started_reg && !run_reg && !job_start && (aw_tag_reg == pass_tag_reg);
+    end
+  end
+
+  assign wr_pass_done = pass_done_reg;
+
+  // REMOVED PIXELS
+  reg removed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      removed_reg <= 1'b0;
+    end else begin
+      removed_reg <= core_take && (s_out_disp == `ASG_DISP_INVALID) && s_out_conf[`ASG_CONF_VALID];
+    end
+  end
+
+  assign wr_removed = removed_reg;
 
   assign wr_done = done_reg;
   assign wr_idle = idle_reg;

@@ -17,6 +17,8 @@ module tb_asg_wr;
   logic [15:0] par_conf_stride = 0;
   logic [15:0] par_width = 0;
   logic [15:0] par_height = 0;
+  logic [10:0] par_core_first = 0;
+  logic [15:0] par_core_width = 0;
 
   logic        out_valid = 0;
   logic        out_ready;
@@ -45,7 +47,7 @@ module tb_asg_wr;
   logic [ 1:0] bresp;
   logic        bvalid;
   logic        bready;
-  logic wr_done, wr_idle, wr_resp, wr_bus_err, wr_prot_err;
+  logic wr_done, wr_pass_done, wr_idle, wr_resp, wr_bus_err, wr_prot_err, wr_removed;
 
   always #5 clk = ~clk;
 
@@ -64,6 +66,8 @@ module tb_asg_wr;
       .par_conf_stride(par_conf_stride),
       .par_width      (par_width),
       .par_height     (par_height),
+      .par_core_first (par_core_first),
+      .par_core_width (par_core_width),
       .s_out_valid    (out_valid),
       .s_out_ready    (out_ready),
       .s_out_disp     (out_disp),
@@ -91,10 +95,12 @@ module tb_asg_wr;
       .m_axi_bvalid   (bvalid),
       .m_axi_bready   (bready),
       .wr_done        (wr_done),
+      .wr_pass_done   (wr_pass_done),
       .wr_idle        (wr_idle),
       .wr_resp        (wr_resp),
       .wr_bus_err     (wr_bus_err),
-      .wr_prot_err    (wr_prot_err)
+      .wr_prot_err    (wr_prot_err),
+      .wr_removed     (wr_removed)
   );
 
   // MEMORY
@@ -230,6 +236,8 @@ module tb_asg_wr;
     int slack;
     par_width  <= 16'(width);
     par_height <= 16'(height);
+    par_core_first <= 11'd0;
+    par_core_width <= 16'(width);
     slack = ($urandom_range(99) < 30) ? 0 : $urandom_range(300);
     par_disp_stride <= 16'(2 * width + 2 * slack);
     par_conf_stride <= 16'(width + (($urandom_range(99) < 30) ? 0 : $urandom_range(300)));
