@@ -10,7 +10,9 @@ module asg_rcache #(
     input  wire                        job_clear,
     input  wire [     `ASG_ADDR_W-1:0] par_addr,
     input  wire [   `ASG_STRIDE_W-1:0] par_stride,
-    input  wire [    `ASG_WIDTH_W-1:0] par_width,
+    input  wire [    `ASG_WIDTH_W-1:0] par_width,       // pass width
+    input  wire [    `ASG_WIDTH_W-1:0] par_src_width,   // width of the whole source image
+    input  wire [                 4:0] par_strip_last,  // last strip column of the right prefetch
     input  wire [   `ASG_HEIGHT_W-1:0] par_height,
     input  wire                        par_pix12,
     input  wire                        par_rectify,
@@ -50,8 +52,9 @@ module asg_rcache #(
   localparam BANKS = 1 << BANK_W;
   localparam BANK_WORDS = DATA_WORDS / BANKS;
   localparam BANK_ADDR_W = ADDR_W - BANK_W;
-  localparam ROW_BYTES_LOG = $clog2(2 * MAX_WIDTH);
-  localparam COL_W = (ROW_BYTES_LOG > 7) ? ROW_BYTES_LOG - 7 : 1;
+  // Strip columns and source columns cover a 2048-pixel 12-bit source row at
+  // every build, because a stripe job addresses the whole image.
+  localparam COL_W = 5;
   localparam BAND_W = 9;
   localparam KEY_W = COL_W + BAND_W;
   localparam QUEUE_DEPTH = 32;
@@ -184,16 +187,16 @@ module asg_rcache #(
 
   // TAP STAGE
   asg_rcache_tap #(
-      .MAX_WIDTH(MAX_WIDTH),
-      .COL_W    (COL_W),
-      .BAND_W   (BAND_W)
+      .COL_W (COL_W),
+      .BAND_W(BAND_W)
   ) u_tap (
       .clk              (clk),
       .rst_n            (rst_n),
       .job_start        (job_start),
       .job_clear        (job_clear),
       .enable           (par_rectify),
-      .par_width        (par_width),
+      .par_src_width    (par_src_width),
+      .par_strip_last   (par_strip_last),
       .par_height       (par_height),
       .par_pix12        (par_pix12),
       .s_coord_valid    (s_coord_valid),
@@ -290,7 +293,7 @@ module asg_rcache #(
       .job_clear     (job_clear),
       .par_addr      (par_addr),
       .par_stride    (par_stride),
-      .par_width     (par_width),
+      .par_src_width (par_src_width),
       .par_height    (par_height),
       .par_pix12     (par_pix12),
       .s_alloc_valid (alloc_valid),

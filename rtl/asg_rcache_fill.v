@@ -3,7 +3,7 @@
 
 module asg_rcache_fill #(
     parameter BANK_ADDR_W = 9,
-    parameter COL_W = 4,
+    parameter COL_W = 5,
     parameter BAND_W = 9
 ) (
     input  wire                        clk,
@@ -12,7 +12,7 @@ module asg_rcache_fill #(
     input  wire                        job_clear,
     input  wire [     `ASG_ADDR_W-1:0] par_addr,
     input  wire [   `ASG_STRIDE_W-1:0] par_stride,
-    input  wire [    `ASG_WIDTH_W-1:0] par_width,
+    input  wire [    `ASG_WIDTH_W-1:0] par_src_width,
     input  wire [   `ASG_HEIGHT_W-1:0] par_height,
     input  wire                        par_pix12,
     // allocations from the lookup stage
@@ -158,8 +158,8 @@ module asg_rcache_fill #(
   assign height_last = {{(WIDE_W - `ASG_HEIGHT_W) {1'b0}}, par_height} - 1'b1;
   assign last_y = (band_top + 7 - stagger > height_last) ? height_last : band_top + 7 - stagger;
   assign row_count_less = last_y - first_y;
-  assign row_bytes = par_pix12 ? {{(WIDE_W - `ASG_WIDTH_W - 1) {1'b0}}, par_width, 1'b0}
-                               : {{(WIDE_W - `ASG_WIDTH_W) {1'b0}}, par_width};
+  assign row_bytes = par_pix12 ? {{(WIDE_W - `ASG_WIDTH_W - 1) {1'b0}}, par_src_width, 1'b0}
+                               : {{(WIDE_W - `ASG_WIDTH_W) {1'b0}}, par_src_width};
   assign strip_start = col_wide << STRIP_BYTES_LOG;
   assign strip_bytes = (row_bytes - strip_start > STRIP_BYTES) ? STRIP_BYTES
                                                                : row_bytes - strip_start;

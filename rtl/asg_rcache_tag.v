@@ -1,6 +1,6 @@
 // Cache lookup stage: tags, age order, allocation and the references of queued coordinates.
 module asg_rcache_tag #(
-    parameter COL_W       = 4,
+    parameter COL_W       = 5,
     parameter BAND_W      = 9,
     parameter QUEUE_DEPTH = 32,
     parameter ENTRY_W     = 67

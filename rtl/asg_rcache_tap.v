@@ -2,16 +2,16 @@
 `include "asg_defs.vh"
 
 module asg_rcache_tap #(
-    parameter MAX_WIDTH = 1024,
-    parameter COL_W     = 4,
-    parameter BAND_W    = 9
+    parameter COL_W  = 5,
+    parameter BAND_W = 9
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        job_start,
     input  wire                        job_clear,
     input  wire                        enable,
-    input  wire [    `ASG_WIDTH_W-1:0] par_width,
+    input  wire [    `ASG_WIDTH_W-1:0] par_src_width,
+    input  wire [                 4:0] par_strip_last,
     input  wire [   `ASG_HEIGHT_W-1:0] par_height,
     input  wire                        par_pix12,
     // source coordinates
@@ -43,7 +43,7 @@ module asg_rcache_tap #(
 );
 
   localparam KEY_W = COL_W + BAND_W;
-  localparam X_W = (MAX_WIDTH > 1) ? $clog2(MAX_WIDTH) : 1;
+  localparam X_W = 11;  // source columns up to 2047 at every build
   localparam Y_W = 12;
   localparam WIDE_W = 18;  // signed span of clamps and byte positions
   localparam FRAC_W = 4;
@@ -133,7 +133,7 @@ module asg_rcache_tap #(
   reg         [      WIDE_W-1:0] right_col;
   reg         [      WIDE_W-1:0] right_rowpos;
   reg         [      WIDE_W-1:0] below_limit;
-  wire        [      WIDE_W-1:0] row_bytes;
+  wire        [      WIDE_W-1:0] strip_last;
   wire        [      WIDE_W-1:0] height_wide;
 
   // COORDINATE FIFO
@@ -164,7 +164,7 @@ module asg_rcache_tap #(
   // the image clamp to its first column or row.
   assign ix = {{(WIDE_W - INT_W) {head_sx[`ASG_COORD_W-1]}}, head_sx[`ASG_COORD_W-1:FRAC_W]};
   assign iy = {{(WIDE_W - INT_W) {head_sy[`ASG_COORD_W-1]}}, head_sy[`ASG_COORD_W-1:FRAC_W]};
-  assign x_last = $signed({{(WIDE_W - `ASG_WIDTH_W) {1'b0}}, par_width}) - 1;
+  assign x_last = $signed({{(WIDE_W - `ASG_WIDTH_W) {1'b0}}, par_src_width}) - 1;
   assign y_last = $signed({{(WIDE_W - `ASG_HEIGHT_W) {1'b0}}, par_height}) - 1;
   assign x0 = clamp_x(ix, x_last);
   assign x1 = clamp_x(ix + 1, x_last);
@@ -234,8 +234,7 @@ module asg_rcache_tap #(
 
   // STRIPS OF THE TAPS
   // Tap t is P00, P10, P01, P11 for t = 0 to 3: bit 0 picks x1, bit 1 picks y1.
-  assign row_bytes = par_pix12 ? {{(WIDE_W - `ASG_WIDTH_W - 1) {1'b0}}, par_width, 1'b0}
-                               : {{(WIDE_W - `ASG_WIDTH_W) {1'b0}}, par_width};
+  assign strip_last = {{(WIDE_W - 5) {1'b0}}, par_strip_last};
   assign height_wide = {{(WIDE_W - `ASG_HEIGHT_W) {1'b0}}, par_height};
 
   always @(*) begin : tap_strips
@@ -301,7 +300,7 @@ module asg_rcache_tap #(
     prefetch_set[1:0] = right_col[1:0] + {right_rowpos[STRIP_ROWS_LOG], 1'b0};
     prefetch_set[3:2] = set[1:0] + 2'd2;
     prefetch_enable[0] = (first_reg || key[0+:KEY_W] != prev_key_reg)
-                    && ((right_col << STRIP_BYTES_LOG) < row_bytes);
+                    && (right_col <= strip_last);
     prefetch_enable[1] = (row[2:1] == 2'b11)
                     && ({{(WIDE_W - BAND_W) {1'b0}}, key[BAND_W-1:0]}
                         < (below_limit >> STRIP_ROWS_LOG));

@@ -64,6 +64,7 @@ module asg_rd #(
 
     // status and events
     output wire rd_idle,
+    output wire rd_empty,
     output wire rd_resp,
     output wire rd_bus_err,
     output wire rd_prot_err
@@ -266,6 +267,9 @@ module asg_rd #(
   endgenerate
 
   // CREDITS AND ARBITRATION
+  localparam [CLIENTS*CREDIT_W-1:0] CREDIT_FULL = {
+    G_WORDS[CREDIT_W-1:0], R_WORDS[CREDIT_W-1:0], L_WORDS[CREDIT_W-1:0]
+  };
   reg  [CLIENTS*CREDIT_W-1:0] credit_reg;
   reg  [CLIENTS*CREDIT_W-1:0] credit_next;
   reg  [         CLIENTS-1:0] eligible;
@@ -330,7 +334,7 @@ module asg_rd #(
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      credit_reg <= {G_WORDS[CREDIT_W-1:0], R_WORDS[CREDIT_W-1:0], L_WORDS[CREDIT_W-1:0]};
+      credit_reg <= CREDIT_FULL;
       rr_reg     <= 2'd2;
     end else begin
       credit_reg <= credit_next;
@@ -655,5 +659,24 @@ module asg_rd #(
   end
 
   assign rd_idle = idle_reg;
+
+  // EMPTY FLAG
+  // High when, on top of rd_idle, every client has its whole credit back, so
+  // no word is on its way to a client or held in one. A pass changeover waits
+  // for it, because the clients are cleared between passes and asg_rd is not:
+  // a word still in the beat or realignment registers at rd_idle would reach
+  // the next pass, and its credit would be lost.
+  reg empty_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      empty_reg <= 1'b1;
+    end else begin
+      empty_reg <= (outst_next == {OUTST_W{1'b0}}) && (pad_busy_next == {CLIENTS{1'b0}})
+                   && (credit_next == CREDIT_FULL);
+    end
+  end
+
+  assign rd_empty = empty_reg;
 
 endmodule

@@ -11,7 +11,7 @@ timeout 1200
 smtbmc yices
 
 [script]
-prove: read_slang --top asg_rcache_tag -G COL_W=4 -G BAND_W=9 asg_rcache_tag.v rcache_tag.sv
+prove: read_slang --top asg_rcache_tag -G COL_W=5 -G BAND_W=9 asg_rcache_tag.v rcache_tag.sv
 prep -top asg_rcache_tag
 
 [files]

@@ -1,7 +1,7 @@
 // Proof harness of asg_rcache_tag: every valid line holds a strip of its own set.
 
 module asg_rcache_tag_formal #(
-    parameter COL_W  = 4,
+    parameter COL_W  = 5,
     parameter BAND_W = 9
 ) (
     input wire                        clk,

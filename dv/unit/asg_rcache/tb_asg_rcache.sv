@@ -18,6 +18,8 @@ module tb_asg_rcache;
   logic [     `ASG_ADDR_W-1:0] par_addr = '0;
   logic [   `ASG_STRIDE_W-1:0] par_stride = '0;
   logic [    `ASG_WIDTH_W-1:0] par_width = '0;
+  logic [    `ASG_WIDTH_W-1:0] par_src_width = '0;
+  logic [                 4:0] par_strip_last = '0;
   logic [   `ASG_HEIGHT_W-1:0] par_height = '0;
   logic                        par_pix12 = 1'b0;
   logic                        par_rectify = 1'b0;
@@ -58,6 +60,8 @@ module tb_asg_rcache;
       .par_addr      (par_addr),
       .par_stride    (par_stride),
       .par_width     (par_width),
+      .par_src_width (par_src_width),
+      .par_strip_last(par_strip_last),
       .par_height    (par_height),
       .par_pix12     (par_pix12),
       .par_rectify   (par_rectify),
