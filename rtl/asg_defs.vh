@@ -4,7 +4,7 @@
 
 // IDENTIFICATION
 `define ASG_ID_VALUE          32'h4153_474D
-`define ASG_VERSION_VALUE     32'h0001_0100
+`define ASG_VERSION_VALUE     32'h0001_0200
 
 // PIXELS, DESCRIPTORS, COSTS
 `define ASG_PIX_W             12
@@ -50,6 +50,15 @@
 `define ASG_TAG_W             8
 `define ASG_SPK_SIZE_W        8
 `define ASG_SPK_DIFF_W        8
+`define ASG_STRIPE_PASS_W     8
+`define ASG_STRIPE_MARGIN_W   8
+
+// STRIPE MODE
+`define ASG_WIDTH_BYPASS_MAX  16'd2048
+`define ASG_WIDTH_RECTIFY_MAX 16'd2033
+`define ASG_BOUND_W           12  // pass bound column, 0 to 2048
+`define ASG_STRIP_COLUMN_W    5
+`define ASG_PASSES_MAX        32
 
 // BUILD_SPK register
 `define ASG_SPK_ROWS_W        6
@@ -82,6 +91,7 @@
 `define ASG_REG_MATCH         12'h074
 `define ASG_REG_MODE          12'h078
 `define ASG_REG_SPECKLE       12'h07C
+`define ASG_REG_STRIPE        12'h080
 `define ASG_REG_CNT_DONE      12'h100
 `define ASG_REG_CNT_ABORTED   12'h104
 `define ASG_REG_CNT_BUS_ERR   12'h108
@@ -119,6 +129,7 @@
 `define ASG_REFUSE_WINDOW     20
 `define ASG_REFUSE_ALIGN      21
 `define ASG_REFUSE_STRIDE     22
+`define ASG_REFUSE_STRIPE     23
 
 // COMPLETION record
 `define ASG_COMPL_TAG_MSB     7

@@ -6,7 +6,7 @@
 
 /* IDENTIFICATION */
 #define ASG_ID_VALUE              0x4153474Du
-#define ASG_VERSION_VALUE         0x00010100u
+#define ASG_VERSION_VALUE         0x00010200u
 
 /* REGISTER OFFSETS */
 #define ASG_REG_ID                0x000u
@@ -36,6 +36,7 @@
 #define ASG_REG_MATCH             0x074u
 #define ASG_REG_MODE              0x078u
 #define ASG_REG_SPECKLE           0x07Cu
+#define ASG_REG_STRIPE            0x080u
 #define ASG_REG_CNT_DONE          0x100u
 #define ASG_REG_CNT_ABORTED       0x104u
 #define ASG_REG_CNT_BUS_ERR       0x108u
@@ -85,6 +86,7 @@
 #define ASG_REFUSE_WINDOW         (1u << 20)
 #define ASG_REFUSE_ALIGN          (1u << 21)
 #define ASG_REFUSE_STRIDE         (1u << 22)
+#define ASG_REFUSE_STRIPE         (1u << 23)
 
 /* COMPLETION, a read pops the oldest record */
 #define ASG_COMPL_TAG(v)          ((v) & 0xFFu)
@@ -122,6 +124,10 @@
 /* SPECKLE, SPK_SIZE 0 turns the filter off */
 #define ASG_SPECKLE(size, diff) \
   ((((uint32_t)(diff) & 0xFFu) << 8) | ((uint32_t)(size) & 0xFFu))
+
+/* STRIPE, pass width and margin in units of 16 pixels, used when W > MAX_WIDTH */
+#define ASG_STRIPE(pass, margin) \
+  ((((uint32_t)(margin) & 0xFFu) << 8) | ((uint32_t)(pass) & 0xFFu))
 
 /* RAM CLASSES of the ECC counters */
 #define ASG_RAM_CLASS_CACHE       0u

@@ -84,7 +84,8 @@ def test_header_compiles(tmp_path):
     src = tmp_path / "use.c"
     src.write_text('#include "asg_regs.h"\n'
                    "int main(void) { return (int)(ASG_REG_ECC_UNCORR_N(5) != 0x154u)"
-                   " + (int)(ASG_SIZE(1024, 768) != 0x03000400u); }\n")
+                   " + (int)(ASG_SIZE(1024, 768) != 0x03000400u)"
+                   " + (int)(ASG_STRIPE(64, 10) != 0x0A40u); }\n")
     exe = tmp_path / "use"
     subprocess.run(["cc", "-std=c99", "-Wall", "-Werror", "-I", str(HEADER.parent),
                     str(src), "-o", str(exe)], check=True)
