@@ -15,6 +15,7 @@ rtl/asg_regs_queue.v
 rtl/asg_regs_count.v
 rtl/asg_regs_check.v
 rtl/asg_regs_job.v
+rtl/asg_regs_pass.v
 rtl/asg_regs.v
 rtl/asg_sgm_pick.v
 rtl/asg_sgm_min.v

@@ -24,6 +24,7 @@ module asg_regs #(
     output wire                                       job_active,
     output wire                                       job_stop,
     output wire                                       job_clear,
+    output wire                                       unit_clear,
     output wire                                       halted,
     output wire [                    `ASG_ADDR_W-1:0] par_left_addr,
     output wire [                    `ASG_ADDR_W-1:0] par_right_addr,
@@ -36,6 +37,10 @@ module asg_regs #(
     output wire [                  `ASG_STRIDE_W-1:0] par_disp_stride,
     output wire [                  `ASG_STRIDE_W-1:0] par_conf_stride,
     output wire [                   `ASG_WIDTH_W-1:0] par_width,
+    output wire [                   `ASG_WIDTH_W-1:0] par_src_width,
+    output wire [            `ASG_STRIP_COLUMN_W-1:0] par_strip_last,
+    output wire [              `ASG_COL_W-1:0] par_core_first,
+    output wire [                   `ASG_WIDTH_W-1:0] par_core_width,
     output wire [                  `ASG_HEIGHT_W-1:0] par_height,
     output wire [                   `ASG_NDISP_W-1:0] par_ndisp,
     output wire [                     `ASG_PEN_W-1:0] par_p1,
@@ -49,7 +54,9 @@ module asg_regs #(
     output wire [                `ASG_SPK_SIZE_W-1:0] par_spk_size,
     output wire [                `ASG_SPK_DIFF_W-1:0] par_spk_diff,
     input  wire                                       wr_done,
+    input  wire                                       wr_pass_done,
     input  wire                                       rd_idle,
+    input  wire                                       rd_empty,
     input  wire                                       wr_idle,
     input  wire                                       rd_resp,
     input  wire                                       wr_resp,
@@ -59,7 +66,7 @@ module asg_regs #(
     input  wire                                       wr_prot_err,
     input  wire                                       cache_miss_l,
     input  wire                                       cache_miss_r,
-    input  wire                                       spk_removed,
+    input  wire                                       wr_removed,
     input  wire [`ASG_RAM_CLASSES*`ASG_ECC_INC_W-1:0] ecc_corr_inc,
     input  wire [`ASG_RAM_CLASSES*`ASG_ECC_INC_W-1:0] ecc_uncorr_inc
 );
@@ -71,7 +78,7 @@ module asg_regs #(
   localparam COMPL_DEPTH = 8;
   localparam DESC_W = 5 * `ASG_ADDR_W + 5 * `ASG_STRIDE_W + `ASG_WIDTH_W + `ASG_HEIGHT_W +
       `ASG_NDISP_W + 2 * `ASG_PEN_W + `ASG_SHIFT_W + `ASG_WIN_W + `ASG_THRESH_W + `ASG_RATIO_W + 2 +
-      `ASG_SPK_SIZE_W + `ASG_SPK_DIFF_W;
+      `ASG_SPK_SIZE_W + `ASG_SPK_DIFF_W + `ASG_STRIPE_PASS_W + `ASG_STRIPE_MARGIN_W;
   localparam ENTRY_W = DESC_W + TAG_W;
   localparam RECORD_W = TAG_W + 4 + 1;
   localparam [15:0] BUILD_WIDTH = MAX_WIDTH[15:0];
@@ -80,6 +87,10 @@ module asg_regs #(
   localparam [`ASG_SPK_ROWS_W-1:0] BUILD_SPK_ROWS = SPK_ROWS[`ASG_SPK_ROWS_W-1:0];
   localparam [11:0] ECC_CORR_BASE = `ASG_REG_ECC_CORR;
   localparam [11:0] ECC_UNCORR_BASE = `ASG_REG_ECC_UNCORR;
+  localparam MIN_DISP = (MAX_DISP < 32) ? MAX_DISP : 32;
+  // A build runs stripe jobs only if some margin passes the STRIPE rules
+  localparam LARGEST_MARGIN = (MAX_WIDTH > 64) ? ((MAX_WIDTH - 64) / 32) * 16 : 0;
+  localparam STRIPES = (LARGEST_MARGIN >= MIN_DISP + 16) ? 1 : 0;
 
   // Write targets, one-hot
   localparam SEL_CMD = 0;
@@ -102,7 +113,8 @@ module asg_regs #(
   localparam SEL_MATCH = 17;
   localparam SEL_MODE = 18;
   localparam SEL_SPECKLE = 19;
-  localparam SELECTS = 20;
+  localparam SEL_STRIPE = 20;
+  localparam SELECTS = 21;
 
   // The protection attributes carry no meaning for this block
   /* verilator lint_off UNUSEDSIGNAL */
@@ -152,10 +164,12 @@ module asg_regs #(
   reg rectify_reg;
   reg [`ASG_SPK_SIZE_W-1:0] spk_size_reg;
   reg [`ASG_SPK_DIFF_W-1:0] spk_diff_reg;
+  reg [`ASG_STRIPE_PASS_W-1:0] stripe_pass_reg;
+  reg [`ASG_STRIPE_MARGIN_W-1:0] stripe_margin_reg;
 
   // CONTROL AND STATUS REGISTERS
   reg [4:0] refuse_reg;  // REFUSE[4:0]
-  reg [6:0] refuse_field_reg;  // REFUSE[22:16]
+  reg [7:0] refuse_field_reg;  // REFUSE[23:16]
   reg [`ASG_IRQ_W-1:0] irq_status_reg;
   reg [`ASG_IRQ_W-1:0] irq_enable_reg;
   reg irq_reg;
@@ -239,7 +253,7 @@ module asg_regs #(
       `ASG_REG_STATUS:
       view = {20'd0, compl_count, 1'b0, queue_count, 1'b0, halted, aborting, running};
       `ASG_REG_REFUSE: begin
-        view = {9'd0, refuse_field_reg, 11'd0, refuse_reg};
+        view = {8'd0, refuse_field_reg, 11'd0, refuse_reg};
         target[SEL_REFUSE] = 1'b1;
       end
       `ASG_REG_COMPLETION: view = compl_empty ? 32'd0 : {1'b1, 18'd0, record_head};
@@ -314,6 +328,10 @@ module asg_regs #(
       `ASG_REG_SPECKLE: begin
         view = {16'd0, spk_diff_reg, spk_size_reg};
         target[SEL_SPECKLE] = 1'b1;
+      end
+      `ASG_REG_STRIPE: begin
+        view = {16'd0, stripe_margin_reg, stripe_pass_reg};
+        target[SEL_STRIPE] = 1'b1;
       end
       `ASG_REG_CNT_DONE: view = cnt_done_reg;
       `ASG_REG_CNT_ABORTED: view = cnt_aborted_reg;
@@ -391,6 +409,7 @@ module asg_regs #(
   wire bad_window;
   wire bad_align;
   wire bad_stride;
+  wire bad_stripe;
 
   asg_regs_check #(
       .MAX_WIDTH(MAX_WIDTH),
@@ -414,17 +433,20 @@ module asg_regs #(
       .grid_stride   (grid_stride_reg),
       .disp_stride   (disp_stride_reg),
       .conf_stride   (conf_stride_reg),
+      .stripe_pass   (stripe_pass_reg),
+      .stripe_margin (stripe_margin_reg),
       .bad_width     (bad_width),
       .bad_height    (bad_height),
       .bad_disp      (bad_disp),
       .bad_penalty   (bad_penalty),
       .bad_window    (bad_window),
       .bad_align     (bad_align),
-      .bad_stride    (bad_stride)
+      .bad_stride    (bad_stride),
+      .bad_stripe    (bad_stripe)
   );
 
-  wire [6:0] refuse_fields = {
-    bad_stride, bad_align, bad_window, bad_penalty, bad_disp, bad_height, bad_width
+  wire [7:0] refuse_fields = {
+    bad_stripe, bad_stride, bad_align, bad_window, bad_penalty, bad_disp, bad_height, bad_width
   };
   wire [4:0] reserved = {1'b0, compl_count} + {2'b00, queue_count} + {4'd0, running};
   wire [4:0] refuse_reasons;
@@ -462,6 +484,8 @@ module asg_regs #(
     rectify_reg,
     spk_size_reg,
     spk_diff_reg,
+    stripe_pass_reg,
+    stripe_margin_reg,
     tag_reg
   };
 
@@ -481,13 +505,21 @@ module asg_regs #(
   );
 
   // JOB SEQUENCER
+  wire pass_last;
+  wire next_ready;
+  wire advance;
+
   asg_regs_job u_job (
       .clk          (clk),
       .rst_n        (rst_n),
       .queue_empty  (queue_empty),
       .abort_request(cmd_abort),
       .wr_done      (wr_done),
+      .wr_pass_done (wr_pass_done),
+      .pass_last    (pass_last),
+      .next_ready   (next_ready),
       .rd_idle      (rd_idle),
+      .rd_empty     (rd_empty),
       .wr_idle      (wr_idle),
       .rd_resp      (rd_resp),
       .wr_resp      (wr_resp),
@@ -496,11 +528,13 @@ module asg_regs #(
       .wr_bus_err   (wr_bus_err),
       .wr_prot_err  (wr_prot_err),
       .memerr_event (|ecc_uncorr_inc),
-      .spk_removed  (spk_removed),
+      .wr_removed   (wr_removed),
       .job_start    (job_start),
       .job_active   (job_active),
       .job_stop     (job_stop),
       .job_clear    (job_clear),
+      .unit_clear   (unit_clear),
+      .advance      (advance),
       .halted       (halted),
       .aborting     (aborting),
       .running      (running),
@@ -519,6 +553,14 @@ module asg_regs #(
 
   // ACTIVE PARAMETER SET
   wire [TAG_W-1:0] active_tag;
+  wire [`ASG_ADDR_W-1:0] job_left_addr;
+  wire [`ASG_ADDR_W-1:0] job_right_addr;
+  wire [`ASG_ADDR_W-1:0] job_grid_addr;
+  wire [`ASG_ADDR_W-1:0] job_disp_addr;
+  wire [`ASG_ADDR_W-1:0] job_conf_addr;
+  wire [`ASG_WIDTH_W-1:0] job_width;
+  wire [`ASG_STRIPE_PASS_W-1:0] job_pass;
+  wire [`ASG_STRIPE_MARGIN_W-1:0] job_margin;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -528,17 +570,17 @@ module asg_regs #(
     end
   end
 
-  assign {par_left_addr,
-          par_right_addr,
-          par_grid_addr,
-          par_disp_addr,
-          par_conf_addr,
+  assign {job_left_addr,
+          job_right_addr,
+          job_grid_addr,
+          job_disp_addr,
+          job_conf_addr,
           par_left_stride,
           par_right_stride,
           par_grid_stride,
           par_disp_stride,
           par_conf_stride,
-          par_width,
+          job_width,
           par_height,
           par_ndisp,
           par_p1,
@@ -551,7 +593,65 @@ module asg_regs #(
           par_rectify,
           par_spk_size,
           par_spk_diff,
+          job_pass,
+          job_margin,
           active_tag} = active_reg;
+
+  assign par_src_width = job_width;
+
+  // PASS GEOMETRY
+  // The head fields of the queue entry, loaded with the active set
+  localparam HEAD_STRIPE_LSB = TAG_W;
+  localparam HEAD_SPK_LSB = HEAD_STRIPE_LSB + `ASG_STRIPE_PASS_W + `ASG_STRIPE_MARGIN_W;
+  localparam HEAD_RECTIFY = HEAD_SPK_LSB + `ASG_SPK_SIZE_W + `ASG_SPK_DIFF_W;
+  localparam HEAD_PIX12 = HEAD_RECTIFY + 1;
+  localparam HEAD_WIDTH_LSB = HEAD_PIX12 + 1 + `ASG_RATIO_W + `ASG_THRESH_W + `ASG_WIN_W +
+      `ASG_SHIFT_W + 2 * `ASG_PEN_W + `ASG_NDISP_W + `ASG_HEIGHT_W;
+  localparam HEAD_CONF_LSB = HEAD_WIDTH_LSB + `ASG_WIDTH_W + 5 * `ASG_STRIDE_W;
+  localparam HEAD_DISP_LSB = HEAD_CONF_LSB + `ASG_ADDR_W;
+  localparam HEAD_GRID_LSB = HEAD_DISP_LSB + `ASG_ADDR_W;
+  localparam HEAD_RIGHT_LSB = HEAD_GRID_LSB + `ASG_ADDR_W;
+  localparam HEAD_LEFT_LSB = HEAD_RIGHT_LSB + `ASG_ADDR_W;
+
+  asg_regs_pass #(
+      .MAX_WIDTH(MAX_WIDTH),
+      .STRIPES  (STRIPES)
+  ) u_pass (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .load           (load),
+      .advance        (advance),
+      .head_width     (queue_head[HEAD_WIDTH_LSB+:`ASG_WIDTH_W]),
+      .head_pass      (queue_head[HEAD_STRIPE_LSB+`ASG_STRIPE_MARGIN_W+:`ASG_STRIPE_PASS_W]),
+      .head_margin    (queue_head[HEAD_STRIPE_LSB+:`ASG_STRIPE_MARGIN_W]),
+      .head_pix12     (queue_head[HEAD_PIX12]),
+      .head_left_addr (queue_head[HEAD_LEFT_LSB+:`ASG_ADDR_W]),
+      .head_right_addr(queue_head[HEAD_RIGHT_LSB+:`ASG_ADDR_W]),
+      .head_grid_addr (queue_head[HEAD_GRID_LSB+:`ASG_ADDR_W]),
+      .head_disp_addr (queue_head[HEAD_DISP_LSB+:`ASG_ADDR_W]),
+      .head_conf_addr (queue_head[HEAD_CONF_LSB+:`ASG_ADDR_W]),
+      .job_width      (job_width),
+      .job_pass       (job_pass),
+      .job_margin     (job_margin),
+      .job_pix12      (par_pix12),
+      .job_rectify    (par_rectify),
+      .job_left_addr  (job_left_addr),
+      .job_right_addr (job_right_addr),
+      .job_grid_addr  (job_grid_addr),
+      .job_disp_addr  (job_disp_addr),
+      .job_conf_addr  (job_conf_addr),
+      .pass_width     (par_width),
+      .pass_strip_last(par_strip_last),
+      .pass_core_first(par_core_first),
+      .pass_core_width(par_core_width),
+      .pass_left_addr (par_left_addr),
+      .pass_right_addr(par_right_addr),
+      .pass_grid_addr (par_grid_addr),
+      .pass_disp_addr (par_disp_addr),
+      .pass_conf_addr (par_conf_addr),
+      .pass_last      (pass_last),
+      .next_ready     (next_ready)
+  );
 
   // COMPLETION RECORDS
   // A running job records its own tag, a flushed queue entry the tag at the
@@ -603,6 +703,8 @@ module asg_regs #(
       rectify_reg      <= 1'b0;
       spk_size_reg     <= {`ASG_SPK_SIZE_W{1'b0}};
       spk_diff_reg     <= {`ASG_SPK_DIFF_W{1'b0}};
+      stripe_pass_reg  <= {`ASG_STRIPE_PASS_W{1'b0}};
+      stripe_margin_reg <= {`ASG_STRIPE_MARGIN_W{1'b0}};
       irq_enable_reg   <= {`ASG_IRQ_W{1'b0}};
     end else begin
       if (write_select[SEL_LEFT_ADDR]) left_addr_reg <= write_value;
@@ -638,6 +740,10 @@ module asg_regs #(
         spk_size_reg <= write_value[7:0];
         spk_diff_reg <= write_value[15:8];
       end
+      if (write_select[SEL_STRIPE]) begin
+        stripe_pass_reg   <= write_value[7:0];
+        stripe_margin_reg <= write_value[15:8];
+      end
       if (write_select[SEL_IRQ_ENABLE]) irq_enable_reg <= write_value[`ASG_IRQ_W-1:0];
     end
   end
@@ -648,14 +754,14 @@ module asg_regs #(
   always @(posedge clk) begin
     if (!rst_n) begin
       refuse_reg       <= 5'd0;
-      refuse_field_reg <= 7'd0;
+      refuse_field_reg <= 8'd0;
       tag_reg          <= {TAG_W{1'b0}};
       submit_tag_reg   <= {TAG_W{1'b0}};
       submit_ok_reg    <= 1'b0;
     end else begin
       if (refuse_clear) begin
         refuse_reg       <= refuse_reg & ~(s_apb_pwdata[4:0] &{5{s_apb_pstrb[0]}});
-        refuse_field_reg <= refuse_field_reg & ~(s_apb_pwdata[22:16] &{7{s_apb_pstrb[2]}});
+        refuse_field_reg <= refuse_field_reg & ~(s_apb_pwdata[23:16] &{8{s_apb_pstrb[2]}});
       end else if (refuse) begin
         refuse_reg       <= refuse_reg | refuse_reasons;
         refuse_field_reg <= refuse_field_reg | refuse_fields;

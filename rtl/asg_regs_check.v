@@ -23,13 +23,16 @@ module asg_regs_check #(
     input  wire [`ASG_STRIDE_W-1:0] grid_stride,
     input  wire [`ASG_STRIDE_W-1:0] disp_stride,
     input  wire [`ASG_STRIDE_W-1:0] conf_stride,
+    input  wire [ `ASG_STRIPE_PASS_W-1:0] stripe_pass,
+    input  wire [`ASG_STRIPE_MARGIN_W-1:0] stripe_margin,
     output wire                     bad_width,
     output wire                     bad_height,
     output wire                     bad_disp,
     output wire                     bad_penalty,
     output wire                     bad_window,
     output wire                     bad_align,
-    output wire                     bad_stride
+    output wire                     bad_stride,
+    output wire                     bad_stripe
 );
 
   localparam MIN_WIDTH = (MAX_WIDTH < 64) ? MAX_WIDTH : 64;
@@ -42,7 +45,11 @@ module asg_regs_check #(
   localparam SIZE_W = 20;
 
   // SIZES
-  assign bad_width = (width < WIDTH_LOW) || (width > WIDTH_HIGH);
+  // A width above MAX_WIDTH is a stripe job, up to the bypass or rectify limit
+  wire [`ASG_WIDTH_W-1:0] width_limit = rectify ? `ASG_WIDTH_RECTIFY_MAX : `ASG_WIDTH_BYPASS_MAX;
+  wire stripe_job = (width > WIDTH_HIGH);
+
+  assign bad_width = (width < WIDTH_LOW) || (width > width_limit);
   assign bad_height = (height < `ASG_HEIGHT_MIN) || (height > `ASG_HEIGHT_MAX);
   assign bad_disp = (ndisp < DISP_LOW) || (ndisp > DISP_HIGH) ||
       (ndisp[LANE_BITS-1:0] != {LANE_BITS{1'b0}});
@@ -70,5 +77,23 @@ module asg_regs_check #(
   wire grid_ok = !rectify || (({4'd0, grid_stride} >= grid_row) && (grid_stride[2:0] == 3'd0));
 
   assign bad_stride = !(left_ok && right_ok && disp_ok && conf_ok && grid_ok);
+
+  // STRIPE
+  // In units of 16 pixels: 16 PASS <= MAX_WIDTH, 16 MARGIN >= D + 16 and
+  // 16 PASS - 32 MARGIN >= 64, the last as PASS >= 2 MARGIN + 4.
+  wire [SIZE_W-1:0] pass_columns = {{(SIZE_W - `ASG_STRIPE_PASS_W - 4) {1'b0}}, stripe_pass, 4'd0};
+  wire [SIZE_W-1:0] margin_columns = {
+    {(SIZE_W - `ASG_STRIPE_MARGIN_W - 4) {1'b0}}, stripe_margin, 4'd0
+  };
+  wire [SIZE_W-1:0] margin_needed = {{(SIZE_W - `ASG_NDISP_W) {1'b0}}, ndisp} + 20'd16;
+  wire [SIZE_W-1:0] pass_units = {{(SIZE_W - `ASG_STRIPE_PASS_W) {1'b0}}, stripe_pass};
+  wire [SIZE_W-1:0] core_units = {
+    {(SIZE_W - `ASG_STRIPE_MARGIN_W - 1) {1'b0}}, stripe_margin, 1'b0
+  } + 20'd4;
+  wire pass_wide = (pass_columns > {{(SIZE_W - `ASG_WIDTH_W) {1'b0}}, WIDTH_HIGH});
+  wire margin_narrow = (margin_columns < margin_needed);
+  wire core_narrow = (pass_units < core_units);
+
+  assign bad_stripe = stripe_job && (pass_wide || margin_narrow || core_narrow);
 
 endmodule

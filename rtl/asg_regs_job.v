@@ -1,4 +1,4 @@
-// Job sequencer: start, end, drain, clear, abort flush and halt.
+// Job sequencer: start, passes, end, drain, clear, abort flush and halt.
 `include "asg_defs.vh"
 
 module asg_regs_job (
@@ -7,7 +7,11 @@ module asg_regs_job (
     input  wire        queue_empty,
     input  wire        abort_request,
     input  wire        wr_done,
+    input  wire        wr_pass_done,
+    input  wire        pass_last,
+    input  wire        next_ready,
     input  wire        rd_idle,
+    input  wire        rd_empty,
     input  wire        wr_idle,
     input  wire        rd_resp,
     input  wire        wr_resp,
@@ -16,11 +20,13 @@ module asg_regs_job (
     input  wire        wr_bus_err,
     input  wire        wr_prot_err,
     input  wire        memerr_event,
-    input  wire        spk_removed,
+    input  wire        wr_removed,
     output wire        job_start,
     output wire        job_active,
     output wire        job_stop,
     output wire        job_clear,
+    output wire        unit_clear,
+    output wire        advance,
     output wire        halted,
     output wire        aborting,
     output wire        running,
@@ -43,6 +49,9 @@ module asg_regs_job (
   localparam [STATE_W-1:0] RUN = 3'd2;
   localparam [STATE_W-1:0] DRAIN = 3'd3;
   localparam [STATE_W-1:0] CLEAR = 3'd4;
+  localparam [STATE_W-1:0] SEAM = 3'd5;
+  localparam [STATE_W-1:0] SEAM_CLEAR = 3'd6;
+  localparam [STATE_W-1:0] SEAM_LOAD = 3'd7;
 
   localparam [3:0] UNDECIDED = 4'd0;
   localparam TIMEOUT = `ASG_DRAIN_TIMEOUT;
@@ -54,6 +63,7 @@ module asg_regs_job (
   reg  [        3:0] status_next;
   reg                started_reg;
   reg                start_pulse_reg;
+  reg                seam_start_reg;
   reg                aborting_reg;
   reg                halted_reg;
   reg                memerr_reg;
@@ -70,9 +80,19 @@ module asg_regs_job (
   wire               response = rd_resp || wr_resp;
 
   // DRAIN TIMEOUT
-  // Counts drain cycles without any response while a burst is outstanding
-  wire               drain_quiet = (state_reg == DRAIN) && !response && !units_idle;
+  // Counts drain cycles without any response while a burst is outstanding.
+  // The wait for the reads at the end of a pass counts the same way.
+  wire               drain_quiet = ((state_reg == DRAIN) && !response && !units_idle) ||
+      ((state_reg == SEAM) && !response && !rd_empty);
   wire               drain_timeout = drain_quiet && (quiet_cycles_reg == TIMEOUT - 1);
+
+  // PASS ENDS
+  // Only the last pass ends the job. The done flags of the pass before may
+  // still be high in the start cycle of the next pass, so that cycle is
+  // not looked at.
+  wire               seam_starting = start_pulse_reg && seam_start_reg;
+  wire               job_done = wr_done && pass_last && !seam_starting;
+  wire               pass_done = wr_pass_done && !pass_last && !seam_starting;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -114,11 +134,43 @@ module asg_regs_job (
         if (any_error) begin
           state_next  = DRAIN;
           status_next = error_status;
-        end else if (wr_done) begin
+        end else if (job_done) begin
           state_next = DRAIN;
         end else if (abort_request) begin
           state_next  = DRAIN;
           status_next = `ASG_JOB_ABORTED;
+        end else if (pass_done) begin
+          state_next = SEAM;
+        end
+      end
+
+      // The caches are cleared between passes and asg_rd is not, so every
+      // read must be answered and every word handed over first. Writes of
+      // the pass before drain under the next one.
+      SEAM: begin
+        if (any_error) begin
+          state_next  = DRAIN;
+          status_next = error_status;
+        end else if (abort_request) begin
+          state_next  = DRAIN;
+          status_next = `ASG_JOB_ABORTED;
+        end else if (rd_empty && next_ready) begin
+          state_next = SEAM_CLEAR;
+        end else if (drain_timeout) begin
+          state_next  = CLEAR;
+          status_next = `ASG_JOB_ABORTED;
+        end
+      end
+
+      SEAM_CLEAR, SEAM_LOAD: begin
+        if (any_error) begin
+          state_next  = DRAIN;
+          status_next = error_status;
+        end else if (abort_request) begin
+          state_next  = DRAIN;
+          status_next = `ASG_JOB_ABORTED;
+        end else begin
+          state_next = (state_reg == SEAM_CLEAR) ? SEAM_LOAD : RUN;
         end
       end
 
@@ -154,8 +206,10 @@ module asg_regs_job (
     endcase
   end
 
-  wire error_decided = (status_reg == UNDECIDED) && any_error &&
-      ((state_reg == RUN) || (state_reg == DRAIN));
+  wire in_pass = (state_reg == RUN) || (state_reg == DRAIN) || (state_reg == SEAM) ||
+      (state_reg == SEAM_CLEAR) || (state_reg == SEAM_LOAD);
+  wire error_decided = (status_reg == UNDECIDED) && any_error && in_pass;
+  wire pass_start = ((state_reg == LOAD) || (state_reg == SEAM_LOAD)) && (state_next == RUN);
 
   // SEQUENCER REGISTERS
   wire flush_pop = (state_reg == IDLE) && flush_mode && !queue_empty;
@@ -170,12 +224,14 @@ module asg_regs_job (
       status_reg      <= UNDECIDED;
       started_reg     <= 1'b0;
       start_pulse_reg <= 1'b0;
+      seam_start_reg  <= 1'b0;
       aborting_reg    <= 1'b0;
       halted_reg      <= 1'b0;
     end else begin
       state_reg       <= state_next;
       status_reg      <= status_next;
-      start_pulse_reg <= (state_reg == LOAD) && (state_next == RUN);
+      start_pulse_reg <= pass_start;
+      seam_start_reg  <= (state_reg == SEAM_LOAD);
 
       if ((state_reg == LOAD) && (state_next == RUN)) begin
         started_reg <= 1'b1;
@@ -196,7 +252,7 @@ module asg_regs_job (
   end
 
   // MEMORY ERROR, CYCLE AND SPECKLE COUNTS OF THE RUNNING JOB
-  wire        job_cycle = (state_reg == RUN) || (state_reg == DRAIN);
+  wire        job_cycle = in_pass;
   wire [31:0] job_cycles_next;
 
   asg_regs_count #(
@@ -209,7 +265,7 @@ module asg_regs_job (
       .count_next(job_cycles_next)
   );
 
-  // A removed pixel handed to asg_wr in the CLEAR cycle itself still counts,
+  // A removed pixel accepted by asg_wr in the CLEAR cycle itself still counts,
   // so the job's end loads the next value of the count.
   wire [31:0] job_speckle_next;
 
@@ -219,7 +275,7 @@ module asg_regs_job (
       .clk       (clk),
       .rst_n     (rst_n),
       .count     (job_speckle_reg),
-      .increment (spk_removed),
+      .increment (wr_removed),
       .count_next(job_speckle_next)
   );
 
@@ -244,6 +300,8 @@ module asg_regs_job (
   assign job_active    = started_reg;
   assign job_stop      = (state_reg == DRAIN) || (state_reg == CLEAR);
   assign job_clear     = (state_reg == CLEAR);
+  assign unit_clear    = (state_reg == CLEAR) || (state_reg == SEAM_CLEAR);
+  assign advance       = (state_reg == SEAM_CLEAR) && (state_next == SEAM_LOAD);
   assign halted        = halted_reg;
   assign aborting      = aborting_reg;
   assign running       = (state_reg != IDLE);
