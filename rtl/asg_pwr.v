@@ -5,7 +5,7 @@ module asg_pwr (
     input  wire                                       clk,
     input  wire                                       rst_n,
     input  wire                                       job_active,
-    input  wire                                       job_clear,
+    input  wire                                       unit_clear,
     input  wire                                       halted,
     input  wire                                       par_rectify,
     input  wire [                `ASG_SPK_SIZE_W-1:0] par_spk_size,
@@ -49,9 +49,10 @@ module asg_pwr (
   localparam INC_W = `ASG_ECC_INC_W;
 
   // CLOCK ENABLES
-  // Every enable is forced on in reset and in the job_clear cycle, so that
-  // each gated unit sees its synchronous reset and clear.
-  wire enable_common = !rst_n || job_clear || job_active;
+  // Every enable is forced on in reset and in the unit_clear cycle, so that
+  // each gated unit sees its synchronous reset and clear. unit_clear pulses
+  // with every job_clear, so asg_rd and asg_wr see theirs as well.
+  wire enable_common = !rst_n || unit_clear || job_active;
 
   // The AXI managers also run in the first cycle after reset, so that their
   // ready outputs, which are registers, rise as reset ends.
@@ -62,21 +63,21 @@ module asg_pwr (
   end
 
   wire enable_rd = enable_common || reset_tail_reg || m_axi_rvalid || halted;
-  wire enable_warp = !rst_n || job_clear || (job_active && par_rectify);
+  wire enable_warp = !rst_n || unit_clear || (job_active && par_rectify);
   wire enable_rcache = enable_common;
   wire enable_census = enable_common;
   wire enable_cost = enable_common;
   wire enable_sgm = enable_common;
   wire enable_select = enable_common;
   wire enable_post = enable_common;
-  wire enable_spk = !rst_n || job_clear || (job_active && (|par_spk_size));
+  wire enable_spk = !rst_n || unit_clear || (job_active && (|par_spk_size));
   wire enable_wr = enable_common || reset_tail_reg || m_axi_bvalid || halted;
 
   // UNIT RESET
-  // The job_clear pulse also resets the RAM wrappers of the pipeline units, so
-  // that a read still in flight at the end of a job cannot deliver its word
-  // into the next job after the unit clock has stopped.
-  assign unit_rst_n = rst_n & ~job_clear;
+  // The unit_clear pulse also resets the RAM wrappers of the pipeline units,
+  // so that a read still in flight at the end of a job or pass cannot deliver
+  // its word into the next one after the unit clock has stopped.
+  assign unit_rst_n = rst_n & ~unit_clear;
 
   // CLOCK GATES
   asg_clock_gate u_gate_rd (

@@ -5,7 +5,7 @@ module asg_pwr_sva (
     input wire clk,
     input wire rst_n,
     input wire job_active,
-    input wire job_clear,
+    input wire unit_clear,
     input wire halted,
     input wire [`ASG_SPK_SIZE_W-1:0] par_spk_size,
     input wire m_axi_rvalid,
@@ -53,22 +53,22 @@ module asg_pwr_sva (
   a_on_in_reset :
   assert property (!rst_n |-> &enables);
   a_on_in_clear :
-  assert property (job_clear |-> &enables);
+  assert property (unit_clear |-> &enables);
 
   // OFF WHEN PARKED
   // Outside reset and clear and without a job, only the AXI managers may
   // run, and only to take a response or while halted.
   a_core_off_when_idle :
-  assert property (disable iff (!rst_n) !job_active && !job_clear |-> core_enables == 8'd0);
+  assert property (disable iff (!rst_n) !job_active && !unit_clear |-> core_enables == 8'd0);
   a_rd_off_when_idle :
   assert property (disable iff (!rst_n)
-      !job_active && !job_clear && !m_axi_rvalid && !halted && !reset_tail_reg |-> !enable_rd);
+      !job_active && !unit_clear && !m_axi_rvalid && !halted && !reset_tail_reg |-> !enable_rd);
   a_wr_off_when_idle :
   assert property (disable iff (!rst_n)
-      !job_active && !job_clear && !m_axi_bvalid && !halted && !reset_tail_reg |-> !enable_wr);
+      !job_active && !unit_clear && !m_axi_bvalid && !halted && !reset_tail_reg |-> !enable_wr);
   // The speckle filter runs only in jobs that turn it on
   a_spk_off_when_filter_off :
-  assert property (disable iff (!rst_n) !job_clear && (par_spk_size == '0) |-> !enable_spk);
+  assert property (disable iff (!rst_n) !unit_clear && (par_spk_size == '0) |-> !enable_spk);
   a_spk_on_when_filter_on :
   assert property (disable iff (!rst_n) job_active && (par_spk_size != '0) |-> enable_spk);
   a_tail_one_cycle :
