@@ -79,6 +79,7 @@ module asg_top #(
   wire                         job_active;
   wire                         job_stop;
   wire                         job_clear;
+  wire                         unit_clear;
   wire                         halted;
   wire [      `ASG_ADDR_W-1:0] par_left_addr;
   wire [      `ASG_ADDR_W-1:0] par_right_addr;
@@ -91,6 +92,10 @@ module asg_top #(
   wire [    `ASG_STRIDE_W-1:0] par_disp_stride;
   wire [    `ASG_STRIDE_W-1:0] par_conf_stride;
   wire [     `ASG_WIDTH_W-1:0] par_width;
+  wire [     `ASG_WIDTH_W-1:0] par_src_width;
+  wire [`ASG_STRIP_COLUMN_W-1:0] par_strip_last;
+  wire [       `ASG_COL_W-1:0] par_core_first;
+  wire [     `ASG_WIDTH_W-1:0] par_core_width;
   wire [    `ASG_HEIGHT_W-1:0] par_height;
   wire [     `ASG_NDISP_W-1:0] par_ndisp;
   wire [       `ASG_PEN_W-1:0] par_p1;
@@ -106,7 +111,9 @@ module asg_top #(
 
   // UNIT REPORTS
   wire                         wr_done;
+  wire                         wr_pass_done;
   wire                         rd_idle;
+  wire                         rd_empty;
   wire                         wr_idle;
   wire                         rd_resp;
   wire                         wr_resp;
@@ -116,7 +123,12 @@ module asg_top #(
   wire                         wr_prot_err;
   wire                         cache_miss_l;
   wire                         cache_miss_r;
+  wire                         wr_removed;
+  // CNT_SPECKLE counts the removed pixels that asg_wr writes, so the filter's
+  // own removed pulse is left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                         spk_removed;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [    ECC_INC_BUS_W-1:0] ecc_corr_inc;
   wire [    ECC_INC_BUS_W-1:0] ecc_uncorr_inc;
 
@@ -293,6 +305,7 @@ module asg_top #(
       .job_active      (job_active),
       .job_stop        (job_stop),
       .job_clear       (job_clear),
+      .unit_clear      (unit_clear),
       .halted          (halted),
       .par_left_addr   (par_left_addr),
       .par_right_addr  (par_right_addr),
@@ -305,6 +318,10 @@ module asg_top #(
       .par_disp_stride (par_disp_stride),
       .par_conf_stride (par_conf_stride),
       .par_width       (par_width),
+      .par_src_width   (par_src_width),
+      .par_strip_last  (par_strip_last),
+      .par_core_first  (par_core_first),
+      .par_core_width  (par_core_width),
       .par_height      (par_height),
       .par_ndisp       (par_ndisp),
       .par_p1          (par_p1),
@@ -318,7 +335,9 @@ module asg_top #(
       .par_spk_size    (par_spk_size),
       .par_spk_diff    (par_spk_diff),
       .wr_done         (wr_done),
+      .wr_pass_done    (wr_pass_done),
       .rd_idle         (rd_idle),
+      .rd_empty        (rd_empty),
       .wr_idle         (wr_idle),
       .rd_resp         (rd_resp),
       .wr_resp         (wr_resp),
@@ -328,7 +347,7 @@ module asg_top #(
       .wr_prot_err     (wr_prot_err),
       .cache_miss_l    (cache_miss_l),
       .cache_miss_r    (cache_miss_r),
-      .spk_removed     (spk_removed),
+      .wr_removed      (wr_removed),
       .ecc_corr_inc    (ecc_corr_inc),
       .ecc_uncorr_inc  (ecc_uncorr_inc)
   );
@@ -338,7 +357,7 @@ module asg_top #(
       .clk                (clk),
       .rst_n              (rst_n),
       .job_active         (job_active),
-      .job_clear          (job_clear),
+      .unit_clear         (unit_clear),
       .halted             (halted),
       .par_rectify        (par_rectify),
       .par_spk_size       (par_spk_size),
@@ -430,6 +449,7 @@ module asg_top #(
       .m_rsp_g_last   (rsp_g_last),
       .s_rsp_g_credit (rsp_g_credit),
       .rd_idle        (rd_idle),
+      .rd_empty       (rd_empty),
       .rd_resp        (rd_resp),
       .rd_bus_err     (rd_bus_err),
       .rd_prot_err    (rd_prot_err)
@@ -442,7 +462,7 @@ module asg_top #(
       .clk             (gclk_warp),
       .rst_n           (unit_rst_n),
       .job_start       (job_start),
-      .job_clear       (job_clear),
+      .job_clear       (unit_clear),
       .par_grid_addr   (par_grid_addr),
       .par_grid_stride (par_grid_stride),
       .par_width       (par_width),
@@ -480,10 +500,12 @@ module asg_top #(
       .clk           (gclk_rcache_l),
       .rst_n         (unit_rst_n),
       .job_start     (job_start),
-      .job_clear     (job_clear),
+      .job_clear     (unit_clear),
       .par_addr      (par_left_addr),
       .par_stride    (par_left_stride),
       .par_width     (par_width),
+      .par_src_width (par_src_width),
+      .par_strip_last(par_strip_last),
       .par_height    (par_height),
       .par_pix12     (par_pix12),
       .par_rectify   (par_rectify),
@@ -519,10 +541,12 @@ module asg_top #(
       .clk           (gclk_rcache_r),
       .rst_n         (unit_rst_n),
       .job_start     (job_start),
-      .job_clear     (job_clear),
+      .job_clear     (unit_clear),
       .par_addr      (par_right_addr),
       .par_stride    (par_right_stride),
       .par_width     (par_width),
+      .par_src_width (par_src_width),
+      .par_strip_last(par_strip_last),
       .par_height    (par_height),
       .par_pix12     (par_pix12),
       .par_rectify   (par_rectify),
@@ -560,7 +584,7 @@ module asg_top #(
       .clk           (gclk_census),
       .rst_n         (unit_rst_n),
       .job_start     (job_start),
-      .job_clear     (job_clear),
+      .job_clear     (unit_clear),
       .par_width     (par_width),
       .par_height    (par_height),
       .par_thresh    (par_thresh),
@@ -588,7 +612,7 @@ module asg_top #(
       .clk           (gclk_census),
       .rst_n         (unit_rst_n),
       .job_start     (job_start),
-      .job_clear     (job_clear),
+      .job_clear     (unit_clear),
       .par_width     (par_width),
       .par_height    (par_height),
       .par_thresh    (par_thresh),
@@ -618,7 +642,7 @@ module asg_top #(
       .clk           (gclk_cost),
       .rst_n         (unit_rst_n),
       .job_start     (job_start),
-      .job_clear     (job_clear),
+      .job_clear     (unit_clear),
       .par_width     (par_width),
       .par_height    (par_height),
       .par_ndisp     (par_ndisp),
@@ -658,7 +682,7 @@ module asg_top #(
       .clk           (gclk_sgm),
       .rst_n         (unit_rst_n),
       .job_start     (job_start),
-      .job_clear     (job_clear),
+      .job_clear     (unit_clear),
       .par_width     (par_width),
       .par_height    (par_height),
       .par_ndisp     (par_ndisp),
@@ -695,7 +719,7 @@ module asg_top #(
       .clk         (gclk_select),
       .rst_n       (unit_rst_n),
       .job_start   (job_start),
-      .job_clear   (job_clear),
+      .job_clear   (unit_clear),
       .par_width   (par_width),
       .par_height  (par_height),
       .par_ndisp   (par_ndisp),
@@ -724,7 +748,7 @@ module asg_top #(
       .clk           (gclk_post),
       .rst_n         (unit_rst_n),
       .job_start     (job_start),
-      .job_clear     (job_clear),
+      .job_clear     (unit_clear),
       .par_width     (par_width),
       .par_height    (par_height),
       .s_sel_valid   (sel_valid),
@@ -752,7 +776,7 @@ module asg_top #(
       .clk           (gclk_spk),
       .rst_n         (unit_rst_n),
       .job_start     (job_start),
-      .job_clear     (job_clear),
+      .job_clear     (unit_clear),
       .par_width     (par_width),
       .par_height    (par_height),
       .par_spk_size  (par_spk_size),
@@ -789,6 +813,8 @@ module asg_top #(
       .par_conf_stride(par_conf_stride),
       .par_width      (par_width),
       .par_height     (par_height),
+      .par_core_first (par_core_first),
+      .par_core_width (par_core_width),
       .s_out_valid    (out_valid),
       .s_out_ready    (out_ready),
       .s_out_disp     (out_disp),
@@ -816,10 +842,12 @@ module asg_top #(
       .m_axi_bvalid   (m_axi_bvalid),
       .m_axi_bready   (m_axi_bready),
       .wr_done        (wr_done),
+      .wr_pass_done   (wr_pass_done),
       .wr_idle        (wr_idle),
       .wr_resp        (wr_resp),
       .wr_bus_err     (wr_bus_err),
-      .wr_prot_err    (wr_prot_err)
+      .wr_prot_err    (wr_prot_err),
+      .wr_removed     (wr_removed)
   );
 
 endmodule
