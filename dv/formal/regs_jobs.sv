@@ -18,6 +18,7 @@ module asg_regs_formal #(
     input wire                     job_active,
     input wire                     job_stop,
     input wire                     job_clear,
+    input wire                     unit_clear,
     input wire                     rd_idle,
     input wire                     wr_idle,
     input wire [  `ASG_ADDR_W-1:0] par_disp_addr,
@@ -154,24 +155,34 @@ module asg_regs_formal #(
   end
 
   // ACTIVE PARAMETERS AND JOB PULSES
+  // The parameters hold from job_start to the next unit_clear, and a pass
+  // after the first starts two cycles after a unit_clear.
   reg active_past;
   reg clear_past;
+  reg unit_clear_past;
+  reg unit_clear_past2;
+  reg stopped;
   reg [`ASG_ADDR_W+`ASG_WIDTH_W+`ASG_HEIGHT_W+`ASG_NDISP_W+`ASG_PEN_W-1:0] par_past;
   wire [`ASG_ADDR_W+`ASG_WIDTH_W+`ASG_HEIGHT_W+`ASG_NDISP_W+`ASG_PEN_W-1:0] par_now = {
     par_disp_addr, par_width, par_height, par_ndisp, par_p2
   };
 
   always @(posedge clk) begin
-    active_past <= rst_n && job_active;
-    clear_past  <= rst_n && job_clear;
-    par_past    <= par_now;
+    active_past      <= rst_n && job_active;
+    clear_past       <= rst_n && job_clear;
+    unit_clear_past  <= rst_n && unit_clear;
+    unit_clear_past2 <= unit_clear_past;
+    par_past         <= par_now;
+    if (!rst_n || job_clear) stopped <= 1'b0;
+    else if (job_stop) stopped <= 1'b1;
   end
 
   always @* begin
     if (rst_n && !first_cycle) begin
-      if (active_past && !job_start) assert (par_now == par_past);
-      if (job_start) assert (!active_past);
-      if (job_clear) assert (job_stop && !clear_past);
+      if (active_past && !unit_clear_past) assert (par_now == par_past);
+      if (job_start && active_past) assert (unit_clear_past2);
+      if (job_start) assert (!stopped && !job_stop);
+      if (job_clear) assert (job_stop && !clear_past && unit_clear);
     end
   end
 

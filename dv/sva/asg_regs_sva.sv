@@ -1,7 +1,9 @@
-// APB handshake, queue and record bookkeeping of asg_regs.
+// APB handshake, queue, record bookkeeping and pass sequence of asg_regs.
 `include "asg_defs.vh"
 
-module asg_regs_sva (
+module asg_regs_sva #(
+    parameter MAX_WIDTH = 1024
+) (
     input wire        clk,
     input wire        rst_n,
     input wire [11:0] s_apb_paddr,
@@ -16,6 +18,7 @@ module asg_regs_sva (
     input wire        job_active,
     input wire        job_stop,
     input wire        job_clear,
+    input wire        unit_clear,
     input wire        halted,
     input wire        accept,
     input wire        load,
@@ -28,19 +31,39 @@ module asg_regs_sva (
     input wire        compl_full,
     input wire        compl_pop,
     input wire        record_push,
+    input wire [ 3:0] record_status,
     input wire [ 7:0] record_tag,
     input wire        running,
     input wire        aborting,
     input wire        abort_done,
     input wire        rd_idle,
     input wire        wr_idle,
+    input wire        rd_empty,
+    input wire [31:0] par_left_addr,
+    input wire [31:0] par_right_addr,
+    input wire [31:0] par_grid_addr,
     input wire [31:0] par_disp_addr,
+    input wire [31:0] par_conf_addr,
     input wire [15:0] par_width,
+    input wire [15:0] par_src_width,
+    input wire [ 4:0] par_strip_last,
+    input wire [10:0] par_core_first,
+    input wire [15:0] par_core_width,
+    input wire        par_pix12,
+    input wire        par_rectify,
+    input wire [31:0] job_left_addr,
+    input wire [31:0] job_right_addr,
+    input wire [31:0] job_grid_addr,
+    input wire [31:0] job_disp_addr,
+    input wire [31:0] job_conf_addr,
+    input wire [15:0] job_width,
+    input wire [ 7:0] job_pass,
+    input wire [ 7:0] job_margin,
     input wire [15:0] par_height,
     input wire [ 7:0] par_ndisp,
     input wire [ 7:0] par_p2,
     input wire [31:0] cycles_value,
-    input wire        spk_removed,
+    input wire        wr_removed,
     input wire [31:0] speckle_value
 );
 
@@ -88,8 +111,25 @@ module asg_regs_sva (
   assert property (disable iff (!rst_n) {1'b0, compl_count} + {2'b0, queue_count} + {4'b0, running} <= 5'd8);
 
   // JOB CONTROL
-  a_no_start_while_running :
-  assert property (disable iff (!rst_n) job_start |-> !$past(job_active));
+  // A pass after the first starts two cycles after the unit_clear that
+  // ended the pass before, and no pass starts once the job has stopped.
+  logic stopped;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) stopped <= 1'b0;
+    else if (job_stop) stopped <= 1'b1;
+  end
+
+  a_pass_start_after_clear :
+  assert property (disable iff (!rst_n) job_start && $past(job_active) |-> $past(unit_clear, 2));
+  a_no_start_after_stop :
+  assert property (disable iff (!rst_n) job_start |-> !stopped && !job_stop);
+  a_clear_with_unit_clear :
+  assert property (disable iff (!rst_n) job_clear |-> unit_clear);
+  a_unit_clear_in_job :
+  assert property (disable iff (!rst_n) unit_clear && !job_clear |-> job_active && !job_stop);
+  a_unit_clear_reads_empty :
+  assert property (disable iff (!rst_n) unit_clear && !job_clear |-> rd_empty);
   a_start_then_active :
   assert property (disable iff (!rst_n) job_start |-> job_active);
   a_clear_pulse :
@@ -101,12 +141,99 @@ module asg_regs_sva (
   a_halted_sticky :
   assert property (disable iff (!rst_n) halted |=> halted);
   a_params_stable :
-  assert property (disable iff (!rst_n) job_active |=> job_start || $stable(
-      {par_disp_addr, par_width, par_height, par_ndisp, par_p2}
+  assert property (disable iff (!rst_n) job_active && !unit_clear |=> $stable(
+      {
+        par_left_addr,
+        par_right_addr,
+        par_grid_addr,
+        par_disp_addr,
+        par_conf_addr,
+        par_width,
+        par_src_width,
+        par_strip_last,
+        par_core_first,
+        par_core_width,
+        par_height,
+        par_ndisp,
+        par_p2,
+        par_pix12,
+        par_rectify
+      }
   ));
 
+  // PASS GEOMETRY
+  // Each pass is checked at its start against the pass procedure of the
+  // job's W, PASS and MARGIN: input columns [a, e), core columns [c0, c1).
+  int pass_count;
+  int last_core_end;
+  int width;
+  int pass_columns;
+  int margin_columns;
+  int core_start;
+  int input_start;
+  int input_end;
+  int core_end;
+  int bytes;
+  bit stripe;
+
+  assign width = int'(job_width);
+  assign pass_columns = 16 * int'(job_pass);
+  assign margin_columns = 16 * int'(job_margin);
+  assign stripe = width > MAX_WIDTH;
+  assign core_start = int'(par_conf_addr - job_conf_addr);
+  assign input_start = core_start - int'(par_core_first);
+  assign input_end = input_start + int'(par_width);
+  assign core_end = core_start + int'(par_core_width);
+  assign bytes = par_pix12 ? 2 : 1;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      pass_count    <= 0;
+      last_core_end <= 0;
+    end else if (job_start) begin
+      pass_count    <= pass_count + 1;
+      last_core_end <= core_end;
+    end
+  end
+
+  a_pass_source_width :
+  assert property (disable iff (!rst_n) job_start |-> par_src_width == job_width);
+  a_pass_addresses :
+  assert property (disable iff (!rst_n) job_start |->
+      par_disp_addr == job_disp_addr + 32'(2 * core_start) &&
+      par_left_addr == job_left_addr + (par_rectify ? 32'd0 : 32'(bytes * input_start)) &&
+      par_right_addr == job_right_addr + (par_rectify ? 32'd0 : 32'(bytes * input_start)) &&
+      par_grid_addr == job_grid_addr + 32'(input_start / 2));
+  a_pass_strip_last :
+  assert property (disable iff (!rst_n) job_start |->
+      int'(par_strip_last) == (bytes * (input_end - 1)) / 128);
+  a_pass_inside :
+  assert property (disable iff (!rst_n) job_start |->
+      input_start >= 0 && input_start % 16 == 0 && input_start <= core_start &&
+      core_start < core_end && core_end <= input_end && input_end <= width &&
+      int'(par_width) <= MAX_WIDTH);
+  a_single_pass :
+  assert property (disable iff (!rst_n) job_start && !stripe |->
+      input_start == 0 && core_start == 0 && input_end == width && core_end == width);
+  a_first_pass :
+  assert property (disable iff (!rst_n) job_start && stripe && pass_count == 0 |->
+      input_start == 0 && core_start == 0 && input_end == pass_columns &&
+      core_end == pass_columns - margin_columns);
+  a_next_pass :
+  assert property (disable iff (!rst_n) job_start && stripe && pass_count > 0 |->
+      last_core_end < width && core_start == last_core_end &&
+      input_start == core_start - margin_columns &&
+      input_end == ((input_start + pass_columns < width) ? input_start + pass_columns : width) &&
+      core_end == ((input_end == width) ? width : input_end - margin_columns));
+  a_pass_limit :
+  assert property (disable iff (!rst_n) job_start |-> pass_count < `ASG_PASSES_MAX);
+  a_cores_tile :
+  assert property (disable iff (!rst_n) record_push && job_clear && record_status == `ASG_JOB_DONE
+      |-> last_core_end == width);
+
   // JOB CYCLE COUNT
-  // The count loaded into CNT_CYCLES is every job_active cycle before job_clear
+  // The count loaded into CNT_CYCLES is every job_active cycle before job_clear,
+  // over every pass
   int unsigned active_cycles;
 
   always @(posedge clk) begin
@@ -124,13 +251,13 @@ module asg_regs_sva (
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) removed_pixels <= 0;
-    else removed_pixels <= removed_pixels + spk_removed;
+    else removed_pixels <= removed_pixels + wr_removed;
   end
 
   a_speckle_in_job :
-  assert property (disable iff (!rst_n) spk_removed |-> running);
+  assert property (disable iff (!rst_n) wr_removed |-> running);
   a_speckle_exact :
-  assert property (disable iff (!rst_n) job_clear |-> speckle_value == removed_pixels + spk_removed);
+  assert property (disable iff (!rst_n) job_clear |-> speckle_value == removed_pixels + wr_removed);
 
   // ABORT PROGRESS
   // Once both units report idle, the abort is acknowledged within 8 cycles.
@@ -177,4 +304,4 @@ module asg_regs_sva (
 
 endmodule
 
-bind asg_regs asg_regs_sva u_sva (.*);
+bind asg_regs asg_regs_sva #(.MAX_WIDTH(MAX_WIDTH)) u_sva (.*);

@@ -1,12 +1,13 @@
-// Directed unit testbench of asg_regs: registers, job flow, abort, errors, counters.
+// Directed unit testbench of asg_regs: registers, job flow, passes, abort, errors, counters.
 `include "asg_defs.vh"
 
-module tb_asg_regs;
+module tb_asg_regs #(
+    parameter MAX_WIDTH = 1024,
+    parameter MAX_DISP  = 128,
+    parameter LANES     = 16,
+    parameter SPK_ROWS  = 20
+);
 
-  localparam MAX_WIDTH = 1024;
-  localparam MAX_DISP = 128;
-  localparam LANES = 16;
-  localparam SPK_ROWS = 20;
   localparam CLASSES = 7;
   localparam WATCHDOG_CYCLES = 400000;
   localparam AUTO_DELAY = 20;
@@ -26,6 +27,8 @@ module tb_asg_regs;
   localparam [31:0] REFUSE_WINDOW = 32'h1 << 20;
   localparam [31:0] REFUSE_ALIGN = 32'h1 << 21;
   localparam [31:0] REFUSE_STRIDE = 32'h1 << 22;
+  localparam [31:0] REFUSE_STRIPE = 32'h1 << 23;
+  localparam MIN_WIDTH = 64;
   localparam [3:0] DONE = 4'd1;
   localparam [3:0] ABORTED = 4'd2;
   localparam [3:0] BUS_ERROR = 4'd3;
@@ -47,6 +50,7 @@ module tb_asg_regs;
   wire           job_active;
   wire           job_stop;
   wire           job_clear;
+  wire           unit_clear;
   wire           halted;
 
   wire    [31:0] par_left_addr;
@@ -60,6 +64,10 @@ module tb_asg_regs;
   wire    [15:0] par_disp_stride;
   wire    [15:0] par_conf_stride;
   wire    [15:0] par_width;
+  wire    [15:0] par_src_width;
+  wire    [ 4:0] par_strip_last;
+  wire    [10:0] par_core_first;
+  wire    [15:0] par_core_width;
   wire    [15:0] par_height;
   wire    [ 7:0] par_ndisp;
   wire    [ 7:0] par_p1;
@@ -76,6 +84,7 @@ module tb_asg_regs;
   reg            wr_done_force;
   reg            wr_done_auto;
   reg            rd_idle;
+  reg            rd_empty;
   reg            wr_idle;
   reg            rd_resp;
   reg            wr_resp;
@@ -85,7 +94,7 @@ module tb_asg_regs;
   reg            wr_prot_err;
   reg            cache_miss_l;
   reg            cache_miss_r;
-  reg            spk_removed;
+  reg            wr_removed;
   reg     [34:0] ecc_corr_inc;
   reg     [34:0] ecc_uncorr_inc;
 
@@ -117,6 +126,7 @@ module tb_asg_regs;
       .job_active      (job_active),
       .job_stop        (job_stop),
       .job_clear       (job_clear),
+      .unit_clear      (unit_clear),
       .halted          (halted),
       .par_left_addr   (par_left_addr),
       .par_right_addr  (par_right_addr),
@@ -129,6 +139,10 @@ module tb_asg_regs;
       .par_disp_stride (par_disp_stride),
       .par_conf_stride (par_conf_stride),
       .par_width       (par_width),
+      .par_src_width   (par_src_width),
+      .par_strip_last  (par_strip_last),
+      .par_core_first  (par_core_first),
+      .par_core_width  (par_core_width),
       .par_height      (par_height),
       .par_ndisp       (par_ndisp),
       .par_p1          (par_p1),
@@ -142,7 +156,9 @@ module tb_asg_regs;
       .par_spk_size    (par_spk_size),
       .par_spk_diff    (par_spk_diff),
       .wr_done         (wr_done_force | wr_done_auto),
+      .wr_pass_done    (wr_done_force | wr_done_auto),
       .rd_idle         (rd_idle),
+      .rd_empty        (rd_empty),
       .wr_idle         (wr_idle),
       .rd_resp         (rd_resp),
       .wr_resp         (wr_resp),
@@ -152,7 +168,7 @@ module tb_asg_regs;
       .wr_prot_err     (wr_prot_err),
       .cache_miss_l    (cache_miss_l),
       .cache_miss_r    (cache_miss_r),
-      .spk_removed     (spk_removed),
+      .wr_removed     (wr_removed),
       .ecc_corr_inc    (ecc_corr_inc),
       .ecc_uncorr_inc  (ecc_uncorr_inc)
   );
@@ -186,8 +202,9 @@ module tb_asg_regs;
       last_job_cycles <= 0;
     end else begin
       if (job_start) begin
-        job_starts <= job_starts + 1;
-        countdown  <= AUTO_DELAY;
+        job_starts   <= job_starts + 1;
+        countdown    <= AUTO_DELAY;
+        wr_done_auto <= 1'b0;
       end else if (countdown > 0) begin
         countdown <= countdown - 1;
         if (countdown == 1 && auto_complete != 0) wr_done_auto <= 1'b1;
@@ -341,7 +358,8 @@ module tb_asg_regs;
     wr_prot_err = 1'b0;
     cache_miss_l = 1'b0;
     cache_miss_r = 1'b0;
-    spk_removed = 1'b0;
+    wr_removed = 1'b0;
+    rd_empty = 1'b1;
     ecc_corr_inc = 35'd0;
     ecc_uncorr_inc = 35'd0;
     auto_complete = 1;
@@ -583,7 +601,7 @@ module tb_asg_regs;
         12'h02C,
         12'h030,
         12'h03C,
-        12'h080,
+        12'h084,
         12'h0FC,
         12'h11C,
         12'h13C,
@@ -604,7 +622,7 @@ module tb_asg_regs;
     expect_reg(`ASG_REG_BUILD_SPK, BUILD_SPK_EXPECTED, "BUILD_SPK");
     expect_reg(`ASG_REG_CMD, 32'd0, "CMD reads 0");
     for (int a = 12'h014; a <= 12'h028; a += 4) expect_reg(a[11:0], 32'd0, "status reset");
-    for (int a = 12'h040; a <= 12'h07C; a += 4) expect_reg(a[11:0], 32'd0, "descriptor reset");
+    for (int a = 12'h040; a <= 12'h080; a += 4) expect_reg(a[11:0], 32'd0, "descriptor reset");
     for (int a = 12'h100; a <= 12'h118; a += 4) expect_reg(a[11:0], 32'd0, "counter reset");
     for (k = 0; k < CLASSES; k++) begin
       expect_reg(12'h120 + 12'(4 * k), 32'd0, "ECC_CORR reset");
@@ -674,6 +692,11 @@ module tb_asg_regs;
     expect_reg(`ASG_REG_MODE, 32'h0000_0003, "MODE fields");
     wr(`ASG_REG_SPECKLE, 32'hFFFF_FFFF);
     expect_reg(`ASG_REG_SPECKLE, 32'h0000_FFFF, "SPECKLE fields");
+    wr(`ASG_REG_STRIPE, 32'hFFFF_FFFF);
+    expect_reg(`ASG_REG_STRIPE, 32'h0000_FFFF, "STRIPE fields");
+    wr(`ASG_REG_STRIPE, 32'hAABB_CCDD, 4'b0010);
+    expect_reg(`ASG_REG_STRIPE, 32'h0000_CCFF, "STRIPE MARGIN only");
+    wr(`ASG_REG_STRIPE, 32'h0000_0000);
 
     // Byte strobes
     wr(`ASG_REG_LEFT_ADDR, 32'h0000_0000);
@@ -741,8 +764,10 @@ module tb_asg_regs;
     program_valid();
 
     refuse_case(`ASG_REG_SIZE, {16'd8, 16'd63}, SIZE_OK, REFUSE_WIDTH, "width 63");
-    refuse_case(`ASG_REG_SIZE, {16'd8, 16'(MAX_WIDTH + 1)}, SIZE_OK, REFUSE_WIDTH | REFUSE_STRIDE,
-                "width over maximum");
+    refuse_case(`ASG_REG_SIZE, {16'd8, 16'(MAX_WIDTH + 1)}, SIZE_OK, REFUSE_STRIPE | REFUSE_STRIDE,
+                "width over maximum, STRIPE 0");
+    refuse_case(`ASG_REG_SIZE, {16'd8, 16'd2049}, SIZE_OK,
+                REFUSE_WIDTH | REFUSE_STRIPE | REFUSE_STRIDE, "width 2049");
     refuse_case(`ASG_REG_SIZE, {16'd7, 16'd64}, SIZE_OK, REFUSE_HEIGHT, "height 7");
     refuse_case(`ASG_REG_SIZE, {16'd2034, 16'd64}, SIZE_OK, REFUSE_HEIGHT, "height 2034");
     refuse_case(`ASG_REG_DISPARITY, 32'd16, 32'd32, REFUSE_DISP, "D 16");
@@ -1244,12 +1269,12 @@ module tb_asg_regs;
     repeat (cycles) begin
       @(posedge clk);
       #1;
-      spk_removed = ($urandom % 3) == 0;
-      count += spk_removed;
+      wr_removed = ($urandom % 3) == 0;
+      count += wr_removed;
     end
     @(posedge clk);
     #1;
-    spk_removed = 1'b0;
+    wr_removed = 1'b0;
   endtask
 
   // Ends the drain of the running job so that the next cycle is its CLEAR
@@ -1262,10 +1287,10 @@ module tb_asg_regs;
     @(posedge clk);
     #1;
     check(job_clear === 1'b1, "CLEAR cycle not reached");
-    spk_removed = 1'b1;
+    wr_removed = 1'b1;
     @(posedge clk);
     #1;
-    spk_removed = 1'b0;
+    wr_removed = 1'b0;
   endtask
 
   task automatic test_speckle_counter();
@@ -1413,6 +1438,584 @@ module tb_asg_regs;
     read_records("irq");
   endtask
 
+  // STRIPE JOBS
+  // Passes of the interface's procedure, as input columns [a, e) and core
+  // columns [c0, c1)
+  typedef struct packed {
+    int a;
+    int e;
+    int c0;
+    int c1;
+  } pass_t;
+
+  function automatic void plan_passes(input int width, input int pass_units, input int margin_units,
+                                      ref pass_t plan[$]);
+    int a;
+    int c;
+    int e;
+    int pass_columns;
+    int margin_columns;
+    pass_columns = 16 * pass_units;
+    margin_columns = 16 * margin_units;
+    plan.delete();
+    a = 0;
+    c = 0;
+    forever begin
+      e = (width < a + pass_columns) ? width : a + pass_columns;
+      if (e == width) begin
+        plan.push_back('{a, e, c, width});
+        break;
+      end
+      plan.push_back('{a, e, c, e - margin_columns});
+      c = e - margin_columns;
+      a = c - margin_columns;
+      if (a + pass_columns >= width && width - a < MIN_WIDTH) a = 16 * ((width - MIN_WIDTH) >> 4);
+    end
+  endfunction
+
+  // Port values seen at every job_start
+  typedef struct packed {
+    logic [31:0] left;
+    logic [31:0] right;
+    logic [31:0] grid;
+    logic [31:0] disp;
+    logic [31:0] conf;
+    logic [15:0] width;
+    logic [15:0] src_width;
+    logic [4:0]  strip_last;
+    logic [10:0] core_first;
+    logic [15:0] core_width;
+    logic [15:0] height;
+    logic [7:0]  ndisp;
+    logic [15:0] disp_stride;
+  } seen_t;
+
+  seen_t seen_passes[$];
+  integer unit_clears;
+  integer start_after_clear;  // cycles from the last unit_clear to job_start
+  integer clear_gap;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unit_clears <= 0;
+      clear_gap   <= 0;
+    end else begin
+      if (unit_clear) begin
+        unit_clears <= unit_clears + 1;
+        clear_gap   <= 0;
+      end else begin
+        clear_gap <= clear_gap + 1;
+      end
+      if (job_start) begin
+        start_after_clear <= clear_gap + 1;
+        seen_passes.push_back('{
+            par_left_addr,
+            par_right_addr,
+            par_grid_addr,
+            par_disp_addr,
+            par_conf_addr,
+            par_width,
+            par_src_width,
+            par_strip_last,
+            par_core_first,
+            par_core_width,
+            par_height,
+            par_ndisp,
+            par_disp_stride
+        });
+      end
+    end
+  end
+
+  // Descriptor of a stripe job; strides fit W
+  task automatic program_stripe(input int width, input int ndisp, input int pass_units,
+                                input int margin_units, input bit pix12 = 1'b0,
+                                input bit rectify = 1'b0);
+    int bytes;
+    int nx;
+    bytes = pix12 ? 2 : 1;
+    nx = (width + 14) / 16 + 1;
+    wr(`ASG_REG_LEFT_ADDR, 32'h1000_0002);
+    wr(`ASG_REG_RIGHT_ADDR, 32'h2000_0106);
+    wr(`ASG_REG_GRID_ADDR, 32'h3000_0008);
+    wr(`ASG_REG_DISP_ADDR, 32'h4000_0016);
+    wr(`ASG_REG_CONF_ADDR, 32'h5000_0013);
+    wr(`ASG_REG_LEFT_STRIDE, 32'(bytes * width + 2 * 7));
+    wr(`ASG_REG_RIGHT_STRIDE, 32'(bytes * width));
+    wr(`ASG_REG_GRID_STRIDE, 32'(8 * nx));
+    wr(`ASG_REG_DISP_STRIDE, 32'(2 * width + 6));
+    wr(`ASG_REG_CONF_STRIDE, 32'(width + 1));
+    wr(`ASG_REG_SIZE, {16'd16, 16'(width)});
+    wr(`ASG_REG_DISPARITY, 32'(ndisp));
+    wr(`ASG_REG_PENALTY, {12'd0, 4'd2, 8'd100, 8'd10});
+    wr(`ASG_REG_MATCH, {8'd15, 4'd0, 12'd4, 5'd0, 3'd3});
+    wr(`ASG_REG_MODE, {30'd0, rectify, pix12});
+    wr(`ASG_REG_STRIPE, {16'd0, 8'(margin_units), 8'(pass_units)});
+  endtask
+
+  // Checks the passes seen against the plan of the job's descriptor
+  task automatic check_passes(input int width, input int ndisp, input int pass_units,
+                              input int margin_units, input bit pix12, input bit rectify,
+                              input string what);
+    pass_t plan[$];
+    seen_t seen;
+    seen_t want;
+    int bytes;
+    bytes = pix12 ? 2 : 1;
+    if (width > MAX_WIDTH) plan_passes(width, pass_units, margin_units, plan);
+    else plan.push_back('{0, width, 0, width});
+    check(seen_passes.size() == plan.size(), $sformatf(
+          "%s: %0d passes, expected %0d", what, seen_passes.size(), plan.size()));
+    check(plan.size() <= `ASG_PASSES_MAX, $sformatf("%s: plan of %0d passes", what, plan.size()));
+    for (int k = 0; k < plan.size() && seen_passes.size() > 0; k++) begin
+      seen = seen_passes.pop_front();
+      want = '{
+          32'h1000_0002 + (rectify ? 32'd0 : 32'(bytes * plan[k].a)),
+          32'h2000_0106 + (rectify ? 32'd0 : 32'(bytes * plan[k].a)),
+          32'h3000_0008 + 32'(plan[k].a / 2),
+          32'h4000_0016 + 32'(2 * plan[k].c0),
+          32'h5000_0013 + 32'(plan[k].c0),
+          16'(plan[k].e - plan[k].a),
+          16'(width),
+          5'((bytes * (plan[k].e - 1)) >> 7),
+          11'(plan[k].c0 - plan[k].a),
+          16'(plan[k].c1 - plan[k].c0),
+          16'd16,
+          8'(ndisp),
+          16'(2 * width + 6)
+      };
+      check(seen == want, $sformatf(
+            "%s pass %0d of [%0d, %0d) core [%0d, %0d): ports %p, expected %p", what, k,
+            plan[k].a, plan[k].e, plan[k].c0, plan[k].c1, seen, want));
+    end
+    seen_passes.delete();
+  endtask
+
+  // Runs one accepted stripe job to its end in auto mode and checks its passes
+  task automatic run_stripe(input int width, input int ndisp, input int pass_units,
+                            input int margin_units, input bit pix12 = 1'b0,
+                            input bit rectify = 1'b0);
+    string what;
+    integer clears;
+    what = $sformatf("W %0d D %0d PASS %0d MARGIN %0d%s%s", width, ndisp, pass_units,
+                     margin_units, pix12 ? " 12-bit" : "", rectify ? " rectified" : "");
+    program_stripe(width, ndisp, pass_units, margin_units, pix12, rectify);
+    seen_passes.delete();
+    clears = unit_clears;
+    auto_complete = 1;
+    submit(1'b1, 0, what);
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle(what);
+    read_records(what);
+    check_passes(width, ndisp, pass_units, margin_units, pix12, rectify, what);
+  endtask
+
+  // The interface's table of passes at PASS = 64 and MARGIN = (D + 32) / 16,
+  // written out, for the default build
+  task automatic test_stripe_table();
+    int table_rows[6][8];
+    pass_t plan[$];
+    table_rows = '{
+        '{1025, 128, 0, 1024, 864, 704, 1025, 0},
+        '{1025, 32, 0, 1024, 960, 896, 1025, 0},
+        '{1500, 128, 0, 1024, 864, 704, 1500, 0},
+        '{1500, 32, 0, 1024, 960, 896, 1500, 0},
+        '{2048, 128, 0, 1024, 864, 704, 1728, 1568},
+        '{2048, 32, 0, 1024, 960, 896, 1920, 1856}
+    };
+    for (int r = 0; r < 6; r++) begin
+      plan_passes(table_rows[r][0], 64, (table_rows[r][1] + 32) / 16, plan);
+      check(plan[0].a == 0 && plan[0].e == 1024 && plan[0].c0 == 0 &&
+                plan[0].c1 == table_rows[r][4] && plan[1].a == table_rows[r][5] &&
+                plan[1].c0 == table_rows[r][4], $sformatf("bench plan of W %0d D %0d",
+                                                          table_rows[r][0], table_rows[r][1]));
+      if (table_rows[r][7] == 0) begin
+        check(plan.size() == 2 && plan[1].e == table_rows[r][6] &&
+                  plan[1].c1 == table_rows[r][0], "bench plan, two passes");
+      end else begin
+        check(plan.size() == 3 && plan[1].e == table_rows[r][6] &&
+                  plan[1].c1 == table_rows[r][7] && plan[2].a == table_rows[r][7] - (table_rows[r][1] + 32) &&
+                  plan[2].c0 == table_rows[r][7] && plan[2].e == 2048 && plan[2].c1 == 2048,
+              "bench plan, three passes");
+      end
+    end
+  endtask
+
+  task automatic test_stripe_refusals();
+    int width;
+    int dmax;
+    int margin_low;
+    int pass_high;
+    apply_reset();
+    release_reset();
+    width = MAX_WIDTH + 476;
+    dmax = MAX_DISP;
+    margin_low = (dmax + 16 + 15) / 16;
+    pass_high = MAX_WIDTH / 16;
+
+    // The rules hold only for W > MAX_WIDTH, STRIPE 0 is then refused
+    program_stripe(MAX_WIDTH, dmax, 0, 0);
+    submit(1'b1, 0, "W = MAX_WIDTH with STRIPE 0");
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("W = MAX_WIDTH");
+    read_records("W = MAX_WIDTH");
+    program_stripe(width, dmax, 0, 0);
+    submit(1'b0, REFUSE_INVALID | REFUSE_STRIPE, "stripe job with STRIPE 0");
+
+    // Largest D at the smallest margin and the widest pass
+    if (pass_high >= 2 * margin_low + 4) begin
+      run_stripe(width, dmax, pass_high, margin_low);
+      program_stripe(width, dmax, pass_high, margin_low - 1);
+      submit(1'b0, REFUSE_INVALID | REFUSE_STRIPE, "margin D + 15");
+      program_stripe(width, dmax, pass_high + 1, margin_low);
+      submit(1'b0, REFUSE_INVALID | REFUSE_STRIPE, "pass over MAX_WIDTH");
+      // Inner core of exactly 64 columns, and one strip less
+      run_stripe(width, dmax, 2 * margin_low + 4, margin_low);
+      program_stripe(width, dmax, 2 * margin_low + 3, margin_low);
+      submit(1'b0, REFUSE_INVALID | REFUSE_STRIPE, "inner core of 48 columns");
+    end else begin
+      // A build that accepts no stripe job at its largest D
+      program_stripe(width, dmax, pass_high, margin_low);
+      submit(1'b0, REFUSE_INVALID | REFUSE_STRIPE, "largest D at a narrow build");
+    end
+
+    // The rules take the descriptor's D, valid or not
+    program_stripe(width, 40, pass_high, 3);
+    submit(1'b0, REFUSE_INVALID | REFUSE_DISP | REFUSE_STRIPE, "D 40 at MARGIN 3");
+    wr(`ASG_REG_STRIPE, {16'd0, 8'd4, 8'(pass_high)});
+    submit(1'b0, REFUSE_INVALID | REFUSE_DISP, "D 40 at MARGIN 4, D only");
+    if (MAX_DISP < 128) begin
+      program_stripe(2048, 128, pass_high, 10);
+      submit(1'b0, REFUSE_INVALID | REFUSE_DISP | REFUSE_STRIPE, "D 128 at a narrow build");
+    end
+    wr(`ASG_REG_DISPARITY, 32'(dmax + LANES));
+    wr(`ASG_REG_STRIPE, {16'd0, 8'((dmax + LANES + 16) / 16 - 1), 8'(pass_high)});
+    submit(1'b0, REFUSE_INVALID | REFUSE_DISP | REFUSE_STRIPE, "D over maximum, margin short");
+    wr(`ASG_REG_STRIPE, {16'd0, 8'd255, 8'd255});
+    wr(`ASG_REG_DISPARITY, 32'd32);
+    submit(1'b0, REFUSE_INVALID | REFUSE_STRIPE, "PASS and MARGIN 255");
+
+    // Width limits: 2048 in bypass, 2033 with rectify, strides of the full W
+    program_stripe(2048, 32, pass_high, 4);
+    submit(1'b1, 0, "W 2048 bypass");
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("W 2048 bypass");
+    program_stripe(2049, 32, pass_high, 4);
+    submit(1'b0, REFUSE_INVALID | REFUSE_WIDTH, "W 2049 bypass");
+    program_stripe(2033, 32, pass_high, 4, 1'b1, 1'b1);
+    submit(1'b1, 0, "W 2033 rectified");
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("W 2033 rectified");
+    program_stripe(2034, 32, pass_high, 4, 1'b0, 1'b1);
+    submit(1'b0, REFUSE_INVALID | REFUSE_WIDTH, "W 2034 rectified");
+    program_stripe(2048, 32, pass_high, 4, 1'b0, 1'b1);
+    submit(1'b0, REFUSE_INVALID | REFUSE_WIDTH, "W 2048 rectified");
+    read_records("stripe width limits");
+
+    program_stripe(width, 32, pass_high, 4);
+    wr(`ASG_REG_LEFT_STRIDE, 32'(width - 1));
+    submit(1'b0, REFUSE_INVALID | REFUSE_STRIDE, "LEFT_STRIDE below W of a stripe job");
+    program_stripe(width, 32, pass_high, 4);
+    wr(`ASG_REG_DISP_STRIDE, 32'(2 * width - 2));
+    submit(1'b0, REFUSE_INVALID | REFUSE_STRIDE, "DISP_STRIDE below 2W of a stripe job");
+    program_stripe(width, 32, pass_high, 4, 1'b0, 1'b1);
+    wr(`ASG_REG_GRID_STRIDE, 32'(8 * ((width + 14) / 16)));
+    submit(1'b0, REFUSE_INVALID | REFUSE_STRIDE, "GRID_STRIDE of the full NX - 1");
+
+    // REFUSE.STRIPE is write-one-to-clear in byte 2
+    program_stripe(width, 32, 0, 0);
+    wr(`ASG_REG_CMD, 32'h1);
+    expect_reg(`ASG_REG_REFUSE, REFUSE_INVALID | REFUSE_STRIPE, "STRIPE refusal");
+    wr(`ASG_REG_REFUSE, REFUSE_STRIPE, 4'b1011);
+    expect_reg(`ASG_REG_REFUSE, REFUSE_INVALID | REFUSE_STRIPE, "STRIPE W1C without byte 2");
+    wr(`ASG_REG_REFUSE, REFUSE_STRIPE, 4'b0100);
+    expect_reg(`ASG_REG_REFUSE, REFUSE_INVALID, "STRIPE W1C");
+    wr(`ASG_REG_REFUSE, 32'hFFFF_FFFF);
+  endtask
+
+  // Port values of every pass, against the bench's own plan
+  task automatic test_stripe_passes();
+    int widths[$];
+    int disps[$];
+    int pass_high;
+    apply_reset();
+    release_reset();
+    pass_high = MAX_WIDTH / 16;
+    if (MAX_WIDTH >= 1024) begin
+      widths = '{1025, 1500, 2048};
+      disps  = '{128, 32};
+    end else begin
+      widths = '{MAX_WIDTH + 44, 600, 2048};
+      disps  = '{64};
+    end
+    foreach (disps[i]) begin
+      foreach (widths[j]) begin
+        run_stripe(widths[j], disps[i], pass_high, (disps[i] + 32) / 16);
+        run_stripe(widths[j], disps[i], pass_high, (disps[i] + 16) / 16, 1'b1);
+        run_stripe(widths[j] > 2033 ? 2033 : widths[j], disps[i], pass_high, (disps[i] + 32) / 16,
+                   1'b1, 1'b1);
+      end
+    end
+    if (MAX_WIDTH >= 1024) begin
+      run_stripe(2033, 32, 40, 4, 1'b1, 1'b1);
+      run_stripe(2048, 128, 40, 9);
+      run_stripe(1111, 32, 26, 11);
+      run_stripe(2048, 32, 12, 4);
+    end
+    if (MAX_WIDTH >= 1024) run_stripe(2048, 32, 10, 3);
+    // A job that is not a stripe job passes its descriptor unchanged
+    run_stripe(MAX_WIDTH, 32, 3, 200);
+    run_stripe(MAX_WIDTH * 3 / 4 + 1, 32, 0, 0, 1'b1, 1'b1);
+  endtask
+
+  // A stripe job in manual mode: pass ends, changeovers and their waits.
+  // The width gives three passes at every build.
+  int manual_width;
+
+  task automatic start_stripe_manual(input string what);
+    manual_width = 2 * MAX_WIDTH - 128 + MAX_WIDTH / 4;
+    if (manual_width > 2048) manual_width = 2048;
+    auto_complete = 0;
+    program_stripe(manual_width, 32, MAX_WIDTH / 16, 4);
+    seen_passes.delete();
+    submit(1'b1, 0, what);
+  endtask
+
+  task automatic end_pass();
+    @(posedge clk);
+    #1;
+    wr_done_force = 1'b1;
+    @(posedge clk);
+    #1;
+    wr_done_force = 1'b0;
+  endtask
+
+  task automatic test_stripe_changeover();
+    integer starts;
+    integer clears;
+    integer cycles;
+    apply_reset();
+    release_reset();
+
+    // Reads still outstanding at the pass end hold the changeover
+    start_stripe_manual("late reads");
+    starts = job_starts;
+    clears = unit_clears;
+    rd_idle  = 1'b0;
+    rd_empty = 1'b0;
+    end_pass();
+    idle(50);
+    check(unit_clears == clears && job_starts == starts && !job_stop,
+          "changeover before the reads were answered");
+    rd_idle = 1'b1;
+    idle(10);
+    check(unit_clears == clears, "changeover at rd_idle before rd_empty");
+    rd_empty = 1'b1;
+    cycles = 0;
+    while (job_starts == starts && cycles < 20) begin
+      @(posedge clk);
+      cycles++;
+    end
+    #1;
+    check(unit_clears == clears + 1 && job_clears == 0, "one unit_clear and no job_clear");
+    check(start_after_clear == 2, $sformatf(
+          "next pass started %0d cycles after unit_clear", start_after_clear));
+    check(job_active && !job_stop, "job not running after the changeover");
+
+    // The second pass ends at once, the last pass ends the job
+    idle(5);
+    end_pass();
+    while (job_starts < starts + 2) @(posedge clk);
+    #1;
+    idle(5);
+    check(!job_stop, "stopped in the last pass before its end");
+    end_pass();
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("late reads");
+    read_records("late reads");
+    check(unit_clears == clears + 3 && job_clears == 1, "three unit_clears and one job_clear");
+    check_passes(manual_width, 32, MAX_WIDTH / 16, 4, 1'b0, 1'b0, "late reads");
+
+    // CNT_CYCLES covers every pass and changeover
+    expect_reg(`ASG_REG_CNT_CYCLES, 32'(last_job_cycles), "CNT_CYCLES of a stripe job");
+  endtask
+
+  // Abort and errors at every step of a changeover; no pass starts after them
+  task automatic stripe_stop_at(input int step, input int kind, input string what);
+    integer starts;
+    integer clears;
+    start_stripe_manual(what);
+    starts = job_starts;
+    clears = unit_clears;
+    rd_idle  = 1'b0;
+    rd_empty = 1'b0;
+    end_pass();
+    idle(3);
+    // Step 0 stops in the wait for the reads, step 1 in the unit_clear cycle
+    // and step 2 in the cycle that shows the next pass
+    if (step > 0) begin
+      rd_idle  = 1'b1;
+      rd_empty = 1'b1;
+      if (step == 2) idle(1);
+    end
+    if (kind == 0) begin
+      apb_setup(`ASG_REG_CMD, 1'b1, 32'h2, 4'hF);
+      apb_access();
+    end else begin
+      @(posedge clk);
+      #1;
+      if (kind == 1) rd_bus_err = 1'b1;
+      else wr_prot_err = 1'b1;
+    end
+    check(u_dut.u_job.state_reg == 3'(step + 5), $sformatf(
+          "%s: stop in state %0d", what, u_dut.u_job.state_reg));
+    check((step == 1) == (unit_clear === 1'b1), $sformatf("%s: unit_clear", what));
+    if (kind == 0) begin
+      apb_end();
+    end else begin
+      @(posedge clk);
+      #1;
+      rd_bus_err  = 1'b0;
+      wr_prot_err = 1'b0;
+    end
+    rd_idle  = 1'b1;
+    rd_empty = 1'b1;
+    expect_record(next_tag - 1, kind == 0 ? ABORTED : (kind == 1 ? BUS_ERROR : PROT_ERROR));
+    wait_engine_idle(what);
+    read_records(what);
+    check(job_starts == starts, $sformatf("%s: a pass started after the stop", what));
+    check(seen_passes.size() == 1, $sformatf("%s: %0d passes", what, seen_passes.size()));
+    seen_passes.delete();
+    wr(`ASG_REG_IRQ_STATUS, 32'h1F);
+  endtask
+
+  task automatic test_stripe_stops();
+    integer starts;
+    apply_reset();
+    release_reset();
+    for (int step = 0; step < 3; step++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        stripe_stop_at(step, kind, $sformatf("stop %0d at changeover step %0d", kind, step));
+      end
+    end
+
+    // An abort during a pass after the first
+    start_stripe_manual("abort in pass 2");
+    starts = job_starts;
+    end_pass();
+    while (job_starts < starts + 1) @(posedge clk);
+    idle(10);
+    wr(`ASG_REG_CMD, 32'h2);
+    expect_record(next_tag - 1, ABORTED);
+    wait_engine_idle("abort in pass 2");
+    read_records("abort in pass 2");
+    check(seen_passes.size() == 2, "abort in pass 2: passes");
+    seen_passes.delete();
+
+    // A job queued behind a stripe job starts after its last pass
+    auto_complete = 1;
+    program_stripe(1500, 32, MAX_WIDTH / 16, 4);
+    submit(1'b1, 0, "stripe then normal, first");
+    program_valid();
+    submit(1'b1, 0, "stripe then normal, second");
+    expect_record(next_tag - 2, DONE);
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("stripe then normal");
+    read_records("stripe then normal");
+    begin
+      seen_t normal;
+      normal = seen_passes.pop_back();
+      check(normal.width == 16'd64 && normal.src_width == 16'd64 && normal.core_first == 11'd0 &&
+                normal.core_width == 16'd64 && normal.disp == 32'h4000_0000 &&
+                normal.strip_last == 5'd0, $sformatf("normal job after a stripe job: %p", normal));
+    end
+    check_passes(1500, 32, MAX_WIDTH / 16, 4, 1'b0, 1'b0, "stripe then normal");
+  endtask
+
+  // No read response at the end of a pass halts as a drain does
+  task automatic test_stripe_timeout();
+    integer quiet;
+    integer starts;
+    apply_reset();
+    release_reset();
+    wr(`ASG_REG_IRQ_ENABLE, 32'h10);
+    start_stripe_manual("changeover timeout");
+    program_valid();
+    submit(1'b1, 0, "queued behind the changeover timeout");
+    starts = job_starts;
+    rd_idle  = 1'b0;
+    rd_empty = 1'b0;
+    end_pass();
+    idle(3000);
+    pulse(rd_resp);
+    idle(3000);
+    pulse(wr_resp);
+    check(!halted, "halted in a changeover although responses arrived");
+    @(posedge clk);
+    #1;
+    quiet = 1;
+    while (!halted && quiet < 5000) begin
+      @(posedge clk);
+      #1;
+      quiet++;
+    end
+    check(quiet == 4096, $sformatf("changeover halted after %0d quiet cycles, expected 4096",
+                                   quiet));
+    expect_record(next_tag - 2, ABORTED);
+    expect_record(next_tag - 1, ABORTED);
+    wait_engine_idle("changeover timeout");
+    check(job_starts == starts && unit_clears == 1, "a pass started after the timeout");
+    check(irq === 1'b1, "irq not raised by HALT in a changeover");
+    read_records("changeover timeout");
+    rd_idle  = 1'b1;
+    rd_empty = 1'b1;
+    seen_passes.delete();
+  endtask
+
+  // CNT_MISSES and CNT_SPECKLE over every pass of a stripe job
+  task automatic test_stripe_counters();
+    integer removed;
+    integer more;
+    integer misses;
+    integer starts;
+    apply_reset();
+    release_reset();
+    start_stripe_manual("stripe counters");
+    starts = job_starts - 1;
+    misses  = 0;
+    removed = 0;
+    for (int k = 0; k < 3; k++) begin
+      drive_removed(40, more);
+      removed += more;
+      repeat (30) begin
+        @(posedge clk);
+        #1;
+        cache_miss_l = $urandom % 2;
+        cache_miss_r = $urandom % 3 == 0;
+        misses += cache_miss_l + cache_miss_r;
+      end
+      @(posedge clk);
+      #1;
+      cache_miss_l = 1'b0;
+      cache_miss_r = 1'b0;
+      end_pass();
+      // removed pixels of the pass before still count in the changeover
+      wr_removed = 1'b1;
+      @(posedge clk);
+      #1;
+      wr_removed = 1'b0;
+      removed++;
+      if (k < 2) while (job_starts < starts + k + 2) @(posedge clk);
+    end
+    expect_record(next_tag - 1, DONE);
+    wait_engine_idle("stripe counters");
+    read_records("stripe counters");
+    expect_reg(`ASG_REG_CNT_MISSES, 32'(misses), "CNT_MISSES of a stripe job");
+    expect_reg(`ASG_REG_CNT_SPECKLE, 32'(removed), "CNT_SPECKLE of a stripe job");
+    expect_reg(`ASG_REG_CNT_CYCLES, 32'(last_job_cycles), "CNT_CYCLES of a stripe job");
+    seen_passes.delete();
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
@@ -1431,6 +2034,13 @@ module tb_asg_regs;
     test_counters();
     test_speckle_counter();
     test_irq();
+    test_stripe_table();
+    test_stripe_refusals();
+    test_stripe_passes();
+    test_stripe_changeover();
+    test_stripe_stops();
+    test_stripe_timeout();
+    test_stripe_counters();
     if (errors != 0) $error("tb_asg_regs: %0d errors", errors);
     else $display("PASS tb_asg_regs");
     $finish;
