@@ -4,14 +4,17 @@ asg_regs
 asg_regs is the APB4 completer of the engine and its job controller. It holds
 the descriptor registers, validates a descriptor at SUBMIT, keeps the
 four-entry job queue and the active parameter set, sequences each job
-through start, drain and clear, and keeps the completion FIFO, the interrupt
-and the event counters. It runs on the free clock.
+through start, drain and clear (a stripe job through its passes), and keeps
+the completion FIFO, the interrupt and the event counters. It runs on the
+free clock.
 
 The unit is split into ``asg_regs`` (APB decode, registers, submit,
 interrupt, counters), ``asg_regs_check`` (descriptor rules),
 ``asg_regs_queue`` (register FIFO used for the job queue and for the
-completion records), ``asg_regs_count`` (next value of a 32-bit counter) and
-``asg_regs_job`` (job sequencer, abort, drain timeout and halt).
+completion records), ``asg_regs_count`` (next value of a 32-bit counter),
+``asg_regs_job`` (job sequencer, pass changeover, abort, drain timeout and
+halt) and ``asg_regs_pass`` (pass ports of the running pass and the geometry
+of the next one).
 
 APB access
 ----------
@@ -75,9 +78,18 @@ A SUBMIT is accepted when no REFUSE reason applies in that cycle:
 
 Every applicable bit is ORed into REFUSE. The SPECKLE fields (SPK_SIZE and
 SPK_DIFF) have no rule and take every value. On acceptance the descriptor
-registers, SPECKLE included, and the next tag are pushed into the queue,
+registers, SPECKLE and STRIPE included, and the next tag are pushed into the
+queue,
 SUBMIT_TAG shows the tag with bit 8 set from the next cycle, and the tag
 counter advances. A refusal only clears SUBMIT_TAG[8].
+
+``asg_regs_check`` takes W up to 2048 without rectify and 2033 with it. For
+W above MAX_WIDTH it also checks STRIPE with the descriptor's D, valid or
+not, in units of 16 pixels: PASS at most MAX_WIDTH / 16, 16 MARGIN at least
+D + 16, and PASS at least 2 MARGIN + 4, which is the inner-core rule
+16 PASS - 32 MARGIN >= 64 without a signed difference. The stride rules take
+the full W. A failed STRIPE rule sets REFUSE bit 23 alone, so a stripe job
+with W over its limit shows both WIDTH and STRIPE when STRIPE is bad too.
 
 The running job holds the engine from LOAD to CLEAR, and its completion entry
 is reserved from acceptance, so an abort always finds room for every record
@@ -108,9 +120,19 @@ Job sequence
      - the head entry is in the active set (``par_*``); an abort written in
        this cycle goes to CLEAR without a start
    * - RUN
-     - until the end
-     - ``job_start`` in the first cycle; waits for ``wr_done``, an error or
-       an abort
+     - until the end of the pass
+     - ``job_start`` in the first cycle; waits for ``wr_done`` in the last
+       pass, ``wr_pass_done`` in any other, an error or an abort
+   * - SEAM
+     - until the reads are empty
+     - waits for ``rd_empty`` and the next pass's geometry, bounded by the
+       drain timeout
+   * - SEAM_CLEAR
+     - 1
+     - ``unit_clear``, then the next pass is loaded into the pass ports
+   * - SEAM_LOAD
+     - 1
+     - the next pass is on the pass ports, RUN follows with ``job_start``
    * - DRAIN
      - until idle
      - ``job_stop``; waits for ``rd_idle`` and ``wr_idle``, bounded by the
@@ -125,13 +147,15 @@ Job sequence
    * - Output
      - High
    * - job_start
-     - first RUN cycle (registered pulse)
+     - first RUN cycle of every pass (registered pulse)
    * - job_active
-     - from the job_start cycle to the job_clear cycle, both included
+     - from the first job_start cycle to the job_clear cycle, both included
    * - job_stop
      - DRAIN and CLEAR
    * - job_clear
      - CLEAR (one cycle)
+   * - unit_clear
+     - CLEAR and SEAM_CLEAR
    * - halted
      - from the edge after the timeout until reset
    * - STATUS.RUNNING
@@ -152,12 +176,67 @@ with the queue empty, ABORTING falls and IRQ_STATUS.ABORT_DONE is set, so an
 abort with nothing to do is acknowledged in the cycle after the write.
 
 The drain timer counts DRAIN cycles with no ``rd_resp`` or ``wr_resp`` while
-either manager still has a burst outstanding, and restarts at every
-response. When it reaches ``ASG_DRAIN_TIMEOUT`` (the 4,096th quiet cycle)
-the job goes to CLEAR with its error status, or aborted if the status was
-still open, ``halted`` and IRQ_STATUS.HALT are set, and IDLE then flushes
+either manager still has a burst outstanding, and SEAM cycles with no
+response while ``rd_empty`` is low, and restarts at every response. When it
+reaches ``ASG_DRAIN_TIMEOUT`` (the 4,096th quiet cycle) the job goes to CLEAR
+with its error status, or aborted if the status was still open, ``halted`` and IRQ_STATUS.HALT are set, and IDLE then flushes
 the queue as for an abort. A pending abort is acknowledged there. Every later
 SUBMIT is refused until reset.
+
+Stripe passes
+-------------
+
+A job with W above MAX_WIDTH runs its passes from RUN through SEAM,
+SEAM_CLEAR and SEAM_LOAD back to RUN, and only the last pass goes on to
+DRAIN. A job that is not a stripe job has one pass that is also the last, so
+it never enters SEAM and keeps the cycles it had before stripe mode.
+
+- ``wr_pass_done`` of a pass that is not the last moves RUN to SEAM. The
+  caches and the warp unit are cleared between passes and asg_rd is not, so
+  SEAM waits for ``rd_empty`` (no burst outstanding and every client's credit
+  back) rather than ``rd_idle``. Write bursts of the pass before go on under
+  the next pass, and asg_wr is not cleared either.
+- ``wr_done`` of a pass that is not the last is ignored. In the start cycle
+  of a later pass both done flags are ignored, because asg_wr may still show
+  the flags of the pass before in that cycle.
+- An error or an abort in SEAM, SEAM_CLEAR or SEAM_LOAD goes to DRAIN, as in
+  RUN. Write bursts of the pass before may still be outstanding there, so
+  none of these states goes straight to CLEAR. No pass starts once
+  ``job_stop`` is high.
+- ``job_active`` stays high over the changeovers, so the clock enables stay
+  on and ``unit_clear`` reaches every unit.
+
+``asg_regs_pass`` holds the ports of the running pass in registers. At LOAD it
+takes the first pass from the queue head, in the same edge as the active set.
+For a job that is not a stripe job that is W on ``par_width``,
+``par_src_width`` and ``par_core_width``, 0 on ``par_core_first``, ((W - 1)
+bpp) >> 7 on ``par_strip_last`` and the descriptor's addresses, so every port
+shows the value it had before stripe mode. For a stripe job the first pass is
+[0, 16 PASS) with core [0, 16 PASS - 16 MARGIN).
+
+The next pass is computed from the running one in three register stages,
+with additions and compares only, and is ready three cycles after a pass is
+loaded, long before the pass can end. SEAM also waits for that flag. From
+the running core end c1:
+
+- stage 1: core start c1, input start c1 - M, reach c1 - M + P (P and M in
+  pixels);
+- stage 2: the last pass when the reach is at least W, input end and core
+  end W in the last pass, the reach and the reach - M otherwise;
+- stage 3: the port values, pass width e - a, core columns, the strip column
+  of e - 1, LEFT_ADDR and RIGHT_ADDR plus a bpp (without rectify), GRID_ADDR
+  plus a / 2, DISP_ADDR plus 2 c0 and CONF_ADDR plus c0.
+
+The edge after SEAM_CLEAR loads stage 3 into the pass ports. Columns are 12
+bits wide, enough for 2048. A job has at most 32 passes. The last-pass
+step of the interface's procedure, which moves the input start of a last pass
+narrower than MIN_WIDTH, never applies to a descriptor that passes the STRIPE
+rules and is not built.
+
+The stripe logic is kept only in builds where some margin passes the STRIPE
+rules, 16 MARGIN <= (MAX_WIDTH - 64) / 2 with D = min(MAX_DISP, 32). The
+proof build (MAX_WIDTH 16) accepts no stripe job, and there the pass ports
+are the single-pass values and SEAM is never entered.
 
 Records and interrupt
 ---------------------
@@ -192,9 +271,9 @@ Counters
    * - CNT_BUS_ERR, CNT_PROT_ERR
      - rd and wr pulses of that class, 0 to 2
    * - CNT_CYCLES
-     - loaded in CLEAR with the RUN and DRAIN cycles of the job
+     - loaded in CLEAR with the RUN, SEAM and DRAIN cycles of the job
    * - CNT_SPECKLE
-     - loaded in CLEAR with the ``spk_removed`` pulses of the job
+     - loaded in CLEAR with the ``wr_removed`` pulses of the job
    * - CNT_MISSES
      - ``cache_miss_l + cache_miss_r``
    * - ECC_CORR[k], ECC_UNCORR[k]
@@ -209,8 +288,12 @@ changes only by the load in CLEAR, so every read returns the exact count of
 the last job. CLEAR_COUNTERS zeroes
 every counter, and an increment or load in the same cycle is lost.
 
+In a stripe job CNT_CYCLES counts every pass and every changeover, and
+CNT_MISSES takes the misses of every pass, as it counts in every cycle.
+
 CNT_SPECKLE follows the same scheme. ``asg_regs_job`` counts the
-``spk_removed`` pulses from LOAD to CLEAR in a second 1-bit count, cleared in
+``wr_removed`` pulses (removed pixels of the core columns accepted by
+asg_wr) from LOAD to CLEAR in a second 1-bit count, cleared in
 IDLE, and CLEAR loads the count with the pulse of that cycle added, so a
 removed pixel that asg_wr takes in the CLEAR cycle of an aborted job still
 counts. A done job has all its pulses before CLEAR, because asg_wr takes the
@@ -239,13 +322,22 @@ Assertions
 edge and high otherwise, setup before access, stable address, pslverr only in
 an access, prdata zero outside reads), that the queue and the completion FIFO
 never overflow or underflow, that reserved entries never exceed eight, that
-``job_start`` never comes while a job is active, that ``job_clear`` is a
-one-cycle pulse inside ``job_stop``, that no job is loaded while aborting or
-halted, and that the accepted jobs not yet recorded are exactly the queued and
-the running ones, with records pushed in tag order. It also compares the
-job cycle count loaded into CNT_CYCLES at ``job_clear`` with its own count of
-``job_active`` cycles, and the count loaded into CNT_SPECKLE with its own count
-of ``spk_removed`` pulses, which must only come while a job runs.
+``job_clear`` is a one-cycle pulse inside ``job_stop`` with ``unit_clear``,
+that no job is loaded while aborting or halted, and that the accepted jobs not
+yet recorded are exactly the queued and the running ones, with records pushed
+in tag order. It also compares the job cycle count loaded into CNT_CYCLES at
+``job_clear`` with its own count of ``job_active`` cycles, and the count
+loaded into CNT_SPECKLE with its own count of ``wr_removed`` pulses, which
+must only come while a job runs.
+
+For passes it checks that every ``par_*`` port is stable from ``job_start``
+to the next ``unit_clear``, that a pass after the first starts two cycles
+after a ``unit_clear``, that no pass starts after ``job_stop``, that a
+``unit_clear`` between passes comes with ``rd_empty`` high, and, at every
+``job_start``, the pass against the pass procedure recomputed from W, PASS
+and MARGIN: the first pass, each later pass starting its core where the pass
+before ended it, the addresses, ``par_strip_last`` and ``par_src_width`` of
+the pass, at most 32 passes, and a done job whose last core ends at W.
 
 Verification
 ------------
@@ -282,7 +374,30 @@ checks against expectations written in the testbench:
   CLEAR cycle, after a job without pulses, across a CLEAR_COUNTERS in the job
   and with its load lost to a CLEAR_COUNTERS in the CLEAR cycle, and MEMERR
   and IRQ_STATUS.ECC from class 6 alone;
-- the interrupt output against IRQ_ENABLE and write-one-to-clear.
+- the interrupt output against IRQ_ENABLE and write-one-to-clear;
+- every STRIPE rule at its boundary (the smallest margin at the largest D,
+  PASS one strip over MAX_WIDTH, an inner core of 64 and of 48 columns),
+  STRIPE 0, STRIPE ignored at W = MAX_WIDTH, the rules taken with an invalid
+  D, W of 2048 and 2049 in bypass and of 2033, 2034 and 2048 with rectify,
+  the stride rules at the full W, and REFUSE bit 23 write-one-to-clear;
+- the ports of every pass against the testbench's own run of the interface's
+  pass procedure, for W = 1025, 1500 and 2048 at D = 128 and 32 (8-bit,
+  12-bit and rectified, smallest and recommended margins), narrower passes,
+  a job of 30 passes and jobs that are not stripe jobs; the bench's procedure
+  is itself checked against the passes tabled in the interface
+  specification;
+- a changeover whose reads end late (no ``unit_clear`` before ``rd_empty``,
+  ``job_start`` two cycles after it), CNT_CYCLES over the passes;
+- an abort, a bus error and a protocol error in each of SEAM, SEAM_CLEAR and
+  SEAM_LOAD, an abort in the second pass, and a job queued behind a stripe
+  job;
+- the drain timeout in a changeover, at exactly 4,096 quiet cycles;
+- CNT_MISSES and CNT_SPECKLE over three passes, with removed pixels in the
+  changeovers.
+
+``dv/unit/asg_regs_w256`` runs the same testbench at MAX_WIDTH 256 and
+MAX_DISP 64, where the passes are W = 300, 600 and 2048 at D = 64 and
+D = 128 is refused.
 
 Four hand-made faults in the RTL (the reservation limit, the timeout length,
 the done transition and the aborted counter) were each caught by the
