@@ -25,7 +25,7 @@ Ports
      - in
      - 1
      - free clock and synchronous reset
-   * - job_active, job_clear, halted
+   * - job_active, unit_clear, halted
      - in
      - 1
      - job control from asg_regs
@@ -65,20 +65,23 @@ Clock enables
    * - Clock
      - Enable
    * - rcache L and R, census, cost, sgm, select, post
-     - ``!rst_n | job_clear | job_active``
+     - ``!rst_n | unit_clear | job_active``
    * - warp
-     - ``!rst_n | job_clear | (job_active & par_rectify)``
+     - ``!rst_n | unit_clear | (job_active & par_rectify)``
    * - spk
-     - ``!rst_n | job_clear | (job_active & (par_spk_size != 0))``
+     - ``!rst_n | unit_clear | (job_active & (par_spk_size != 0))``
    * - rd
      - as the first row, or ``m_axi_rvalid`` or ``halted``
    * - wr
      - as the first row, or ``m_axi_bvalid`` or ``halted``
 
-Every enable is on while ``rst_n`` is low and in the ``job_clear`` cycle, so
-each gated unit sees its synchronous reset and clear. ``job_active`` covers
-the job from ``job_start`` to ``job_clear``, including the drain, so asg_rd
-and asg_wr keep running until every burst has been answered. Outside a job
+Every enable is on while ``rst_n`` is low and in the ``unit_clear`` cycle,
+so each gated unit sees its synchronous reset and clear. ``unit_clear``
+pulses with every ``job_clear`` and between the passes of a stripe job, so
+asg_rd and asg_wr see their ``job_clear`` too. ``job_active`` covers the job
+from its first ``job_start`` to ``job_clear``, including the drain and every
+changeover between passes, so asg_rd and asg_wr keep running until every
+burst has been answered. Outside a job
 asg_rd runs only in cycles with an R beat on the bus and asg_wr only with a
 B response, which lets them classify and count stray responses, and both run
 all the time while the engine is halted. asg_spk runs only in jobs with the
@@ -142,13 +145,14 @@ reach the counters two cycles after the read, and a read that completes in the
 without a reset are never taken in the first cycle after reset.
 ``dv/sva/asg_ecc_sva.sv`` checks the census, cost and post increments against
 the decoded events two cycles before. asg_spk must follow the same rule: its
-count outputs come from registers loaded on every edge of its clock.
+count outputs come from registers loaded on every edge of its clock. The
+``unit_clear`` cycle between two passes is counted the same way.
 
 Assertions
 ----------
 
 ``dv/sva/asg_pwr_sva.sv`` checks that every enable is on in reset and in the
-``job_clear`` cycle, and that outside reset and clear with ``job_active``
+``unit_clear`` cycle, and that outside reset and clear with ``job_active``
 low every unit enable is off, except the rd enable while ``m_axi_rvalid`` is
 high or the engine is halted and the wr enable while ``m_axi_bvalid`` is high
 or the engine is halted. The spk enable is checked to be off outside the
