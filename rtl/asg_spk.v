@@ -28,7 +28,6 @@ module asg_spk #(
     output wire [   `ASG_CONF_W-1:0] m_out_conf,
     output wire                      m_out_eol,
     output wire                      m_out_eof,
-    output wire                      spk_removed,
     output wire [`ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
     output wire [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
 );
@@ -104,7 +103,6 @@ module asg_spk #(
       .m_out_conf      (m_out_conf),
       .m_out_eol       (m_out_eol),
       .m_out_eof       (m_out_eof),
-      .spk_removed     (spk_removed),
       .ecc_corr_cnt    (ecc_corr_cnt),
       .ecc_uncorr_cnt  (ecc_uncorr_cnt),
       .clear           (clear),

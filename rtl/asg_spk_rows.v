@@ -33,7 +33,6 @@ module asg_spk_rows #(
     output wire [   `ASG_CONF_W-1:0] m_out_conf,
     output wire                      m_out_eol,
     output wire                      m_out_eof,
-    output wire                      spk_removed,
     output wire [`ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
     output wire [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt,
     // job control of the labeller and walker
@@ -80,7 +79,7 @@ module asg_spk_rows #(
   localparam BARRIER_CNT_W = $clog2(BARRIER_DEPTH + 1);
   localparam OUT_DEPTH = 4;
   localparam OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam OUT_W = DISP_W + CONF_W + 3;
+  localparam OUT_W = DISP_W + CONF_W + 2;
   localparam integer LAST_BANK = HELD - 1;
   localparam integer LEAVE_ROWS = SPK_ROWS + 2;  // rows labelled before a row may leave
   localparam [ROW_W-1:0] BANK_LAST = LAST_BANK[ROW_W-1:0];
@@ -560,7 +559,7 @@ module asg_spk_rows #(
       .rst_n    (rst_n),
       .clear    (clear),
       .push     (em_valid_reg[1]),
-      .push_data({em_removed, em_eof_reg[1], em_eol_reg[1], em_conf, em_disp}),
+      .push_data({em_eof_reg[1], em_eol_reg[1], em_conf, em_disp}),
       .pop      (out_pop),
       .head_data(out_head),
       .empty    (out_empty),
@@ -593,17 +592,8 @@ module asg_spk_rows #(
     end
   endfunction
 
-  reg             removed_reg;
   reg [CNT_W-1:0] corr_cnt_reg;
   reg [CNT_W-1:0] uncorr_cnt_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      removed_reg <= 1'b0;
-    end else begin
-      removed_reg <= out_pop && out_head[OUT_W-1];
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -627,7 +617,6 @@ module asg_spk_rows #(
     end
   end
 
-  assign spk_removed    = removed_reg;
   assign ecc_corr_cnt   = corr_cnt_reg;
   assign ecc_uncorr_cnt = uncorr_cnt_reg;
 

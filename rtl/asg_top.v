@@ -124,11 +124,6 @@ module asg_top #(
   wire                         cache_miss_l;
   wire                         cache_miss_r;
   wire                         wr_removed;
-  // CNT_SPECKLE counts the removed pixels that asg_wr writes, so the filter's
-  // own removed pulse is left unread.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                         spk_removed;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [    ECC_INC_BUS_W-1:0] ecc_corr_inc;
   wire [    ECC_INC_BUS_W-1:0] ecc_uncorr_inc;
 
@@ -793,7 +788,6 @@ module asg_top #(
       .m_out_conf    (out_conf),
       .m_out_eol     (out_eol),
       .m_out_eof     (out_eof),
-      .spk_removed   (spk_removed),
       .ecc_corr_cnt  (spk_corr_cnt),
       .ecc_uncorr_cnt(spk_uncorr_cnt)
   );

@@ -612,10 +612,6 @@ Ports
      - out
      - 16 + 8 + 2
      - disparity, confidence byte, eol, eof to asg_wr
-   * - spk_removed
-     - out
-     - 1
-     - registered, one cycle per removed pixel accepted by asg_wr
    * - ecc_corr_cnt, ecc_uncorr_cnt
      - out
      - 4, 4
@@ -623,16 +619,13 @@ Ports
        with that outcome, plus the labeller's counts (see Counting above),
        registered
 
-Like the SECDED counts, ``spk_removed`` loads on every edge of the unit
-clock, so a consumer takes it only after an edge that reached the unit.
-
 Bypass
 ------
 
 With SPK_SIZE = 0 the unit passes ``s_in_*`` to ``m_out_*`` and
 ``m_out_ready`` to ``s_in_ready`` through a multiplexer. The input stage sees
-no valid pixel, the labeller sees no job start, no RAM is selected and
-``spk_removed`` stays low, even where the unit clock runs.
+no valid pixel, the labeller sees no job start and no RAM is selected, even
+where the unit clock runs.
 
 RAMs of the rows block
 ----------------------
@@ -857,8 +850,9 @@ log folder before the build (``make test-unit``). The cases cover the bypass
 at widths 64 and 333, widths 16, 64 and 333, heights 8 and 12, SPK_SIZE 1, 100
 and 255, SPK_DIFF 0, 16 and 255, and the blob, comb, U, spiral, sliver,
 border, checkerboard, limit, dense and random scenes. Each job runs with
-random input gaps and output back-pressure, and checks the removed pulses
-against the model's count and the SECDED counts.
+random input gaps and output back-pressure, and checks the pixels that
+enter the output queue as removed against the model's count, and the SECDED
+counts.
 
 After the cases the testbench runs one paced job (one pixel offered every
 second cycle, no back-pressure) and fails if the input needs more than two

@@ -230,7 +230,6 @@ module asg_spk_formal #(
     input wire [  `ASG_CONF_W-1:0] m_out_conf,
     input wire                     m_out_eol,
     input wire                     m_out_eof,
-    input wire                     spk_removed,
     input wire                     clear,
     input wire [             10:0] rows_labelled,
     input wire                     label_done,
@@ -475,13 +474,13 @@ module asg_spk_formal #(
         assert (!(take_in && (flag_bank == in_bank)) && !(em_read && (flag_bank == em_bank)));
       end
       // nothing leaves and no RAM is selected from job_clear to job_start
-      if (!job_on_reg) assert (!m_out_valid && !spk_removed && !ram_select);
+      if (!job_on_reg) assert (!m_out_valid && !ram_select);
       // the bypass passes the stream unchanged and selects no RAM
       if (bypass) begin
         assert ((m_out_valid == s_in_valid) && (s_in_ready == m_out_ready));
         assert ((m_out_disp == s_in_disp) && (m_out_conf == s_in_conf));
         assert ((m_out_eol == s_in_eol) && (m_out_eof == s_in_eof));
-        assert (!ram_select && !spk_removed);
+        assert (!ram_select);
       end
     end
   end
@@ -536,7 +535,7 @@ module asg_spk_formal #(
       if (!job_on_reg || bypass) begin
         assert ((in_x_reg == 0) && (in_y_reg == 0) && (in_bank_reg == 0));
         assert ((em_x_reg == 0) && (em_y_reg == 0) && (em_bank_reg == 0));
-        assert ((em_valid_reg == 2'b00) && (out_count == 3'd0) && !spk_removed);
+        assert ((em_valid_reg == 2'b00) && (out_count == 3'd0));
         assert ((rows_seen_reg == 0) && (rows_released_reg == 0) && !release_all_reg);
         assert (!latched_reg && (barrier_count == 0));
         assert ((regions_taken_reg == 0) && (walks_done_reg == 0));

@@ -608,7 +608,6 @@ module asg_spk_order_sva #(
     input logic [      7:0] m_out_conf,
     input logic             m_out_eol,
     input logic             m_out_eof,
-    input logic             spk_removed,
     input logic             ram_busy,
     input logic             take_in,
     input logic             em_read,
@@ -637,7 +636,7 @@ module asg_spk_order_sva #(
   a_bypass_stream :
   assert property (bypass |-> m_out_valid == s_in_valid && s_in_ready == m_out_ready &&
                    m_out_disp == s_in_disp && m_out_conf == s_in_conf && m_out_eol == s_in_eol &&
-                   m_out_eof == s_in_eof && !ram_busy && !spk_removed);
+                   m_out_eof == s_in_eof && !ram_busy);
 
   // BETWEEN JOBS
   // From the cycle after job_clear or a reset until job_start, the filter path
@@ -650,7 +649,7 @@ module asg_spk_order_sva #(
   end
 
   a_quiet_between_jobs :
-  assert property (quiet |-> !ram_busy && !spk_removed && (bypass || !m_out_valid));
+  assert property (quiet |-> !ram_busy && (bypass || !m_out_valid));
 
   // SLOTS OF THE DELAY STORE
   // The input writes the slot of its position only once the pixel held there

@@ -33,7 +33,6 @@ module tb_asg_spk;
   logic [               7:0] m_out_conf;
   logic                      m_out_eol;
   logic                      m_out_eof;
-  logic                      spk_removed;
   logic [`ASG_ECC_CNT_W-1:0] ecc_corr_cnt;
   logic [`ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt;
 
@@ -63,7 +62,6 @@ module tb_asg_spk;
       .m_out_conf    (m_out_conf),
       .m_out_eol     (m_out_eol),
       .m_out_eof     (m_out_eof),
-      .spk_removed   (spk_removed),
       .ecc_corr_cnt  (ecc_corr_cnt),
       .ecc_uncorr_cnt(ecc_uncorr_cnt)
   );
@@ -175,7 +173,7 @@ module tb_asg_spk;
       m_out_ready <= ($urandom_range(99) >= stall_pct);
       corr_seen   <= corr_seen + ecc_corr_cnt;
       uncorr_seen <= uncorr_seen + ecc_uncorr_cnt;
-      if (spk_removed) removed_seen <= removed_seen + 1;
+      if (dut.u_rows.em_valid_reg[1] && dut.u_rows.em_removed) removed_seen <= removed_seen + 1;
       if (par_spk_size == 0 && (dut.u_rows.ram_busy || dut.u_label.ram_busy)) busy_in_bypass <= busy_in_bypass + 1;
       if (m_out_valid && m_out_ready) begin
         if (received >= width * height) begin
@@ -234,7 +232,7 @@ module tb_asg_spk;
       // a quiet tail: no pixel after the frame, counts settle
       repeat (4 * width + 20) @(posedge clk);
       if (removed_seen != removed_expected) begin
-        $error("%s: %0d removed pulses, the model removes %0d", name, removed_seen,
+        $error("%s: %0d removed pixels, the model removes %0d", name, removed_seen,
                removed_expected);
         errors++;
       end
