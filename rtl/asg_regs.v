@@ -39,7 +39,7 @@ module asg_regs #(
     output wire [                   `ASG_WIDTH_W-1:0] par_width,
     output wire [                   `ASG_WIDTH_W-1:0] par_src_width,
     output wire [            `ASG_STRIP_COLUMN_W-1:0] par_strip_last,
-    output wire [              `ASG_COL_W-1:0] par_core_first,
+    output wire [                     `ASG_COL_W-1:0] par_core_first,
     output wire [                   `ASG_WIDTH_W-1:0] par_core_width,
     output wire [                  `ASG_HEIGHT_W-1:0] par_height,
     output wire [                   `ASG_NDISP_W-1:0] par_ndisp,
@@ -680,32 +680,32 @@ module asg_regs #(
   // REGISTER WRITES
   always @(posedge clk) begin
     if (!rst_n) begin
-      left_addr_reg    <= {`ASG_ADDR_W{1'b0}};
-      right_addr_reg   <= {`ASG_ADDR_W{1'b0}};
-      grid_addr_reg    <= {`ASG_ADDR_W{1'b0}};
-      disp_addr_reg    <= {`ASG_ADDR_W{1'b0}};
-      conf_addr_reg    <= {`ASG_ADDR_W{1'b0}};
-      left_stride_reg  <= {`ASG_STRIDE_W{1'b0}};
-      right_stride_reg <= {`ASG_STRIDE_W{1'b0}};
-      grid_stride_reg  <= {`ASG_STRIDE_W{1'b0}};
-      disp_stride_reg  <= {`ASG_STRIDE_W{1'b0}};
-      conf_stride_reg  <= {`ASG_STRIDE_W{1'b0}};
-      width_reg        <= {`ASG_WIDTH_W{1'b0}};
-      height_reg       <= {`ASG_HEIGHT_W{1'b0}};
-      ndisp_reg        <= {`ASG_NDISP_W{1'b0}};
-      p1_reg           <= {`ASG_PEN_W{1'b0}};
-      p2_reg           <= {`ASG_PEN_W{1'b0}};
-      shift_reg        <= {`ASG_SHIFT_W{1'b0}};
-      window_reg       <= {`ASG_WIN_W{1'b0}};
-      thresh_reg       <= {`ASG_THRESH_W{1'b0}};
-      ratio_reg        <= {`ASG_RATIO_W{1'b0}};
-      pix12_reg        <= 1'b0;
-      rectify_reg      <= 1'b0;
-      spk_size_reg     <= {`ASG_SPK_SIZE_W{1'b0}};
-      spk_diff_reg     <= {`ASG_SPK_DIFF_W{1'b0}};
-      stripe_pass_reg  <= {`ASG_STRIPE_PASS_W{1'b0}};
+      left_addr_reg     <= {`ASG_ADDR_W{1'b0}};
+      right_addr_reg    <= {`ASG_ADDR_W{1'b0}};
+      grid_addr_reg     <= {`ASG_ADDR_W{1'b0}};
+      disp_addr_reg     <= {`ASG_ADDR_W{1'b0}};
+      conf_addr_reg     <= {`ASG_ADDR_W{1'b0}};
+      left_stride_reg   <= {`ASG_STRIDE_W{1'b0}};
+      right_stride_reg  <= {`ASG_STRIDE_W{1'b0}};
+      grid_stride_reg   <= {`ASG_STRIDE_W{1'b0}};
+      disp_stride_reg   <= {`ASG_STRIDE_W{1'b0}};
+      conf_stride_reg   <= {`ASG_STRIDE_W{1'b0}};
+      width_reg         <= {`ASG_WIDTH_W{1'b0}};
+      height_reg        <= {`ASG_HEIGHT_W{1'b0}};
+      ndisp_reg         <= {`ASG_NDISP_W{1'b0}};
+      p1_reg            <= {`ASG_PEN_W{1'b0}};
+      p2_reg            <= {`ASG_PEN_W{1'b0}};
+      shift_reg         <= {`ASG_SHIFT_W{1'b0}};
+      window_reg        <= {`ASG_WIN_W{1'b0}};
+      thresh_reg        <= {`ASG_THRESH_W{1'b0}};
+      ratio_reg         <= {`ASG_RATIO_W{1'b0}};
+      pix12_reg         <= 1'b0;
+      rectify_reg       <= 1'b0;
+      spk_size_reg      <= {`ASG_SPK_SIZE_W{1'b0}};
+      spk_diff_reg      <= {`ASG_SPK_DIFF_W{1'b0}};
+      stripe_pass_reg   <= {`ASG_STRIPE_PASS_W{1'b0}};
       stripe_margin_reg <= {`ASG_STRIPE_MARGIN_W{1'b0}};
-      irq_enable_reg   <= {`ASG_IRQ_W{1'b0}};
+      irq_enable_reg    <= {`ASG_IRQ_W{1'b0}};
     end else begin
       if (write_select[SEL_LEFT_ADDR]) left_addr_reg <= write_value;
       if (write_select[SEL_RIGHT_ADDR]) right_addr_reg <= write_value;

@@ -57,42 +57,42 @@ module asg_regs_job (
   localparam TIMEOUT = `ASG_DRAIN_TIMEOUT;
   localparam TIMER_W = $clog2(TIMEOUT + 1);
 
-  reg  [STATE_W-1:0] state_reg;
-  reg  [STATE_W-1:0] state_next;
-  reg  [        3:0] status_reg;
-  reg  [        3:0] status_next;
-  reg                started_reg;
-  reg                start_pulse_reg;
-  reg                seam_start_reg;
-  reg                aborting_reg;
-  reg                halted_reg;
-  reg                memerr_reg;
-  reg  [TIMER_W-1:0] quiet_cycles_reg;
-  reg  [       31:0] job_cycles_reg;
-  reg  [       31:0] job_speckle_reg;
+  reg [STATE_W-1:0] state_reg;
+  reg [STATE_W-1:0] state_next;
+  reg [3:0] status_reg;
+  reg [3:0] status_next;
+  reg started_reg;
+  reg start_pulse_reg;
+  reg seam_start_reg;
+  reg aborting_reg;
+  reg halted_reg;
+  reg memerr_reg;
+  reg [TIMER_W-1:0] quiet_cycles_reg;
+  reg [31:0] job_cycles_reg;
+  reg [31:0] job_speckle_reg;
 
   // RESPONSE EVENTS
-  wire               prot_error = rd_prot_err || wr_prot_err;
-  wire               bus_error = rd_bus_err || wr_bus_err;
-  wire               any_error = prot_error || bus_error;
-  wire [        3:0] error_status = prot_error ? `ASG_JOB_PROT_ERROR : `ASG_JOB_BUS_ERROR;
-  wire               units_idle = rd_idle && wr_idle;
-  wire               response = rd_resp || wr_resp;
+  wire prot_error = rd_prot_err || wr_prot_err;
+  wire bus_error = rd_bus_err || wr_bus_err;
+  wire any_error = prot_error || bus_error;
+  wire [3:0] error_status = prot_error ? `ASG_JOB_PROT_ERROR : `ASG_JOB_BUS_ERROR;
+  wire units_idle = rd_idle && wr_idle;
+  wire response = rd_resp || wr_resp;
 
   // DRAIN TIMEOUT
   // Counts drain cycles without any response while a burst is outstanding.
   // The wait for the reads at the end of a pass counts the same way.
   wire               drain_quiet = ((state_reg == DRAIN) && !response && !units_idle) ||
       ((state_reg == SEAM) && !response && !rd_empty);
-  wire               drain_timeout = drain_quiet && (quiet_cycles_reg == TIMEOUT - 1);
+  wire drain_timeout = drain_quiet && (quiet_cycles_reg == TIMEOUT - 1);
 
   // PASS ENDS
   // Only the last pass ends the job. The done flags of the pass before may
   // still be high in the start cycle of the next pass, so that cycle is
   // not looked at.
-  wire               seam_starting = start_pulse_reg && seam_start_reg;
-  wire               job_done = wr_done && pass_last && !seam_starting;
-  wire               pass_done = wr_pass_done && !pass_last && !seam_starting;
+  wire seam_starting = start_pulse_reg && seam_start_reg;
+  wire job_done = wr_done && pass_last && !seam_starting;
+  wire pass_done = wr_pass_done && !pass_last && !seam_starting;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -29,8 +29,8 @@ module asg_regs_pass #(
     input  wire [         `ASG_ADDR_W-1:0] job_disp_addr,
     input  wire [         `ASG_ADDR_W-1:0] job_conf_addr,
     output wire [        `ASG_WIDTH_W-1:0] pass_width,
-    output wire [  `ASG_STRIP_COLUMN_W-1:0] pass_strip_last,
-    output wire [    `ASG_COL_W-1:0] pass_core_first,
+    output wire [ `ASG_STRIP_COLUMN_W-1:0] pass_strip_last,
+    output wire [          `ASG_COL_W-1:0] pass_core_first,
     output wire [        `ASG_WIDTH_W-1:0] pass_core_width,
     output wire [         `ASG_ADDR_W-1:0] pass_left_addr,
     output wire [         `ASG_ADDR_W-1:0] pass_right_addr,
@@ -113,7 +113,9 @@ module asg_regs_pass #(
   wire [COL_W:0] start_offset = job_pix12 ? {bound_start_reg, 1'b0} : {1'b0, bound_start_reg};
   wire [`ASG_ADDR_W-1:0] start_bytes = job_rectify ? {`ASG_ADDR_W{1'b0}} :
       {{(`ASG_ADDR_W - COL_W - 1) {1'b0}}, start_offset};
-  wire [`ASG_ADDR_W-1:0] node_bytes = {{(`ASG_ADDR_W - COL_W + 1) {1'b0}}, bound_start_reg[COL_W-1:1]};
+  wire [`ASG_ADDR_W-1:0] node_bytes = {
+    {(`ASG_ADDR_W - COL_W + 1) {1'b0}}, bound_start_reg[COL_W-1:1]
+  };
   wire [`ASG_ADDR_W-1:0] core_bytes = {{(`ASG_ADDR_W - COL_W) {1'b0}}, bound_first_reg};
   wire [`ASG_COL_W-1:0] next_core_first =
       bound_first_reg[`ASG_COL_W-1:0] - bound_start_reg[`ASG_COL_W-1:0];

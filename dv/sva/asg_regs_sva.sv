@@ -228,8 +228,9 @@ module asg_regs_sva #(
   a_pass_limit :
   assert property (disable iff (!rst_n) job_start |-> pass_count < `ASG_PASSES_MAX);
   a_cores_tile :
-  assert property (disable iff (!rst_n) record_push && job_clear && record_status == `ASG_JOB_DONE
-      |-> last_core_end == width);
+  assert property (disable iff (!rst_n) record_push && job_clear && record_status ==
+  `ASG_JOB_DONE
+  |-> last_core_end == width);
 
   // JOB CYCLE COUNT
   // The count loaded into CNT_CYCLES is every job_active cycle before job_clear,
