@@ -13,6 +13,8 @@ module asg_wr_sva (
     input wire [15:0] par_conf_stride,
     input wire [15:0] par_width,
     input wire [15:0] par_height,
+    input wire [10:0] par_core_first,
+    input wire [15:0] par_core_width,
     input wire        s_out_valid,
     input wire        s_out_ready,
     input wire [15:0] s_out_disp,
@@ -38,10 +40,12 @@ module asg_wr_sva (
     input wire        m_axi_bvalid,
     input wire        m_axi_bready,
     input wire        wr_done,
+    input wire        wr_pass_done,
     input wire        wr_idle,
     input wire        wr_resp,
     input wire        wr_bus_err,
     input wire        wr_prot_err,
+    input wire        wr_removed,
     // internal state, connected by the bind
     input wire [ 3:0] outst,
     input wire [ 3:0] order_count,
@@ -77,11 +81,13 @@ module asg_wr_sva (
   // excludes it in its antecedent. AWVALID and WVALID fall with rst_n in the
   // same cycle, and the upstream unit is cleared with the job.
   a_aw_hold :
-  assert property (rst_n && m_axi_awvalid && !m_axi_awready |=>
-                   !rst_n || (m_axi_awvalid && $stable(aw_payload)));
+  assert property (rst_n && m_axi_awvalid && !m_axi_awready |=> !rst_n || (m_axi_awvalid && $stable(
+      aw_payload
+  )));
   a_w_hold :
-  assert property (rst_n && m_axi_wvalid && !m_axi_wready |=>
-                   !rst_n || (m_axi_wvalid && $stable(w_payload)));
+  assert property (rst_n && m_axi_wvalid && !m_axi_wready |=> !rst_n || (m_axi_wvalid && $stable(
+      w_payload
+  )));
   a_in_hold :
   assert property (rst_n && !job_clear && in_wait |=> s_out_valid && $stable(in_payload));
 
@@ -164,29 +170,75 @@ module asg_wr_sva (
     end
   end
 
+  // PASS DONE
+  bit aw_old;  // a burst of an earlier pass has not been issued
+  bit removed_due;  // a removed core pixel was accepted at the last edge
+  int pass_height;
+
+  always @(posedge clk) begin
+    if (job_start) pass_height <= int'(par_height);
+  end
+
+  a_pass_done_start :
+  assert property (job_start |=> !wr_pass_done);
+  a_pass_done_pixels :
+  assert property (wr_pass_done |-> x == 0 && y == pass_height);
+  // The last pixel of a pass raises it two cycles later, unless a burst of
+  // the pass before has not been issued yet, and only the next pass or the
+  // clear lowers it.
+  a_pass_done_rise :
+  assert property (rst_n && !job_clear && s_out_valid && s_out_ready && s_out_eof && !aw_old
+                   ##1 !job_clear |=> wr_pass_done);
+  a_pass_done_hold :
+  assert property (wr_pass_done && !job_start && !job_clear |=> wr_pass_done);
+  a_done_pass_done :
+  assert property (wr_done |-> wr_pass_done);
+  a_removed :
+  assert property (wr_removed == removed_due);
+  a_core_geometry :
+  assert property (job_start |-> par_core_width != 0 &&
+                   int'(par_core_first) + int'(par_core_width) <= int'(par_width));
+
   // BURSTS AND BYTES
-  // Each plane is written in ascending order, row by row, every byte of a row
-  // exactly once: the strobes of every beat are one contiguous run that starts
-  // at the next byte due in the plane. Two bursts can start at one address when
-  // a row ends and the next begins inside the same beat.
+  // Each plane is written pass by pass, and within a pass in ascending order,
+  // row by row, every core byte of a row exactly once: the strobes of every
+  // beat are one contiguous run that starts at the next byte due in the plane.
+  // Two bursts can start at one address when a row ends and the next begins
+  // inside the same beat, and so can the last burst of a row of one pass and
+  // the first of the next pass at a seam. A cursor per plane follows AW and
+  // another follows W through the passes started since the clear.
+  typedef struct {
+    bit [31:0] addr[2];
+    bit [31:0] stride[2];
+    bit [31:0] bytes[2];
+    int        height;
+  } pass_t;
+
+  typedef struct {
+    int pass;
+    int row;
+    int col;   // byte within the core of the row
+  } cursor_t;
+
   typedef struct {
     bit        plane;
     bit [31:0] addr;
     int        len;
   } aw_t;
 
-  aw_t        aw_q     [$];
-  int         w_index;
-  bit         beat_ok;  // every check of the last W beat held
-  bit  [ 7:0] due_byte [bit [31:0]];  // accepted bytes not yet written, by address
-  int         pixel_x;
-  int         pixel_y;
-  bit  [31:0] next_byte[2];
-  bit  [31:0] row_start[2];
-  bit  [31:0] row_stop [2];
-  int         rows_done[2];
-  bit  [31:0] last_aw  [2];
-  bit         any_aw   [2];
+  pass_t passes[$];
+  cursor_t w_cur[2];
+  cursor_t aw_cur[2];
+  aw_t aw_q[$];
+  int w_index;
+  bit beat_ok;  // every check of the last W beat held
+  bit aw_ok;  // every check of the last AW held
+  bit [7:0] due_byte[bit [31:0]];  // accepted bytes not yet written, by address
+  int pixel_x;
+  int pixel_y;
+  int core_lo;
+  int core_hi;
+  bit [31:0] last_aw[2];
 
   function automatic int first_one(bit [7:0] s);
     for (int b = 0; b < 8; b++) if (s[b]) return b;
@@ -199,24 +251,49 @@ module asg_wr_sva (
     return n;
   endfunction
 
+  function automatic bit [31:0] row_addr(bit p, cursor_t c);
+    return passes[c.pass].addr[p] + c.row * passes[c.pass].stride[p];
+  endfunction
+
+  function automatic cursor_t advance(bit p, cursor_t c, int n);
+    c.col += n;
+    if (c.col == int'(passes[c.pass].bytes[p])) begin
+      c.col = 0;
+      c.row++;
+      if (c.row == passes[c.pass].height) begin
+        c.row = 0;
+        c.pass++;
+      end
+    end
+    return c;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
       aw_q.delete();
+      passes.delete();
+      due_byte.delete();
+      for (int p = 0; p < 2; p++) begin
+        w_cur[p]  = '{0, 0, 0};
+        aw_cur[p] = '{0, 0, 0};
+      end
       w_index = 0;
+      removed_due = 1'b0;
       beat_ok = 1'b1;
+      aw_ok = 1'b1;
+      aw_old = 1'b0;
     end else begin
       if (job_start) begin
-        due_byte.delete();
+        pass_t g;
+        g.addr   = '{par_disp_addr, par_conf_addr};
+        g.stride = '{32'(par_disp_stride), 32'(par_conf_stride)};
+        g.bytes  = '{2 * 32'(par_core_width), 32'(par_core_width)};
+        g.height = int'(par_height);
+        passes.push_back(g);
         pixel_x = 0;
         pixel_y = 0;
-        next_byte[0] = par_disp_addr;
-        row_start[0] = par_disp_addr;
-        row_stop[0]  = par_disp_addr + 2 * par_width;
-        next_byte[1] = par_conf_addr;
-        row_start[1] = par_conf_addr;
-        row_stop[1]  = par_conf_addr + par_width;
-        rows_done    = '{0, 0};
-        any_aw       = '{0, 0};
+        core_lo = int'(par_core_first);
+        core_hi = int'(par_core_first) + int'(par_core_width);
       end
 
       // W beats follow the AW order.
@@ -228,6 +305,8 @@ module asg_wr_sva (
         end else begin
           aw_t        a;
           bit  [31:0] beat;
+          bit  [31:0] due;
+          bit  [31:0] row_stop;
           int         lo;
           int         n;
           bit         p;
@@ -236,41 +315,45 @@ module asg_wr_sva (
           beat = a.addr + 8 * w_index;
           lo   = first_one(m_axi_wstrb);
           n    = count_ones(m_axi_wstrb);
-          a_w_last :
-          assert (m_axi_wlast == (w_index == a.len))
-          else $error("WLAST %b at beat %0d of %0d", m_axi_wlast, w_index, a.len + 1);
-          a_strb_run :
-          assert (n != 0 && m_axi_wstrb == (((9'd1 << n) - 1) << lo))
-          else $error("strobes %b not one run", m_axi_wstrb);
-          a_strb_next :
-          assert (beat + lo == next_byte[p])
-          else $error("plane %0d: byte %h written, %h due", p, beat + lo, next_byte[p]);
-          a_strb_end :
-          assert (lo + n == 8 || beat + lo + n == row_stop[p])
-          else $error("plane %0d: run ends at %h inside the row", p, beat + lo + n);
-          // A burst is cut short only at the end of its row or of a 4 KiB page.
-          a_burst_full :
-          assert (w_index != a.len || a.len == 15 || beat + lo + n == row_stop[p] ||
-                  beat[11:3] == 9'h1FF)
-          else $error("plane %0d: burst of %0d beats ends at %h", p, a.len + 1, beat);
-          beat_ok = (n != 0) && (m_axi_wstrb == (((9'd1 << n) - 1) << lo)) &&
-              (beat + lo == next_byte[p]) && ((lo + n == 8) || (beat + lo + n == row_stop[p]));
-          // every strobed byte carries the pixel accepted for it, once
-          for (int b = 0; b < 8; b++) begin
-            if (m_axi_wstrb[b]) begin
-              if (!due_byte.exists(beat + b) || (due_byte[beat+b] != m_axi_wdata[b*8+:8])) begin
-                beat_ok = 1'b0;
-              end else begin
-                due_byte.delete(beat + b);
+          beat_ok = w_cur[p].pass < passes.size();
+          if (beat_ok) begin
+            due = row_addr(p, w_cur[p]) + w_cur[p].col;
+            row_stop = row_addr(p, w_cur[p]) + passes[w_cur[p].pass].bytes[p];
+            a_w_last :
+            assert (m_axi_wlast == (w_index == a.len))
+            else $error("WLAST %b at beat %0d of %0d", m_axi_wlast, w_index, a.len + 1);
+            a_strb_run :
+            assert (n != 0 && m_axi_wstrb == (((9'd1 << n) - 1) << lo))
+            else $error("strobes %b not one run", m_axi_wstrb);
+            a_strb_next :
+            assert (beat + lo == due)
+            else $error("plane %0d: byte %h written, %h due", p, beat + lo, due);
+            a_strb_end :
+            assert (lo + n == 8 || beat + lo + n == row_stop)
+            else $error("plane %0d: run ends at %h inside the row", p, beat + lo + n);
+            // A burst is cut short only at the end of its row or of a 4 KiB page.
+            a_burst_full :
+            assert (w_index != a.len || a.len == 15 || beat + lo + n == row_stop ||
+                    beat[11:3] == 9'h1FF)
+            else $error("plane %0d: burst of %0d beats ends at %h", p, a.len + 1, beat);
+            beat_ok = (n != 0) && (m_axi_wstrb == (((9'd1 << n) - 1) << lo)) &&
+                (beat + lo == due) && ((lo + n == 8) || (beat + lo + n == row_stop)) &&
+                (m_axi_wlast == (w_index == a.len));
+            // every strobed byte carries the pixel accepted for it, once
+            for (int b = 0; b < 8; b++) begin
+              if (m_axi_wstrb[b]) begin
+                if (!due_byte.exists(beat + b) || (due_byte[beat+b] != m_axi_wdata[b*8+:8])) begin
+                  beat_ok = 1'b0;
+                end else begin
+                  due_byte.delete(beat + b);
+                end
               end
             end
-          end
-          next_byte[p] = beat + lo + n;
-          if (next_byte[p] == row_stop[p]) begin
-            rows_done[p]++;
-            row_start[p] = row_start[p] + (p ? par_conf_stride : par_disp_stride);
-            row_stop[p]  = row_start[p] + (p ? par_width : 2 * par_width);
-            next_byte[p] = row_start[p];
+            if (beat_ok) w_cur[p] = advance(p, w_cur[p], n);
+          end else begin
+            a_w_pass :
+            assert (0)
+            else $error("plane %0d: W beat after every pass was written", p);
           end
           if (w_index == a.len) begin
             void'(aw_q.pop_front());
@@ -281,14 +364,27 @@ module asg_wr_sva (
         end
       end
 
+      removed_due = 1'b0;
       if (s_out_valid && s_out_ready) begin
-        bit [31:0] disp_byte;
-        bit [31:0] conf_byte;
-        disp_byte = par_disp_addr + pixel_y * par_disp_stride + 2 * pixel_x;
-        conf_byte = par_conf_addr + pixel_y * par_conf_stride + pixel_x;
-        due_byte[disp_byte]     = s_out_disp[7:0];
-        due_byte[disp_byte+1]   = s_out_disp[15:8];
-        due_byte[conf_byte]     = s_out_conf;
+        if (pixel_x >= core_lo && pixel_x < core_hi) begin
+          bit [31:0] disp_byte;
+          bit [31:0] conf_byte;
+          removed_due = (s_out_disp == 16'hFFFF) && s_out_conf[7];
+          disp_byte   = par_disp_addr + pixel_y * par_disp_stride + 2 * (pixel_x - core_lo);
+          conf_byte   = par_conf_addr + pixel_y * par_conf_stride + (pixel_x - core_lo);
+          a_byte_once :
+          assert (!due_byte.exists(
+              disp_byte
+          ) && !due_byte.exists(
+              disp_byte + 1
+          ) && !due_byte.exists(
+              conf_byte
+          ))
+          else $error("byte due twice in one job");
+          due_byte[disp_byte]   = s_out_disp[7:0];
+          due_byte[disp_byte+1] = s_out_disp[15:8];
+          due_byte[conf_byte]   = s_out_conf;
+        end
         if (pixel_x == int'(par_width) - 1) begin
           pixel_x = 0;
           pixel_y++;
@@ -297,31 +393,81 @@ module asg_wr_sva (
         end
       end
 
+      // AW: the burst starts at the beat of the next byte due in its plane,
+      // and a burst of a pass waits for every burst of the pass before on
+      // both planes.
       if (m_axi_awvalid && m_axi_awready) begin
         aw_t a;
+        bit  p;
         a.plane = m_axi_awid[0];
         a.addr  = m_axi_awaddr;
         a.len   = int'(m_axi_awlen);
-        a_aw_ascending :
-        assert (!any_aw[a.plane] || m_axi_awaddr >= last_aw[a.plane])
-        else $error("plane %0d: AW %h after %h", a.plane, m_axi_awaddr, last_aw[a.plane]);
-        any_aw[a.plane]  = 1;
-        last_aw[a.plane] = m_axi_awaddr;
+        p       = a.plane;
+        aw_ok   = aw_cur[p].pass < passes.size();
+        if (aw_ok) begin
+          bit [31:0] due;
+          bit [31:0] row_stop;
+          bit [31:0] burst_end;
+          due = row_addr(p, aw_cur[p]) + aw_cur[p].col;
+          row_stop = row_addr(p, aw_cur[p]) + passes[aw_cur[p].pass].bytes[p];
+          burst_end = m_axi_awaddr + 8 * (a.len + 1);
+          a_aw_next :
+          assert (m_axi_awaddr == {due[31:3], 3'b000} && burst_end - 8 < row_stop)
+          else
+            $error("plane %0d: AW %h of %0d beats, byte %h due", p, m_axi_awaddr, a.len + 1, due);
+          a_aw_pass_order :
+          assert (aw_cur[!p].pass >= aw_cur[p].pass)
+          else
+            $error(
+                "plane %0d: AW of pass %0d before the other plane ended pass %0d",
+                p,
+                aw_cur[p].pass,
+                aw_cur[p].pass - 1
+            );
+          a_aw_ascending :
+          assert ((aw_cur[p].col == 0 && aw_cur[p].row == 0) || m_axi_awaddr >= last_aw[p])
+          else $error("plane %0d: AW %h after %h", p, m_axi_awaddr, last_aw[p]);
+          aw_ok = (m_axi_awaddr == {due[31:3], 3'b000}) && (burst_end - 8 < row_stop) &&
+              (aw_cur[!p].pass >= aw_cur[p].pass) &&
+              ((aw_cur[p].col == 0 && aw_cur[p].row == 0) || m_axi_awaddr >= last_aw[p]);
+          aw_cur[p] =
+              advance(p, aw_cur[p], int'(((burst_end < row_stop) ? burst_end : row_stop) - due));
+        end else begin
+          a_aw_pass :
+          assert (0)
+          else $error("plane %0d: AW after every pass was issued", p);
+        end
+        last_aw[p] = m_axi_awaddr;
         aw_q.push_back(a);
       end
 
-      if (wr_done) begin
+      // The AW cursors stand in the pass of the packers or in the one before.
+      aw_old = passes.size() > 1 && (aw_cur[0].pass < passes.size() - 1 ||
+                                     aw_cur[1].pass < passes.size() - 1);
+
+      // wr_done of the pass before can still be high as the next pass starts.
+      if (wr_done && !job_start) begin
         a_done_rows :
-        assert (rows_done[0] == int'(par_height) && rows_done[1] == int'(par_height))
-        else $error("done with %0d and %0d rows written", rows_done[0], rows_done[1]);
+        assert (due_byte.size() == 0 && w_cur[0].pass == passes.size() &&
+                w_cur[1].pass == passes.size())
+        else
+          $error(
+              "done with %0d bytes due, passes %0d and %0d of %0d written",
+              due_byte.size(),
+              w_cur[0].pass,
+              w_cur[1].pass,
+              passes.size()
+          );
       end
     end
   end
 
-  // The block above checks a beat at the edge that takes it, so its result
-  // is sampled one cycle later.
+  // The block above checks a beat or AW at the edge that takes it, so its
+  // result is sampled one cycle later.
   a_beat_order :
   assert property (rst_n && !job_clear && m_axi_wvalid && m_axi_wready |=> beat_ok);
+  a_aw_order :
+  assert property (rst_n && !job_clear && m_axi_awvalid && m_axi_awready |=> aw_ok);
 
 endmodule
 

@@ -62,9 +62,10 @@ module axi_wr_responder #(
   int n_wbeats = 0;
   int errors = 0;
 
-  // Memory: value and write count of every byte written in this job.
+  // Memory: value, write count and W beat number of every byte written in this job.
   logic [7:0] mem[logic [31:0]];
   int writes[logic [31:0]];
+  int beat_of[logic [31:0]];
 
   burst_t aw_q[$];  // AW accepted, W beats due
   burst_t b_q[2][$];  // W complete, B due
@@ -79,6 +80,7 @@ module axi_wr_responder #(
   function automatic void clear_mem();
     mem.delete();
     writes.delete();
+    beat_of.delete();
   endfunction
 
   always @(posedge clk) begin
@@ -143,6 +145,7 @@ module axi_wr_responder #(
           for (int k = 0; k < 8; k++) begin
             if (wstrb[k]) begin
               mem[beat+k] = wdata[8*k+:8];
+              beat_of[beat+k] = n_wbeats;
               if (writes.exists(beat + k)) writes[beat+k]++;
               else writes[beat+k] = 1;
             end

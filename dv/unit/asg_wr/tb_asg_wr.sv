@@ -124,6 +124,8 @@ module tb_asg_wr;
       .bready   (bready)
   );
 
+  int         errors = 0;
+
   // PIXEL SOURCE
   // Pixels are offered every `period` cycles, or with random gaps when
   // period is 0. Expected plane bytes are recorded as pixels are accepted.
@@ -138,11 +140,20 @@ module tb_asg_wr;
   logic [7:0] exp_mem          [logic [31:0]];
   int         stall_cycles = 0;
 
+  // Removed pixels (0xFFFF with VALID) sent, and those of the cores.
+  int         removed_pct = 0;
+  int         exp_removed = 0;
+
   task automatic next_pixel();
-    out_disp <= 16'($urandom);
-    out_conf <= 8'($urandom);
-    out_eol  <= (src_x == int'(par_width) - 1);
-    out_eof  <= (src_x == int'(par_width) - 1) && (src_y == int'(par_height) - 1);
+    if ($urandom_range(99) < removed_pct) begin
+      out_disp <= 16'hFFFF;
+      out_conf <= 8'($urandom) | 8'h80;
+    end else begin
+      out_disp <= ($urandom_range(99) < 5) ? 16'hFFFF : 16'($urandom);
+      out_conf <= 8'($urandom);
+    end
+    out_eol <= (src_x == int'(par_width) - 1);
+    out_eof <= (src_x == int'(par_width) - 1) && (src_y == int'(par_height) - 1);
   endtask
 
   always @(posedge clk) begin
@@ -152,11 +163,20 @@ module tb_asg_wr;
     end else begin
       if (out_valid && out_ready) begin
         logic [31:0] a;
-        a = par_disp_addr + src_y * par_disp_stride + 2 * src_x;
-        exp_mem[a] = out_disp[7:0];
-        exp_mem[a+1] = out_disp[15:8];
-        a = par_conf_addr + src_y * par_conf_stride + src_x;
-        exp_mem[a] = out_conf;
+        int c;
+        c = src_x - int'(par_core_first);
+        if (c >= 0 && c < int'(par_core_width)) begin
+          a = par_disp_addr + src_y * par_disp_stride + 2 * c;
+          if (exp_mem.exists(a) || exp_mem.exists(a + 1)) begin
+            $error("test fault: byte %h due twice", a);
+            errors++;
+          end
+          exp_mem[a] = out_disp[7:0];
+          exp_mem[a+1] = out_disp[15:8];
+          a = par_conf_addr + src_y * par_conf_stride + c;
+          exp_mem[a] = out_conf;
+          if (out_disp == 16'hFFFF && out_conf[7]) exp_removed++;
+        end
         src_sent++;
         if (src_x == int'(par_width) - 1) begin
           src_x = 0;
@@ -180,9 +200,9 @@ module tb_asg_wr;
 
   // MONITORS
   int     cnt_resp = 0;
+  int     cnt_removed = 0;
   int     cnt_bus = 0;
   int     cnt_prot = 0;
-  int     errors = 0;
   int     max_outstanding = 0;
   longint cycle = 0;
   longint last_busy_cycle = 0;
@@ -200,6 +220,7 @@ module tb_asg_wr;
     rst_n_q <= rst_n;
     if (rst_n) begin
       if (wr_resp) cnt_resp++;
+      if (wr_removed) cnt_removed++;
       if (wr_bus_err) cnt_bus++;
       if (wr_prot_err) cnt_prot++;
       if (bvalid || awvalid || wvalid || out_valid) last_busy_cycle = cycle;
@@ -234,7 +255,7 @@ module tb_asg_wr;
   // alignment and often just below a 4 KiB boundary.
   task automatic configure(int width, int height);
     int slack;
-    par_width  <= 16'(width);
+    par_width <= 16'(width);
     par_height <= 16'(height);
     par_core_first <= 11'd0;
     par_core_width <= 16'(width);
@@ -304,6 +325,11 @@ module tb_asg_wr;
     stray_pct = u_mem.stray_pct;
     u_mem.stray_pct = 0;
     wait_cycles(5);
+    if (cnt_removed != exp_removed) begin
+      $error("%s: %0d removed pixels signalled, %0d sent in the cores", name, cnt_removed,
+             exp_removed);
+      errors++;
+    end
     if (cnt_resp != u_mem.n_resp || cnt_bus != u_mem.n_bus || cnt_prot != u_mem.n_prot) begin
       $error("%s: responses %0d/%0d, bus errors %0d/%0d, protocol errors %0d/%0d (DUT/expected)",
              name, cnt_resp, u_mem.n_resp, cnt_bus, u_mem.n_bus, cnt_prot, u_mem.n_prot);
@@ -390,6 +416,193 @@ module tb_asg_wr;
     check_counts(name);
   endtask
 
+
+  // STRIPE JOBS
+  // A job of full width W is cut into passes whose cores tile [0, W). Each
+  // pass takes a random margin on either side, and its pixels are counted
+  // from the left end of its margin. The plane addresses of a pass are those
+  // of its first core pixel in row 0, and the strides are the full planes'.
+  localparam int MAX_PASSES = 8;
+
+  int str_passes;
+  int str_core_lo[MAX_PASSES];  // first core column of the job
+  int str_core_w[MAX_PASSES];
+  int str_margin_l[MAX_PASSES];
+  int str_width[MAX_PASSES];
+  int str_full_w;
+  int str_height;
+  int seams_in_beat = 0;
+  int starts_buffered = 0;  // passes started with bursts of the pass before buffered
+  int starts_outstanding = 0;  // passes started with writes outstanding
+  int pass_done_late = 0;  // pass ends whose wr_pass_done waited for older bursts
+  logic [31:0] str_disp_addr;
+  logic [31:0] str_conf_addr;
+
+  // Random cut points, margins up to 40 pixels, passes at most MAX_WIDTH wide.
+  task automatic stripe_geometry(int full_w, int height, int passes, bit odd_cuts);
+    int cuts  [$];
+    int slack;
+    str_full_w = full_w;
+    str_height = height;
+    str_passes = passes;
+    cuts.delete();
+    cuts.push_back(0);
+    for (int k = 1; k < passes; k++) begin
+      int lo, hi, c;
+      lo = cuts[k-1] + 2;
+      if (lo < full_w - (passes - k) * (MAX_WIDTH - 40))
+        lo = full_w - (passes - k) * (MAX_WIDTH - 40);
+      hi = full_w - 2 * (passes - k);
+      if (hi > cuts[k-1] + MAX_WIDTH - 40) hi = cuts[k-1] + MAX_WIDTH - 40;
+      c = $urandom_range(hi, lo);
+      if (!odd_cuts) c = (c / 16) * 16 > lo ? (c / 16) * 16 : c;
+      cuts.push_back(c);
+    end
+    cuts.push_back(full_w);
+    for (int k = 0; k < passes; k++) begin
+      int ml, mr;
+      str_core_lo[k] = cuts[k];
+      str_core_w[k] = cuts[k+1] - cuts[k];
+      ml = (k == 0) ? 0 : $urandom_range((cuts[k] < 40) ? cuts[k] : 40);
+      mr = (k == passes - 1) ? 0 :
+          $urandom_range((full_w - cuts[k+1] < 40) ? full_w - cuts[k+1] : 40);
+      if (ml + str_core_w[k] + mr > MAX_WIDTH) mr = 0;
+      if (ml + str_core_w[k] + mr > MAX_WIDTH) ml = MAX_WIDTH - str_core_w[k];
+      str_margin_l[k] = ml;
+      str_width[k] = ml + str_core_w[k] + mr;
+    end
+    // odd strides, strides equal to the row, bases at any alignment
+    slack = ($urandom_range(99) < 30) ? 0 : $urandom_range(300);
+    par_disp_stride <= 16'(2 * full_w + 2 * slack);
+    par_conf_stride <= 16'(full_w + (($urandom_range(99) < 30) ? 0 : $urandom_range(301)));
+    str_disp_addr = {$urandom_range(32'h7FFF), 16'h0000} | 32'($urandom_range(16'hFFFE)) & ~32'd1;
+    str_conf_addr = {$urandom_range(32'h7FFF), 16'h0000} | 32'($urandom_range(16'hFFFF));
+    if ($urandom_range(99) < 30) begin
+      str_disp_addr = 32'h1234_0000 + 32'h1000 - 2 * $urandom_range(40, 1);
+      str_conf_addr = 32'h5678_0000 + 32'h1000 - $urandom_range(80, 1);
+    end
+    for (int k = 1; k < passes; k++) begin
+      if (((str_disp_addr + 2 * cuts[k]) % 8) != 0 || ((str_conf_addr + cuts[k]) % 8) != 0) begin
+        seams_in_beat++;
+      end
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic load_pass(int k);
+    par_width      <= 16'(str_width[k]);
+    par_height     <= 16'(str_height);
+    par_core_first <= 11'(str_margin_l[k]);
+    par_core_width <= 16'(str_core_w[k]);
+    par_disp_addr  <= str_disp_addr + 2 * str_core_lo[k];
+    par_conf_addr  <= str_conf_addr + str_core_lo[k];
+  endtask
+
+  // Parameters change between passes, so that a burst of the pass before
+  // that read them would write the wrong place.
+  task automatic scramble_pass();
+    par_width       <= 16'($urandom);
+    par_height      <= 16'($urandom);
+    par_core_first  <= 11'($urandom);
+    par_core_width  <= 16'($urandom);
+    par_disp_addr   <= $urandom;
+    par_conf_addr   <= $urandom;
+    par_disp_stride <= 16'($urandom);
+    par_conf_stride <= 16'($urandom);
+  endtask
+
+  // Plane bytes in the order of the passes, and within a pass in raster
+  // order, must have been written in W beats of non-decreasing number.
+  task automatic check_order(string name);
+    int last[2];
+    int bad;
+    logic [15:0] disp_stride;
+    logic [15:0] conf_stride;
+    disp_stride = par_disp_stride;
+    conf_stride = par_conf_stride;
+    last = '{-1, -1};
+    bad = 0;
+    for (int k = 0; k < str_passes; k++) begin
+      for (int y = 0; y < str_height; y++) begin
+        for (int c = str_core_lo[k]; c < str_core_lo[k] + str_core_w[k]; c++) begin
+          logic [31:0] a[2];
+          a[0] = str_disp_addr + y * disp_stride + 2 * c;
+          a[1] = str_conf_addr + y * conf_stride + c;
+          for (int p = 0; p < 2; p++) begin
+            if (!u_mem.beat_of.exists(a[p])) continue;
+            if (u_mem.beat_of[a[p]] < last[p]) bad++;
+            last[p] = u_mem.beat_of[a[p]];
+          end
+        end
+      end
+    end
+    if (bad != 0) begin
+      $error("%s: %0d bytes written out of pass or raster order", name, bad);
+      errors++;
+    end
+  endtask
+
+  // A stripe job. Each pass starts a random number of cycles after
+  // wr_pass_done of the one before, often at once, while its bursts are
+  // still buffered or outstanding.
+  task automatic run_stripe(string name, int full_w, int height, int passes, bit odd_cuts);
+    logic [15:0] disp_stride;
+    logic [15:0] conf_stride;
+    int n;
+    stripe_geometry(full_w, height, passes, odd_cuts);
+    disp_stride = par_disp_stride;
+    conf_stride = par_conf_stride;
+    exp_mem.delete();
+    u_mem.clear_mem();
+    for (int k = 0; k < passes; k++) begin
+      load_pass(k);
+      par_disp_stride <= disp_stride;
+      par_conf_stride <= conf_stride;
+      @(posedge clk);
+      if (k > 0) begin
+        if (dut.burst_empty != 2'b11) starts_buffered++;
+        if (dut.outst_reg != 0) starts_outstanding++;
+      end
+      src_x = 0;
+      src_y = 0;
+      src_sent = 0;
+      src_done = 0;
+      job_start <= 1'b1;
+      @(posedge clk);
+      job_start  <= 1'b0;
+      src_enable <= 1'b1;
+      n = 0;
+      @(posedge clk);
+      while (!wr_pass_done) begin
+        @(posedge clk);
+        n++;
+        if (n > JOB_CYCLES) begin
+          $error("watchdog: %s pass %0d, %0d pixels sent", name, k, src_sent);
+          $finish;
+        end
+      end
+      if (!src_done) begin
+        $error("%s: wr_pass_done in pass %0d with %0d pixels sent", name, k, src_sent);
+        errors++;
+      end
+      if (dut.aw_tag_reg != dut.pass_tag_reg) begin
+        $error("%s: wr_pass_done with a burst of an older pass buffered", name);
+        errors++;
+      end
+      src_enable <= 1'b0;
+      if (k < passes - 1) begin
+        scramble_pass();
+        wait_cycles(($urandom_range(99) < 50) ? 0 : $urandom_range(40));
+      end
+    end
+    // the last pass keeps its parameters until the clear
+    load_pass(passes - 1);
+    par_disp_stride <= disp_stride;
+    par_conf_stride <= conf_stride;
+    finish_job(name);
+    check_order(name);
+  endtask
+
   initial begin
     int seed;
     // +seed=N overrides the simulator seed.
@@ -439,8 +652,51 @@ module tb_asg_wr;
       $error("input stalled %0d cycles at two cycles per pixel", stall_cycles);
       errors++;
     end
-    u_mem.lat_min   = 40;
-    u_mem.lat_max   = 200;
+    u_mem.lat_min = 40;
+    u_mem.lat_max = 200;
+
+
+    // STRIPE JOBS
+    period = 1;
+    removed_pct = 10;
+    for (int i = 0; i < 6; i++) begin
+      run_stripe("stripe, random cuts", $urandom_range(1500, 100), $urandom_range(12, 8),
+                 $urandom_range(5, 2), 1);
+    end
+    for (int i = 0; i < 3; i++) begin
+      run_stripe("stripe, cuts on 16 columns", $urandom_range(2048, 1025), 8, $urandom_range(4, 3),
+                 0);
+    end
+    period = 2;
+    run_stripe("stripe, two cycles per pixel", 300, 10, 4, 1);
+    // Slow responses keep bursts of a pass buffered when the next one starts.
+    period = 1;
+    u_mem.lat_min = 300;
+    u_mem.lat_max = 400;
+    for (int i = 0; i < 3; i++)
+    run_stripe("stripe, slow responses", $urandom_range(400, 100), 8, 6, 1);
+    u_mem.lat_min = 40;
+    u_mem.lat_max = 200;
+    u_mem.aw_stall_pct = 70;
+    u_mem.w_stall_pct = 60;
+    u_mem.b_gap_pct = 60;
+    run_stripe("stripe, heavy back-pressure", 200, 8, 5, 1);
+    u_mem.aw_stall_pct = 25;
+    u_mem.w_stall_pct = 25;
+    u_mem.b_gap_pct = 25;
+    period = 0;
+    gap_pct = 50;
+    run_stripe("stripe, random gaps", 260, 9, 3, 1);
+    gap_pct = 0;
+    removed_pct = 0;
+    $display(
+        "stripe: %0d seams inside a beat, %0d passes started with bursts buffered, %0d with writes outstanding",
+        seams_in_beat, starts_buffered, starts_outstanding);
+    if (seams_in_beat == 0 || starts_buffered == 0 || starts_outstanding == 0) begin
+      $error("a stripe case was not reached");
+      errors++;
+    end
+    period = 2;
 
     // Error responses.
     u_mem.fault_pct = 10;
@@ -484,6 +740,8 @@ module tb_asg_wr;
     cnt_resp = 0;
     cnt_bus = 0;
     cnt_prot = 0;
+    cnt_removed = 0;
+    exp_removed = 0;
     // job_start in the first cycle after reset
     configure(70, 8);
     rst_n <= 1'b1;
