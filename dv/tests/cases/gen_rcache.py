@@ -1,11 +1,18 @@
 #!/usr/bin/env python3
 """Write the cache-mode cases of the asg_rcache unit testbench from the model.
 
-Each case file holds one job: the image geometry, the salt of the memory
-pattern, the armed SECDED flips, every row request in order, CNT_MISSES, the
-SECDED counts, and per coordinate the stream input with the expected pixel and
-poison bit. Memory byte i of a case is pattern(i, salt), which the testbench
-computes the same way.
+Each case file holds one job or stripe pass: the image geometry, the salt of
+the memory pattern, the armed SECDED flips, every row request in order,
+CNT_MISSES, the SECDED counts, the source width and the last strip column of
+the right prefetch, and per coordinate the stream input with the expected pixel
+and poison bit. Memory byte i of a case is pattern(i, salt), which the
+testbench computes the same way.
+
+A stripe case is one pass [a, e) of a job W pixels wide. Its coordinates are
+those of the job's output columns a to e - 1, taps clamp to the whole source
+image, and the requests and fills come from replay(), which follows the cache
+rules of the interface specification with the prefetch limit of the pass. The
+jobs that are not stripe passes are checked against replay() as well.
 """
 import argparse
 import math
@@ -94,7 +101,12 @@ def outside(w, h, rng):
     return sx, sy
 
 
-STREAMS = {"identity": identity, "affine": affine, "rotate": rotate, "radial": radial, "scatter": scatter,
+def shifted(w, h, rng):
+    y, x = np.mgrid[0:h, 0:w]
+    return 16 * x + 16 * 24 + 5, 16 * y + 10
+
+
+STREAMS = {"identity": identity, "shifted": shifted, "affine": affine, "rotate": rotate, "radial": radial, "scatter": scatter,
            "thrash": set_thrash, "outside": outside}
 
 # name, stream, W, H, pix12, addr, stride, coordinate poison per mille, flips (write index
@@ -117,6 +129,144 @@ CASES = [
 ]
 
 
+# name, stream, W, H, pix12, addr, stride, first and end input column of the pass
+STRIPE_CASES = [
+    # a middle pass: the right prefetch stops at strip column 23 of 32
+    ("mid12", "affine", 2048, 10, 1, 0x0002, 4096 + 10, 896, 1536),
+    ("mid8", "affine", 2048, 10, 0, 0x1001, 2048 + 5, 704, 1728),
+    # the last pass, taps past the right edge of the whole image
+    ("edge12", "shifted", 2048, 12, 1, 0x0006, 4096 + 2, 1408, 2048),
+    ("edge8", "near", 2033, 12, 0, 0x3005, 2033 + 11, 1408, 2033),
+    # passes of a MAX_WIDTH 256 build, taps on both sides of the pass's end
+    ("narrow12", "near", 2048, 16, 1, 0x0800, 4096 + 6, 1024, 1280),
+    ("narrow8", "identity", 2048, 12, 0, 0x0013, 2048 + 1, 1792, 2048),
+]
+
+
+def replay(sx, sy, src_w, h, pix12, addr, stride, strip_last):
+    """Requests and fill count of the cache rules over a coordinate stream.
+
+    Written from the interface specification alone: strips of 8 rows by
+    128 bytes staggered by c mod 8 rows, set (c + 2 b) mod 4 of four ways in
+    age order, and per coordinate the demand step, the right prefetch up to
+    strip column strip_last and the prefetch below.
+    """
+    bpp = 2 if pix12 else 1
+    row_bytes = src_w * bpp
+    lines = {}
+    content = [None] * 16
+    age = [[0, 1, 2, 3] for _ in range(4)]
+    requests = []
+    fills = 0
+
+    def strip(x, y):
+        c = (x * bpp) >> 7
+        return c, (y + c % 8) >> 3
+
+    def newest(line):
+        age[line // 4].remove(line % 4)
+        age[line // 4].append(line % 4)
+
+    def allocate(c, b):
+        nonlocal fills
+        s = (c + 2 * b) % 4
+        line = 4 * s + age[s][0]
+        if content[line] is not None:
+            del lines[content[line]]
+        content[line] = (c, b)
+        lines[(c, b)] = line
+        newest(line)
+        fills += 1
+        top = 8 * b - c % 8
+        for y in range(max(0, top), min(h - 1, top + 7) + 1):
+            requests.append((addr + y * stride + 128 * c, min(128, row_bytes - 128 * c)))
+
+    previous = None
+    for x16, y16 in zip(np.ravel(sx).tolist(), np.ravel(sy).tolist()):
+        ix, fx, iy, fy = x16 >> 4, x16 & 15, y16 >> 4, y16 & 15
+        used = [True, fx != 0, fy != 0, fx != 0 and fy != 0]
+        taps = []
+        for t in range(4):
+            if used[t]:
+                taps.append((min(max(ix + t % 2, 0), src_w - 1), min(max(iy + t // 2, 0), h - 1)))
+        keys = []
+        for x, y in taps:
+            key = strip(x, y)
+            if key in keys:
+                continue
+            keys.append(key)
+            if key in lines:
+                newest(lines[key])
+            else:
+                allocate(*key)
+        x0, y0 = taps[0]
+        c0, b0 = strip(x0, y0)
+        if (previous is None or previous != (c0, b0)) and c0 + 1 <= strip_last:
+            right = (c0 + 1, (y0 + (c0 + 1) % 8) >> 3)
+            if right not in lines:
+                allocate(*right)
+        previous = (c0, b0)
+        if (y0 + c0 % 8) % 8 >= 6 and b0 + 1 < ((h - 1 + c0 % 8) >> 3) + 1:
+            if (c0, b0 + 1) not in lines:
+                allocate(c0, b0 + 1)
+    return requests, fills
+
+
+def case_lines(name, w, h, pix12, addr, stride, salt, sx, sy, pix, poison, coord_poison,
+               requests, misses, corr, uncorr, armed, src_w, strip_last):
+    count = sx.size
+    lines = ["job %d %d %d %d %d %d %d %d %d %d %d %d %d %d"
+             % (w, h, pix12, addr, stride, salt, count, len(requests), misses, corr,
+                uncorr, len(armed), src_w, strip_last)]
+    lines += ["flip %d %d %d %d" % f for f in armed]
+    lines += ["req %d %d" % r for r in requests]
+    for k in range(count):
+        x, y = k % w, k // w
+        flags = (int(coord_poison[y, x]) | (x == w - 1) << 1
+                 | (x == w - 1 and y == h - 1) << 2 | int(poison[y, x]) << 3)
+        lines.append("pix %d %d %d %d" % (sx[y, x], sy[y, x], flags, pix[y, x]))
+    OUT.mkdir(exist_ok=True)
+    (OUT / (name + ".txt")).write_text("\n".join(lines) + "\n")
+
+
+def write_stripe_case(name, stream, src_w, h, pix12, addr, stride, first, end, rng):
+    salt = int(rng.integers(1, 1 << 16))
+    data = pattern(salt)
+    if (h - 1) * stride + 2 * src_w + addr > MEM_BYTES:
+        raise SystemExit("%s: image larger than the testbench memory" % name)
+    bpp = 2 if pix12 else 1
+    w = end - first
+    if stream == "near":
+        # random taps within 48 columns of the pass's end, either side
+        sx = rng.integers(16 * (end - 48), 16 * (end + 48), (h, w))
+        sy = rng.integers(-16 * 4, 16 * (h + 4), (h, w))
+    else:
+        sx, sy = STREAMS[stream](src_w, h, rng)
+        sx, sy = sx[:, first:end], sy[:, first:end]
+    sx = np.clip(sx, -32768, 32767)
+    sy = np.clip(sy, -32768, 32767)
+    strip_last = ((end - 1) * bpp) >> 7
+    requests, misses = replay(sx, sy, src_w, h, pix12, addr, stride, strip_last)
+    src = source(data, src_w, h, pix12, addr, stride)
+    pix, poison = rectify.rectify(src, sx, sy)
+    # The last pass of a job prefetches up to the last strip column, as the
+    # model's replay of a whole job does.
+    if end == src_w:
+        run = rcache.simulate(sx, sy, src_w, h, pix12, addr, stride)
+        if run.requests != requests or run.misses != misses:
+            raise SystemExit("%s: replay() and the model disagree" % name)
+    # A pass that ends inside the image must meet its prefetch limit.
+    if end < src_w:
+        columns = -(-src_w * bpp // 128)
+        if replay(sx, sy, src_w, h, pix12, addr, stride, columns - 1)[1] <= misses:
+            raise SystemExit("%s: the prefetch limit of the pass is never reached" % name)
+    no_poison = np.zeros(sx.shape, bool)
+    case_lines(name, w, h, pix12, addr, stride, salt, sx, sy, pix, poison, no_poison, requests,
+               misses, 0, 0, [], src_w, strip_last)
+    print("%-11s %5d coordinates, %4d fills, %5d requests, pass [%d, %d) of %d, CL %d"
+          % (name, sx.size, misses, len(requests), first, end, src_w, strip_last))
+
+
 def write_case(name, stream, w, h, pix12, addr, stride, poison_pm, flips, rng):
     salt = int(rng.integers(1, 1 << 16))
     data = pattern(salt)
@@ -130,6 +280,9 @@ def write_case(name, stream, w, h, pix12, addr, stride, poison_pm, flips, rng):
     sx = np.clip(sx, -32768, 32767)
     sy = np.clip(sy, -32768, 32767)
     run = rcache.simulate(sx, sy, w, h, pix12, addr, stride, mem=mem, detail=True)
+    strip_last = rcache.geometry(w, h, pix12)[2] - 1
+    if replay(sx, sy, w, h, pix12, addr, stride, strip_last) != (run.requests, run.misses):
+        raise SystemExit("%s: replay() and the model disagree" % name)
     src = source(data, w, h, pix12, addr, stride)
     plain, _ = rectify.rectify(src, sx, sy)
     if not np.array_equal(plain, run.pixels):
@@ -179,18 +332,8 @@ def write_case(name, stream, w, h, pix12, addr, stride, poison_pm, flips, rng):
     coord_poison = rng.integers(0, 1000, (h, w)) < poison_pm
     poison = poison | coord_poison
 
-    OUT.mkdir(exist_ok=True)
-    lines = ["job %d %d %d %d %d %d %d %d %d %d %d %d"
-             % (w, h, pix12, addr, stride, salt, count, len(run.requests), run.misses, corr,
-                uncorr, len(armed))]
-    lines += ["flip %d %d %d %d" % f for f in armed]
-    lines += ["req %d %d" % r for r in run.requests]
-    for k in range(count):
-        x, y = k % w, k // w
-        flags = (int(coord_poison[y, x]) | (x == w - 1) << 1
-                 | (x == w - 1 and y == h - 1) << 2 | int(poison[y, x]) << 3)
-        lines.append("pix %d %d %d %d" % (sx[y, x], sy[y, x], flags, pix[y, x]))
-    (OUT / (name + ".txt")).write_text("\n".join(lines) + "\n")
+    case_lines(name, w, h, pix12, addr, stride, salt, sx, sy, pix, poison, coord_poison,
+               run.requests, run.misses, corr, uncorr, armed, w, strip_last)
     print("%-11s %5d coordinates, %4d fills, %5d requests, corr %d, uncorr %d"
           % (name, count, run.misses, len(run.requests), corr, uncorr))
 
@@ -202,6 +345,8 @@ def main():
     rng = np.random.default_rng(args.seed)
     for case in CASES:
         write_case(*case, rng)
+    for case in STRIPE_CASES:
+        write_stripe_case(*case, rng)
 
 
 if __name__ == "__main__":

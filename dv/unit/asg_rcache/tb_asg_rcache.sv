@@ -1,9 +1,10 @@
 // Unit testbench of asg_rcache in both modes against a behavioural read client.
 `include "asg_defs.vh"
 
-module tb_asg_rcache;
+module tb_asg_rcache #(
+    parameter int MAX_WIDTH = 1024
+);
 
-  localparam int MAX_WIDTH = 1024;
   localparam int MEM_BYTES = 1 << 18;
   localparam int CREDIT_WORDS = `ASG_RCACHE_RSP_WORDS;
   localparam int RING_WORDS = 2048;
@@ -349,10 +350,18 @@ module tb_asg_rcache;
   endtask
 
   // JOB DRIVER
+  // Without rectify the source width and the prefetch limit are not used, so
+  // they get values unrelated to the row.
   task automatic run_job(input int width, input int height, input bit pix12, input int stride,
                          input int unsigned addr, input int flip_word, input int flip_bits);
     longint start;
     longint cycles;
+    if (width > MAX_WIDTH) begin
+      $display("job W=%0d skipped above MAX_WIDTH %0d", width, MAX_WIDTH);
+      return;
+    end
+    par_src_width  = 16'(2048 - $urandom_range(width));
+    par_strip_last = 5'($urandom);
     par_width   = 16'(width);
     par_height  = 16'(height);
     par_pix12   = pix12;
@@ -413,6 +422,12 @@ module tb_asg_rcache;
   // the cut are still checked, and the next job must be exact.
   task automatic abort_job(input int width, input int height, input bit pix12, input int stride,
                            input int unsigned addr, input int cut, input bit by_reset);
+    if (width > MAX_WIDTH) begin
+      $display("job W=%0d skipped above MAX_WIDTH %0d", width, MAX_WIDTH);
+      return;
+    end
+    par_src_width  = 16'(width);
+    par_strip_last = 5'($urandom);
     par_width   = 16'(width);
     par_height  = 16'(height);
     par_pix12   = pix12;
@@ -459,12 +474,14 @@ module tb_asg_rcache;
     int fd;
     int n;
     string tag;
-    int w, h, p12, addr, stride, salt, ncoord, nreq, nflip;
+    int w, h, p12, addr, stride, salt, ncoord, nreq, nflip, src_w, strip_last;
     fd = $fopen({"dv/tests/cases/rcache/", name, ".txt"}, "r");
     if (fd == 0) $fatal(1, "case %s not found", name);
-    n = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d", tag, w, h, p12, addr, stride, salt,
-                ncoord, nreq, exp_misses, exp_corr, exp_uncorr, nflip);
-    if (n != 13 || tag != "job") $fatal(1, "case %s: bad job line", name);
+    n = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d", tag, w, h, p12, addr, stride,
+                salt, ncoord, nreq, exp_misses, exp_corr, exp_uncorr, nflip, src_w, strip_last);
+    if (n != 15 || tag != "job") $fatal(1, "case %s: bad job line", name);
+    par_src_width  = 16'(src_w);
+    par_strip_last = 5'(strip_last);
     par_width   = 16'(w);
     par_height  = 16'(h);
     par_pix12   = p12[0];
@@ -510,6 +527,18 @@ module tb_asg_rcache;
     $fclose(fd);
   endtask
 
+  // The width of a case is known once its job line is read.
+  function automatic int case_width(input string name);
+    int fd;
+    string tag;
+    int w;
+    fd = $fopen({"dv/tests/cases/rcache/", name, ".txt"}, "r");
+    if (fd == 0) $fatal(1, "case %s not found", name);
+    if ($fscanf(fd, "%s %d", tag, w) != 2 || tag != "job") $fatal(1, "case %s: bad job line", name);
+    $fclose(fd);
+    return w;
+  endfunction
+
   task automatic start_cache_job(input string name);
     load_case(name);
     exp_x       = 0;
@@ -543,6 +572,10 @@ module tb_asg_rcache;
   task automatic run_cache_job(input string name);
     longint start;
     longint cycles;
+    if (case_width(name) > MAX_WIDTH) begin
+      $display("cache %-10s skipped above MAX_WIDTH %0d", name, MAX_WIDTH);
+      return;
+    end
     start_cache_job(name);
     start = cycle;
     while (!saw_eof) begin
@@ -566,15 +599,19 @@ module tb_asg_rcache;
              uncorr_seen, exp_corr, exp_uncorr);
       errors++;
     end
-    $display("cache %-10s W=%0d H=%0d pix12=%0d lat=%0d..%0d: %0d fills, %0d cycles, %.3f per pixel",
-             name, par_width, par_height, par_pix12, lat_min, lat_max, miss_seen, cycles,
-             real'(cycles) / real'(pix_count));
+    $display("cache %-10s W=%0d of %0d H=%0d pix12=%0d lat=%0d..%0d: %0d fills, %0d cycles, %.3f per pixel",
+             name, par_width, par_src_width, par_height, par_pix12, lat_min, lat_max, miss_seen,
+             cycles, real'(cycles) / real'(pix_count));
     end_job();
   endtask
 
   // The job is cut by job_clear or by reset in mid-fill; pixels and requests
   // seen before the cut are still checked.
   task automatic abort_cache_job(input string name, input int cut, input bit by_reset);
+    if (case_width(name) > MAX_WIDTH) begin
+      $display("cache %-10s skipped above MAX_WIDTH %0d", name, MAX_WIDTH);
+      return;
+    end
     start_cache_job(name);
     repeat (cut) @(posedge clk);
     if (by_reset) begin
@@ -600,9 +637,10 @@ module tb_asg_rcache;
 
   initial begin
     static int widths[4] = '{64, 65, 333, 1024};
-    static string cases[12] = '{
+    static string cases[18] = '{
         "identity8", "identity12", "affine8", "affine12", "rotate12", "radial8", "scatter8",
-        "scatter12", "thrash8", "outside8", "wide12", "cross8"
+        "scatter12", "thrash8", "outside8", "wide12", "cross8", "mid12", "mid8", "edge12",
+        "edge8", "narrow12", "narrow8"
     };
     int seed;
     // +tb_seed=N replaces the fixed seed for soak runs
@@ -645,6 +683,14 @@ module tb_asg_rcache;
     run_job(640, 8, 1'b0, 640, 32'h0000_0000, 0, 0);
     run_job(640, 8, 1'b1, 1280, 32'h0000_0000, 0, 0);
 
+    // stripe passes: the address holds the pass's column offset a bpp, and
+    // rows of a 2048-pixel image cross 4 KiB
+    run_job(640, 9, 1'b1, 4096 + 10, 32'h0000_0002 + 2 * 1408, 0, 0);
+    run_job(1024, 8, 1'b0, 2033 + 7, 32'h0000_3003 + 704, 0, 0);
+    run_job(625, 8, 1'b0, 2033, 32'h0000_0101 + 1408, 0, 0);
+    run_job(256, 10, 1'b1, 4096 + 2, 32'h0000_0FFE + 2 * 1792, 0, 0);
+    run_job(256, 10, 1'b0, 2048 + 3, 32'h0000_0005 + 1024, 0, 0);
+
     // SECDED: one corrected word, then a double error past the ring wrap
     lat_min = 2;
     lat_max = 30;
@@ -675,6 +721,8 @@ module tb_asg_rcache;
     pix_ready_pct = 100;
     run_cache_job("identity8");
     run_cache_job("wide12");
+    run_cache_job("mid12");
+    run_cache_job("narrow12");
 
     // cut in mid-fill, then a checked job
     lat_min = 20;
