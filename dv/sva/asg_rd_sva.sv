@@ -43,6 +43,7 @@ module asg_rd_sva #(
     input wire                  m_rsp_g_valid,
     input wire                  s_rsp_g_credit,
     input wire                  rd_idle,
+    input wire                  rd_empty,
     input wire                  rd_resp,
     input wire                  rd_bus_err,
     input wire                  rd_prot_err,
@@ -161,6 +162,17 @@ module asg_rd_sva #(
   a_held :
   assert property (held_l >= 0 && held_l <= L_WORDS && held_r >= 0 && held_r <= R_WORDS && held_g >= 0 &&
       held_g <= G_WORDS);
+
+  // EMPTY FLAG
+  // A pass changeover clears the clients on it, so no word may be on its way
+  // to a client or held by one while it is high.
+  a_empty :
+  assert property (rd_empty == (rd_idle && credit == {
+    G_WORDS[CREDIT_W-1:0], R_WORDS[CREDIT_W-1:0], L_WORDS[CREDIT_W-1:0]
+  }));
+  a_empty_nothing_held :
+  assert property (disable iff (inactive) rd_empty |-> held_l == 0 && held_r == 0 && held_g == 0
+      && !m_rsp_l_valid && !m_rsp_r_valid && !m_rsp_g_valid && beat_valid == 3'd0);
 
   // CLIENT REQUESTS
   // The hold rules also exclude an attempt that starts on a clear or reset

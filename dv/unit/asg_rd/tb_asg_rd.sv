@@ -35,7 +35,7 @@ module tb_asg_rd;
   logic [31:0] req_addr [3];
   logic [12:0] req_bytes[3];
   logic [63:0] rsp_data [3];
-  logic rd_idle, rd_resp, rd_bus_err, rd_prot_err;
+  logic rd_idle, rd_empty, rd_resp, rd_bus_err, rd_prot_err;
 
   always #5 clk = ~clk;
 
@@ -91,6 +91,7 @@ module tb_asg_rd;
       .m_rsp_g_last  (rsp_last[2]),
       .s_rsp_g_credit(rsp_credit[2]),
       .rd_idle       (rd_idle),
+      .rd_empty      (rd_empty),
       .rd_resp       (rd_resp),
       .rd_bus_err    (rd_bus_err),
       .rd_prot_err   (rd_prot_err)
@@ -402,7 +403,26 @@ module tb_asg_rd;
       $error("%s: credits %h at the end of the job", name, dut.credit_reg);
       errors++;
     end
+    if (!rd_empty) begin
+      $error("%s: rd_empty low with every word consumed and credited", name);
+      errors++;
+    end
   endtask
+
+  // A stripe pass clears the clients once rd_empty is high, so nothing may
+  // reach a client while it is, and every word taken must have been credited.
+  int n_empty_waits = 0;
+  always @(posedge clk) begin
+    if (rst_n && !job_clear && rd_empty) begin
+      if (rsp_valid !== 3'b000
+          || u_client_l.held + u_client_r.held + u_client_g.held != 0) begin
+        $error("rd_empty high with a word on its way or held: valid %b, held %0d/%0d/%0d",
+               rsp_valid, u_client_l.held, u_client_r.held, u_client_g.held);
+        errors++;
+      end
+    end
+    if (rst_n && !job_clear && rd_idle && !rd_empty) n_empty_waits++;
+  end
 
   task automatic run_stopped(string name, int quota, bit clear_early);
     set_clients(1, quota);
@@ -583,6 +603,11 @@ module tb_asg_rd;
     if (u_mem.n_fault.size() != 5 || u_mem.n_stray_unknown == 0 || u_mem.n_stray_known == 0 ||
         max_outstanding != 8) begin
       $error("a fault class or the outstanding limit was not reached");
+      errors++;
+    end
+    $display("cycles with rd_idle high and rd_empty low: %0d", n_empty_waits);
+    if (n_empty_waits == 0) begin
+      $error("no word was seen on its way to a client after rd_idle");
       errors++;
     end
     errors += u_client_l.errors + u_client_r.errors + u_client_g.errors;
