@@ -324,7 +324,7 @@ endmodule
 
 // Checkers of the fill stage: outstanding fills, requests and landing.
 module asg_rcache_fill_sva #(
-    parameter int COL_W  = 4,
+    parameter int COL_W  = 5,
     parameter int BAND_W = 9
 ) (
     input logic                     clk,

@@ -1,7 +1,7 @@
 // Checker of asg_rcache_tag: every valid line holds a strip of its own set.
 
 module asg_rcache_tag_set_sva #(
-    parameter int COL_W  = 4,
+    parameter int COL_W  = 5,
     parameter int BAND_W = 9
 ) (
     input logic                    clk,
@@ -10,8 +10,7 @@ module asg_rcache_tag_set_sva #(
     input logic [COL_W+BAND_W-1:0] key_reg  [0:15]
 );
 
-  // Strip (c, b) lies in set (c + 2 b) mod 4. A key of one column bit holds
-  // columns 0 and 1 only, so the missing bit is 0.
+  // Strip (c, b) lies in set (c + 2 b) mod 4.
   function automatic logic [1:0] key_set(input logic [COL_W+BAND_W-1:0] key);
     logic [COL_W+BAND_W+1:0] wide;
     wide = {2'b00, key};

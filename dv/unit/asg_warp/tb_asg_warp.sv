@@ -420,9 +420,12 @@ module tb_asg_warp #(
   endtask
 
   // JOB DRIVER
-  // flip 0 none, 1 single-bit, 2 double-bit error in the stored node (fi, fj)
+  // flip 0 none, 1 single-bit, 2 double-bit error in the stored node (fi, fj).
+  // With job_width above width the job is a stripe pass: the grid is the
+  // whole job's, and the pass starts at node first / 16 of every row.
   task automatic run_job(input string name, input int width, input int height, input int kind,
-                         input int flip, input int fi, input int fj, input bit throughput);
+                         input int flip, input int fi, input int fj, input bit throughput,
+                         input int job_width = 0, input int first = 0);
     int stride;
     int unsigned addr;
     longint start;
@@ -430,9 +433,17 @@ module tb_asg_warp #(
     longint limit;
     int exp_reads;
     int startup;
-    stride = 8 * ((width - 1 + 15) / 16 + 1) + 8 * $urandom_range(6);
-    addr   = 8 * $urandom_range(4000);
-    load_grid(width, height, kind, stride, addr);
+    addr = 8 * $urandom_range(4000);
+    if (job_width > width) begin
+      stride = 8 * ((job_width - 1 + 15) / 16 + 1) + 8 * $urandom_range(6);
+      load_grid(job_width, height, kind, stride, addr);
+      nx = (width - 1 + 15) / 16 + 1;
+      par_width = 16'(width);
+      par_grid_addr = addr + first / 2;
+    end else begin
+      stride = 8 * ((width - 1 + 15) / 16 + 1) + 8 * $urandom_range(6);
+      load_grid(width, height, kind, stride, addr);
+    end
     bad_i = (flip == 2) ? fi : -1;
     bad_j = (flip == 2) ? fj : -1;
     if (flip != 0) begin
@@ -543,6 +554,13 @@ module tb_asg_warp #(
     run_job("double flip after wrap", sizes[0], 40, 0, 2, 1, 3, 1'b0);
     run_cut_job(sizes[1], 17, 100);
     run_job("after clear", sizes[0], 17, 0, 0, 0, 0, 1'b0);
+
+    // the last stripe pass of a 2033-pixel job
+    if (MAX_WIDTH >= 256) begin
+      ready_pct = '{90, 60};
+      run_job("stripe pass", 2033 - 1792, 17, 1, 0, 0, 0, 1'b0, 2033, 1792);
+      run_job("stripe pass", 2033 - 1792, 17, 0, 0, 0, 0, 1'b0, 2033, 1792);
+    end
   endtask
 
   initial begin
@@ -613,6 +631,14 @@ module tb_asg_warp #(
     run_job("single flip", 333, 40, 2, 1, 7, 1, 1'b0);
     run_job("double flip", 65, 40, 0, 2, 4, 2, 1'b0);
     run_job("double flip after wrap", 1024, 40, 2, 2, 10, 3, 1'b0);
+
+    // stripe passes: the grid of a 2033-pixel job from node a / 16 on, with
+    // absolute coordinates up to the last node at x = 2032
+    ready_pct = '{90, 60};
+    run_job("stripe pass, middle", 1024, 17, 1, 0, 0, 0, 1'b0, 2033, 704);
+    run_job("stripe pass, last", 2033 - 1408, 40, 1, 0, 0, 0, 1'b0, 2033, 1408);
+    run_job("stripe pass, random nodes", 640, 17, 0, 2, 3, 1, 1'b0, 2033, 896);
+    ready_pct = '{80, 70};
 
     // job_clear in the middle of a job, then a full job
     run_cut_job(1024, 40, 3000);
