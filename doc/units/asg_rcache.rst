@@ -39,7 +39,17 @@ Ports
    * - par_addr, par_stride, par_width, par_height, par_pix12, par_rectify
      - in
      - 32, 16, 16, 16, 1, 1
-     - image base, stride and size, pixel format and mode, stable from job_start
+     - image base, stride, output row length and height, pixel format and
+       mode, stable from job_start
+   * - par_src_width
+     - in
+     - 16
+     - width W of the whole source image, for the tap clamp and the strip
+       geometry RB and NC of the cache mode
+   * - par_strip_last
+     - in
+     - 5
+     - CL, the last strip column that the right prefetch may allocate
    * - s_coord_*
      - in
      - 16 + 16 + 3
@@ -279,7 +289,7 @@ the two fractions, and the poison, eol and eof bits of the coordinate.
      - allocation
      - job start, job_clear, reset
    * - strip key (c, b)
-     - 4 + 9 at the default build
+     - 5 + 9
      - allocation
      - not cleared
    * - fill outstanding
@@ -309,7 +319,7 @@ the two fractions, and the poison, eol and eof bits of the coordinate.
      - flops (2,144 bits, under the 4,096 bits from which arrays go to SRAM
        macros)
    * - fill queue
-     - 4 x 27
+     - 4 x 28
      - flops
    * - landing buffer
      - 4 x 64
@@ -419,6 +429,67 @@ word is dropped, although its SECDED outcome is still counted. The unit does
 not use ``job_stop``, because asg_rd stops issuing bursts and drains the
 responses before ``job_clear``, so no fill of one job lands in the next.
 
+Stripe passes
+-------------
+
+A stripe job reaches the unit as a sequence of passes, each started by
+``job_start`` after a ``job_clear`` (the engine's unit_clear), so every pass
+begins with an empty cache, empty queues and the age order of a job. The
+unit needs no state of its own for the passes. Its ports carry the pass:
+
+- ``par_width`` is the pass width e - a, the length of the output rows. In
+  streaming mode it is the length of the rows read, and ``par_addr`` already
+  holds the column offset a bpp, so the streamer reads the pass's input
+  columns as a job of its own. The streamer does not use ``par_src_width``
+  or ``par_strip_last``.
+- In cache mode ``par_addr`` is the image base and the coordinates are
+  absolute. The taps clamp to ``par_src_width - 1``, the fills take RB and NC
+  of the whole image, and the right prefetch allocates column c + 1 only
+  while c + 1 <= ``par_strip_last``.
+
+For a job that is not a stripe job ``par_src_width`` is W and
+``par_strip_last`` is ((W - 1) bpp) >> 7 = NC - 1, and the rule c + 1 <= CL
+is the same as the earlier test 128 (c + 1) < RB, so such a job runs as
+before in every cycle.
+
+Every field that holds a source column, a strip column or a byte offset
+within a source row covers a 2048-pixel 12-bit row (columns 0 to 2047, strip
+columns 0 to 31, bytes 0 to 4095) at every build. Pass columns and RAM
+addresses stay sized by MAX_WIDTH. These fields were widened:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Module
+     - Width before (default, 256, proof build)
+     - Width now
+   * - clamped tap columns
+     - ``asg_rcache_tap``
+     - 10, 8, 4 bits
+     - 11 bits
+   * - strip column of a key (tap, prefetch, tag, fill queue)
+     - all cache stages
+     - 4, 2, 1 bits
+     - 5 bits
+   * - ADDR + 128c (low part and carry)
+     - ``asg_rcache_fill``
+     - 11, 9, 8 bits
+     - 12 bits
+
+The other fields were already wide enough: tap rows, byte positions and the
+strip geometry of the tap and fill stages are 12 to 18 bits, bands 9 bits,
+and the streamer counts pass columns only. The quad stage and the data RAM
+hold line, strip row, word and lane numbers, which do not depend on the
+width.
+
+No response of one pass may reach the next. Unlike ``job_clear`` at a job
+end, a changeover does not clear asg_rd, so it waits for asg_rd's
+``rd_empty`` flag, which is high once every word issued to a client has been
+freed by it. At the end of a pass the streamer has read every word of its
+rows, and the landing buffer of the cache mode drains because no quad read
+is left, so the flag always comes.
+
 Verification
 ------------
 
@@ -433,7 +504,10 @@ image in the byte memory. One run covers widths 64, 65, 333 and 1024 at 8 and
 64 KiB (stride 4099 from 0xF003), a memory latency of 100 cycles
 with 25% gaps and 25% output back-pressure, a corrected and two uncorrectable
 words (one past the ring wrap), and jobs cut by ``job_clear`` and by reset in
-mid-traffic, each followed by a checked job.
+mid-traffic, each followed by a checked job. Five streamed stripe passes
+start at an address that holds the column offset, with rows of a 2033- or
+2048-pixel image, some of which cross 4 KiB. The source width and the
+prefetch limit take unrelated values in streaming mode.
 
 In cache mode the expected values come from the model. The script
 ``dv/tests/cases/gen_rcache.py`` replays each job through the cache policy
@@ -447,6 +521,12 @@ an image may lie at any address. The testbench compares every
 pixel, poison bit and marker, every request (address, length and order), the
 number of ``cache_miss`` pulses and the SECDED counts, and checks that the
 credit comes back in full.
+
+The generator also has its own replay of the cache rules, written from the
+interface specification, which gives the requests and fills of the stripe
+cases. It must agree with the model for every case that is not a middle pass,
+and for a middle pass a replay without the prefetch limit must allocate more,
+so each such case meets the limit.
 
 .. list-table::
    :header-rows: 1
@@ -491,10 +571,28 @@ credit comes back in full.
      - 200 x 24 at 0x7D7C3, stride 1031, rows on both sides of 512 KiB
      - rotation, scale and shift
      - 7
+   * - mid12, mid8
+     - passes [896, 1536) and [704, 1728) of 2048 x 10, 12- and 8-bit, CL 23
+       and 13
+     - rotation, scale and shift of the whole job
+     - 16, 15
+   * - edge12
+     - last pass [1408, 2048) of 2048 x 12, 12-bit
+     - identity shifted 24.3 pixels right, taps clamped to column 2047
+     - 25
+   * - edge8
+     - last pass [1408, 2033) of 2033 x 12, last strip of 113 bytes
+     - random within 48 pixels of column 2033, either side
+     - 3
+   * - narrow12, narrow8
+     - passes [1024, 1280) and [1792, 2048) of 2048 x 16 and 2048 x 12,
+       12- and 8-bit, CL 19 and 15
+     - random within 48 pixels of the pass end; identity
+     - 6, 6
 
 Every case runs once with latency 1 to 8, 20% response gaps, 30% output
-back-pressure and 20% coordinate gaps. rotate12, thrash8, identity8 and wide12
-run again with latency 100 to 250, so that four fills are outstanding with
+back-pressure and 20% coordinate gaps. rotate12, thrash8, identity8, wide12,
+mid12 and narrow12 run again with latency 100 to 250, so that four fills are outstanding with
 hits under them. scatter12 is cut by ``job_clear`` and wide12 by reset in
 mid-fill, and each is followed by a checked job. The testbench counts the
 lookup cycles stalled by a pending victim, by a used victim and by four
@@ -502,6 +600,11 @@ outstanding fills, and the pushes made while four fills are outstanding, and
 fails the run when one of them stays at zero (each was above 3,000 in the
 last run). Both streaming and cache runs
 take about 5 seconds in the simulator.
+
+``dv/unit/asg_rcache_w256`` runs the same testbench at MAX_WIDTH 256. Jobs
+and cases wider than the build are skipped, so it runs the streamed passes
+of 256 pixels and the cases of 256 pixels and less, among them narrow12 and
+narrow8, which are passes of 2048-pixel images.
 
 .. list-table::
    :header-rows: 1

@@ -57,6 +57,11 @@ Ports
      - out
      - 1
      - no burst outstanding, no AR waiting and no pad beat owed
+   * - rd_empty
+     - out
+     - 1
+     - rd_idle, and every client's credit back at its buffer size, so no word
+       is on its way to a client or held by one
    * - rd_resp, rd_bus_err, rd_prot_err
      - out
      - 1, 1, 1
@@ -246,6 +251,33 @@ are explained in the synthesis notes.
 The splitter's own paths are no longer among the worst of the unit. The pad
 FIFOs and pad registers account for about 2,400 cells and 300 flops.
 
+Stripe passes
+-------------
+
+The unit is not cleared between the passes of a stripe job, while its
+clients are. The write bursts of the pass before drain under the next pass,
+and the read side has nothing outstanding at a changeover. The unit needs no
+change for the addresses of a pass: a streamed row starts at any byte
+(LEFT_ADDR + a bpp + y STRIDE), a fill row at ADDR + y STRIDE + 128c with
+128c up to 3968, and a grid row at GRID_ADDR + a / 2 + j STRIDE. Requests
+keep their length limits (a pass row is at most 2 MAX_WIDTH bytes, a strip
+row 128 and a grid row 8 NX), and the splitter and the aligner take any
+32-bit address with any offset and split at every 4 KiB boundary, as for any
+job.
+
+``rd_idle`` rises two cycles after the last R beat, while that beat is still
+in the routed-beat register and the aligner, one or two cycles before it
+reaches its client. A client cleared at ``rd_idle`` would drop the word, and
+asg_rd, which keeps its credit count, would lose the credit for good, or the
+word would land after the clear in the next pass's empty buffers. The
+changeover therefore waits for ``rd_empty``, which adds to the condition of
+``rd_idle`` that every client's credit is back at its buffer size. Since a
+credit is returned only after a word has left the client's landing buffer,
+no word of the pass is then anywhere between the R channel and a client's
+RAM. ``rd_empty`` is loaded from the next state like ``rd_idle``. The drain
+at the end of a job still uses ``rd_idle``, so jobs run in the same cycles as
+before.
+
 Stop, clear and reset
 ---------------------
 
@@ -265,7 +297,9 @@ new AR under job_stop, at most 8 bursts outstanding, that a granted burst is
 covered by its client's credit, that no client holds more words than its
 buffer, the request rules (1 to 4096 bytes, stable until ready), at most
 one error class per beat, that a pad beat never meets a routed beat of its
-client, and that a client gets no burst after its first early RLAST.
+client, that a client gets no burst after its first early RLAST, and that
+``rd_empty`` equals ``rd_idle`` with every credit full and holds only while no
+word is routed to, delivered to or held by a client.
 
 The unit testbench (``dv/unit/asg_rd``) has a memory model with latency of 40
 to 200 cycles, reordering and beat interleaving across IDs, random ARREADY
@@ -278,7 +312,10 @@ split of the requests, and return credits at random rates. The testbench
 counts each class of the memory's beats and compares the counts with the
 event pulses after every job. After every complete job, once the clients have
 consumed every word, each credit must be back at its buffer size, so no burst
-reserved a word it did not deliver. Jobs cover clean traffic with fast and slow
+reserved a word it did not deliver, and ``rd_empty`` must be high. In every
+cycle with ``rd_empty`` high no response word may reach a client and no
+client may hold one, and the run must see cycles with ``rd_idle`` high and
+``rd_empty`` still low. Jobs cover clean traffic with fast and slow
 credit, heavy back-pressure, errors, job_stop and job_clear in mid-traffic,
 reset in mid-traffic, and a request in the first cycle after reset.
 

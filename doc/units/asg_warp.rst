@@ -217,6 +217,26 @@ returns all control state to its reset value, and the read tags carry their own
 valid bit so that a ring read still in flight at the clear lands nowhere. The
 clear comes only after asg_rd has drained, so no response arrives after it.
 
+Stripe passes
+-------------
+
+A pass of a stripe job is a job of its own for the unit, started by
+``job_start`` after a ``job_clear`` (the engine's unit_clear). ``par_width``
+is the pass width e - a, and ``par_grid_addr`` is GRID_ADDR + a / 2, the
+address of node a / 16 of grid row 0, with the job's grid stride. Each grid
+row request therefore reads the NX(e - a) nodes of the pass, and node i of
+the pass is node a / 16 + i of the job. Since a is a multiple of 16, the
+fraction fx of pass pixel x is that of job pixel a + x. The nodes hold
+absolute source coordinates, which the unit passes on unchanged.
+
+Nothing in the unit changes for stripe mode. Node indices, the ring and the
+pixel position count the pass only and stay sized by MAX_WIDTH. No field
+holds a source column or a byte offset within a row: the coordinates are the
+16-bit fields of the nodes, the vertical sums 20 bits and the horizontal
+sums 24 bits, which cover the whole signed 12.4 range, and row addresses are
+32 bits. A grid row of a pass can cross a 4 KiB boundary, which asg_rd
+splits like any other.
+
 Verification
 ------------
 
@@ -249,10 +269,14 @@ model stops the test if it ever needs a node outside the grid.
    * - job_clear
      - clear in the middle of 1024 x 40 and 64 x 17 jobs after the reads drain, then a full job
      - no output or request after the clear, next job exact
+   * - stripe passes
+     - passes [704, 1728), [1408, 2033) and [896, 1536) of a 2033-pixel job's grid (identity and random nodes, a double flip in the last), started at GRID_ADDR + a / 2
+     - every coordinate and request as above
 
 Built with MAX_WIDTH below 1024 (``-GMAX_WIDTH``, run at 16 and 256), the
 testbench runs the random, throughput, SECDED and clear jobs at its smallest
-width (16 or 64) and at MAX_WIDTH, with heights 8, 17 and 40.
+width (16 or 64) and at MAX_WIDTH, with heights 8, 17 and 40, and from 256
+on the last pass [1792, 2033) of a 2033-pixel job.
 
 In the throughput runs the first coordinate left 125 cycles after job_start
 at width 64 and 564 cycles at width 1024 with 100-cycle latency, which is the
