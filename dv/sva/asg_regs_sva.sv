@@ -129,7 +129,7 @@ module asg_regs_sva #(
   a_unit_clear_in_job :
   assert property (disable iff (!rst_n) unit_clear && !job_clear |-> job_active && !job_stop);
   a_unit_clear_reads_empty :
-  assert property (disable iff (!rst_n) unit_clear && !job_clear |-> rd_empty);
+  assert property (disable iff (!rst_n) unit_clear && !job_clear |-> rd_empty ##1 rd_empty);
   a_start_then_active :
   assert property (disable iff (!rst_n) job_start |-> job_active);
   a_clear_pulse :
