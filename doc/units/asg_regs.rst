@@ -333,7 +333,8 @@ must only come while a job runs.
 For passes it checks that every ``par_*`` port is stable from ``job_start``
 to the next ``unit_clear``, that a pass after the first starts two cycles
 after a ``unit_clear``, that no pass starts after ``job_stop``, that a
-``unit_clear`` between passes comes with ``rd_empty`` high, and, at every
+``unit_clear`` between passes finds ``rd_empty`` high in its cycle and the
+next, and, at every
 ``job_start``, the pass against the pass procedure recomputed from W, PASS
 and MARGIN: the first pass, each later pass starting its core where the pass
 before ended it, the addresses, ``par_strip_last`` and ``par_src_width`` of
