@@ -198,11 +198,6 @@ module asg_regs_job (
         state_next  = IDLE;
         status_next = UNDECIDED;
       end
-
-      default: begin
-        state_next  = IDLE;
-        status_next = UNDECIDED;
-      end
     endcase
   end
 
