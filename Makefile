@@ -137,7 +137,8 @@ FORMAL_RUNS = spk_label:frame3x4 spk_label:frame4x3 spk_label:cover \
               sgm_bound:left3 sgm_rows:up_top sgm_rows:upleft_top select_lr:cover \
               sgm_rows:upright_top sgm_bound:left0 regs_count:inc1 sgm_bound:left4 \
               wr_once:share0 regs_jobs:order sgm_bound:left2 spk_walk:prove \
-              ram_code:row_bank rcache_tag:prove spk_walk:cover secded:word48 \
+              ram_code:row_bank rcache_tag:prove spk_walk:cover wr_once:pass_cover \
+              wr_once:pass_pack wr_once:pass_order secded:word48 \
               secded:word32 secded:word16 secded:word14 secded:word8 secded:word7
 FORMAL_JOBS ?= $(NPROC)
 

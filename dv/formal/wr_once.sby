@@ -13,6 +13,9 @@ share10 prove
 share11 prove
 share12 prove
 cover
+pass_pack pass
+pass_order pass
+pass_cover
 
 [options]
 prove: mode prove
@@ -20,12 +23,18 @@ prove: depth 1
 cover: mode cover
 cover: depth 150
 cover: skip 125
+pass: mode prove
+pass: depth 1
+pass_cover: mode cover
+pass_cover: depth 30
 multiclock off
 timeout 1200
 
 [engines]
 prove: smtbmc --nopresat bitwuzla
 cover: smtbmc bitwuzla
+pass: smtbmc --nopresat bitwuzla
+pass_cover: smtbmc bitwuzla
 
 [script]
 share0: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=0 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
@@ -42,6 +51,9 @@ share10: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=10 -I rtl --top as
 share11: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=11 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
 share12: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=12 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
 cover: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_JOB -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
+pass_pack: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_PASS_PACK -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_pass.sv
+pass_order: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_PASS_ORDER -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_pass.sv
+pass_cover: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_PASS_COVER -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_pass.sv
 prep -top asg_wr
 flatten
 opt -fast
@@ -57,3 +69,4 @@ rtl/asg_fifo.v
 rtl/asg_wr_pack.v
 rtl/asg_wr.v
 dv/formal/wr_once.sv
+dv/formal/wr_pass.sv

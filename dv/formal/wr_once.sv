@@ -15,6 +15,8 @@ module asg_wr_formal #(
     input wire [  `ASG_STRIDE_W-1:0] par_conf_stride,
     input wire [   `ASG_WIDTH_W-1:0] par_width,
     input wire [  `ASG_HEIGHT_W-1:0] par_height,
+    input wire [     `ASG_COL_W-1:0] par_core_first,
+    input wire [   `ASG_WIDTH_W-1:0] par_core_width,
     input wire                       s_out_valid,
     input wire                       s_out_ready,
     input wire [    `ASG_DISP_W-1:0] s_out_disp,
@@ -86,6 +88,7 @@ module asg_wr_formal #(
     // drained state, which is assumed with it.
     if (job_clear) assume (stop_past_reg && wr_idle && unit_drained);
     assume ((par_width >= MIN_WIDTH) && (par_width <= MAX_WIDTH));
+    assume ((par_core_first == 0) && (par_core_width == par_width));
     assume ((par_height >= `ASG_HEIGHT_MIN) && (par_height <= `ASG_HEIGHT_MAX));
     assume (!par_disp_addr[0] && !par_disp_stride[0]);
     assume (par_disp_stride >= 2 * par_width);
@@ -596,7 +599,8 @@ module asg_wr_formal #(
     unit_ok = {40{1'b1}};
     wreg_ok = 4'hF;
     if (job_idle) begin
-      unit_ok[0] = !unit_run && !asg_wr.started_reg && !asg_wr.done_reg;
+      unit_ok[0] = !unit_run && !asg_wr.started_reg && !asg_wr.done_reg &&
+          !asg_wr.pass_tag_reg && !asg_wr.aw_tag_reg && !asg_wr.pass_done_reg;
       unit_ok[1] = (in_x == 0) && (in_y == 0) && !pick_seen;
       unit_ok[21] = (next_row[0] == 0) && (next_row[1] == 0) && (next_col[0] == 0) &&
           (next_col[1] == 0);
@@ -610,9 +614,10 @@ module asg_wr_formal #(
           (pack_count[1] == 0) && (pack_lane[0] == 0) && (pack_lane[1] == 0);
     end
     if (job_live) begin
-      unit_ok[6] = asg_wr.started_reg;
+      unit_ok[6] = asg_wr.started_reg && !asg_wr.pass_tag_reg && !asg_wr.aw_tag_reg;
       unit_ok[7] = (asg_wr.x_reg == in_x[4:0]) && (asg_wr.y_reg == in_y) &&
-          (asg_wr.x_last_reg == par_width[4:0] - 1'b1) && (asg_wr.y_last_reg == par_height - 1'b1);
+          (asg_wr.x_last_reg == par_width[4:0] - 1'b1) && (asg_wr.y_last_reg == par_height - 1'b1) &&
+          (asg_wr.core_lo_reg == 5'd0) && (asg_wr.core_hi_reg == par_width[4:0] - 1'b1);
       unit_ok[8] = (unit_run == (in_y < par_height)) && (in_y <= par_height) &&
           (in_x < par_width) && ((in_y < par_height) || (in_x == 0));
       unit_ok[9] = pick_seen == ((pick_y < in_y) || ((pick_y == in_y) && (pick_x < in_x)));
