@@ -8,6 +8,11 @@ own packer, which assembles strobed 64-bit beats and closes bursts inside one
 row. A burst is offered on AW only when all its beats are buffered, so W never
 waits for the pixel stream, and up to eight writes are outstanding.
 
+In a stripe job every pass is a job of its own for the unit, except that the
+unit is not cleared between passes. It writes only the core columns of each
+pass row, at the full planes' addresses, while the bursts of the pass before
+drain.
+
 The unit is built from ``asg_wr`` (pixel counters, AW arbitration, W channel,
 B tracking, status) and two instances of ``asg_wr_pack``, with ``asg_fifo``
 buffers.
@@ -37,7 +42,12 @@ Ports
    * - par_width, par_height
      - in
      - 16, 16
-     - image size
+     - size of the pass (of the image in a job that is not a stripe job)
+   * - par_core_first, par_core_width
+     - in
+     - 11, 16
+     - pixels dropped at the start of each row, pixels written per row
+       (0 and par_width outside stripe mode)
    * - s_out_valid, s_out_ready
      - in, out
      - 1, 1
@@ -54,6 +64,12 @@ Ports
      - out
      - 1
      - every byte of both planes written and answered OKAY, until job_clear
+       or the next job_start
+   * - wr_pass_done
+     - out
+     - 1
+     - every pixel of the pass accepted and no burst of an earlier pass
+       waiting for AW, low from the cycle after job_start
    * - wr_idle
      - out
      - 1
@@ -62,9 +78,15 @@ Ports
      - out
      - 1, 1, 1
      - one cycle per accepted B response, and its class
+   * - wr_removed
+     - out
+     - 1
+     - one cycle per accepted core pixel with disparity 0xFFFF and VALID set
 
 The unit counts x and y from par_width and par_height. The markers are not
 used by the logic, and the bound checker compares them with its own count.
+The plane addresses are those of the first core pixel of row 0, and the
+strides are those of the full planes.
 
 Packing
 -------
@@ -149,6 +171,44 @@ AW and W registers and counts, exactly as reset does. The B input register
 and the event pulses are not cleared, so a response taken in the clear cycle
 is classified, as stray, and counted. While rst_n is low, AWVALID, WVALID
 and BREADY are low.
+
+Passes
+------
+
+At job_start the unit loads the first and last core column of the pass into
+registers. A pixel outside them is accepted as usual and dropped, so the
+packers see a job of par_core_width pixels per row whose rows start at the
+plane address plus a stride. The core test uses those registers and the
+pixel counter only, which keeps the input valid one gate from the packers.
+
+A packer closes its last beat and burst with the last core pixel of the pass,
+and every buffered beat and burst holds its own data, strobes, address and
+length. From then on nothing of the pass reads its parameters, so asg_regs
+can load the next pass and start it while the bursts of the pass before are
+still buffered, on AW or outstanding.
+
+Both planes must keep pass order, but their bursts sit in separate FIFOs. Each
+burst entry therefore carries the parity of its pass (``pass_tag_reg``, which
+flips at every job_start but the first after a clear). AW takes only bursts
+whose tag equals ``aw_tag_reg``, and once no head carries that tag while the
+packers are in a later pass, ``aw_tag_reg`` follows the packers. This costs
+one idle AW cycle per pass and never applies to a job that is not a stripe
+job, whose tags stay zero. ``wr_pass_done`` rises two cycles after the last
+pixel of the pass, or later if a burst of the pass before still waits for AW,
+so at most two passes share the FIFOs and one tag bit tells them apart. With
+at least eight rows per pass that wait never happens, because eight bursts of
+a plane fill its burst FIFO.
+
+The seam between two passes can fall inside a beat. The pass before writes
+that beat with the strobes of its last core pixels and the next pass with
+those of its first, in a later burst, so byte addresses still ascend within
+each pass and every byte is written once.
+
+``wr_done`` is not cleared by job_start, so it can be high between passes,
+but it falls in the cycle after a job_start and is only meaningful after the
+last pass. An error response in any pass holds it low for the rest of the
+job. ``wr_removed`` is registered from the accepted core pixel, so removed
+pixels of the margins are not counted.
 
 Rates
 -----
