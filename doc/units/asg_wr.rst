@@ -247,12 +247,30 @@ Synthesis of the unit alone (``make synth-unit UNIT=asg_wr``, slow corner,
    * - Figure
      - Value
    * - cells
-     - 26,508, of them 5,874 registers, most in the two beat buffers
+     - 26,763, of them 5,917 registers, most in the two beat buffers
    * - setup slack, estimate
-     - +0.166 ns, from ``s_out_valid`` to a beat buffer entry
+     - +0.068 ns, from ``job_clear`` to the row address of the confidence
+       packer
    * - setup slack, plain netlist timing
-     - +0.266 ns, from the row address through the stride add to the next
-       row address of the packer
+     - +0.362 ns, from ``s_out_valid`` to a burst buffer entry
+
+The layout build (``make pnr-unit UNIT=asg_wr``, MAX_WIDTH 256) gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 26,741
+   * - open nets, router DRC violations
+     - 0, 0
+   * - worst setup slack, slow and fast corner
+     - +2.042 ns, +4.403 ns
+   * - worst hold slack, slow and fast corner
+     - +0.821 ns, +0.397 ns
+   * - routed netlist against the RTL
+     - equal
 
 Verification
 ------------
@@ -264,7 +282,16 @@ AWLEN + 1 of the burst at the head of the AW order, one contiguous strobe run
 per beat starting at the next byte due in its plane, bursts cut short only at
 a row or page end, non-decreasing AW addresses per plane, all rows written at
 wr_done, the input markers against its own count, and at most one error class
-per response.
+per response. Over the passes of a job it keeps the geometry of every pass
+started since the clear and follows each plane with two cursors, one moved by
+AW and one by W, so every AW must start at the beat of the next byte due and
+stay in its row (``a_aw_order``), every W beat must continue the bytes due
+(``a_beat_order``), and a burst of a pass must not go out while the other
+plane still has a burst of the pass before (``a_aw_pass_order``).
+``wr_pass_done`` must be low after job_start, high two cycles after the last
+pixel of a pass unless a burst of the pass before still waits, and held until
+the next job_start or job_clear. ``wr_removed`` must follow every accepted
+core pixel with disparity 0xFFFF and VALID set, and no other.
 
 The unit testbench (``dv/unit/asg_wr``) has a byte memory that counts writes
 per byte, latency of 40 to 200 cycles, reordering across IDs, random AWREADY,
@@ -273,7 +300,21 @@ and idle IDs and late B after a clear. Jobs use random widths (64 to 1024),
 strides with and without slack, and bases at any alignment and just below a
 4 KiB boundary, with pixels every two cycles, every cycle or at random gaps.
 After every complete job each plane byte must have been written once with its
-value and no other byte written. ``wr_done`` must rise only after the last B,
+value and no other byte written.
+
+Stripe jobs cut a plane of 100 to 2048 pixels into two to six passes, at
+random columns or at multiples of 16, with random margins of up to 40 pixels
+on either side and passes of at most 1024 pixels. Strides are odd or equal to
+the row and bases at any alignment, so seams fall inside beats. The
+parameters change to random values after ``wr_pass_done`` and the next pass
+starts 2 to 41 cycles later, often after 2, while bursts of the pass before
+are buffered or outstanding (with slow responses of 300 to 400 cycles in
+some jobs). Besides the byte check, the testbench checks that the bytes of
+each plane were written in W beats of non-decreasing number in pass order and
+raster order within a pass, that ``wr_pass_done`` comes only with every pixel
+of the pass sent and no burst of an older pass buffered, and that the count of
+``wr_removed`` pulses equals the removed pixels sent in the cores (10% of the
+pixels in stripe jobs, and 5% 0xFFFF with random confidence in all jobs). ``wr_done`` must rise only after the last B,
 stay high until job_clear and stay low in stopped and failed jobs. Event
 counts are compared with the memory's classification after every job. Jobs
 also cover job_stop with closed bursts still buffered, job_clear with
@@ -286,7 +327,10 @@ after reset.
    * - Run
      - Result
    * - seeds 1 to 20
-     - pass, under one second each
+     - pass, under six seconds each
+   * - stripe cases over seeds 1 to 20
+     - 909 seams inside a beat, 365 passes started with bursts of the pass
+       before buffered, 940 with writes outstanding
    * - line coverage of asg_wr, asg_wr_pack (seed 1)
      - every line hit
    * - input stall at two cycles per pixel, 100-cycle latency

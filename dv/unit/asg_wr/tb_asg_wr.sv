@@ -543,7 +543,7 @@ module tb_asg_wr;
   endtask
 
   // A stripe job. Each pass starts a random number of cycles after
-  // wr_pass_done of the one before, often at once, while its bursts are
+  // wr_pass_done of the one before, often after two, while its bursts are
   // still buffered or outstanding.
   task automatic run_stripe(string name, int full_w, int height, int passes, bit odd_cuts);
     logic [15:0] disp_stride;
@@ -591,8 +591,11 @@ module tb_asg_wr;
       end
       src_enable <= 1'b0;
       if (k < passes - 1) begin
+        // The scrambled values stand for at least a cycle, because a second
+        // nonblocking write in the same step is not ordered alike by every
+        // simulator.
         scramble_pass();
-        wait_cycles(($urandom_range(99) < 50) ? 0 : $urandom_range(40));
+        wait_cycles(($urandom_range(99) < 50) ? 1 : $urandom_range(40, 1));
       end
     end
     // the last pass keeps its parameters until the clear
