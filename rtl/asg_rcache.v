@@ -4,45 +4,45 @@
 module asg_rcache #(
     parameter MAX_WIDTH = 1024
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        job_start,
-    input  wire                        job_clear,
-    input  wire [     `ASG_ADDR_W-1:0] par_addr,
-    input  wire [   `ASG_STRIDE_W-1:0] par_stride,
-    input  wire [    `ASG_WIDTH_W-1:0] par_width,       // pass width
-    input  wire [    `ASG_WIDTH_W-1:0] par_src_width,   // width of the whole source image
-    input  wire [                 4:0] par_strip_last,  // last strip column of the right prefetch
-    input  wire [   `ASG_HEIGHT_W-1:0] par_height,
-    input  wire                        par_pix12,
-    input  wire                        par_rectify,
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           job_start,
+    input  wire                           job_clear,
+    input  wire [        `ASG_ADDR_W-1:0] par_addr,
+    input  wire [      `ASG_STRIDE_W-1:0] par_stride,
+    input  wire [       `ASG_WIDTH_W-1:0] par_width,       // pass width
+    input  wire [       `ASG_WIDTH_W-1:0] par_src_width,   // whole source image
+    input  wire [`ASG_STRIP_COLUMN_W-1:0] par_strip_last,  // right prefetch limit
+    input  wire [      `ASG_HEIGHT_W-1:0] par_height,
+    input  wire                           par_pix12,
+    input  wire                           par_rectify,
     // source coordinates
-    input  wire                        s_coord_valid,
-    output wire                        s_coord_ready,
-    input  wire [    `ASG_COORD_W-1:0] s_coord_sx,
-    input  wire [    `ASG_COORD_W-1:0] s_coord_sy,
-    input  wire                        s_coord_poison,
-    input  wire                        s_coord_eol,
-    input  wire                        s_coord_eof,
+    input  wire                           s_coord_valid,
+    output wire                           s_coord_ready,
+    input  wire [       `ASG_COORD_W-1:0] s_coord_sx,
+    input  wire [       `ASG_COORD_W-1:0] s_coord_sy,
+    input  wire                           s_coord_poison,
+    input  wire                           s_coord_eol,
+    input  wire                           s_coord_eof,
     // read client
-    output wire                        m_req_valid,
-    input  wire                        m_req_ready,
-    output wire [     `ASG_ADDR_W-1:0] m_req_addr,
-    output wire [`ASG_REQ_BYTES_W-1:0] m_req_bytes,
-    input  wire                        s_rsp_valid,
-    input  wire [ `ASG_AXI_DATA_W-1:0] s_rsp_data,
-    input  wire                        s_rsp_last,
-    output wire                        m_rsp_credit,
+    output wire                           m_req_valid,
+    input  wire                           m_req_ready,
+    output wire [        `ASG_ADDR_W-1:0] m_req_addr,
+    output wire [   `ASG_REQ_BYTES_W-1:0] m_req_bytes,
+    input  wire                           s_rsp_valid,
+    input  wire [    `ASG_AXI_DATA_W-1:0] s_rsp_data,
+    input  wire                           s_rsp_last,
+    output wire                           m_rsp_credit,
     // pixels
-    output wire                        m_pix_valid,
-    input  wire                        m_pix_ready,
-    output wire [      `ASG_PIX_W-1:0] m_pix_data,
-    output wire                        m_pix_poison,
-    output wire                        m_pix_eol,
-    output wire                        m_pix_eof,
-    output wire                        cache_miss,
-    output wire [  `ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
-    output wire [  `ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
+    output wire                           m_pix_valid,
+    input  wire                           m_pix_ready,
+    output wire [         `ASG_PIX_W-1:0] m_pix_data,
+    output wire                           m_pix_poison,
+    output wire                           m_pix_eol,
+    output wire                           m_pix_eof,
+    output wire                           cache_miss,
+    output wire [     `ASG_ECC_CNT_W-1:0] ecc_corr_cnt,
+    output wire [     `ASG_ECC_CNT_W-1:0] ecc_uncorr_cnt
 );
 
   localparam DATA_BYTES = 16384;
@@ -52,9 +52,9 @@ module asg_rcache #(
   localparam BANKS = 1 << BANK_W;
   localparam BANK_WORDS = DATA_WORDS / BANKS;
   localparam BANK_ADDR_W = ADDR_W - BANK_W;
-  // Strip columns and source columns cover a 2048-pixel 12-bit source row at
-  // every build, because a stripe job addresses the whole image.
-  localparam COL_W = 5;
+  // Strip columns cover a 2048-pixel 12-bit source row at every build,
+  // because a stripe pass addresses the whole image.
+  localparam COL_W = `ASG_STRIP_COLUMN_W;
   localparam BAND_W = 9;
   localparam KEY_W = COL_W + BAND_W;
   localparam QUEUE_DEPTH = 32;

@@ -5,45 +5,45 @@ module asg_rcache_tap #(
     parameter COL_W  = 5,
     parameter BAND_W = 9
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        job_start,
-    input  wire                        job_clear,
-    input  wire                        enable,
-    input  wire [    `ASG_WIDTH_W-1:0] par_src_width,
-    input  wire [                 4:0] par_strip_last,
-    input  wire [   `ASG_HEIGHT_W-1:0] par_height,
-    input  wire                        par_pix12,
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           job_start,
+    input  wire                           job_clear,
+    input  wire                           enable,
+    input  wire [       `ASG_WIDTH_W-1:0] par_src_width,
+    input  wire [`ASG_STRIP_COLUMN_W-1:0] par_strip_last,
+    input  wire [      `ASG_HEIGHT_W-1:0] par_height,
+    input  wire                           par_pix12,
     // source coordinates
-    input  wire                        s_coord_valid,
-    output wire                        s_coord_ready,
-    input  wire [    `ASG_COORD_W-1:0] s_coord_sx,
-    input  wire [    `ASG_COORD_W-1:0] s_coord_sy,
-    input  wire                        s_coord_poison,
-    input  wire                        s_coord_eol,
-    input  wire                        s_coord_eof,
+    input  wire                           s_coord_valid,
+    output wire                           s_coord_ready,
+    input  wire [       `ASG_COORD_W-1:0] s_coord_sx,
+    input  wire [       `ASG_COORD_W-1:0] s_coord_sy,
+    input  wire                           s_coord_poison,
+    input  wire                           s_coord_eol,
+    input  wire                           s_coord_eof,
     // taps to the lookup stage
-    output wire                        m_tap_valid,
-    input  wire                        m_tap_ready,
-    output wire [4*(COL_W+BAND_W)-1:0] m_tap_key,          // strip of each tap, tap 0 lowest
-    output wire [             4*2-1:0] m_tap_set,
-    output wire [             4*3-1:0] m_tap_row,          // strip row
-    output wire [             4*4-1:0] m_tap_word,         // strip word
-    output wire [             4*3-1:0] m_tap_lane,         // byte of the word
-    output wire [                 3:0] m_tap_used,
-    output wire [                 3:0] m_tap_demand,       // used and first of its strip
-    output wire [                 1:0] m_prefetch_enable,  // right, below
-    output wire [2*(COL_W+BAND_W)-1:0] m_prefetch_key,
-    output wire [             2*2-1:0] m_prefetch_set,
-    output wire [                 3:0] m_tap_fx,
-    output wire [                 3:0] m_tap_fy,
-    output wire                        m_tap_poison,
-    output wire                        m_tap_eol,
-    output wire                        m_tap_eof
+    output wire                           m_tap_valid,
+    input  wire                           m_tap_ready,
+    output wire [   4*(COL_W+BAND_W)-1:0] m_tap_key,          // strip of each tap, tap 0 lowest
+    output wire [                4*2-1:0] m_tap_set,
+    output wire [                4*3-1:0] m_tap_row,          // strip row
+    output wire [                4*4-1:0] m_tap_word,         // strip word
+    output wire [                4*3-1:0] m_tap_lane,         // byte of the word
+    output wire [                    3:0] m_tap_used,
+    output wire [                    3:0] m_tap_demand,       // used and first of its strip
+    output wire [                    1:0] m_prefetch_enable,  // right, below
+    output wire [   2*(COL_W+BAND_W)-1:0] m_prefetch_key,
+    output wire [                2*2-1:0] m_prefetch_set,
+    output wire [                    3:0] m_tap_fx,
+    output wire [                    3:0] m_tap_fy,
+    output wire                           m_tap_poison,
+    output wire                           m_tap_eol,
+    output wire                           m_tap_eof
 );
 
   localparam KEY_W = COL_W + BAND_W;
-  localparam X_W = 11;  // source columns up to 2047 at every build
+  localparam X_W = `ASG_COL_W;  // source columns of the whole image
   localparam Y_W = 12;
   localparam WIDE_W = 18;  // signed span of clamps and byte positions
   localparam FRAC_W = 4;
@@ -234,7 +234,7 @@ module asg_rcache_tap #(
 
   // STRIPS OF THE TAPS
   // Tap t is P00, P10, P01, P11 for t = 0 to 3: bit 0 picks x1, bit 1 picks y1.
-  assign strip_last = {{(WIDE_W - 5) {1'b0}}, par_strip_last};
+  assign strip_last  = {{(WIDE_W - `ASG_STRIP_COLUMN_W) {1'b0}}, par_strip_last};
   assign height_wide = {{(WIDE_W - `ASG_HEIGHT_W) {1'b0}}, par_height};
 
   always @(*) begin : tap_strips
@@ -299,8 +299,7 @@ module asg_rcache_tap #(
     prefetch_key[KEY_W+:KEY_W] = {key[BAND_W+:COL_W], key[BAND_W-1:0] + 1'b1};
     prefetch_set[1:0] = right_col[1:0] + {right_rowpos[STRIP_ROWS_LOG], 1'b0};
     prefetch_set[3:2] = set[1:0] + 2'd2;
-    prefetch_enable[0] = (first_reg || key[0+:KEY_W] != prev_key_reg)
-                    && (right_col <= strip_last);
+    prefetch_enable[0] = (first_reg || key[0+:KEY_W] != prev_key_reg) && (right_col <= strip_last);
     prefetch_enable[1] = (row[2:1] == 2'b11)
                     && ({{(WIDE_W - BAND_W) {1'b0}}, key[BAND_W-1:0]}
                         < (below_limit >> STRIP_ROWS_LOG));

@@ -20,7 +20,7 @@ module tb_asg_rcache #(
   logic [   `ASG_STRIDE_W-1:0] par_stride = '0;
   logic [    `ASG_WIDTH_W-1:0] par_width = '0;
   logic [    `ASG_WIDTH_W-1:0] par_src_width = '0;
-  logic [                 4:0] par_strip_last = '0;
+  logic [`ASG_STRIP_COLUMN_W-1:0] par_strip_last = '0;
   logic [   `ASG_HEIGHT_W-1:0] par_height = '0;
   logic                        par_pix12 = 1'b0;
   logic                        par_rectify = 1'b0;

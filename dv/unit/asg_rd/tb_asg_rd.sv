@@ -414,8 +414,7 @@ module tb_asg_rd;
   int n_empty_waits = 0;
   always @(posedge clk) begin
     if (rst_n && !job_clear && rd_empty) begin
-      if (rsp_valid !== 3'b000
-          || u_client_l.held + u_client_r.held + u_client_g.held != 0) begin
+      if (rsp_valid !== 3'b000 || u_client_l.held + u_client_r.held + u_client_g.held != 0) begin
         $error("rd_empty high with a word on its way or held: valid %b, held %0d/%0d/%0d",
                rsp_valid, u_client_l.held, u_client_r.held, u_client_g.held);
         errors++;
