@@ -43,6 +43,8 @@ module asg_regs_pass #(
 
   localparam COL_W = `ASG_BOUND_W;
   localparam SUM_W = COL_W + 1;
+  localparam LOW_W = COL_W + 1;  // widest address offset, 2 c0 or a bpp
+  localparam HIGH_W = `ASG_ADDR_W - LOW_W;
   localparam [`ASG_WIDTH_W-1:0] WIDTH_HIGH = MAX_WIDTH[`ASG_WIDTH_W-1:0];
 
   // Last strip column of a pass that ends before column end: ((end - 1) bpp) >> 7.
@@ -75,13 +77,16 @@ module asg_regs_pass #(
   // NEXT PASS
   // Three register stages from the running pass, settled well before the
   // pass can end: core start c = e - M, input start a = c - M, input end
-  // min(W, a + P), core end e' - M or W for the last pass.
+  // min(W, a + P), core end e' - M or W for the last pass. The addresses
+  // take two stages more, the offset added to the low 13 bits with the carry
+  // registered and then the carry into the upper bits, as one 32-bit sum
+  // behind the offset select is too long for the clock.
   wire [COL_W-1:0] pass_columns = {job_pass, 4'd0};
   wire [COL_W-1:0] margin_columns = {job_margin, 4'd0};
 
   reg [COL_W-1:0] core_end_reg;
   reg last_reg;
-  reg [1:0] settle_reg;
+  reg [2:0] settle_reg;
 
   reg [COL_W-1:0] step_first_reg;
   reg [COL_W-1:0] step_start_reg;
@@ -105,18 +110,43 @@ module asg_regs_pass #(
   reg [`ASG_ADDR_W-1:0] next_disp_addr_reg;
   reg [`ASG_ADDR_W-1:0] next_conf_addr_reg;
 
+  reg [LOW_W-1:0] start_offset_reg;
+  reg [LOW_W-1:0] node_offset_reg;
+  reg [LOW_W-1:0] core_offset_reg;
+
+  reg [LOW_W:0] left_low_reg;
+  reg [LOW_W:0] right_low_reg;
+  reg [LOW_W:0] grid_low_reg;
+  reg [LOW_W:0] disp_low_reg;
+  reg [LOW_W:0] conf_low_reg;
+
   wire [SUM_W-1:0] reach = {1'b0, core_end_reg} - {1'b0, margin_columns} + {1'b0, pass_columns};
   wire reach_last = ({{(`ASG_WIDTH_W - SUM_W) {1'b0}}, step_reach_reg} >= job_width);
   wire [COL_W-1:0] job_end = job_width[COL_W-1:0];
 
   // Input offset in bytes of a bypass pass, zero with rectify
-  wire [COL_W:0] start_offset = job_pix12 ? {bound_start_reg, 1'b0} : {1'b0, bound_start_reg};
-  wire [`ASG_ADDR_W-1:0] start_bytes = job_rectify ? {`ASG_ADDR_W{1'b0}} :
-      {{(`ASG_ADDR_W - COL_W - 1) {1'b0}}, start_offset};
-  wire [`ASG_ADDR_W-1:0] node_bytes = {
-    {(`ASG_ADDR_W - COL_W + 1) {1'b0}}, bound_start_reg[COL_W-1:1]
-  };
-  wire [`ASG_ADDR_W-1:0] core_bytes = {{(`ASG_ADDR_W - COL_W) {1'b0}}, bound_first_reg};
+  wire [LOW_W-1:0] start_offset = job_pix12 ? {bound_start_reg, 1'b0} : {1'b0, bound_start_reg};
+  wire [LOW_W-1:0] start_bytes = job_rectify ? {LOW_W{1'b0}} : start_offset;
+  wire [LOW_W-1:0] node_bytes = {2'b00, bound_start_reg[COL_W-1:1]};
+  wire [LOW_W-1:0] core_bytes = {1'b0, bound_first_reg};
+
+  // Address sums, low part with its carry
+  function [LOW_W:0] low_sum;
+    input [LOW_W-1:0] base;
+    input [LOW_W-1:0] offset;
+    begin
+      low_sum = {1'b0, base} + {1'b0, offset};
+    end
+  endfunction
+
+  function [`ASG_ADDR_W-1:0] full_sum;
+    input [HIGH_W-1:0] high;
+    input [LOW_W:0] low;
+    begin
+      full_sum = {high + {{(HIGH_W - 1) {1'b0}}, low[LOW_W]}, low[LOW_W-1:0]};
+    end
+  endfunction
+
   wire [`ASG_COL_W-1:0] next_core_first =
       bound_first_reg[`ASG_COL_W-1:0] - bound_start_reg[`ASG_COL_W-1:0];
   wire [COL_W-1:0] next_width = bound_end_reg - bound_start_reg;
@@ -143,6 +173,14 @@ module asg_regs_pass #(
       next_grid_addr_reg  <= {`ASG_ADDR_W{1'b0}};
       next_disp_addr_reg  <= {`ASG_ADDR_W{1'b0}};
       next_conf_addr_reg  <= {`ASG_ADDR_W{1'b0}};
+      start_offset_reg    <= {LOW_W{1'b0}};
+      node_offset_reg     <= {LOW_W{1'b0}};
+      core_offset_reg     <= {LOW_W{1'b0}};
+      left_low_reg        <= {(LOW_W + 1) {1'b0}};
+      right_low_reg       <= {(LOW_W + 1) {1'b0}};
+      grid_low_reg        <= {(LOW_W + 1) {1'b0}};
+      disp_low_reg        <= {(LOW_W + 1) {1'b0}};
+      conf_low_reg        <= {(LOW_W + 1) {1'b0}};
     end else if (STRIPES != 0) begin
       // core start and input start of the next pass, and its reach
       step_first_reg      <= core_end_reg;
@@ -163,11 +201,24 @@ module asg_regs_pass #(
       next_strip_last_reg <= strip_of(bound_end_reg, job_pix12);
       next_core_first_reg <= next_core_first;
       next_core_width_reg <= {{(`ASG_WIDTH_W - COL_W) {1'b0}}, next_core_width};
-      next_left_addr_reg  <= job_left_addr + start_bytes;
-      next_right_addr_reg <= job_right_addr + start_bytes;
-      next_grid_addr_reg  <= job_grid_addr + node_bytes;
-      next_disp_addr_reg  <= job_disp_addr + {core_bytes[`ASG_ADDR_W-2:0], 1'b0};
-      next_conf_addr_reg  <= job_conf_addr + core_bytes;
+
+      // address offsets
+      start_offset_reg    <= start_bytes;
+      node_offset_reg     <= node_bytes;
+      core_offset_reg     <= core_bytes;
+
+      // address low parts, then the upper parts
+      left_low_reg        <= low_sum(job_left_addr[LOW_W-1:0], start_offset_reg);
+      right_low_reg       <= low_sum(job_right_addr[LOW_W-1:0], start_offset_reg);
+      grid_low_reg        <= low_sum(job_grid_addr[LOW_W-1:0], node_offset_reg);
+      disp_low_reg        <= low_sum(job_disp_addr[LOW_W-1:0], {core_offset_reg[LOW_W-2:0], 1'b0});
+      conf_low_reg        <= low_sum(job_conf_addr[LOW_W-1:0], core_offset_reg);
+
+      next_left_addr_reg  <= full_sum(job_left_addr[`ASG_ADDR_W-1:LOW_W], left_low_reg);
+      next_right_addr_reg <= full_sum(job_right_addr[`ASG_ADDR_W-1:LOW_W], right_low_reg);
+      next_grid_addr_reg  <= full_sum(job_grid_addr[`ASG_ADDR_W-1:LOW_W], grid_low_reg);
+      next_disp_addr_reg  <= full_sum(job_disp_addr[`ASG_ADDR_W-1:LOW_W], disp_low_reg);
+      next_conf_addr_reg  <= full_sum(job_conf_addr[`ASG_ADDR_W-1:LOW_W], conf_low_reg);
     end
   end
 
@@ -224,13 +275,13 @@ module asg_regs_pass #(
   end
 
   // SETTLING
-  // The next pass is ready three cycles after a pass is loaded
+  // The next pass is ready five cycles after a pass is loaded
   always @(posedge clk) begin
     if (!rst_n) begin
-      settle_reg <= 2'd0;
+      settle_reg <= 3'd0;
     end else if (load || advance_pass) begin
-      settle_reg <= 2'd3;
-    end else if (settle_reg != 2'd0) begin
+      settle_reg <= 3'd5;
+    end else if (settle_reg != 3'd0) begin
       settle_reg <= settle_reg - 1'b1;
     end
   end
@@ -245,6 +296,6 @@ module asg_regs_pass #(
   assign pass_disp_addr  = disp_addr_reg;
   assign pass_conf_addr  = conf_addr_reg;
   assign pass_last       = last_reg || (STRIPES == 0);
-  assign next_ready      = (settle_reg == 2'd0);
+  assign next_ready      = (settle_reg == 3'd0);
 
 endmodule

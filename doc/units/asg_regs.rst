@@ -214,8 +214,8 @@ bpp) >> 7 on ``par_strip_last`` and the descriptor's addresses, so every port
 shows the value it had before stripe mode. For a stripe job the first pass is
 [0, 16 PASS) with core [0, 16 PASS - 16 MARGIN).
 
-The next pass is computed from the running one in three register stages,
-with additions and compares only, and is ready three cycles after a pass is
+The next pass is computed from the running one in five register stages,
+with additions and compares only, and is ready five cycles after a pass is
 loaded, long before the pass can end. SEAM also waits for that flag. From
 the running core end c1:
 
@@ -223,12 +223,17 @@ the running core end c1:
   pixels);
 - stage 2: the last pass when the reach is at least W, input end and core
   end W in the last pass, the reach and the reach - M otherwise;
-- stage 3: the port values, pass width e - a, core columns, the strip column
-  of e - 1, LEFT_ADDR and RIGHT_ADDR plus a bpp (without rectify), GRID_ADDR
-  plus a / 2, DISP_ADDR plus 2 c0 and CONF_ADDR plus c0.
+- stage 3: the port values other than the addresses, pass width e - a, core
+  columns and the strip column of e - 1, and the address offsets, a bpp for
+  LEFT_ADDR and RIGHT_ADDR (0 with rectify), a / 2 for GRID_ADDR, 2 c0 for
+  DISP_ADDR and c0 for CONF_ADDR;
+- stage 4: the low 13 bits of each address plus its offset, with the carry;
+- stage 5: the upper 19 bits of each address plus that carry.
 
-The edge after SEAM_CLEAR loads stage 3 into the pass ports. Columns are 12
-bits wide, enough for 2048. A job has at most 32 passes. The last-pass
+A 32-bit sum behind the select of the offset took about 14 ns in synthesis,
+against a clock of 10.4 ns, so the addresses take the two extra stages. The
+edge after SEAM_CLEAR loads stages 3 and 5 into the pass ports. Columns are
+12 bits wide, enough for 2048. A job has at most 32 passes. The last-pass
 step of the interface's procedure, which moves the input start of a last pass
 narrower than MIN_WIDTH, never applies to a descriptor that passes the STRIPE
 rules and is not built.
@@ -384,9 +389,10 @@ checks against expectations written in the testbench:
 - the ports of every pass against the testbench's own run of the interface's
   pass procedure, for W = 1025, 1500 and 2048 at D = 128 and 32 (8-bit,
   12-bit and rectified, smallest and recommended margins), narrower passes,
-  a job of 30 passes and jobs that are not stripe jobs; the bench's procedure
-  is itself checked against the passes tabled in the interface
-  specification;
+  a job of 30 passes and jobs that are not stripe jobs, and addresses whose
+  pass offsets carry out of bit 12 and on through the upper bits; the
+  bench's procedure is itself checked against the passes tabled in the
+  interface specification;
 - a changeover whose reads end late (no ``unit_clear`` before ``rd_empty``,
   ``job_start`` two cycles after it), CNT_CYCLES over the passes;
 - an abort, a bus error and a protocol error in each of SEAM, SEAM_CLEAR and
@@ -394,7 +400,9 @@ checks against expectations written in the testbench:
   job;
 - the drain timeout in a changeover, at exactly 4,096 quiet cycles;
 - CNT_MISSES and CNT_SPECKLE over three passes, with removed pixels in the
-  changeovers.
+  changeovers;
+- passes that end in the first cycle that takes their end, so that every
+  changeover waits for the next pass to settle.
 
 ``dv/unit/asg_regs_w256`` runs the same testbench at MAX_WIDTH 256 and
 MAX_DISP 64, where the passes are W = 300, 600 and 2048 at D = 64 and

@@ -1527,6 +1527,13 @@ module tb_asg_regs #(
     end
   end
 
+  // Addresses of a stripe job
+  logic [31:0] stripe_left = 32'h1000_0002;
+  logic [31:0] stripe_right = 32'h2000_0106;
+  logic [31:0] stripe_grid = 32'h3000_0008;
+  logic [31:0] stripe_disp = 32'h4000_0016;
+  logic [31:0] stripe_conf = 32'h5000_0013;
+
   // Descriptor of a stripe job; strides fit W
   task automatic program_stripe(input int width, input int ndisp, input int pass_units,
                                 input int margin_units, input bit pix12 = 1'b0,
@@ -1535,11 +1542,11 @@ module tb_asg_regs #(
     int nx;
     bytes = pix12 ? 2 : 1;
     nx = (width + 14) / 16 + 1;
-    wr(`ASG_REG_LEFT_ADDR, 32'h1000_0002);
-    wr(`ASG_REG_RIGHT_ADDR, 32'h2000_0106);
-    wr(`ASG_REG_GRID_ADDR, 32'h3000_0008);
-    wr(`ASG_REG_DISP_ADDR, 32'h4000_0016);
-    wr(`ASG_REG_CONF_ADDR, 32'h5000_0013);
+    wr(`ASG_REG_LEFT_ADDR, stripe_left);
+    wr(`ASG_REG_RIGHT_ADDR, stripe_right);
+    wr(`ASG_REG_GRID_ADDR, stripe_grid);
+    wr(`ASG_REG_DISP_ADDR, stripe_disp);
+    wr(`ASG_REG_CONF_ADDR, stripe_conf);
     wr(`ASG_REG_LEFT_STRIDE, 32'(bytes * width + 2 * 7));
     wr(`ASG_REG_RIGHT_STRIDE, 32'(bytes * width));
     wr(`ASG_REG_GRID_STRIDE, 32'(8 * nx));
@@ -1570,11 +1577,11 @@ module tb_asg_regs #(
     for (int k = 0; k < plan.size() && seen_passes.size() > 0; k++) begin
       seen = seen_passes.pop_front();
       want = '{
-          32'h1000_0002 + (rectify ? 32'd0 : 32'(bytes * plan[k].a)),
-          32'h2000_0106 + (rectify ? 32'd0 : 32'(bytes * plan[k].a)),
-          32'h3000_0008 + 32'(plan[k].a / 2),
-          32'h4000_0016 + 32'(2 * plan[k].c0),
-          32'h5000_0013 + 32'(plan[k].c0),
+          stripe_left + (rectify ? 32'd0 : 32'(bytes * plan[k].a)),
+          stripe_right + (rectify ? 32'd0 : 32'(bytes * plan[k].a)),
+          stripe_grid + 32'(plan[k].a / 2),
+          stripe_disp + 32'(2 * plan[k].c0),
+          stripe_conf + 32'(plan[k].c0),
           16'(plan[k].e - plan[k].a),
           16'(width),
           5'((bytes * (plan[k].e - 1)) >> 7),
@@ -1766,6 +1773,21 @@ module tb_asg_regs #(
     // A job that is not a stripe job passes its descriptor unchanged
     run_stripe(MAX_WIDTH, 32, 3, 200);
     run_stripe(MAX_WIDTH * 3 / 4 + 1, 32, 0, 0, 1'b1, 1'b1);
+
+    // Addresses whose pass offsets carry out of bit 12 and through the upper bits
+    stripe_left  = 32'h1FFF_FF02;
+    stripe_right = 32'h2FFF_F106;
+    stripe_grid  = 32'h3FFF_FF08;
+    stripe_disp  = 32'h4FFF_F016;
+    stripe_conf  = 32'h5FFF_FF13;
+    run_stripe(2048, disps[0], pass_high, (disps[0] + 32) / 16);
+    run_stripe(2048, disps[0], pass_high, (disps[0] + 16) / 16, 1'b1);
+    run_stripe(2033, disps[0], pass_high, (disps[0] + 32) / 16, 1'b1, 1'b1);
+    stripe_left  = 32'h1000_0002;
+    stripe_right = 32'h2000_0106;
+    stripe_grid  = 32'h3000_0008;
+    stripe_disp  = 32'h4000_0016;
+    stripe_conf  = 32'h5000_0013;
   endtask
 
   // A stripe job in manual mode: pass ends, changeovers and their waits.
@@ -1972,6 +1994,28 @@ module tb_asg_regs #(
     seen_passes.delete();
   endtask
 
+  // Passes that end in the first cycle that takes their end, so every
+  // changeover waits for the next pass to settle
+  task automatic test_stripe_short_passes();
+    int widths[$];
+    apply_reset();
+    release_reset();
+    widths = '{2 * MAX_WIDTH - 128 + MAX_WIDTH / 4, 2048};
+    if (widths[0] > 2048) widths[0] = 2048;
+    foreach (widths[i]) begin
+      auto_complete = 0;
+      program_stripe(widths[i], 32, MAX_WIDTH / 16, 4, 1'b1);
+      seen_passes.delete();
+      submit(1'b1, 0, "short passes");
+      wr_done_force = 1'b1;
+      expect_record(next_tag - 1, DONE);
+      wait_engine_idle("short passes");
+      wr_done_force = 1'b0;
+      read_records("short passes");
+      check_passes(widths[i], 32, MAX_WIDTH / 16, 4, 1'b1, 1'b0, "short passes");
+    end
+  endtask
+
   // CNT_MISSES and CNT_SPECKLE over every pass of a stripe job
   task automatic test_stripe_counters();
     integer removed;
@@ -2041,6 +2085,7 @@ module tb_asg_regs #(
     test_stripe_stops();
     test_stripe_timeout();
     test_stripe_counters();
+    test_stripe_short_passes();
     if (errors != 0) $error("tb_asg_regs: %0d errors", errors);
     else $display("PASS tb_asg_regs");
     $finish;
