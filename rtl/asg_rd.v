@@ -126,6 +126,8 @@ module asg_rd #(
   wire [            CLIENTS*3-1:0] cand_offset;
   wire [              CLIENTS-1:0] cand_extra;
 
+  wire [              CLIENTS-1:0] split_empty_next;
+
   // TRACKERS
   wire [              CLIENTS-1:0] track_push;
   wire [              CLIENTS-1:0] track_pop;
@@ -199,7 +201,8 @@ module asg_rd #(
           .m_burst_first (cand_first[c]),
           .m_burst_last  (cand_last[c]),
           .m_burst_offset(cand_offset[c*3+:3]),
-          .m_burst_extra (cand_extra[c])
+          .m_burst_extra (cand_extra[c]),
+          .empty_next    (split_empty_next[c])
       );
 
       asg_fifo #(
@@ -661,11 +664,12 @@ module asg_rd #(
   assign rd_idle = idle_reg;
 
   // EMPTY FLAG
-  // High when, on top of rd_idle, every client has its whole credit back, so
-  // no word is on its way to a client or held in one. A pass changeover waits
-  // for it, because the clients are cleared between passes and asg_rd is not:
-  // a word still in the beat or realignment registers at rd_idle would reach
-  // the next pass, and its credit would be lost.
+  // High when, on top of rd_idle, no splitter holds a request or a burst and
+  // every client has its whole credit back, so no word is on its way to a
+  // client or held in one. A pass changeover waits for it, because the
+  // clients are cleared between passes and asg_rd is not: a word still in the
+  // beat or realignment registers at rd_idle would reach the next pass, and
+  // its credit would be lost.
   reg empty_reg;
 
   always @(posedge clk) begin
@@ -673,7 +677,7 @@ module asg_rd #(
       empty_reg <= 1'b1;
     end else begin
       empty_reg <= (outst_next == {OUTST_W{1'b0}}) && (pad_busy_next == {CLIENTS{1'b0}})
-                   && (credit_next == CREDIT_FULL);
+                   && (credit_next == CREDIT_FULL) && (&split_empty_next);
     end
   end
 

@@ -23,7 +23,10 @@ module asg_rd_split #(
     output wire                   m_burst_first,
     output wire                   m_burst_last,
     output wire [            2:0] m_burst_offset,
-    output wire                   m_burst_extra
+    output wire                   m_burst_extra,
+
+    // no request and no candidate held after this edge
+    output wire empty_next
 );
 
   localparam BEAT_W = `ASG_ADDR_W - 3;  // beat address, byte address / 8
@@ -198,13 +201,17 @@ module asg_rd_split #(
     end
   end
 
-  assign m_burst_valid  = cand_valid_reg;
-  assign m_burst_beat   = cand_beat_reg;
-  assign m_burst_len    = cand_len_reg;
-  assign m_burst_words  = cand_words_reg;
-  assign m_burst_first  = cand_first_reg;
-  assign m_burst_last   = cand_last_reg;
+  // EMPTY FLAG
+  assign empty_next = !(accept || (active_reg && !(load && last)))
+                      && !(load || (cand_valid_reg && !m_burst_ready));
+
+  assign m_burst_valid = cand_valid_reg;
+  assign m_burst_beat = cand_beat_reg;
+  assign m_burst_len = cand_len_reg;
+  assign m_burst_words = cand_words_reg;
+  assign m_burst_first = cand_first_reg;
+  assign m_burst_last = cand_last_reg;
   assign m_burst_offset = cand_offset_reg;
-  assign m_burst_extra  = cand_extra_reg;
+  assign m_burst_extra = cand_extra_reg;
 
 endmodule

@@ -60,8 +60,9 @@ Ports
    * - rd_empty
      - out
      - 1
-     - rd_idle, and every client's credit back at its buffer size, so no word
-       is on its way to a client or held by one
+     - rd_idle, no request or burst held by a splitter, and every client's
+       credit back at its buffer size, so no word is on its way to a client
+       or held by one
    * - rd_resp, rd_bus_err, rd_prot_err
      - out
      - 1, 1, 1
@@ -270,13 +271,25 @@ in the routed-beat register and the aligner, one or two cycles before it
 reaches its client. A client cleared at ``rd_idle`` would drop the word, and
 asg_rd, which keeps its credit count, would lose the credit for good, or the
 word would land after the clear in the next pass's empty buffers. The
-changeover therefore waits for ``rd_empty``, which adds to the condition of
-``rd_idle`` that every client's credit is back at its buffer size. Since a
-credit is returned only after a word has left the client's landing buffer,
-no word of the pass is then anywhere between the R channel and a client's
-RAM. ``rd_empty`` is loaded from the next state like ``rd_idle``. The drain
-at the end of a job still uses ``rd_idle``, so jobs run in the same cycles as
-before.
+changeover therefore waits for ``rd_empty``, which adds two terms to the
+condition of ``rd_idle``: no splitter holds a request or a burst candidate,
+and every client's credit is back at its buffer size. Since a credit is
+returned only after a word has left the client's landing buffer, no word of
+the pass is then anywhere between the R channel and a client's RAM, and no
+request of the pass can still be issued in the next one. ``rd_empty`` is
+loaded from the next state like ``rd_idle``, with each splitter giving its
+own next state. The drain at the end of a job still uses ``rd_idle``, so
+jobs run in the same cycles as before.
+
+A client may still raise a request after the flag rises only if it had one
+waiting that asg_rd has not seen. The clients do not: the streamer and
+asg_warp request their last row before they give their last pixel or
+coordinate, a cache fill requests its rows back to back, and the next fill
+needs three cycles after the last row of the one before, while asg_rd is
+busy with that row for at least its latency and credit return. Every fill of
+a pass is allocated at a lookup, before the pass's last pixel leaves the
+cache, and a changeover comes only after that pixel has been accepted by
+asg_wr, many rows of the pipeline later.
 
 Stop, clear and reset
 ---------------------
@@ -298,8 +311,8 @@ covered by its client's credit, that no client holds more words than its
 buffer, the request rules (1 to 4096 bytes, stable until ready), at most
 one error class per beat, that a pad beat never meets a routed beat of its
 client, that a client gets no burst after its first early RLAST, and that
-``rd_empty`` equals ``rd_idle`` with every credit full and holds only while no
-word is routed to, delivered to or held by a client.
+``rd_empty`` implies ``rd_idle`` with every credit full and holds only while
+no word is routed to, delivered to or held by a client.
 
 The unit testbench (``dv/unit/asg_rd``) has a memory model with latency of 40
 to 200 cycles, reordering and beat interleaving across IDs, random ARREADY
@@ -313,9 +326,10 @@ counts each class of the memory's beats and compares the counts with the
 event pulses after every job. After every complete job, once the clients have
 consumed every word, each credit must be back at its buffer size, so no burst
 reserved a word it did not deliver, and ``rd_empty`` must be high. In every
-cycle with ``rd_empty`` high no response word may reach a client and no
-client may hold one, and the run must see cycles with ``rd_idle`` high and
-``rd_empty`` still low. Jobs cover clean traffic with fast and slow
+cycle with ``rd_empty`` high no response word may reach a client, no client
+may hold one and no splitter may hold a request or a burst, and the run must
+see cycles with ``rd_idle`` high and ``rd_empty`` still low. A client stopped
+by an early RLAST keeps its request, so those jobs do not end empty. Jobs cover clean traffic with fast and slow
 credit, heavy back-pressure, errors, job_stop and job_clear in mid-traffic,
 reset in mid-traffic, and a request in the first cycle after reset.
 

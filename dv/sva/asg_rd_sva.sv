@@ -167,9 +167,9 @@ module asg_rd_sva #(
   // A pass changeover clears the clients on it, so no word may be on its way
   // to a client or held by one while it is high.
   a_empty :
-  assert property (rd_empty == (rd_idle && credit == {
+  assert property (rd_empty |-> rd_idle && credit == {
     G_WORDS[CREDIT_W-1:0], R_WORDS[CREDIT_W-1:0], L_WORDS[CREDIT_W-1:0]
-  }));
+  });
   a_empty_nothing_held :
   assert property (disable iff (inactive) rd_empty |-> held_l == 0 && held_r == 0 && held_g == 0
       && !m_rsp_l_valid && !m_rsp_r_valid && !m_rsp_g_valid && beat_valid == 3'd0);

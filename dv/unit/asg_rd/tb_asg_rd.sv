@@ -384,6 +384,12 @@ module tb_asg_rd;
       end
     end
     check_credit_restored(name);
+    // A client stopped by an early RLAST keeps its request, so only a
+    // complete job must end empty.
+    if (!rd_empty) begin
+      $error("%s: rd_empty low with every word consumed and credited", name);
+      errors++;
+    end
     end_job();
     check_counts(name);
   endtask
@@ -403,10 +409,6 @@ module tb_asg_rd;
       $error("%s: credits %h at the end of the job", name, dut.credit_reg);
       errors++;
     end
-    if (!rd_empty) begin
-      $error("%s: rd_empty low with every word consumed and credited", name);
-      errors++;
-    end
   endtask
 
   // A stripe pass clears the clients once rd_empty is high, so nothing may
@@ -417,6 +419,12 @@ module tb_asg_rd;
       if (rsp_valid !== 3'b000 || u_client_l.held + u_client_r.held + u_client_g.held != 0) begin
         $error("rd_empty high with a word on its way or held: valid %b, held %0d/%0d/%0d",
                rsp_valid, u_client_l.held, u_client_r.held, u_client_g.held);
+        errors++;
+      end
+      if (dut.g_client[0].u_split.active_reg || dut.g_client[0].u_split.cand_valid_reg
+          || dut.g_client[1].u_split.active_reg || dut.g_client[1].u_split.cand_valid_reg
+          || dut.g_client[2].u_split.active_reg || dut.g_client[2].u_split.cand_valid_reg) begin
+        $error("rd_empty high with a request or a burst held by a splitter");
         errors++;
       end
     end
