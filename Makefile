@@ -123,7 +123,7 @@ coverage:
 # Listed longest first, as make formal last timed them, so that no long run
 # starts last while the other job slots stand idle.
 FORMAL_RUNS = spk_label:frame3x4 spk_label:frame4x3 spk_label:cover \
-              wr_once:share3 sgm_rows:upleft_state1 wr_once:share11 \
+              wr_once:pass_bus wr_once:share3 sgm_rows:upleft_state1 wr_once:share11 \
               sgm_rows:upleft_state0 sgm_rows:upright_state1 sgm_rows:upright_state0 \
               sgm_rows:up_state3 sgm_rows:upleft_state2 sgm_rows:up_state0 \
               wr_once:share2 sgm_rows:cover spk_order:cover sgm_rows:up_state1 \

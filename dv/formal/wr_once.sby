@@ -15,6 +15,7 @@ share12 prove
 cover
 pass_pack pass
 pass_order pass
+pass_bus pass
 pass_cover
 
 [options]
@@ -23,10 +24,12 @@ prove: depth 1
 cover: mode cover
 cover: depth 150
 cover: skip 125
+cover: vcd_sim on
 pass: mode prove
 pass: depth 1
 pass_cover: mode cover
 pass_cover: depth 30
+pass_cover: vcd_sim on
 multiclock off
 timeout 1200
 
@@ -53,6 +56,7 @@ share12: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=12 -I rtl --top as
 cover: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_JOB -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
 pass_pack: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_PASS_PACK -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_pass.sv
 pass_order: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_PASS_ORDER -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_pass.sv
+pass_bus: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_PASS_BUS -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_pass.sv
 pass_cover: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_PASS_COVER -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_pass.sv
 prep -top asg_wr
 flatten

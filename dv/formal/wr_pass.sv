@@ -1,4 +1,4 @@
-// Proof harness of asg_wr over the passes of a stripe job: the packers' beats and bursts, and AW pass order.
+// Proof harness of asg_wr over the passes of a stripe job: packers, pass order on AW, and the way to the bus.
 `include "asg_defs.vh"
 
 module asg_wr_pass_formal #(
@@ -23,6 +23,10 @@ module asg_wr_pass_formal #(
     input wire [  `ASG_CONF_W-1:0] s_out_conf,
     input wire                     m_axi_awvalid,
     input wire                     m_axi_awready,
+    input wire [`ASG_AXI_ID_W-1:0] m_axi_bid,
+    input wire [              1:0] m_axi_bresp,
+    input wire                     m_axi_bvalid,
+    input wire                     m_axi_bready,
     input wire                     wr_pass_done
 );
 
@@ -150,7 +154,9 @@ module asg_wr_pass_formal #(
     end
   end
 
-  // The bus is free: AWREADY, WREADY and B responses of any ID at any time.
+  // AWREADY and WREADY are free. The bus side run answers with OKAY B
+  // responses only for an ID with a burst whose last W beat has been taken;
+  // the other runs leave the B channel free.
   wire aw_take = m_axi_awvalid && m_axi_awready;
 
   // PLANE ROWS
@@ -485,6 +491,363 @@ module asg_wr_pass_formal #(
     end
   end
 
+
+  // BUS SIDE
+  // Beats and bursts of each plane are numbered as the packers push them
+  // (modulo 256). The bursts in the responder queue, the AW register and the
+  // burst FIFO, and the open burst of the packer, each start at the number
+  // of their first beat, one after the other, and the W beats of a plane go
+  // out in number order. A watched beat and a watched burst of a watched
+  // plane, free in the first cycle and then held, must leave with the data,
+  // strobes, address and length they were pushed with.
+  localparam QUEUE_DEPTH = 8;
+  localparam Q_W = 1 + BEAT_W + 4 + 8 + 8;  // plane, first beat, length, start, number
+
+  wire [1+8+8-1:0] watch_free;
+  reg watch_plane;
+  reg [7:0] watch_beat;
+  reg [7:0] watch_burst;
+
+  always @(posedge clk) begin
+    if (first_cycle) {watch_plane, watch_beat, watch_burst} <= watch_free;
+  end
+
+  reg [7:0] beats_pushed[0:1];
+  reg [7:0] beats_popped[0:1];
+  reg [7:0] beats_sent[0:1];
+  reg [7:0] bursts_pushed[0:1];
+  reg [7:0] bursts_loaded[0:1];
+  reg [7:0] bursts_issued[0:1];
+  reg [7:0] slot_start[0:1][0:BURST_DEPTH-1];
+  reg [7:0] aw_start;
+  reg [71:0] watch_beat_data;
+  reg [BEAT_W+4+8-1:0] watch_burst_data;  // first beat, length, start
+
+  reg [Q_W-1:0] queue[0:QUEUE_DEPTH-1];
+  reg [2:0] q_rd;
+  reg [2:0] q_wr;
+  reg [3:0] q_count;
+  reg [3:0] beat_index;
+
+  wire w_take_bus = asg_wr.m_axi_wvalid && asg_wr.m_axi_wready;
+  wire w_end_bus = w_take_bus && asg_wr.m_axi_wlast;
+  wire [Q_W-1:0] q_head = queue[q_rd];
+  wire head_plane = q_head[Q_W-1];
+  wire [3:0] head_len = q_head[19:16];
+  wire [7:0] head_start = q_head[15:8];
+  wire [7:0] head_number = q_head[7:0];
+
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_count
+      wire beat_in = asg_wr.g_plane[p].u_beats.do_push;
+      wire beat_out = asg_wr.g_plane[p].u_beats.do_pop;
+      wire burst_in = asg_wr.g_plane[p].u_bursts.do_push;
+      wire burst_out = asg_wr.g_plane[p].u_bursts.do_pop;
+      wire [3:0] push_len = asg_wr.burst_entry[p*BURST_ENTRY_W+:4];
+      wire [7:0] push_start = beats_pushed[p] - {4'd0, push_len};
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          beats_pushed[p]  <= 0;
+          beats_popped[p]  <= 0;
+          beats_sent[p]    <= 0;
+          bursts_pushed[p] <= 0;
+          bursts_loaded[p] <= 0;
+          bursts_issued[p] <= 0;
+        end else begin
+          if (beat_in) beats_pushed[p] <= beats_pushed[p] + 1'b1;
+          if (beat_out) beats_popped[p] <= beats_popped[p] + 1'b1;
+          if (w_take_bus && (head_plane == p)) beats_sent[p] <= beats_sent[p] + 1'b1;
+          if (burst_in) bursts_pushed[p] <= bursts_pushed[p] + 1'b1;
+          if (burst_out) bursts_loaded[p] <= bursts_loaded[p] + 1'b1;
+          if (aw_take && (asg_wr.aw_plane_reg == p)) bursts_issued[p] <= bursts_issued[p] + 1'b1;
+        end
+        if (burst_in) slot_start[p][asg_wr.g_plane[p].u_bursts.wr_ptr_reg] <= push_start;
+      end
+    end
+  endgenerate
+
+  wire watch_beat_in = watch_plane ? g_count[1].beat_in : g_count[0].beat_in;
+  wire watch_burst_in = watch_plane ? g_count[1].burst_in : g_count[0].burst_in;
+
+  always @(posedge clk) begin
+    if (watch_beat_in && (beats_pushed[watch_plane] == watch_beat)) begin
+      watch_beat_data <= watch_plane ? asg_wr.beat_entry[72+:72] : asg_wr.beat_entry[0+:72];
+    end
+    if (watch_burst_in && (bursts_pushed[watch_plane] == watch_burst)) begin
+      watch_burst_data <= watch_plane ?
+          {asg_wr.burst_entry[BURST_ENTRY_W+:BURST_ENTRY_W-1], g_count[1].push_start} :
+          {asg_wr.burst_entry[0+:BURST_ENTRY_W-1], g_count[0].push_start};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (asg_wr.aw_load)
+      aw_start <= slot_start[asg_wr.aw_plane][asg_wr.aw_plane ?
+        asg_wr.g_plane[1].u_bursts.rd_ptr_reg : asg_wr.g_plane[0].u_bursts.rd_ptr_reg];
+  end
+
+  // responder queue: bursts on AW whose last W beat has not been taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      q_rd <= 0;
+      q_wr <= 0;
+      q_count <= 0;
+      beat_index <= 0;
+    end else begin
+      if (aw_take) begin
+        queue[q_wr] <= {
+          asg_wr.aw_plane_reg,
+          asg_wr.aw_beat_reg,
+          asg_wr.aw_len_reg,
+          aw_start,
+          bursts_issued[asg_wr.aw_plane_reg]
+        };
+        q_wr <= q_wr + 1'b1;
+      end
+      if (w_end_bus) q_rd <= q_rd + 1'b1;
+      q_count <= q_count + (aw_take ? 4'd1 : 4'd0) - (w_end_bus ? 4'd1 : 4'd0);
+      if (w_take_bus) beat_index <= asg_wr.m_axi_wlast ? 4'd0 : beat_index + 1'b1;
+    end
+  end
+
+  // responses
+  reg [3:0] written[0:1];  // bursts with every W beat taken and no B yet
+  wire b_take = m_axi_bvalid && m_axi_bready;
+
+`ifdef WR_PASS_BUS
+  always @* begin
+    if (m_axi_bvalid) begin
+      assume (m_axi_bid[`ASG_AXI_ID_W-1:1] == 0);
+      assume (written[m_axi_bid[0]] != 0);
+      assume (m_axi_bresp == `ASG_AXI_RESP_OKAY);
+    end
+  end
+`endif
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written[0] <= 4'd0;
+      written[1] <= 4'd0;
+    end else begin
+      if (w_end_bus && !(b_take && (m_axi_bid[0] == head_plane))) begin
+        written[head_plane] <= written[head_plane] + 1'b1;
+      end
+      if (b_take && !(w_end_bus && (m_axi_bid[0] == head_plane))) begin
+        written[m_axi_bid[0]] <= written[m_axi_bid[0]] - 1'b1;
+      end
+    end
+  end
+
+  // bursts of each plane in the queue
+  reg [4:0] queued[0:1];
+  integer u;
+  always @* begin
+    queued[0] = 5'd0;
+    queued[1] = 5'd0;
+    for (u = 0; u < QUEUE_DEPTH; u = u + 1) begin
+      if (u < q_count) begin
+        if (queue[q_rd+u[2:0]][Q_W-1]) queued[1] = queued[1] + 1'b1;
+        else queued[0] = queued[0] + 1'b1;
+      end
+    end
+  end
+
+  reg  [6:0] resp_ok;
+  wire [4:0] outstanding = {1'b0, q_count} + {1'b0, written[0]} + {1'b0, written[1]};
+
+  always @* begin
+    resp_ok = 7'h7F;
+    if (rst_n) begin
+      resp_ok[0] = {1'b0, asg_wr.outst_reg} == outstanding + {4'd0, asg_wr.aw_valid_reg} +
+          {4'd0, asg_wr.b_valid_reg};
+      resp_ok[1] = (asg_wr.outst_reg <= 4'd8) && (written[0] <= 4'd8) && (written[1] <= 4'd8);
+      resp_ok[2] = !asg_wr.b_valid_reg || ((asg_wr.b_id_reg[3:1] == 0) &&
+          (asg_wr.b_resp_reg == `ASG_AXI_RESP_OKAY));
+      resp_ok[3] = {1'b0, asg_wr.id_cnt_reg[3:0]} +
+          {4'd0, asg_wr.aw_done_reg && !asg_wr.aw_done_plane_reg} ==
+          {1'b0, written[0]} + queued[0] + {4'd0, asg_wr.b_valid_reg && !asg_wr.b_id_reg[0]};
+      resp_ok[4] = {1'b0, asg_wr.id_cnt_reg[7:4]} +
+          {4'd0, asg_wr.aw_done_reg && asg_wr.aw_done_plane_reg} ==
+          {1'b0, written[1]} + queued[1] + {4'd0, asg_wr.b_valid_reg && asg_wr.b_id_reg[0]};
+      resp_ok[5] = !asg_wr.aw_done_reg || ((q_count != 0) &&
+          (queue[q_wr-1'b1][Q_W-1] == asg_wr.aw_done_plane_reg));
+      resp_ok[6] = m_axi_bready || ((outstanding == 0) && !asg_wr.b_valid_reg);
+    end
+  end
+
+  // W loader against the queue
+  wire w_tail = asg_wr.w_valid_reg && asg_wr.w_last_reg;
+  wire [2:0] active_slot = q_rd + {2'd0, w_tail};
+  wire [Q_W-1:0] active_entry = queue[active_slot];
+
+  reg [15:0] bus_ok;
+  reg [7:0] expect_start;
+  reg [7:0] chain_base;  // number of the first beat of the chain
+  reg [7:0] expect_number;
+  reg chain_ok[0:1];
+  reg [Q_W-1:0] entry_q;
+  reg [2:0] slot_q;
+  reg [BURST_ENTRY_W-1:0] entry_b;
+  integer c;
+  integer m;
+
+  always @* begin
+    bus_ok = 16'hFFFF;
+    chain_ok[0] = 1'b1;
+    chain_ok[1] = 1'b1;
+    if (rst_n) begin
+      // queue, order FIFO and W loader
+      bus_ok[0] = (q_count <= QUEUE_DEPTH) && (q_wr == q_rd + q_count[2:0]) &&
+          (q_count == {3'd0, w_tail} + {3'd0, asg_wr.w_active_reg} + asg_wr.u_order.count_reg) &&
+          (asg_wr.u_order.count_reg <= 4'd8) &&
+          (asg_wr.u_order.wr_ptr_reg == asg_wr.u_order.rd_ptr_reg + asg_wr.u_order.count_reg[2:0]);
+      for (m = 0; m < 8; m = m + 1) begin
+        entry_q = queue[active_slot+{2'd0, asg_wr.w_active_reg}+m[2:0]];
+        if ((m < asg_wr.u_order.count_reg) &&
+            (asg_wr.u_order.mem_reg[asg_wr.u_order.rd_ptr_reg+m[2:0]] != {entry_q[Q_W-1], entry_q[19:16]})) begin
+          bus_ok[1] = 1'b0;
+        end
+      end
+      bus_ok[2] = !asg_wr.w_active_reg || ((active_entry[Q_W-1] == asg_wr.w_plane_reg) &&
+          (active_entry[19:16] == asg_wr.w_len_reg) && (asg_wr.w_cnt_reg <= asg_wr.w_len_reg));
+      bus_ok[3] = !asg_wr.w_valid_reg || (q_count != 0);
+      bus_ok[4] = !w_tail || ((beat_index == head_len) &&
+          (!asg_wr.w_active_reg || (asg_wr.w_cnt_reg == 0)));
+      bus_ok[5] = !asg_wr.w_valid_reg || w_tail || (asg_wr.w_active_reg &&
+          (asg_wr.w_cnt_reg == beat_index + 1'b1));
+      bus_ok[6] = asg_wr.w_valid_reg || !asg_wr.w_active_reg || (asg_wr.w_cnt_reg == beat_index);
+      bus_ok[7] = asg_wr.w_valid_reg || asg_wr.w_active_reg || (beat_index == 0);
+      bus_ok[8] = (q_count == 0) ? (beat_index == 0) : (beat_index <= head_len);
+      bus_ok[9] = !asg_wr.w_valid_reg || (asg_wr.w_last_reg == (beat_index == head_len));
+      // beats of each plane
+      for (c = 0; c < 2; c = c + 1) begin
+        if ((c == 0 ? asg_wr.g_plane[0].u_beats.count_reg : asg_wr.g_plane[1].u_beats.count_reg) !=
+            6'(beats_pushed[c] - beats_popped[c]) ||
+            (beats_pushed[c] - beats_popped[c] > 8'd32)) begin
+          bus_ok[10] = 1'b0;
+        end
+        if ((c == 0) ? (asg_wr.g_plane[0].u_beats.wr_ptr_reg != asg_wr.g_plane[0].u_beats.rd_ptr_reg +
+                        asg_wr.g_plane[0].u_beats.count_reg[4:0]) :
+            (asg_wr.g_plane[1].u_beats.wr_ptr_reg != asg_wr.g_plane[1].u_beats.rd_ptr_reg +
+             asg_wr.g_plane[1].u_beats.count_reg[4:0])) begin
+          bus_ok[15] = 1'b0;
+        end
+        if (beats_popped[c] != beats_sent[c] +
+            {7'd0, asg_wr.w_valid_reg && (head_plane == c)}) begin
+          bus_ok[11] = 1'b0;
+        end
+        if ((c == 0 ? asg_wr.g_plane[0].u_bursts.count_reg : asg_wr.g_plane[1].u_bursts.count_reg) !=
+            4'(bursts_pushed[c] - bursts_loaded[c]) ||
+            (bursts_pushed[c] - bursts_loaded[c] > 8'd8) ||
+            (bursts_loaded[c] != bursts_issued[c] +
+             {7'd0, asg_wr.aw_valid_reg && (asg_wr.aw_plane_reg == c)})) begin
+          bus_ok[12] = 1'b0;
+        end
+        // Chain of the bursts of the plane from the queue to the packer. The
+        // first starts at the next beat to go out, less those of it sent.
+        expect_start = beats_sent[c] - (((q_count != 0) && (head_plane == c)) ? {4'd0, beat_index} : 8'd0);
+        chain_base = expect_start;
+        expect_number = bursts_issued[c] - {3'd0, queued[c]};
+        for (m = 0; m < QUEUE_DEPTH; m = m + 1) begin
+          entry_q = queue[q_rd+m[2:0]];
+          if ((m < q_count) && (entry_q[Q_W-1] == c)) begin
+            if (entry_q[15:8] != expect_start) chain_ok[c] = 1'b0;
+            if (entry_q[7:0] != expect_number) chain_ok[c] = 1'b0;
+            expect_number = expect_number + 1'b1;
+            expect_start  = entry_q[15:8] + {4'd0, entry_q[19:16]} + 8'd1;
+            // every beat of a burst on AW has been pushed
+            if (expect_start - chain_base > beats_pushed[c] - chain_base) chain_ok[c] = 1'b0;
+          end
+        end
+        if (asg_wr.aw_valid_reg && (asg_wr.aw_plane_reg == c)) begin
+          if (aw_start != expect_start) chain_ok[c] = 1'b0;
+          expect_start = aw_start + {4'd0, asg_wr.aw_len_reg} + 8'd1;
+          if (expect_start - chain_base > beats_pushed[c] - chain_base) chain_ok[c] = 1'b0;
+        end
+        for (m = 0; m < BURST_DEPTH; m = m + 1) begin
+          slot_q = burst_rd[c] + m[2:0];
+          entry_b = (c == 0) ? asg_wr.g_plane[0].u_bursts.mem_reg[slot_q] :
+              asg_wr.g_plane[1].u_bursts.mem_reg[slot_q];
+          if (m < burst_count[c]) begin
+            if (slot_start[c][slot_q] != expect_start) chain_ok[c] = 1'b0;
+            expect_start = slot_start[c][slot_q] + {4'd0, entry_b[3:0]} + 8'd1;
+            if (expect_start - chain_base > beats_pushed[c] - chain_base) chain_ok[c] = 1'b0;
+          end
+        end
+        if (beats_pushed[c] - expect_start != {4'd0,
+            (c == 0) ? g_plane[0].pack_count : g_plane[1].pack_count}) begin
+          chain_ok[c] = 1'b0;
+        end
+      end
+      bus_ok[13] = chain_ok[0] && chain_ok[1];
+      // the loader takes the beats of its burst in order
+      bus_ok[14] = !asg_wr.w_active_reg ||
+          (beats_popped[asg_wr.w_plane_reg] == active_entry[15:8] + {4'd0, asg_wr.w_cnt_reg});
+    end
+  end
+
+  // watched beat and burst where they are held
+  wire [7:0] watch_beat_off = watch_beat - beats_popped[watch_plane];
+  wire [7:0] watch_burst_off = watch_burst - bursts_loaded[watch_plane];
+  wire [4:0] watch_beat_slot = (watch_plane ? asg_wr.g_plane[1].u_beats.rd_ptr_reg :
+      asg_wr.g_plane[0].u_beats.rd_ptr_reg) + watch_beat_off[4:0];
+  wire [71:0] watch_beat_held = watch_plane ? asg_wr.g_plane[1].u_beats.mem_reg[watch_beat_slot] :
+      asg_wr.g_plane[0].u_beats.mem_reg[watch_beat_slot];
+  wire [5:0] watch_beat_count = watch_plane ? asg_wr.g_plane[1].u_beats.count_reg :
+      asg_wr.g_plane[0].u_beats.count_reg;
+  wire [2:0] watch_burst_slot = burst_rd[watch_plane] + watch_burst_off[2:0];
+  wire [BURST_ENTRY_W-1:0] watch_burst_held = watch_plane ?
+      asg_wr.g_plane[1].u_bursts.mem_reg[watch_burst_slot] :
+      asg_wr.g_plane[0].u_bursts.mem_reg[watch_burst_slot];
+
+  reg [7:0] watch_ok;
+
+  always @* begin
+    watch_ok = 8'hFF;
+    if (rst_n) begin
+      watch_ok[0] = !(watch_beat_off < {2'd0, watch_beat_count}) ||
+          (watch_beat_held == watch_beat_data);
+      watch_ok[1] = !(asg_wr.w_valid_reg && (head_plane == watch_plane) &&
+                      (beats_sent[watch_plane] == watch_beat)) ||
+          ({asg_wr.w_strb_reg, asg_wr.w_data_reg} == watch_beat_data);
+      watch_ok[2] = !(watch_burst_off < {4'd0, burst_count[watch_plane]}) ||
+          ((watch_burst_held[BURST_ENTRY_W-2:0] == watch_burst_data[BEAT_W+4+8-1:8]) &&
+           (slot_start[watch_plane][watch_burst_slot] == watch_burst_data[7:0]));
+      watch_ok[3] = !(asg_wr.aw_valid_reg && (asg_wr.aw_plane_reg == watch_plane) &&
+                      (bursts_issued[watch_plane] == watch_burst)) ||
+          ({asg_wr.aw_beat_reg, asg_wr.aw_len_reg, aw_start} == watch_burst_data);
+      for (m = 0; m < QUEUE_DEPTH; m = m + 1) begin
+        entry_q = queue[q_rd+m[2:0]];
+        if ((m < q_count) && (entry_q[Q_W-1] == watch_plane) && (entry_q[7:0] == watch_burst) &&
+            (entry_q[Q_W-2:8] != watch_burst_data)) begin
+          watch_ok[4] = 1'b0;
+        end
+      end
+      // PROPERTIES
+      // every W beat of the watched plane with the watched number carries the
+      // beat pushed with that number
+      if (w_take_bus && (head_plane == watch_plane) && (beats_sent[watch_plane] == watch_beat)) begin
+        watch_ok[5] = {asg_wr.m_axi_wstrb, asg_wr.m_axi_wdata} == watch_beat_data;
+      end
+      // every AW of the watched plane with the watched number carries the
+      // burst pushed with that number
+      if (aw_take && (asg_wr.aw_plane_reg == watch_plane) && (bursts_issued[watch_plane] == watch_burst)) begin
+        watch_ok[6] = {asg_wr.aw_beat_reg, asg_wr.aw_len_reg} == watch_burst_data[BEAT_W+4+8-1:8];
+      end
+      // a W beat is the next beat of its burst, WLAST on its last, and the
+      // loader never takes a beat from an empty FIFO
+      if (w_take_bus) begin
+        watch_ok[7] = (q_count != 0) && (beats_sent[head_plane] == head_start + {4'd0, beat_index}) &&
+            (asg_wr.m_axi_wlast == (beat_index == head_len));
+      end
+      if (asg_wr.w_take && ((asg_wr.w_plane_reg ? asg_wr.g_plane[1].u_beats.count_reg :
+                             asg_wr.g_plane[0].u_beats.count_reg) == 0)) begin
+        watch_ok[7] = 1'b0;
+      end
+    end
+  end
+
   // CHECKS
   wire [15:0] inv_all = {g_plane[1].inv_ok, g_plane[0].inv_ok};
   wire [11:0] prop_all = {g_plane[1].prop_ok, g_plane[0].prop_ok};
@@ -494,6 +857,15 @@ module asg_wr_pass_formal #(
     assert (&inv_all);
     assert (&count_ok);
     assert (&prop_all);
+`endif
+`ifdef WR_PASS_BUS
+    assume (&inv_all);
+    assume (&count_ok);
+    assume (&prop_all);
+    assume (&order_ok);
+    assert (&bus_ok);
+    assert (&resp_ok);
+    assert (&watch_ok);
 `endif
 `ifdef WR_PASS_ORDER
     assume (&inv_all);
