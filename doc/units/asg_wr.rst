@@ -293,6 +293,10 @@ pixel of a pass unless a burst of the pass before still waits, and held until
 the next job_start or job_clear. ``wr_removed`` must follow every accepted
 core pixel with disparity 0xFFFF and VALID set, and no other.
 
+The same order is proved at the proof build, for one pass by the ``share``
+runs and over passes with free geometry by ``pass_pack``, ``pass_order`` and
+``pass_bus`` (``make formal``, see Formal proofs, Passes of asg_wr).
+
 The unit testbench (``dv/unit/asg_wr``) has a byte memory that counts writes
 per byte, latency of 40 to 200 cycles, reordering across IDs, random AWREADY,
 WREADY and B gaps, and injection of SLVERR, DECERR, EXOKAY, stray B on unknown

@@ -35,9 +35,9 @@ timeout 1200
 
 [engines]
 prove: smtbmc --nopresat bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc boolector
 pass: smtbmc --nopresat bitwuzla
-pass_cover: smtbmc bitwuzla
+pass_cover: smtbmc boolector
 
 [script]
 share0: read_slang -D ASG_BEHAVIOURAL_RAM -D WR_FORMAL_SHARE=0 -I rtl --top asg_wr -G MAX_WIDTH=16 asg_fifo.v asg_wr_pack.v asg_wr.v wr_once.sv
