@@ -8,6 +8,11 @@ own packer, which assembles strobed 64-bit beats and closes bursts inside one
 row. A burst is offered on AW only when all its beats are buffered, so W never
 waits for the pixel stream, and up to eight writes are outstanding.
 
+In a stripe job every pass is a job of its own for the unit, except that the
+unit is not cleared between passes. It writes only the core columns of each
+pass row, at the full planes' addresses, while the bursts of the pass before
+drain.
+
 The unit is built from ``asg_wr`` (pixel counters, AW arbitration, W channel,
 B tracking, status) and two instances of ``asg_wr_pack``, with ``asg_fifo``
 buffers.
@@ -37,7 +42,12 @@ Ports
    * - par_width, par_height
      - in
      - 16, 16
-     - image size
+     - size of the pass (of the image in a job that is not a stripe job)
+   * - par_core_first, par_core_width
+     - in
+     - 11, 16
+     - pixels dropped at the start of each row, pixels written per row
+       (0 and par_width outside stripe mode)
    * - s_out_valid, s_out_ready
      - in, out
      - 1, 1
@@ -54,6 +64,12 @@ Ports
      - out
      - 1
      - every byte of both planes written and answered OKAY, until job_clear
+       or the next job_start
+   * - wr_pass_done
+     - out
+     - 1
+     - every pixel of the pass accepted and no burst of an earlier pass
+       waiting for AW, low from the cycle after job_start
    * - wr_idle
      - out
      - 1
@@ -62,9 +78,15 @@ Ports
      - out
      - 1, 1, 1
      - one cycle per accepted B response, and its class
+   * - wr_removed
+     - out
+     - 1
+     - one cycle per accepted core pixel with disparity 0xFFFF and VALID set
 
 The unit counts x and y from par_width and par_height. The markers are not
 used by the logic, and the bound checker compares them with its own count.
+The plane addresses are those of the first core pixel of row 0, and the
+strides are those of the full planes.
 
 Packing
 -------
@@ -150,6 +172,44 @@ and the event pulses are not cleared, so a response taken in the clear cycle
 is classified, as stray, and counted. While rst_n is low, AWVALID, WVALID
 and BREADY are low.
 
+Passes
+------
+
+At job_start the unit loads the first and last core column of the pass into
+registers. A pixel outside them is accepted as usual and dropped, so the
+packers see a job of par_core_width pixels per row whose rows start at the
+plane address plus a stride. The core test uses those registers and the
+pixel counter only, which keeps the input valid one gate from the packers.
+
+A packer closes its last beat and burst with the last core pixel of the pass,
+and every buffered beat and burst holds its own data, strobes, address and
+length. From then on nothing of the pass reads its parameters, so asg_regs
+can load the next pass and start it while the bursts of the pass before are
+still buffered, on AW or outstanding.
+
+Both planes must keep pass order, but their bursts sit in separate FIFOs. Each
+burst entry therefore carries the parity of its pass (``pass_tag_reg``, which
+flips at every job_start but the first after a clear). AW takes only bursts
+whose tag equals ``aw_tag_reg``, and once no head carries that tag while the
+packers are in a later pass, ``aw_tag_reg`` follows the packers. This costs
+one idle AW cycle per pass and never applies to a job that is not a stripe
+job, whose tags stay zero. ``wr_pass_done`` rises two cycles after the last
+pixel of the pass, or later if a burst of the pass before still waits for AW,
+so at most two passes share the FIFOs and one tag bit tells them apart. With
+at least eight rows per pass that wait never happens, because eight bursts of
+a plane fill its burst FIFO.
+
+The seam between two passes can fall inside a beat. The pass before writes
+that beat with the strobes of its last core pixels and the next pass with
+those of its first, in a later burst, so byte addresses still ascend within
+each pass and every byte is written once.
+
+``wr_done`` is not cleared by job_start, so it can be high between passes,
+but it falls in the cycle after a job_start and is only meaningful after the
+last pass. An error response in any pass holds it low for the rest of the
+job. ``wr_removed`` is registered from the accepted core pixel, so removed
+pixels of the margins are not counted.
+
 Rates
 -----
 
@@ -187,12 +247,30 @@ Synthesis of the unit alone (``make synth-unit UNIT=asg_wr``, slow corner,
    * - Figure
      - Value
    * - cells
-     - 26,508, of them 5,874 registers, most in the two beat buffers
+     - 26,763, of them 5,917 registers, most in the two beat buffers
    * - setup slack, estimate
-     - +0.166 ns, from ``s_out_valid`` to a beat buffer entry
+     - +0.068 ns, from ``job_clear`` to the row address of the confidence
+       packer
    * - setup slack, plain netlist timing
-     - +0.266 ns, from the row address through the stride add to the next
-       row address of the packer
+     - +0.362 ns, from ``s_out_valid`` to a burst buffer entry
+
+The layout build (``make pnr-unit UNIT=asg_wr``, MAX_WIDTH 256) gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 26,741
+   * - open nets, router DRC violations
+     - 0, 0
+   * - worst setup slack, slow and fast corner
+     - +2.042 ns, +4.403 ns
+   * - worst hold slack, slow and fast corner
+     - +0.821 ns, +0.397 ns
+   * - routed netlist against the RTL
+     - equal
 
 Verification
 ------------
@@ -204,7 +282,20 @@ AWLEN + 1 of the burst at the head of the AW order, one contiguous strobe run
 per beat starting at the next byte due in its plane, bursts cut short only at
 a row or page end, non-decreasing AW addresses per plane, all rows written at
 wr_done, the input markers against its own count, and at most one error class
-per response.
+per response. Over the passes of a job it keeps the geometry of every pass
+started since the clear and follows each plane with two cursors, one moved by
+AW and one by W, so every AW must start at the beat of the next byte due and
+stay in its row (``a_aw_order``), every W beat must continue the bytes due
+(``a_beat_order``), and a burst of a pass must not go out while the other
+plane still has a burst of the pass before (``a_aw_pass_order``).
+``wr_pass_done`` must be low after job_start, high two cycles after the last
+pixel of a pass unless a burst of the pass before still waits, and held until
+the next job_start or job_clear. ``wr_removed`` must follow every accepted
+core pixel with disparity 0xFFFF and VALID set, and no other.
+
+The same order is proved at the proof build, for one pass by the ``share``
+runs and over passes with free geometry by ``pass_pack``, ``pass_order`` and
+``pass_bus`` (``make formal``, see Formal proofs, Passes of asg_wr).
 
 The unit testbench (``dv/unit/asg_wr``) has a byte memory that counts writes
 per byte, latency of 40 to 200 cycles, reordering across IDs, random AWREADY,
@@ -213,7 +304,21 @@ and idle IDs and late B after a clear. Jobs use random widths (64 to 1024),
 strides with and without slack, and bases at any alignment and just below a
 4 KiB boundary, with pixels every two cycles, every cycle or at random gaps.
 After every complete job each plane byte must have been written once with its
-value and no other byte written. ``wr_done`` must rise only after the last B,
+value and no other byte written.
+
+Stripe jobs cut a plane of 100 to 2048 pixels into two to six passes, at
+random columns or at multiples of 16, with random margins of up to 40 pixels
+on either side and passes of at most 1024 pixels. Strides are odd or equal to
+the row and bases at any alignment, so seams fall inside beats. The
+parameters change to random values after ``wr_pass_done`` and the next pass
+starts 2 to 41 cycles later, often after 2, while bursts of the pass before
+are buffered or outstanding (with slow responses of 300 to 400 cycles in
+some jobs). Besides the byte check, the testbench checks that the bytes of
+each plane were written in W beats of non-decreasing number in pass order and
+raster order within a pass, that ``wr_pass_done`` comes only with every pixel
+of the pass sent and no burst of an older pass buffered, and that the count of
+``wr_removed`` pulses equals the removed pixels sent in the cores (10% of the
+pixels in stripe jobs, and 5% 0xFFFF with random confidence in all jobs). ``wr_done`` must rise only after the last B,
 stay high until job_clear and stay low in stopped and failed jobs. Event
 counts are compared with the memory's classification after every job. Jobs
 also cover job_stop with closed bursts still buffered, job_clear with
@@ -226,7 +331,10 @@ after reset.
    * - Run
      - Result
    * - seeds 1 to 20
-     - pass, under one second each
+     - pass, under six seconds each
+   * - stripe cases over seeds 1 to 20
+     - 909 seams inside a beat, 365 passes started with bursts of the pass
+       before buffered, 940 with writes outstanding
    * - line coverage of asg_wr, asg_wr_pack (seed 1)
      - every line hit
    * - input stall at two cycles per pixel, 100-cycle latency
