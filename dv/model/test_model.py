@@ -411,7 +411,10 @@ def test_validation_edges():
     assert refuse(good(width=1024, conf_stride=1024, disp_stride=2048, left_stride=1024,
                        right_stride=1024, grid_stride=8 * 65)) == set()
     assert refuse(good(width=1025, conf_stride=2000, disp_stride=4000, left_stride=2000,
-                       right_stride=2000, grid_stride=8 * 66)) == {0, 16}
+                       right_stride=2000, grid_stride=8 * 66)) == {0, 23}
+    assert refuse(good(width=2034, conf_stride=2034, disp_stride=4068, left_stride=2034,
+                       right_stride=2034, grid_stride=8 * 129, stripe_pass=64,
+                       stripe_margin=10)) == {0, 16}
     assert refuse(good(height=7)) == {0, 17}
     assert refuse(good(height=8)) == set()
     p = good(height=2033)
@@ -469,7 +472,7 @@ def test_validation_small_builds():
     lanes32 = Build(256, 64, 32)
     assert validate(make_params(64, 8, 32), lanes32) == set()
     assert validate(make_params(64, 8, 48), lanes32) == {0, 18}
-    assert validate(make_params(257, 8, 32), lanes32) == {0, 16}
+    assert validate(make_params(257, 8, 32), lanes32) == {0, 23}
 
 
 def test_registers_pack_fields():
@@ -481,7 +484,7 @@ def test_registers_pack_fields():
     assert regs[0x078] == 3
     assert regs[0x07C] == 0
     assert Params.from_registers(regs) == p.masked()
-    assert sorted(regs) == list(range(0x040, 0x080, 4))
+    assert sorted(regs) == list(range(0x040, 0x084, 4))
     p.spk_size, p.spk_diff = 0x1A5, 0x3C
     regs = dict(p.registers())
     assert regs[0x07C] == 0xA5 | (0x3C << 8)

@@ -45,8 +45,9 @@ REG_CNT_SPECKLE = 0x118
 REG_ECC_CORR = 0x120
 REG_ECC_UNCORR = 0x140
 REG_SPECKLE = 0x07C
+REG_STRIPE = 0x080
 ID_VALUE = 0x4153474D
-VERSION_VALUE = 0x00010100
+VERSION_VALUE = 0x00010200
 COUNTER_MASK = 0xFFFFFFFF
 
 CMD_SUBMIT = 1 << 0
@@ -107,7 +108,7 @@ class Engine:
         self.refuse = 0
         self.irq_status = 0
         self.irq_enable = 0
-        self.regs = {offset: 0 for offset in range(0x040, REG_SPECKLE + 4, 4)}
+        self.regs = {offset: 0 for offset in range(0x040, REG_STRIPE + 4, 4)}
         self.clear_counters()
         self.records = []     # every record pushed since reset, in order
 

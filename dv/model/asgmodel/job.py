@@ -11,7 +11,7 @@ from . import select as select_mod
 from . import sgm as sgm_mod
 from . import speckle as speckle_mod
 from . import warp as warp_mod
-from .params import Build, validate
+from .params import Build, Params, is_stripe, job_passes, validate
 from .secded import CAMERA_LEFT, CAMERA_RIGHT, CLASS_SPECKLE, CLASSES, Inject
 
 
@@ -54,6 +54,7 @@ class JobResult:
     margin: np.ndarray = None          # (H, W) uint8
     memerr_bit: np.ndarray = None      # (H, W) bool confidence bit 6
     stats: dict = field(default_factory=dict)
+    passes: list = None                # stripe job: (a, e, c, c_next, JobResult) per pass
 
 
 def _split(items, short):
@@ -76,27 +77,91 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
     per RAM class), memerr (the record's MEMERR bit), misses (the CNT_MISSES
     increment, strip fills of both cameras) and speckle (the CNT_SPECKLE
     value, pixels removed by the speckle filter).
+
+    A stripe job runs the pipeline once per pass on the sub-image of the
+    pass's input columns and stitches the core columns of the passes into
+    disp, conf, removed and memerr_bit. Its passes holds (a, e, c, c_next,
+    JobResult of the pass), whose planes are in pass columns. inject is then
+    a dict from pass index to the Inject of that pass, in pass coordinates
+    (source pixels of a rectified pass are absolute).
     """
     p = params.masked()
     refused = validate(p, build)
     if refused:
         raise ValueError('descriptor refused, REFUSE bits %s' % sorted(refused))
-    inj = inject or Inject()
-    w, h, nd = p.width, p.height, p.ndisp
-    res = JobResult()
-
-    # SOURCE IMAGES
+    w, h = p.width, p.height
     src = [mem.get_image(p.left_addr, p.left_stride, w, h, p.pix12),
            mem.get_image(p.right_addr, p.right_stride, w, h, p.pix12)]
+    nodes = mem.get_grid(p.grid_addr, p.grid_stride, p.nx, p.ny) if p.rectify else None
+
+    if not is_stripe(p, build):
+        res = _run_pass(p, build, src, nodes, w, inject or Inject(), keep_paths,
+                        rcache_mod.last_column(w, p.pix12))
+    else:
+        res = _run_stripes(p, build, src, nodes, inject or {}, keep_paths)
     res.source_left, res.source_right = src
 
+    if write:
+        mem.put_plane16(p.disp_addr, p.disp_stride, res.disp)
+        mem.put_plane8(p.conf_addr, p.conf_stride, res.conf)
+    return res
+
+
+def _run_stripes(p, build, src, nodes, injects, keep_paths):
+    """Passes of a stripe job, stitched at their core columns."""
+    w, h = p.width, p.height
+    res = JobResult()
+    res.disp = np.zeros((h, w), np.uint16)
+    res.conf = np.zeros((h, w), np.uint8)
+    res.removed = np.zeros((h, w), bool)
+    res.memerr_bit = np.zeros((h, w), bool)
+    if p.rectify:
+        res.coords = warp_mod.interpolate(nodes, w, h)
+    res.passes = []
+    corr, uncorr = [0] * CLASSES, [0] * CLASSES
+    misses = speckle = 0
+    for index, (start, end, core, core_end) in enumerate(job_passes(p, build)):
+        if p.rectify:
+            # the pass grid starts at the node of its first input column
+            first = start // 16
+            part_nodes = nodes[:, first:first + Params(width=end - start).nx]
+            part_src = src
+        else:
+            part_nodes = None
+            part_src = [image[:, start:end] for image in src]
+        part = _run_pass(p, build, part_src, part_nodes, end - start,
+                         injects.get(index) or Inject(), keep_paths,
+                         rcache_mod.last_column(end, p.pix12))
+        res.passes.append((start, end, core, core_end, part))
+
+        # CORES
+        cut = slice(core - start, core_end - start)
+        res.disp[:, core:core_end] = part.disp[:, cut]
+        res.conf[:, core:core_end] = part.conf[:, cut]
+        res.removed[:, core:core_end] = part.removed[:, cut]
+        res.memerr_bit[:, core:core_end] = part.memerr_bit[:, cut]
+        speckle += int(part.removed[:, cut].sum())
+        misses += part.stats['misses']
+        corr = [a + b for a, b in zip(corr, part.stats['ecc_corr'])]
+        uncorr = [a + b for a, b in zip(uncorr, part.stats['ecc_uncorr'])]
+    res.stats = dict(ecc_corr=corr, ecc_uncorr=uncorr, memerr=any(uncorr), misses=misses,
+                     speckle=speckle)
+    return res
+
+
+def _run_pass(p, build, src, nodes, w, inj, keep_paths, last_column):
+    """One pass of width w: a job on the source images src (cut to the pass in
+    bypass, whole with rectify) and the pass grid nodes."""
+    h, nd = p.height, p.ndisp
+    res = JobResult()
     # CACHE POISON
-    cache_all = [np.zeros((h, w), bool), np.zeros((h, w), bool)]
+    src_w = src[0].shape[1]
+    cache_all = [np.zeros((h, src_w), bool), np.zeros((h, src_w), bool)]
     cache_uses = [[], []]
     for item in inj.items('cache'):
         cam = item[0]
         if len(item) == 3:
-            if 0 <= item[1] < w and 0 <= item[2] < h:
+            if 0 <= item[1] < src_w and 0 <= item[2] < h:
                 cache_all[cam][item[2], item[1]] = True
         else:
             cache_uses[cam].append(tuple(item[1:]))
@@ -105,7 +170,6 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
     rect, poison = [None, None], [None, None]
     misses = 0
     if p.rectify:
-        nodes = mem.get_grid(p.grid_addr, p.grid_stride, p.nx, p.ny)
         coords, grid_poison = warp_mod.interpolate_with_faults(
             nodes, w, h, inj.items('grid'))
         res.coords = coords
@@ -114,7 +178,10 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
                 src[cam], coords[..., 2 * cam], coords[..., 2 * cam + 1],
                 cache_all[cam], cache_uses[cam])
             poison[cam] |= grid_poison
-        misses = sum(run.misses for run in rcache_mod.camera_runs(p, coords))
+        for cam in (CAMERA_LEFT, CAMERA_RIGHT):
+            misses += rcache_mod.simulate(coords[..., 2 * cam], coords[..., 2 * cam + 1],
+                                          src_w, h, p.pix12, 0, 0,
+                                          last_column=last_column).misses
     else:
         for cam in (CAMERA_LEFT, CAMERA_RIGHT):
             rect[cam], poison[cam] = rectify_mod.bypass(
@@ -212,8 +279,4 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
     corr[CLASS_SPECKLE] += spk['corr']
     res.stats = dict(ecc_corr=corr[:CLASSES], ecc_uncorr=uncorr,
                      memerr=any(uncorr), misses=misses, speckle=removed)
-
-    if write:
-        mem.put_plane16(p.disp_addr, p.disp_stride, res.disp)
-        mem.put_plane8(p.conf_addr, p.conf_stride, res.conf)
     return res

@@ -13,9 +13,13 @@ REFUSE_PENALTY = 19
 REFUSE_WINDOW = 20
 REFUSE_ALIGN = 21
 REFUSE_STRIDE = 22
+REFUSE_STRIPE = 23
 
 HEIGHT_MIN = 8
 HEIGHT_MAX = 2033
+WIDTH_MAX_BYPASS = 2048
+WIDTH_MAX_RECTIFY = 2033
+STRIPE_PASSES_MAX = 32
 PEN_MAX = 127
 
 # descriptor register offsets
@@ -35,6 +39,7 @@ REG_PENALTY = 0x070
 REG_MATCH = 0x074
 REG_MODE = 0x078
 REG_SPECKLE = 0x07C
+REG_STRIPE = 0x080
 
 
 @dataclass(frozen=True)
@@ -94,6 +99,8 @@ class Params:
     rectify: int = 0
     spk_size: int = 0
     spk_diff: int = 0
+    stripe_pass: int = 0
+    stripe_margin: int = 0
 
     _WIDTHS = {
         'left_addr': 32, 'right_addr': 32, 'grid_addr': 32, 'disp_addr': 32,
@@ -101,7 +108,7 @@ class Params:
         'grid_stride': 16, 'disp_stride': 16, 'conf_stride': 16,
         'width': 16, 'height': 16, 'ndisp': 8, 'p1': 8, 'p2': 8, 'shift': 4,
         'window': 3, 'thresh': 12, 'ratio': 8, 'pix12': 1, 'rectify': 1,
-        'spk_size': 8, 'spk_diff': 8,
+        'spk_size': 8, 'spk_diff': 8, 'stripe_pass': 8, 'stripe_margin': 8,
     }
 
     def masked(self):
@@ -121,7 +128,7 @@ class Params:
         return -((1 - self.height) // 16) + 1
 
     def registers(self):
-        """[(offset, value)] of the descriptor registers 0x040 to 0x07C."""
+        """[(offset, value)] of the descriptor registers 0x040 to 0x080."""
         p = self.masked()
         return [
             (REG_LEFT_ADDR, p.left_addr),
@@ -140,12 +147,13 @@ class Params:
             (REG_MATCH, p.window | (p.thresh << 8) | (p.ratio << 24)),
             (REG_MODE, p.pix12 | (p.rectify << 1)),
             (REG_SPECKLE, p.spk_size | (p.spk_diff << 8)),
+            (REG_STRIPE, p.stripe_pass | (p.stripe_margin << 8)),
         ]
 
     @classmethod
     def from_registers(cls, regs):
         """Descriptor from {offset: value} of the descriptor registers."""
-        r = {o: regs.get(o, 0) & 0xFFFFFFFF for o in range(REG_LEFT_ADDR, REG_SPECKLE + 4, 4)}
+        r = {o: regs.get(o, 0) & 0xFFFFFFFF for o in range(REG_LEFT_ADDR, REG_STRIPE + 4, 4)}
         return cls(
             left_addr=r[REG_LEFT_ADDR], right_addr=r[REG_RIGHT_ADDR],
             grid_addr=r[REG_GRID_ADDR], disp_addr=r[REG_DISP_ADDR],
@@ -163,6 +171,7 @@ class Params:
             ratio=(r[REG_MATCH] >> 24) & 0xFF,
             pix12=r[REG_MODE] & 1, rectify=(r[REG_MODE] >> 1) & 1,
             spk_size=r[REG_SPECKLE] & 0xFF, spk_diff=(r[REG_SPECKLE] >> 8) & 0xFF,
+            stripe_pass=r[REG_STRIPE] & 0xFF, stripe_margin=(r[REG_STRIPE] >> 8) & 0xFF,
         )
 
 
@@ -175,7 +184,8 @@ def validate(params, build):
     p = params.masked()
     bits = set()
     w, h, d = p.width, p.height, p.ndisp
-    if not build.min_width <= w <= build.max_width:
+    top = WIDTH_MAX_RECTIFY if p.rectify else WIDTH_MAX_BYPASS
+    if not build.min_width <= w <= max(build.max_width, top):
         bits.add(REFUSE_WIDTH)
     if not HEIGHT_MIN <= h <= HEIGHT_MAX:
         bits.add(REFUSE_HEIGHT)
@@ -212,9 +222,53 @@ def validate(params, build):
     if stride:
         bits.add(REFUSE_STRIDE)
 
+    # the STRIPE rules take the descriptor's D even where D itself fails
+    if w > build.max_width:
+        width, margin = 16 * p.stripe_pass, 16 * p.stripe_margin
+        if width > build.max_width or margin < d + 16 or width - 2 * margin < 64:
+            bits.add(REFUSE_STRIPE)
+
     if bits:
         bits.add(REFUSE_INVALID)
     return bits
+
+
+def is_stripe(params, build):
+    """True for a job wider than MAX_WIDTH, which runs as passes."""
+    return params.masked().width > build.max_width
+
+
+def stripe_passes(width, pass_width, margin, min_width, moved=None):
+    """Passes (a, e, c, c_next) of the pass procedure, in pixels.
+
+    Input columns [a, e), core columns [c, c_next). moved, a list, gets True
+    appended each time the last step (a last pass narrower than min_width
+    moved to the left) applies.
+    """
+    out = []
+    start, core = 0, 0
+    while True:
+        end = min(width, start + pass_width)
+        if end == width:
+            out.append((start, end, core, width))
+            return out
+        if end - margin <= core:
+            raise ValueError('pass procedure does not advance')
+        out.append((start, end, core, end - margin))
+        core = end - margin
+        start = core - margin
+        if start + pass_width >= width and width - start < min_width:
+            start = 16 * ((width - min_width) >> 4)
+            if moved is not None:
+                moved.append(True)
+
+
+def job_passes(params, build):
+    """Passes of a job: one pass over the whole image unless it is a stripe job."""
+    p = params.masked()
+    if p.width <= build.max_width:
+        return [(0, p.width, 0, p.width)]
+    return stripe_passes(p.width, 16 * p.stripe_pass, 16 * p.stripe_margin, build.min_width)
 
 
 def refuse_mask(bits):

@@ -2,6 +2,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from .params import job_passes
+
 SETS = 4
 WAYS = 4
 LINES = SETS * WAYS
@@ -95,15 +97,19 @@ def used_taps(sx, sy, w, h):
     return tx, ty, used, weight
 
 
-def simulate(sx, sy, w, h, pix12, addr, stride, mem=None, detail=False):
+def simulate(sx, sy, w, h, pix12, addr, stride, mem=None, detail=False, last_column=None):
     """Replay the cache policy of one camera over its coordinate stream.
 
     sx, sy: signed 12.4 coordinates, H x W arrays or flat sequences in stream
-    order. With mem (a Memory holding the image) the banks are filled with
-    the image bytes and every pixel is interpolated from the words read.
-    detail keeps the used taps and their words per coordinate.
+    order, w and h the size of the whole source image. With mem (a Memory
+    holding the image) the banks are filled with the image bytes and every
+    pixel is interpolated from the words read. detail keeps the used taps and
+    their words per coordinate. last_column is CL, the last strip column the
+    right prefetch may reach (NC - 1 when None).
     """
     bpp, row_bytes, columns = geometry(w, h, pix12)
+    if last_column is None:
+        last_column = columns - 1
     tx, ty, used, weight = used_taps(sx, sy, w, h)
     count = tx.shape[0]
     run = CacheRun()
@@ -177,7 +183,7 @@ def simulate(sx, sy, w, h, pix12, addr, stride, mem=None, detail=False):
 
         # RIGHT PREFETCH
         x0, y0, _, c0, b0, r0, _ = located[0]
-        if (previous is None or previous != (c0, b0)) and c0 + 1 < columns:
+        if (previous is None or previous != (c0, b0)) and c0 + 1 <= last_column:
             right = (c0 + 1, (y0 + stagger(c0 + 1)) >> 3)
             if right not in holder:
                 allocate(right[0], right[1], k)
@@ -224,15 +230,34 @@ def fills_used(run):
     return used
 
 
-def camera_runs(params, coords, mem=None, detail=False):
-    """CacheRun of the left and the right camera of a rectified job."""
+def last_column(end, pix12):
+    """CL, the strip column of the last input column end - 1 of a pass."""
+    return ((end - 1) * (2 if pix12 else 1)) >> 7
+
+
+def camera_runs(params, coords, mem=None, detail=False, columns=None):
+    """CacheRun of the left and the right camera of a rectified job.
+
+    columns (a, e) limits the run to one pass of a stripe job: the coordinates
+    of its input columns, with the cache empty at its start and the right
+    prefetch limited to its CL. coords always covers the whole job.
+    """
     p = params.masked()
+    start, end = (0, p.width) if columns is None else columns
+    part = coords[:, start:end]
     runs = []
     for cam, (addr, stride) in enumerate(((p.left_addr, p.left_stride),
                                           (p.right_addr, p.right_stride))):
-        runs.append(simulate(coords[..., 2 * cam], coords[..., 2 * cam + 1],
-                             p.width, p.height, p.pix12, addr, stride, mem, detail))
+        runs.append(simulate(part[..., 2 * cam], part[..., 2 * cam + 1],
+                             p.width, p.height, p.pix12, addr, stride, mem, detail,
+                             last_column(end, p.pix12)))
     return runs
+
+
+def job_runs(params, coords, build, mem=None, detail=False):
+    """[(pass, [left run, right run])] over the passes of a job, in pass order."""
+    return [(stripe, camera_runs(params, coords, mem, detail, stripe[:2]))
+            for stripe in job_passes(params, build)]
 
 
 def bursts(addr, nbytes):
