@@ -107,8 +107,12 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
     return res
 
 
-def _run_stripes(p, build, src, nodes, injects, keep_paths):
-    """Passes of a stripe job, stitched at their core columns."""
+def _run_stripes(p, build, src, nodes, injects, keep_paths, passes=None):
+    """Passes of a stripe job, stitched at their core columns.
+
+    passes replaces the passes of the descriptor, for model tests of
+    geometries that the STRIPE rules refuse.
+    """
     w, h = p.width, p.height
     res = JobResult()
     res.disp = np.zeros((h, w), np.uint16)
@@ -120,7 +124,7 @@ def _run_stripes(p, build, src, nodes, injects, keep_paths):
     res.passes = []
     corr, uncorr = [0] * CLASSES, [0] * CLASSES
     misses = speckle = 0
-    for index, (start, end, core, core_end) in enumerate(job_passes(p, build)):
+    for index, (start, end, core, core_end) in enumerate(passes or job_passes(p, build)):
         if p.rectify:
             # the pass grid starts at the node of its first input column
             first = start // 16
