@@ -14,10 +14,11 @@ ID, VERSION, BUILD, BUILD_SPK, CMD = 0x000, 0x004, 0x008, 0x00C, 0x010
 SUBMIT_TAG, STATUS, REFUSE, COMPLETION = 0x014, 0x018, 0x01C, 0x020
 IRQ_STATUS, IRQ_ENABLE = 0x024, 0x028
 SPECKLE = 0x07C
+STRIPE = 0x080
 CNT_DONE, CNT_ABORTED, CNT_BUS_ERR, CNT_PROT_ERR = 0x100, 0x104, 0x108, 0x10C
 CNT_CYCLES, CNT_MISSES, CNT_SPECKLE = 0x110, 0x114, 0x118
 ECC_CORR, ECC_UNCORR = 0x120, 0x140
-ID_VALUE, VERSION_VALUE = 0x4153474D, 0x00010100
+ID_VALUE, VERSION_VALUE = 0x4153474D, 0x00010200
 RAM_CLASSES = 7
 FILTER_CLASS = 6        # the speckle filter's RAMs
 
@@ -33,6 +34,7 @@ DESCRIPTOR = [
     (0x074, "window", 0, 3), (0x074, "thresh", 8, 12), (0x074, "ratio", 24, 8),
     (0x078, "pix12", 0, 1), (0x078, "rectify", 1, 1),
     (0x07C, "spk_size", 0, 8), (0x07C, "spk_diff", 8, 8),
+    (0x080, "stripe_pass", 0, 8), (0x080, "stripe_margin", 8, 8),
 ]
 
 # memory-model fault kinds, as numbered in tb_axi_mem
@@ -80,12 +82,14 @@ class Case:
     mem: M.Memory = field(default_factory=M.Memory)
     jobs: list = field(default_factory=list)
     speckle_register: int = 0   # SPECKLE as the script has left it
+    stripe_register: int = 0    # STRIPE as the script has left it
 
     # SCRIPT
     # Every number on a script line is hexadecimal without a prefix.
     def cmd(self, name, *args):
         if name in ("reset", "reset_at"):
             self.speckle_register = 0
+            self.stripe_register = 0
         words = [name]
         for a in args:
             words.append(a if isinstance(a, str) else "%x" % (int(a) & 0xFFFFFFFFFFFFFFFF))
@@ -158,13 +162,15 @@ class Case:
         self.cmd("reads", name)
 
     def ar_order_file(self, name, job):
-        """Expected AR bursts of both cameras of a rectified job, in order within each ID."""
+        """Expected AR bursts of both cameras of a rectified job, in order within each ID,
+        pass after pass in a stripe job."""
         out = []
-        runs = M.rcache.camera_runs(job.params, job.result.coords)
-        for camera, run in enumerate(runs):
-            for addr, nbytes in run.requests:
-                for start, beats in M.rcache.bursts(addr, nbytes):
-                    out.append("%x %08x %x" % (camera, start, beats))
+        passes = M.rcache.job_runs(job.params, job.result.coords, self.build)
+        for camera in (0, 1):
+            for _, runs in passes:
+                for addr, nbytes in runs[camera].requests:
+                    for start, beats in M.rcache.bursts(addr, nbytes):
+                        out.append("%x %08x %x" % (camera, start, beats))
         self.files[name] = "\n".join(out) + "\n"
         self.cmd("ar_order", name)
 
@@ -303,11 +309,12 @@ def layout(rng, w, h, pix12=0, rectify=0, odd=True, base=0x1000_0000):
 
 def make_job(rng, build, w, h, d, window=1, pix12=0, rectify=0, odd=True, base=0x1000_0000,
              grid="identity", p1=8, p2=96, shift=2, thresh=2, ratio=10, inject=None,
-             spk_size=0, spk_diff=0):
+             spk_size=0, spk_diff=0, stripe_pass=0, stripe_margin=0):
     lay = layout(rng, w, h, pix12, rectify, odd, base)
     params = M.Params(width=w, height=h, ndisp=d, p1=p1, p2=p2, shift=shift, window=window,
                       thresh=thresh, ratio=ratio, pix12=pix12, rectify=rectify,
-                      spk_size=spk_size, spk_diff=spk_diff, **lay)
+                      spk_size=spk_size, spk_diff=spk_diff, stripe_pass=stripe_pass,
+                      stripe_margin=stripe_margin, **lay)
     left, right = stereo_pair(rng, w, h, pix12, min(d - 1, w // 4))
     nodes = None
     if rectify:
@@ -318,8 +325,9 @@ def make_job(rng, build, w, h, d, window=1, pix12=0, rectify=0, odd=True, base=0
 # JOB FLOW PIECES
 
 def program(case, params):
-    """Descriptor writes. SPECKLE is written only when its value changes, so a case
-    whose jobs all have the filter off never writes it."""
+    """Descriptor writes. SPECKLE and STRIPE are written only when their values
+    change, so a case whose jobs all have the filter off and no stripes never
+    writes them."""
     regs = pack_registers(params)
     model_regs = dict(params.registers())
     if regs != model_regs:
@@ -330,13 +338,23 @@ def program(case, params):
             if regs[offset] == case.speckle_register:
                 continue
             case.speckle_register = regs[offset]
+        if offset == STRIPE:
+            if regs[offset] == case.stripe_register:
+                continue
+            case.stripe_register = regs[offset]
         case.write(offset, regs[offset])
+
+
+def processed_pixels(params, build):
+    """Pixels of every pass of a job, margins included (W H for a job that is not a stripe job)."""
+    return sum(end - start for start, end, _, _ in M.job_passes(params, build)) * params.height
 
 
 def job_timeout(params, build, fills=0):
     """Cycle limit of one job; a rectified job that thrashes gets time for every strip fill."""
     groups = max(1, params.ndisp // build.lanes)
-    return 4 * params.width * params.height * groups + 60_000 + 500 * fills
+    passes = len(M.job_passes(params, build))
+    return (4 * processed_pixels(params, build) * groups + 60_000 * passes + 500 * fills)
 
 
 def compute(case, job):
@@ -421,7 +439,10 @@ def single_job_case(test_id, build, job, memory=None, perf_limit=None, read_back
     case.read(IRQ_STATUS, 0)
     check_counters(case, engine, ideal_cycles(p, build))
     if perf_limit is not None:
-        case.cmd("perf", p.width * p.height, int(round(perf_limit * 1000)))
+        case.cmd("perf", processed_pixels(p, build), int(round(perf_limit * 1000)))
+        if M.is_stripe(p, build):
+            # cycles per written pixel, measured only
+            case.cmd("perf", p.width * p.height, 0)
     case.cmd("check_output")
     check_removed(case, job)
     case.cmd("check_idle")
