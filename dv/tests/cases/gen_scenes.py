@@ -101,7 +101,7 @@ def radial(w, h, k1):
     return distort, undistort
 
 
-def make_scene(seed, w, h, bits, kind, distortion):
+def make_scene(seed, w, h, bits, kind, distortion, scale=None):
     """One scene as a dict of arrays, a deterministic function of its arguments.
 
     rect_left, rect_right: the rectified pair. left, right: the source images
@@ -109,9 +109,12 @@ def make_scene(seed, w, h, bits, kind, distortion):
     warp grid that rectifies them (NY x NX x 4, identity without
     distortion). gt: left disparity in pixels. occluded: left pixels that the
     right camera cannot see. bits: pixel depth. rectify: 1 with distortion.
+    scale multiplies the disparities and feature sizes of a 320-wide scene; it
+    follows the width unless given, which keeps a wide pair inside D.
     """
     rng = np.random.default_rng(seed)
-    scale = w / 320.0
+    if scale is None:
+        scale = w / 320.0
     margin = int(140 * scale)
     tex = texture(rng, h, w, bits, margin)
     if kind == 'terrain':
@@ -166,6 +169,11 @@ SCENES = [
     ('terrain_640_8', 4, 640, 480, 8, 'terrain', 0.0),
     ('terrain_640_12', 5, 640, 480, 12, 'terrain', 0.0),
     ('terrain_640_8_radial', 4, 640, 480, 8, 'terrain', -0.12),
+    # stripe jobs: the disparities of the 320 x 240 scenes, and of the 640 x 480 ones
+    ('terrain_2032_8', 6, 2032, 240, 8, 'terrain', 0.0, 1.0),
+    ('terrain_2032_8_radial', 6, 2032, 240, 8, 'terrain', -0.12, 1.0),
+    ('terrain_2032x480_8_radial', 7, 2032, 480, 8, 'terrain', -0.12, 2.0),
+    ('terrain_2032x480_12_radial', 8, 2032, 480, 12, 'terrain', -0.12, 2.0),
 ]
 
 
@@ -176,10 +184,11 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.outdir, exist_ok=True)
     index = {}
-    for name, seed, w, h, bits, kind, k1 in SCENES:
+    for name, *entry in SCENES:
         if args.only and name not in args.only:
             continue
-        scene = make_scene(seed, w, h, bits, kind, k1)
+        seed, w, h, bits, kind, k1 = entry[:6]
+        scene = make_scene(*entry)
         np.savez_compressed(os.path.join(args.outdir, name + '.npz'), **scene)
         index[name] = dict(seed=seed, width=w, height=h, bits=bits, kind=kind, k1=k1,
                            occluded=float(scene['occluded'].mean()),
