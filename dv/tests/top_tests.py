@@ -32,14 +32,14 @@ FIELD_MASKS = {
     0x040: 0xFFFFFFFF, 0x044: 0xFFFFFFFF, 0x048: 0xFFFFFFFF, 0x04C: 0xFFFFFFFF,
     0x050: 0xFFFFFFFF, 0x054: 0xFFFF, 0x058: 0xFFFF, 0x05C: 0xFFFF, 0x060: 0xFFFF,
     0x064: 0xFFFF, 0x068: 0xFFFFFFFF, 0x06C: 0xFF, 0x070: 0xFFFFF, 0x074: 0xFF0FFF07,
-    0x078: 0x3, C.SPECKLE: 0xFFFF,
+    0x078: 0x3, C.SPECKLE: 0xFFFF, C.STRIPE: 0xFFFF,
 }
 COUNTERS = [C.CNT_DONE, C.CNT_ABORTED, C.CNT_BUS_ERR, C.CNT_PROT_ERR, C.CNT_CYCLES,
             C.CNT_MISSES, C.CNT_SPECKLE] + [C.ECC_CORR + 4 * k for k in range(C.RAM_CLASSES)] + \
            [C.ECC_UNCORR + 4 * k for k in range(C.RAM_CLASSES)]
 READ_ONLY = [C.ID, C.VERSION, C.BUILD, C.BUILD_SPK, C.SUBMIT_TAG, C.STATUS,
              C.COMPLETION] + COUNTERS
-UNMAPPED = [0x02C, 0x030, 0x03C, 0x080, 0x0F8, 0x0FC, 0x11C, 0x13C, 0x15C, 0x160, 0x17C,
+UNMAPPED = [0x02C, 0x030, 0x03C, 0x084, 0x0F8, 0x0FC, 0x11C, 0x13C, 0x15C, 0x160, 0x17C,
             0x200, 0x800, 0xFFC]
 
 
@@ -3655,3 +3655,6 @@ TESTS += [
          args=dict(picks=[("fields", "winner", 2, 1), ("parent", "kept_merge", 1, 1)], h=24,
                    **slot_targets(67))),
 ]
+
+from stripe_tests import STRIPE_TESTS  # noqa: E402
+TESTS += STRIPE_TESTS
