@@ -262,10 +262,44 @@ Requirements
    * - REQ-SPK-07
      - A single or double flip in every RAM of the filter follows the
        interface specification's rule for that RAM, with exact counters
+   * - REQ-STR-01
+     - Stripe jobs are bit-exact against the model's passes at widths 1025,
+       1500 and 2033 with rectification and 2048 in bypass, 8 and 12 bits,
+       every window, D = 32 and 128, the filter on and off, the smallest
+       margin and a wide one, passes narrower than MAX_WIDTH, and at
+       MAX_WIDTH 256 with D = 64
+   * - REQ-STR-02
+     - In a stripe job every byte of both planes is written exactly once,
+       with odd strides, unaligned bases and seams inside a beat
+   * - REQ-STR-03
+     - The pass procedure tiles [0, W) with cores on multiples of 16 in at
+       most 32 passes, and its last step (a last pass narrower than
+       MIN_WIDTH) never applies to an accepted descriptor
+   * - REQ-STR-04
+     - The costs of every core pixel of every pass equal those of a
+       full-width run (the margin bound)
+   * - REQ-STR-05
+     - The STRIPE rules and W limits set REFUSE bit 23 or 16 as specified,
+       for each build
+   * - REQ-STR-06
+     - CNT_MISSES follows the cache policy of each pass (empty cache, right
+       prefetch up to CL, whole-image clamp), and CNT_SPECKLE counts the
+       removed pixels that are written
+   * - REQ-STR-07
+     - The accuracy figures of REQ-ACC-01 hold on a 2032-wide terrain pair in
+       stripe mode, bypass and rectified, over the frame and within 32
+       columns of each seam
+   * - REQ-STR-08
+     - At most 8.5 cycles per processed pixel at D = 128 and 2.3 at D = 32,
+       2032x480, 16 lanes, rectified, at the recommended pass widths, 8 and
+       12 bits
 
 The throughput figures hold with the memory at a fixed 100-cycle latency and
 25% random back-pressure, which the throughput tests apply to AR, AW and W
 ready and to R and B valid. Cycles per pixel are CNT_CYCLES divided by W H.
+In a stripe job they are divided by the pixels of every pass, margins
+included, and the cycles per written pixel (CNT_CYCLES over W H) are printed
+beside them.
 
 Builds
 ------
@@ -886,6 +920,45 @@ Tests
    * - TOP-SPK-PRF-12
      - 640x480 dense scene at D = 32, SPK_SIZE 255, limit 2.3
      - REQ-SPK-01, 05, REQ-PERF-02
+   * - TOP-STR-01, 02
+     - W = 1025: rectified radial 8-bit at D = 128, 5x5 window, margin 160;
+       bypass 12-bit at D = 32, 3x3, the smallest margin (48)
+     - REQ-STR-01, 06, REQ-FUN-03, 05, 06
+   * - TOP-STR-03, 04
+     - W = 1500: rectified radial 12-bit at D = 32 in passes of 640; bypass
+       at D = 128 with the smallest margin (144) and the filter on
+     - REQ-STR-01, 06, REQ-FUN-03, 05, 06, REQ-SPK-01
+   * - TOP-STR-05, 06
+     - W = 2033 rectified: zigzag grid at D = 128 with a margin of 320 (four
+       passes); 12-bit at D = 32 in passes of 640 with the filter on
+     - REQ-STR-01, 06, REQ-FUN-03, 05, 06, REQ-SPK-01
+   * - TOP-STR-07, 08
+     - W = 2048 bypass: 12-bit at D = 128, 1x1 window; D = 32 in seven passes
+       of 384 with the filter on
+     - REQ-STR-01, 06, REQ-FUN-03, 06, REQ-SPK-01
+   * - TOP-STR-09, 10
+     - odd strides and unaligned bases drawn until a seam falls inside a
+       beat of both planes: W = 1500 bypass and W = 2033 rectified 12-bit
+     - REQ-STR-01, 02, REQ-MEM-01, REQ-FUN-05
+   * - TOP-STR-11, 12
+     - grids that leave the source image: near the seam only (both cameras
+       past the left, right, top and bottom borders), and the zoomed-out
+       grid over all four passes of a 1500-wide 12-bit job at D = 128
+     - REQ-STR-01, 06, REQ-FUN-05
+   * - TOP-STR-13 to 15
+     - MAX_WIDTH 256, D = 64, passes of 256: W = 300 and 2048 (21 passes) in
+       bypass, W = 600 rectified 12-bit
+     - REQ-STR-01, 06, REQ-BLD-01, REQ-FUN-05
+   * - TOP-STR-ACC-01, 02
+     - 2032x240 terrain pairs, bypass and radial, D = 64, passes of 1024 with
+       a margin of 96, figures over the frame and within 32 columns of each
+       seam
+     - REQ-STR-07, REQ-ACC-01
+   * - TOP-STR-PRF-01 to 04
+     - 2032x480 radial terrain pairs, D = 128 and 32, 8-bit in passes of
+       1024 and 12-bit in passes of 640, margin D + 32, limits 8.5 and 2.3 per
+       processed pixel, cycles per written pixel printed
+     - REQ-STR-08, REQ-PERF-01, 02, REQ-FUN-03, 05
 
 Requirement coverage
 --------------------
@@ -979,6 +1052,26 @@ Requirement coverage
        TOP-SPK-ECC-23 to 70 for the labeller's RAMs, within the model's
        restrictions (see Speckle filter), TOP-SPK-ECC-71 to 87 for the
        region pool
+   * - REQ-STR-01
+     - TOP-STR-01 to 15
+   * - REQ-STR-02
+     - scoreboard in TOP-STR-01 to 15, TOP-STR-09, 10
+   * - REQ-STR-03
+     - model tests ``test_pass_procedure_over_every_width_and_stripe`` and
+       ``test_last_pass_step_applies_to_refused_stripes`` (see Stripe mode
+       model)
+   * - REQ-STR-04
+     - model tests ``test_margin_bound_core_costs_equal_full_width`` and
+       ``test_small_build_stripe_costs``
+   * - REQ-STR-05
+     - model test ``test_stripe_refusals``
+   * - REQ-STR-06
+     - TOP-STR-01, 03 to 06, 08, 11, 12, 14 (CNT_MISSES and CNT_SPECKLE
+       exact), model tests of the cache per pass
+   * - REQ-STR-07
+     - TOP-STR-ACC-01, 02 under ``make test-long``
+   * - REQ-STR-08
+     - TOP-STR-PRF-01 to 04 under ``make test-long``
 
 Negative tests
 --------------
@@ -1307,6 +1400,44 @@ Replayed on the 640x480 scenes, the identity grids fill exactly the image's
 strips at 8 and 12 bits (304 and 608 per camera) and the radial terrain grid
 fills 299. The 1024x480 12-bit radial grid of TOP-PRF-08 fills 10,860 strips
 per camera, 11 times its 974 strips.
+
+Stripe mode model
+-----------------
+
+The model runs a stripe job as the interface specification defines it: each
+pass is a job on the sub-image of its input columns, with the bypass images
+cut to those columns and, with rectification, the grid cut to the pass's
+nodes while the taps clamp to the whole W x H image. The cache is replayed
+per pass from empty, with the right prefetch stopped at the pass's last
+strip column CL. The cores of the passes are stitched into the planes, and
+CNT_SPECKLE counts the removed pixels inside the cores. The model never
+compares a stripe result with a full-width one, because the paths restart
+at every stripe edge. Its tests in ``dv/model/test_stripe.py`` check:
+
+- the passes of the specification's table, and over every W from MAX_WIDTH
+  + 1 to 2048 and every PASS and MARGIN that some D accepts, at MAX_WIDTH
+  1024 and 256: cores that tile [0, W), boundaries on multiples of 16,
+  margins of exactly 16 MARGIN, at most 32 passes;
+- the margin bound: for six settings of W, D, window, pixel size and
+  rectification, the costs and rectified pixels of every core pixel equal
+  those of a full-width run of the model, and a margin of D pixels gives
+  other costs;
+- the STRIPE rules per build, whose largest accepted D matches the
+  specification's table;
+- the cache per pass: with the identity grid each pass fills exactly the
+  strips of its input columns, where the prefetch of the whole row would
+  fetch the next column, and the pixels read through the banks equal the
+  pass's rectified pixels.
+
+The last step of the pass procedure moves a last pass narrower than
+MIN_WIDTH to the left. It can apply only when 2 x 16 MARGIN is below
+MIN_WIDTH, which the margin rule excludes, so no accepted descriptor reaches
+it and no top-level test can construct it. The model test over every width
+and stripe shows that it never applies, and a second test shows that it
+does apply to refused STRIPE values (passes of 128 with a margin of 16).
+
+The 2048-pixel throughput target of the stripe feature is measured at 2032
+pixels, because a rectified job is at most 2033 pixels wide.
 
 SECDED injection
 ----------------
