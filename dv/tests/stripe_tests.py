@@ -70,6 +70,12 @@ def gen_stripe(test, build, rng, w, h, d, stripe_pass, margin, memory=T.RANDOM_L
         job.left, job.right, job.grid = T.scene_images(scene, job.params)
     p = job.params
     assert M.is_stripe(p, build) and not M.validate(p, build), M.validate(p, build)
+    if p.spk_size:
+        # the filter holds SPK_ROWS + 2 rows, so a pass no taller writes nothing until its
+        # end, and the bus can rest for the whole pass
+        widest = max(end - start for start, end, _, _ in M.job_passes(p, build))
+        memory = list(memory) + [("idle_limit", 2 * widest * p.height * (d // build.lanes)
+                                  + 100_000)]
     case = C.single_job_case(test.test_id, build, job, memory=memory, perf_limit=perf)
     passes = M.job_passes(p, build)
     case.comment("passes (input, core): " + ", ".join(
@@ -198,3 +204,4 @@ STRIPE_TESTS = [
             4, tags=["rectify", "perf", "long"], seed=434, perf=2.3, pix12=1,
             scene="terrain_2032x480_12_radial", **PERF),
 ]
+
