@@ -83,6 +83,9 @@ module tb_axi_mem (
   int         fault_kind = ILL_NONE;
   int         fault_at = 0;           // burst number (1-based) the fault applies to
   bit         fault_done = 0;
+  bit         fault_by_range = 0;     // the fault takes the first burst touching a range instead
+  logic [31:0] fault_lo = 0;
+  logic [31:0] fault_hi = 0;
 
   // STATISTICS
   longint     cycle = 0;
@@ -147,18 +150,56 @@ module tb_axi_mem (
     hold_cycles.push_back(cycles);
   endfunction
 
+  // A range of 0 cycles holds its reads until release_held(), and marks them with -1.
+  bit released = 0;
+
   function automatic int hold_of(logic [31:0] addr, int beats);
     logic [31:0] last_byte;
     last_byte = addr + 32'(beats * 8) - 32'd1;
     foreach (hold_ranges[i])
-      if (addr <= hold_ranges[i].hi && last_byte >= hold_ranges[i].lo) return hold_cycles[i];
+      if (addr <= hold_ranges[i].hi && last_byte >= hold_ranges[i].lo) begin
+        if (hold_cycles[i] > 0) return hold_cycles[i];
+        if (!released) return -1;
+      end
     return 0;
+  endfunction
+
+  // Reads held until release are answered that many cycles from now, and later ones at once.
+  function automatic int release_held(int cycles);
+    int count = 0;
+    released = 1;
+    foreach (rd_q[i])
+      if (rd_q[i].hold < 0 && rd_q[i].sent == 0) begin
+        rd_q[i].due = cycle + longint'(cycles);
+        count++;
+      end
+    return count;
   endfunction
 
   function automatic void set_fault(int kind, int at);
     fault_kind = kind;
     fault_at = at;
     fault_done = 0;
+    fault_by_range = 0;
+  endfunction
+
+  function automatic void set_fault_range(int kind, logic [31:0] lo, logic [31:0] hi);
+    fault_kind = kind;
+    fault_at = 0;
+    fault_done = 0;
+    fault_by_range = 1;
+    fault_lo = lo;
+    fault_hi = hi;
+  endfunction
+
+  function automatic bit fault_due(int count, logic [31:0] addr, int beats);
+    if (fault_done) return 0;
+    if (!fault_by_range) return count >= fault_at;
+    return addr <= fault_hi && addr + 32'(beats * 8) - 32'd1 >= fault_lo;
+  endfunction
+
+  function automatic int writes_outstanding();
+    return aw_q.size() + b_q.size();
   endfunction
 
   function automatic void clear_stats();
@@ -282,7 +323,7 @@ module tb_axi_mem (
           burst = rd_q[r_cur];
           if (rresp == 2'b01 || rlast != (burst.sent == burst.beats - 1)) prot_err_sent++;
           rd_q[r_cur].sent++;
-          if (burst.hold > 0) last_late_r_cycle = cycle;
+          if (burst.hold != 0) last_late_r_cycle = cycle;
           if (rlast || rd_q[r_cur].sent == burst.beats) rd_q.delete(r_cur);
         end
         r_cur = -1;
@@ -318,13 +359,13 @@ module tb_axi_mem (
         burst.sent = 0;
         burst.due = due_cycle();
         burst.hold = hold_of(araddr, burst.beats);
-        if (burst.hold > 0) begin
+        if (burst.hold != 0) begin
           burst.due = 64'h7FFF_FFFF_FFFF_FFFF;
           late_bursts++;
         end
         burst.resp = range_resp(araddr, burst.beats, 1'b1);
         burst.fault = ILL_NONE;
-        if (!fault_done && ar_count >= fault_at) begin
+        if (fault_due(ar_count, araddr, burst.beats)) begin
           case (fault_kind)
             ILL_UNKNOWN_RID: begin
               stray_r_pending++;
@@ -358,7 +399,7 @@ module tb_axi_mem (
         burst.due = 0;
         burst.resp = range_resp(awaddr, burst.beats, 1'b0);
         burst.fault = ILL_NONE;
-        if (!fault_done && aw_count >= fault_at) begin
+        if (fault_due(aw_count, awaddr, burst.beats)) begin
           case (fault_kind)
             ILL_STRAY_B: begin
               stray_b_pending++;

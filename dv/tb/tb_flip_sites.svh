@@ -363,3 +363,55 @@ final begin
   if (seq_landed != seq_queued)
     $display("  queued flips: %0d of %0d landed", seq_landed, seq_queued);
 end
+
+// FLIPS OF A STRIPE PASS
+// A flip of pass k waits for the k-th job_start of the job, counted from 0, and is armed
+// in that cycle, before the pass writes any RAM. Its write count is then the pass's own,
+// as for a flip armed before the SUBMIT of a job.
+typedef struct {
+  int          pass;
+  string       site;
+  logic [31:0] addr;
+  logic [31:0] writes;
+  int          bit_first;
+  int          bit_second;
+} pass_flip_t;
+
+pass_flip_t pass_flips[$];
+int         passes_started = 0;
+bit         job_seen = 0;
+
+task automatic pass_flip(input int pass, input string site, input logic [31:0] addr,
+                         input logic [31:0] writes, input int bit_first, input int bit_second);
+  pass_flip_t item;
+  item.pass = pass;
+  item.site = site;
+  item.addr = addr;
+  item.writes = writes;
+  item.bit_first = bit_first;
+  item.bit_second = bit_second;
+  pass_flips.push_back(item);
+endtask
+
+function automatic int pass_flips_left();
+  return pass_flips.size();
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    passes_started = 0;
+    job_seen = 0;
+    pass_flips.delete();
+  end else if (u_dut.job_start) begin
+    int pass;
+    pass = job_seen ? passes_started : 0;
+    passes_started = pass + 1;
+    job_seen = 1;
+    for (int k = pass_flips.size() - 1; k >= 0; k--) begin
+      if (pass_flips[k].pass != pass) continue;
+      tb_flip(pass_flips[k].site, pass_flips[k].addr, pass_flips[k].writes,
+              pass_flips[k].bit_first, pass_flips[k].bit_second);
+      pass_flips.delete(k);
+    end
+  end else if (!u_dut.job_active) job_seen = 0;
+end

@@ -1,4 +1,6 @@
-module tb_scoreboard (
+module tb_scoreboard #(
+    parameter int MAX_WIDTH = 1024
+) (
     input logic        clk,
     input logic        rst_n,
 
@@ -24,6 +26,7 @@ module tb_scoreboard (
     int          beats;
     int          sent;
     int          row;       // row region of the first strobed byte, -1 before it
+    int          pass;      // stripe pass of the first strobed byte
   } wburst_t;
 
   typedef struct {
@@ -40,13 +43,27 @@ module tb_scoreboard (
   bit          partial[logic [31:0]];    // may be written, not compared (jobs that do not finish)
   bit          read_ok[logic [28:0]];    // allowed 8-byte read beats
   bit          check_reads = 0;
+  logic [31:0] line_base[int];           // first byte of each line of the expected file, by row key
   ar_t         ar_order0[$];             // expected bursts of IDs 0 and 1, in order
   ar_t         ar_order1[$];
   bit          ar_order_on = 0;
 
+  // STRIPE PASSES
+  // Core boundaries c(0) = 0 .. c(n) = W of every submitted job, by its DISP_ADDR and
+  // CONF_ADDR, from the pass procedure of the specification. A plane takes the cores of
+  // the job whose address equals its first row, looked up at its first burst.
+  typedef int cores_t[$];
+  cores_t      submit_cores[logic [31:0]];
+  int          submit_width[logic [31:0]];
+  cores_t      plane_cores[int];
+
   // OBSERVED
   logic [7:0]  written[logic [31:0]];
   logic [31:0] plane_last[int];          // last byte written per plane
+  int          plane_pass[int];          // pass of the last burst per plane
+  int          job_pass[int];            // latest pass of either plane of a job (plane pair)
+  int          last_pass = -1;           // pass of the last burst taken, -1 before one
+  int          max_pass = -1;            // latest pass of any burst taken
   wburst_t     aw_q[$];
   int          w_pending = 0;            // W beats seen ahead of their AW
   logic [63:0] w_data_q[$];
@@ -89,16 +106,97 @@ module tb_scoreboard (
     check_reads = 1;
   endfunction
 
+  function automatic void expect_line(int row, logic [31:0] addr);
+    line_base[row] = addr;
+  endfunction
+
+  // Passes of one SUBMIT, whether or not the engine accepts it. A descriptor whose
+  // STRIPE rules fail gets one pass, since such a job never writes.
+  function automatic void note_submit(logic [31:0] disp_addr, logic [31:0] conf_addr,
+                                      int width, int pass_units, int margin_units);
+    cores_t cores;
+    int p;
+    int m;
+    int start;
+    int core;
+    int stop;
+    int min_width;
+    p = 16 * pass_units;
+    m = 16 * margin_units;
+    min_width = MAX_WIDTH < 64 ? MAX_WIDTH : 64;
+    cores.push_back(0);
+    if (width > MAX_WIDTH && p <= MAX_WIDTH && p - 2 * m >= 64) begin
+      start = 0;
+      core = 0;
+      for (int k = 0; k < 64; k++) begin
+        stop = start + p < width ? start + p : width;
+        if (stop == width) break;
+        core = stop - m;
+        cores.push_back(core);
+        start = core - m;
+        if (start + p >= width && width - start < min_width)
+          start = 16 * ((width - min_width) >> 4);
+      end
+    end
+    cores.push_back(width);
+    submit_cores[disp_addr] = cores;
+    submit_cores[conf_addr] = cores;
+    submit_width[disp_addr] = width;
+    submit_width[conf_addr] = width;
+  endfunction
+
+  // Cores of a plane in bytes from its row start, one pass when no SUBMIT names it.
+  function automatic void find_cores(int plane);
+    cores_t cores;
+    logic [31:0] base;
+    int bytes;
+    int width;
+    int unit;
+    bytes = row_bytes.exists(plane * 65536) ? row_bytes[plane * 65536] : 0;
+    cores.push_back(0);
+    cores.push_back(bytes);
+    if (row_base.exists(plane * 65536)) begin
+      base = row_base[plane * 65536];
+      if (submit_cores.exists(base)) begin
+        width = submit_width[base];
+        unit = width > 0 ? bytes / width : 0;
+        if (unit > 0 && unit * width == bytes) begin
+          cores = submit_cores[base];
+          foreach (cores[k]) cores[k] *= unit;
+        end
+      end
+    end
+    plane_cores[plane] = cores;
+  endfunction
+
+  function automatic int pass_of(int plane, int offset);
+    if (!plane_cores.exists(plane)) find_cores(plane);
+    for (int k = 0; k + 1 < plane_cores[plane].size(); k++)
+      if (offset < plane_cores[plane][k+1]) return k;
+    return plane_cores[plane].size() - 2;
+  endfunction
+
+  function automatic int passes_of(int plane);
+    if (!plane_cores.exists(plane)) find_cores(plane);
+    return plane_cores[plane].size() - 1;
+  endfunction
+
   // A new job with its own planes: forget earlier expectations and writes.
   function automatic void clear();
     expected.delete();
     row_of.delete();
+    line_base.delete();
+    plane_cores.delete();
     row_base.delete();
     row_bytes.delete();
     plane_rows.delete();
     partial.delete();
     written.delete();
     plane_last.delete();
+    plane_pass.delete();
+    job_pass.delete();
+    last_pass = -1;
+    max_pass = -1;
     read_ok.delete();
     check_reads = 0;
     bytes_written = 0;
@@ -137,6 +235,10 @@ module tb_scoreboard (
   function automatic void clear_writes();
     written.delete();
     plane_last.delete();
+    plane_pass.delete();
+    job_pass.delete();
+    last_pass = -1;
+    max_pass = -1;
     bytes_written = 0;
   endfunction
 
@@ -235,9 +337,13 @@ module tb_scoreboard (
   endfunction
 
   // WRITE BEAT CHECK
+  // Within a pass the bursts of a plane rise. A burst of a later pass, on either plane
+  // of its job, starts that pass for both planes, and an earlier pass may not follow.
   function automatic void take_beat(logic [63:0] data, logic [7:0] strb, logic last);
     logic [31:0] base;
     int plane;
+    int pass;
+    int job;
     base = {aw_q[0].addr[31:3], 3'b000} + 32'(aw_q[0].sent * 8);
     for (int b = 0; b < 8; b++) begin
       logic [31:0] addr;
@@ -248,14 +354,29 @@ module tb_scoreboard (
                        aw_q[0].addr));
         continue;
       end
+      plane = row_of[addr] >> 16;
+      pass = line_base.exists(row_of[addr]) ? pass_of(plane, int'(addr - line_base[row_of[addr]])) : 0;
       if (aw_q[0].row < 0) begin
         aw_q[0].row = row_of[addr];
-        plane = row_of[addr] >> 16;
-        if (plane_last.exists(plane) && addr <= plane_last[plane])
+        aw_q[0].pass = pass;
+        job = plane >> 1;
+        if (job_pass.exists(job) && pass < job_pass[job])
+          fail($sformatf("burst at 0x%08x of plane %0d is in pass %0d, after a burst of pass %0d",
+                         aw_q[0].addr, plane, pass, job_pass[job]));
+        else if (plane_last.exists(plane) && plane_pass[plane] == pass &&
+                 addr <= plane_last[plane])
           fail($sformatf("burst at 0x%08x of plane %0d not above the previous one (0x%08x)",
                          aw_q[0].addr, plane, plane_last[plane]));
+        if (!job_pass.exists(job) || pass > job_pass[job]) job_pass[job] = pass;
+        plane_pass[plane] = pass;
+        last_pass = pass;
+        if (pass > max_pass) max_pass = pass;
       end else if (row_of[addr] != aw_q[0].row) begin
         fail($sformatf("burst at 0x%08x spans two rows or planes", aw_q[0].addr));
+      end else if (pass != aw_q[0].pass) begin
+        fail($sformatf("burst at 0x%08x spans passes %0d and %0d", aw_q[0].addr, aw_q[0].pass,
+                       pass));
+        aw_q[0].pass = pass;
       end
       if (written.exists(addr))
         fail($sformatf("byte 0x%08x written twice", addr));
@@ -305,6 +426,7 @@ module tb_scoreboard (
         burst.beats = int'(awlen) + 1;
         burst.sent = 0;
         burst.row = -1;
+        burst.pass = 0;
         aw_q.push_back(burst);
       end
       if (wvalid && wready) begin

@@ -9,6 +9,7 @@ module tb_top #(
 
   localparam realtime HALF_PERIOD = 5.208ns;  // 96 MHz
   localparam logic [11:0] CNT_SPECKLE_ADDR = 12'h118;
+  localparam logic [11:0] STRIPE_ADDR = 12'h080;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -172,7 +173,9 @@ module tb_top #(
       .rready (m_axi_rready)
   );
 
-  tb_scoreboard u_sb (
+  tb_scoreboard #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_sb (
       .clk    (clk),
       .rst_n  (rst_n),
       .awid   (m_axi_awid),
@@ -224,7 +227,9 @@ module tb_top #(
   longint abort_cycle = -1;
   int     abort_bursts = -1;
   int     abort_reads = -1;          // read bursts outstanding that fire the armed abort
+  int     abort_writes = -1;         // with abort_reads, write bursts outstanding as well
   int     abort_bytes = -1;          // output bytes written that fire the armed abort
+  int     abort_total = -1;          // the same, counted since the expected planes were loaded
   int     irq_reads = 0;             // read bursts outstanding when the interrupt was seen
   int     response_mark = 0;         // memory responses counted at the mark command
   bit     reset_armed = 0;
@@ -249,6 +254,29 @@ module tb_top #(
     return u_mem.ar_count + u_mem.aw_count;
   endfunction
 
+  // DESCRIPTOR SHADOW
+  // The testbench keeps its own copy of the descriptor registers, so that the scoreboard
+  // can run the pass procedure of every SUBMIT.
+  logic [31:0] shadow[logic [11:0]];
+
+  function automatic logic [31:0] shadow_value(logic [11:0] addr);
+    return shadow.exists(addr) ? shadow[addr] : 32'h0;
+  endfunction
+
+  function automatic void shadow_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] value;
+    if (addr == `ASG_REG_CMD && strb[0] && data[`ASG_CMD_SUBMIT]) begin
+      value = shadow_value(`ASG_REG_SIZE);
+      u_sb.note_submit(shadow_value(`ASG_REG_DISP_ADDR), shadow_value(`ASG_REG_CONF_ADDR),
+                       int'(value[15:0]), int'(shadow_value(STRIPE_ADDR) & 32'hFF),
+                       int'((shadow_value(STRIPE_ADDR) >> 8) & 32'hFF));
+    end
+    if (addr < `ASG_REG_LEFT_ADDR || addr > STRIPE_ADDR || addr[1:0] != 0) return;
+    value = shadow_value(addr);
+    for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+    shadow[addr] = value;
+  endfunction
+
   // APB ACCESS WITH RESPONSE CHECK
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
                            input logic [3:0] strb, input bit expect_err);
@@ -256,6 +284,7 @@ module tb_top #(
     u_apb.write(addr, data, strb, err);
     if (err != expect_err)
       fail($sformatf("write 0x%03x: PSLVERR %0d, expected %0d", addr, err, expect_err));
+    if (!err) shadow_write(addr, data, strb);
   endtask
 
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
@@ -275,6 +304,7 @@ module tb_top #(
     @(negedge clk);
     u_mem.clear_stats();
     u_sb.clear_writes();
+    shadow.delete();
     rst_n = 1'b1;
     u_apb.start_now = 1;
     reset_fired = 1;
@@ -411,12 +441,14 @@ module tb_top #(
     if (stop_check > 0 && u_sb.forbid_after < 0 && u_mem.bus_err_sent + u_mem.prot_err_sent > 0)
       u_sb.forbid_after = u_sb.cycle + longint'(stop_check);
     if (abort_armed && ((abort_cycle >= 0 && cycle >= abort_cycle) ||
+                        (abort_writes >= 0 && u_mem.rd_q.size() >= abort_reads &&
+                         u_mem.writes_outstanding() >= abort_writes) ||
                         (abort_bytes >= 0 && u_sb.bytes_written >= abort_bytes) ||
+                        (abort_total >= 0 && u_sb.bytes_written >= abort_total) ||
                         (abort_reads < 0 && abort_bursts >= 0 && bursts() >= abort_bursts) ||
                         (abort_reads >= 0 && bursts() >= abort_bursts &&
                          u_mem.rd_q.size() >= abort_reads))) begin
       abort_armed = 0;
-      if (abort_reads >= 0) $display("  abort with %0d reads outstanding", u_mem.rd_q.size());
       do_abort();
     end
     if (reset_armed && ((reset_cycle >= 0 && cycle >= reset_cycle) ||
@@ -432,6 +464,8 @@ module tb_top #(
   localparam int ABORT_GRACE = 1;  // edges after the access phase, counted from the next one
 
   task automatic do_abort();
+    $display("  abort at cycle %0d with %0d reads and %0d writes outstanding", cycle,
+             u_mem.rd_q.size(), u_mem.writes_outstanding());
     u_sb.forbid_after = -1;
     reg_write(`ASG_REG_CMD, 32'h2, 4'hF, 1'b0);
     u_sb.forbid_after = u_sb.cycle + longint'(ABORT_GRACE);
@@ -489,6 +523,7 @@ module tb_top #(
       if ($sscanf(text, "%h %s", addr, hex) != 2) return -1;
       row++;
       if (kind == 1) begin
+        u_sb.expect_line(plane * 65536 + row, addr);
         u_sb.expect_row(plane * 65536 + plane_row, addr, hex.len() / 2);
         plane_row++;
       end
@@ -511,6 +546,9 @@ module tb_top #(
   // FINISH
   task automatic finish_test();
     int total;
+`ifdef ASG_TB_FLIP_SITES
+    if (pass_flips_left() != 0) fail($sformatf("%0d pass flips never armed", pass_flips_left()));
+`endif
     total = failures + u_sb.errors + u_mem.errors;
     if (total == 0) $display("PASS %s (%0d cycles)", test_name, cycle);
     else begin
@@ -566,8 +604,42 @@ module tb_top #(
           if (u_sb.ar_order_left() != 0)
             fail($sformatf("%0d expected read bursts never issued", u_sb.ar_order_left()));
         end
+        "release_rd": begin
+          // release_rd CYCLES: reads held without a cycle count are answered that much later
+          void'($sscanf(line_text, "release_rd %h", a0));
+          $display("  %0d held read bursts released", u_mem.release_held(int'(a0)));
+        end
+        "wait_bytes": begin
+          // wait_bytes BYTES TIMEOUT: until that many output bytes are written
+          void'($sscanf(line_text, "wait_bytes %h %h", a0, a1));
+          n = 0;
+          expect_activity = 1;
+          u_mem.last_activity = u_mem.cycle;
+          while (u_sb.bytes_written < int'(a0) && n < int'(a1)) begin
+            tick();
+            n++;
+          end
+          expect_activity = 0;
+          if (u_sb.bytes_written < int'(a0))
+            fail($sformatf("%0d of %0d output bytes written within %0d cycles", u_sb.bytes_written,
+                           a0, a1));
+        end
+        "check_bytes": begin
+          // check_bytes BYTES: output bytes written since the expected planes were loaded
+          void'($sscanf(line_text, "check_bytes %h", a0));
+          if (u_sb.bytes_written != int'(a0))
+            fail($sformatf("%0d output bytes written, expected %0d", u_sb.bytes_written, a0));
+        end
+        "check_pass": begin
+          // check_pass PASS: no write burst of a later stripe pass was taken
+          void'($sscanf(line_text, "check_pass %h", a0));
+          if (u_sb.max_pass > int'(a0))
+            fail($sformatf("a write burst of pass %0d, expected none after pass %0d",
+                           u_sb.max_pass, a0));
+        end
         "hold_rd": begin
-          // hold_rd LO HI CYCLES: reads touching the range are answered after the last B
+          // hold_rd LO HI CYCLES: reads touching the range are answered after the last B,
+          // or with CYCLES 0 after release_rd
           void'($sscanf(line_text, "hold_rd %h %h %h", a0, a1, a2));
           u_mem.add_hold_range(a0, a1, int'(a2));
         end
@@ -607,6 +679,25 @@ module tb_top #(
         "fault": begin
           void'($sscanf(line_text, "fault %h %h", a0, a1));
           u_mem.set_fault(int'(a0), int'(a1));
+        end
+        "fault_range": begin
+          // fault_range KIND LO HI: the fault takes the first burst that touches the range
+          void'($sscanf(line_text, "fault_range %h %h %h", a0, a1, a2));
+          u_mem.set_fault_range(int'(a0), a1, a2);
+        end
+        "wait_pass": begin
+          // wait_pass PASS TIMEOUT: until a write burst of that stripe pass is taken
+          void'($sscanf(line_text, "wait_pass %h %h", a0, a1));
+          n = 0;
+          expect_activity = 1;
+          u_mem.last_activity = u_mem.cycle;
+          while (u_sb.last_pass < int'(a0) && n < int'(a1)) begin
+            tick();
+            n++;
+          end
+          expect_activity = 0;
+          if (u_sb.last_pass < int'(a0))
+            fail($sformatf("no write burst of pass %0d within %0d cycles", a0, a1));
         end
         "reset": begin
           void'($sscanf(line_text, "reset %h", a0));
@@ -654,15 +745,24 @@ module tb_top #(
         "abort": do_abort();
         "abort_at": begin
           // abort_at CYCLES_AFTER_LAST_SUBMIT | abort_at b BURSTS | abort_at r READS BURSTS |
-          // abort_at w BYTES (output bytes written)
+          // abort_at w BYTES (output bytes written) | abort_at t BYTES (output bytes written
+          // since the expected planes were loaded) | abort_at o READS WRITES (outstanding)
           n = $sscanf(line_text, "abort_at %s %h", s0, a0);
           abort_armed = 1;
           abort_cycle = -1;
           abort_bursts = -1;
           abort_reads = -1;
+          abort_writes = -1;
           abort_bytes = -1;
+          abort_total = -1;
           if (s0 == "b") abort_bursts = bursts() + int'(a0);
           else if (s0 == "w") abort_bytes = u_sb.bytes_written + int'(a0);
+          else if (s0 == "t") abort_total = int'(a0);
+          else if (s0 == "o") begin
+            void'($sscanf(line_text, "abort_at o %h %h", a0, a1));
+            abort_reads = int'(a0);
+            abort_writes = int'(a1);
+          end
           else if (s0 == "r") begin
             // abort_at r READS BURSTS: that many reads outstanding, after that many bursts
             void'($sscanf(line_text, "abort_at r %h %h", a0, a1));
@@ -844,6 +944,16 @@ module tb_top #(
 `ifdef ASG_TB_FLIP_SITES
           n = $sscanf(line_text, "flip %s %h %h %h %h", s0, a0, a1, a2, a3);
           tb_flip(s0, a0, a1, int'(a2), n >= 5 ? int'(a3) : -1);
+`else
+          fail("SECDED injection sites are not compiled in (ASG_TB_FLIP_SITES)");
+`endif
+        end
+        "flip_pass": begin
+          // flip_pass PASS SITE ADDR WRITES BIT [BIT]: armed at the start of that pass
+`ifdef ASG_TB_FLIP_SITES
+          logic [31:0] a4;
+          n = $sscanf(line_text, "flip_pass %h %s %h %h %h %h", a4, s0, a0, a1, a2, a3);
+          pass_flip(int'(a4), s0, a0, a1, int'(a2), n >= 6 ? int'(a3) : -1);
 `else
           fail("SECDED injection sites are not compiled in (ASG_TB_FLIP_SITES)");
 `endif
