@@ -47,6 +47,9 @@ module tb_cover #(
     // active job
     input logic                        job_start,
     input logic                        job_active,
+    input logic                        wr_pass_done,
+    input logic [   `ASG_WIDTH_W-1:0]  par_core_width,
+    input logic [   `ASG_WIDTH_W-1:0]  par_src_width,
     input logic [    `ASG_ADDR_W-1:0]  par_left_addr,
     input logic [  `ASG_STRIDE_W-1:0]  par_left_stride,
     input logic [  `ASG_STRIDE_W-1:0]  par_right_stride,
@@ -363,6 +366,20 @@ module tb_cover #(
     reset_rows_held: coverpoint reset_held {bins reset = {1};}
   endgroup
 
+  // STRIPE PASSES
+  covergroup cg_stripe with function sample (
+      bit seam_beat,
+      bit abort_between,
+      int passes,
+      bit changeover_reads
+  );
+    seam: coverpoint seam_beat {bins inside_beat = {1};}
+    abort: coverpoint abort_between {bins between_passes = {1};}
+    pass_count: coverpoint passes {bins three_or_more = {[3:$]};}
+    changeover: coverpoint changeover_reads {bins waiting_for_reads = {1};}
+  endgroup
+
+  cg_stripe        stripe_cover = new;
   cg_speckle_job   speckle_job_cover = new;
   cg_speckle_event speckle_event_cover = new;
 
@@ -547,6 +564,66 @@ module tb_cover #(
 
   always @(negedge rst_n) if (filter_on && job_active)
     speckle_event_cover.sample(1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+
+  // STRIPE TRACKING
+  // A pass is the last when the cores so far reach the source width. A beat that opens a
+  // burst of a later pass where a burst of the pass before ended is a seam inside a beat.
+  int          passes_started = 0;
+  int          core_end = 0;              // end of the running pass's core columns
+  bit          in_job = 0;
+  logic [31:0] seam_aw_addr[$];           // AW of each burst whose W beats are not all seen
+  int          seam_aw_beats[$];
+  logic [ 7:0] seam_w_strb[$];            // W beats ahead of their AW
+  int          seam_sent = 0;             // beats of the oldest AW seen
+  logic [ 7:0] burst_end[logic [31:0]];   // strobes of the last beat of each burst, by address
+  wire         changeover = job_active && in_job && wr_pass_done &&
+                            core_end < int'(par_src_width);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      passes_started <= 0;
+      core_end <= 0;
+      in_job <= 1'b0;
+      seam_aw_addr.delete();
+      seam_aw_beats.delete();
+      seam_w_strb.delete();
+      seam_sent = 0;
+      burst_end.delete();
+    end else begin
+      if (job_start) begin
+        passes_started <= in_job ? passes_started + 1 : 1;
+        core_end <= (in_job ? core_end : 0) + int'(par_core_width);
+        in_job <= 1'b1;
+        if (in_job) stripe_cover.sample(1'b0, 1'b0, passes_started + 1, 1'b0);
+        else burst_end.delete();
+      end else if (!job_active) in_job <= 1'b0;
+
+      if (changeover && abort_write) stripe_cover.sample(1'b0, 1'b1, 0, 1'b0);
+      if (changeover && reads_out > 0) stripe_cover.sample(1'b0, 1'b0, 0, 1'b1);
+
+      if (aw_take) begin
+        seam_aw_addr.push_back({m_axi_awaddr[31:3], 3'b000});
+        seam_aw_beats.push_back(int'(m_axi_awlen) + 1);
+      end
+      if (w_take) seam_w_strb.push_back(m_axi_wstrb);
+      while (seam_aw_addr.size() > 0 && seam_w_strb.size() > 0) begin
+        logic [31:0] beat;
+        logic [ 7:0] strobe;
+        beat = seam_aw_addr[0] + 32'(8 * seam_sent);
+        strobe = seam_w_strb.pop_front();
+        if (seam_sent == 0 && passes_started >= 2 && burst_end.exists(beat) &&
+            (burst_end[beat] & strobe) == 8'h00)
+          stripe_cover.sample(1'b1, 1'b0, 0, 1'b0);
+        seam_sent++;
+        if (seam_sent == seam_aw_beats[0]) begin
+          burst_end[beat] = strobe;
+          seam_sent = 0;
+          void'(seam_aw_addr.pop_front());
+          void'(seam_aw_beats.pop_front());
+        end
+      end
+    end
+  end
 
   // JOB AND DATAPATH SAMPLING
   always @(posedge clk) begin
