@@ -56,14 +56,30 @@ an ID. AR, AW and W ready and R and B valid are dropped at random with set
 probabilities. An address range can answer SLVERR or DECERR on reads, writes
 or both. The responses a correct memory never sends can each be injected at
 a chosen burst: an unknown RID, an unknown BID, RLAST early, RLAST missing,
-EXOKAY on R or B, and a lost R or B burst. A read that touches a hold range is
-answered a set number of cycles after the B that leaves no write outstanding,
-which keeps it in flight past the last B of a job while later reads of its ID
-wait behind it. The model is reset with the engine.
+EXOKAY on R or B, and a lost R or B burst. Instead of a burst number, the
+illegal response can take the first burst that touches an address range, so
+that it lands in a chosen pass of a stripe job. A read that touches a hold
+range is answered a set number of cycles after the B that leaves no write
+outstanding, which keeps it in flight past the last B of a job while later
+reads of its ID wait behind it. A hold range without a cycle count keeps its
+reads until the script releases them, which holds a stripe job in the
+changeover between two passes for as long as a test needs. The model is reset
+with the engine.
 
 The scoreboard holds the expected bytes of each output plane row. A write
 outside those rows, a second write of one byte, a burst spanning two rows and
-a burst below the previous one of its plane are errors at once. Reads are
+a burst below the previous one of its plane are errors at once.
+
+For a stripe job the scoreboard runs the pass procedure of the interface
+specification itself, from the SIZE, STRIPE, DISP_ADDR and CONF_ADDR values
+that tb_top has written before each SUBMIT, and gives a plane the core columns
+of the job whose address equals its first row. A burst then belongs to the
+pass whose core holds its first strobed byte. A burst whose bytes fall in two
+cores is an error, the bursts of one pass must rise within each plane, and a
+burst of an earlier pass after one of a later pass, on either plane of the job,
+is an error. A beat at a seam can so be written by two passes, and the byte
+check still requires disjoint strobes. A job with W at most MAX_WIDTH has one
+pass and gets exactly the checks above. Reads are
 checked beat by beat against the input plane rows. For a rectified job the
 bursts of IDs 0 and 1 must also match the model's strip fills in order, split
 as the read port splits a request, and every expected burst must have been
@@ -112,9 +128,9 @@ hexadecimal.
    * - ``latency``, ``ready_low``, ``gap``, ``reorder``
      - memory timing: latency range, percentage of ready drops and valid
        gaps, 0 in order, 1 bursts reordered across IDs, 2 beats interleaved
-   * - ``err_range``, ``fault``
+   * - ``err_range``, ``fault``, ``fault_range``
      - SLVERR or DECERR range on reads, writes or both, one illegal response
-       at a chosen burst
+       at a chosen burst or at the first burst that touches a range
    * - ``mark``
      - count the memory's accepted responses so far, for ``check_counter``
        with ``since``
@@ -125,14 +141,20 @@ hexadecimal.
    * - ``submit``, ``abort``, ``abort_at``, ``reset``, ``reset_at``,
        ``wait_reset``
      - CMD writes and resets, now, at a cycle, after a number of bursts, once
-       a number of output bytes are written, or (abort only) once a number of
-       reads are outstanding after a number of bursts
+       a number of output bytes are written (counted from now or from the
+       loading of the expected planes), or (abort only) once a number of
+       reads are outstanding after a number of bursts, or once given numbers
+       of reads and writes are outstanding
    * - ``ar_order``, ``check_ar_order``
      - set the expected read bursts per ID, require all of them issued
-   * - ``hold_rd``, ``check_late``
-     - hold reads of an address range until after the last B, require that
-       the held read came back after the last B and that no read was
-       outstanding at the interrupt
+   * - ``hold_rd``, ``release_rd``, ``check_late``
+     - hold reads of an address range until after the last B or until
+       released, release them, require that the held read came back after
+       the last B and that no read was outstanding at the interrupt
+   * - ``wait_pass``, ``wait_bytes``, ``check_pass``, ``check_bytes``
+     - wait for the first write burst of a stripe pass or for a number of
+       output bytes, require that no burst of a later pass was written, or
+       an exact number of output bytes
    * - ``wait``, ``wait_irq``, ``wait_status``, ``record``
      - wait for cycles, the interrupt, a STATUS value or a completion record,
        each with a cycle limit
@@ -156,8 +178,10 @@ hexadecimal.
    * - ``perf``
      - cycles per pixel from CNT_CYCLES against a limit, or printed only
        with a limit of 0
-   * - ``flip``
-     - arm a SECDED flip at a named RAM
+   * - ``flip``, ``flip_pass``
+     - arm a SECDED flip at a named RAM, now or at the ``job_start`` of a
+       given pass of the next stripe job, so that its write count is that
+       pass's own
 
 When ``check_output`` fails, the written bytes are saved as ``seen.txt`` in
 the case folder.
@@ -293,6 +317,11 @@ Requirements
      - At most 8.5 cycles per processed pixel at D = 128 and 2.3 at D = 32,
        2032x480, 16 lanes, rectified, at the recommended pass widths, 8 and
        12 bits
+   * - REQ-STR-09
+     - Abort, bus and protocol errors, the drain timeout, reset and SECDED
+       flips in a pass after the first and between two passes act as in any
+       job: one record, no burst after the stop, exact counters, the next
+       job exact, and a queue mixes stripe jobs with other jobs
 
 The throughput figures hold with the memory at a fixed 100-cycle latency and
 25% random back-pressure, which the throughput tests apply to AR, AW and W
@@ -959,6 +988,62 @@ Tests
        1024 and 12-bit in passes of 640, margin D + 32, limits 8.5 and 2.3 per
        processed pixel, cycles per written pixel printed
      - REQ-STR-08, REQ-PERF-01, 02, REQ-FUN-03, 05
+   * - TOP-STR-REF-01, 02
+     - every stripe refusal (W 2049 in bypass and 2034 with rectify at the
+       default build, STRIPE left at 0, 16 PASS one step above MAX_WIDTH,
+       16 MARGIN one step below D + 16, an inner core of 48 columns, and the
+       margin rule checked with a D that fails its own rule), each with the
+       REFUSE bits that the rules give, which the model must also give;
+       then the descriptors at each limit run bit-exact: 16 MARGIN = D + 16
+       and an inner core of exactly 64 columns (15 passes) at the default
+       build, and at MAX_WIDTH 256 (w256_d128_l32) D = 128 refused and D = 64
+       with 16 MARGIN = D + 16 accepted
+     - REQ-STR-05, REQ-REG-02, REQ-BLD-01
+   * - TOP-STR-REF-03
+     - STRIPE at 0xFFFF with W = MAX_WIDTH and at values a stripe job would
+       refuse with W = 333: accepted and bit-exact
+     - REQ-STR-05, REQ-REG-02
+   * - TOP-STR-ABT-01
+     - 1500x16 12-bit stripe job, memory latency raised to 4,000 cycles once
+       the second pass writes, abort with 8 reads and 8 writes outstanding; no
+       AR or AW after the abort, one aborted record, next stripe job exact
+     - REQ-STR-09, REQ-JOB-03
+   * - TOP-STR-ABT-02
+     - rectified 1100x16 stripe job whose unused prefetches at the end of the
+       first pass are held, latency 3,000 cycles for the last row of the
+       pass, abort at its last byte, so in the changeover with reads and
+       writes outstanding; no second pass, CNT_MISSES the fills of the first
+       pass, next stripe job exact
+     - REQ-STR-09, REQ-JOB-03
+   * - TOP-STR-ERR-01 to 04
+     - 2048x12 stripe job (three passes) with SLVERR on a write and on a read
+       that only the second pass makes, RLAST early on such a read and EXOKAY
+       on such a write; status 3 or 4, no burst after the error and none of
+       the third pass, counters, next stripe job exact
+     - REQ-STR-09, REQ-ERR-01, 02
+   * - TOP-STR-ERR-05
+     - the unused prefetches at the end of the first pass never answered:
+       the changeover times out, aborted record, HALTED, every byte of the
+       first pass and none of the second written, late beats as protocol
+       errors
+     - REQ-STR-09, REQ-ERR-03
+   * - TOP-STR-RST-01
+     - reset 200 cycles into the writes of the second pass, register reads
+       from the first cycle after it, then a stripe job exact with tag 0
+     - REQ-STR-09, REQ-RST-02
+   * - TOP-STR-ECC-01 to 14
+     - a single and a double flip in a word that the second pass writes, in
+       every RAM class (cache data of a bypass job, census pixel lines,
+       descriptor lines, path rows, grid rows, median lines, the filter's
+       delay store), armed at the start of that pass after a chosen write of
+       it, inside the core columns; planes, ECC counters and record exact,
+       and a double flip must change the planes
+     - REQ-STR-09, REQ-ECC-01, 02
+   * - TOP-STR-QUE-01
+     - one running and four queued jobs: stripe 1100 wide, 200 wide, stripe
+       1500 wide 12-bit at D = 64, 97 wide, stripe 1300 wide rectified; each
+       exact, records in order, CNT_MISSES over all
+     - REQ-STR-09, REQ-JOB-01, 02
 
 Requirement coverage
 --------------------
@@ -1064,7 +1149,7 @@ Requirement coverage
      - model tests ``test_margin_bound_core_costs_equal_full_width`` and
        ``test_small_build_stripe_costs``
    * - REQ-STR-05
-     - model test ``test_stripe_refusals``
+     - TOP-STR-REF-01 to 03, model test ``test_stripe_refusals``
    * - REQ-STR-06
      - TOP-STR-01, 03 to 06, 08, 11, 12, 14 (CNT_MISSES and CNT_SPECKLE
        exact), model tests of the cache per pass
@@ -1072,6 +1157,9 @@ Requirement coverage
      - TOP-STR-ACC-01, 02 under ``make test-long``
    * - REQ-STR-08
      - TOP-STR-PRF-01 to 04 under ``make test-long``
+   * - REQ-STR-09
+     - TOP-STR-ABT-01, 02, TOP-STR-ERR-01 to 05, TOP-STR-RST-01, TOP-STR-ECC-01
+       to 14, TOP-STR-QUE-01
 
 Negative tests
 --------------
@@ -1197,6 +1285,29 @@ Negative tests
        outside MIN_WIDTH to MAX_WIDTH
      - REFUSE bits, SUBMIT_TAG[8] low, STATUS unchanged
      - TOP-SPK-RND-02, 05
+   * - stripe descriptors breaking the W limits and each STRIPE rule, at the
+       default build and at MAX_WIDTH 256 with D = 128
+     - REFUSE bits 16 or 23 with INVALID (18 too where D fails), nothing
+       queued; the descriptors at each limit accepted and exact
+     - TOP-STR-REF-01, 02
+   * - abort in the second pass with 8 reads and 8 writes outstanding, and in
+       the changeover with held reads
+     - aborted record, no AR or AW after the abort, no later pass, next job
+       exact
+     - TOP-STR-ABT-01, 02
+   * - SLVERR on a read and a write of the second pass, RLAST early and EXOKAY
+       there
+     - status 3 or 4, no burst of a later pass, next job exact
+     - TOP-STR-ERR-01 to 04
+   * - read responses lost in the changeover
+     - drain timeout, aborted record, HALTED, late beats as protocol errors
+     - TOP-STR-ERR-05
+   * - reset in the second pass
+     - reset values, no record, next stripe job exact with tag 0
+     - TOP-STR-RST-01
+   * - single and double flips in every RAM class in the second pass
+     - class rule in that pass only, counts, MEMERR
+     - TOP-STR-ECC-01 to 14
 
 Checked counters
 ----------------
@@ -2271,10 +2382,26 @@ the same way, named by checker and label.
        every input row has been read), abort of a filter job with rows held
        and while they drain, reset of a filter job
      - REQ-SPK-02, REQ-JOB-03, REQ-RST-02
+   * - cg_stripe
+     - ``job_start``, W beats, CMD.ABORT write, each cycle of a changeover
+     - a beat at a seam written by two passes with disjoint strobes (the
+       first beat of a burst where a burst of the pass before ended), an
+       abort in a changeover, a job of three or more passes, a changeover
+       waiting for read responses
+     - REQ-STR-02, 09
 
 A bin that cannot be hit is listed in ``dv/known_issues.txt`` as
 ``COVER-<bin>``, and a listed bin that is hit fails the run, so the list is
 kept true. No bin is listed today.
+
+cg_stripe reads ``wr_pass_done``, ``par_core_width`` and ``par_src_width``
+of ``asg_top``. A changeover is the time from ``wr_pass_done`` of a pass
+whose cores do not yet reach W to the next ``job_start``. The last step of the
+pass procedure, which moves a last pass narrower than MIN_WIDTH to the left,
+has no cover point: the interface specification shows that it never applies to
+a descriptor that passes the STRIPE rules, the engine does not implement it,
+and the model test of the pass procedure shows it over every W and STRIPE
+value that the builds accept. A bin for it could never be hit.
 
 Results
 ~~~~~~~

@@ -3274,6 +3274,9 @@ TESTS = [
          args=dict(scene="plane_320_8", limits=dict(rms=0.3))),
 ]
 
+from stripe_fault_tests import STRIPE_FAULT_TESTS  # noqa: E402
+TESTS += STRIPE_FAULT_TESTS
+
 # SPECKLE FILTER TESTS
 # Bit-exact jobs with the filter on at 64 wide and 16 to 40 rows, at widths 333
 # and 1024 with few rows, and the job flow around the rows the filter holds.
