@@ -167,6 +167,7 @@ module tb_scoreboard #(
       end
     end
     plane_cores[plane] = cores;
+    if (cores.size() > 2) $display("  plane %0d: %0d stripe passes", plane, cores.size() - 1);
   endfunction
 
   function automatic int pass_of(int plane, int offset);

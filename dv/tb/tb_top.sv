@@ -446,7 +446,7 @@ module tb_top #(
                         (abort_bytes >= 0 && u_sb.bytes_written >= abort_bytes) ||
                         (abort_total >= 0 && u_sb.bytes_written >= abort_total) ||
                         (abort_reads < 0 && abort_bursts >= 0 && bursts() >= abort_bursts) ||
-                        (abort_reads >= 0 && bursts() >= abort_bursts &&
+                        (abort_reads >= 0 && abort_writes < 0 && bursts() >= abort_bursts &&
                          u_mem.rd_q.size() >= abort_reads))) begin
       abort_armed = 0;
       do_abort();
