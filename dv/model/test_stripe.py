@@ -205,7 +205,7 @@ def test_margin_bound_core_costs_equal_full_width(case):
     p = stripe_params(w, 12, nd, window, pix12, rectify, stripe_pass, margin)
     assert validate(p, Build()) == set()
     mem = loaded(p, seed=w + nd)
-    stripe = run_job(p, mem, Build(), write=False)
+    stripe = run_job(p, mem, Build(), write=False, keep_passes=True)
     full = run_job(p, mem, FULL, write=False)
     assert len(stripe.passes) >= 2
     for start, end, core, core_end, part in stripe.passes:
@@ -226,7 +226,7 @@ def test_margin_below_the_bound_changes_core_costs():
     src = [mem.get_image(p.left_addr, p.left_stride, p.width, p.height, 0),
            mem.get_image(p.right_addr, p.right_stride, p.width, p.height, 0)]
     passes = stripe_passes(p.width, 1024, 64, 64)
-    short = job_mod._run_stripes(p, Build(), src, None, {}, False, passes)
+    short = job_mod._run_stripes(p, Build(), src, None, {}, False, passes=passes)
     start, end, core, core_end, part = short.passes[1]
     inner = slice(core - start, core_end - start)
     assert not np.array_equal(part.cost[:, inner], full.cost[:, core:core_end])
@@ -255,12 +255,12 @@ def test_bypass_pass_replicates_its_edge_columns():
     pass changes nothing of it, while the full-width run sees them."""
     p = stripe_params(1500, 10, 32, window=5)
     mem = loaded(p, seed=4)
-    first = run_job(p, mem, Build(), write=False)
+    first = run_job(p, mem, Build(), write=False, keep_passes=True)
     left = mem.get_image(p.left_addr, p.left_stride, p.width, p.height, 0)
     start = first.passes[1][0]
     left[:, start - 1] = 255 - left[:, start - 1]
     mem.put_image(p.left_addr, p.left_stride, left, 0)
-    second = run_job(p, mem, Build(), write=False)
+    second = run_job(p, mem, Build(), write=False, keep_passes=True)
     part_a, part_b = first.passes[1][4], second.passes[1][4]
     np.testing.assert_array_equal(part_a.cost, part_b.cost)
     np.testing.assert_array_equal(part_a.disp, part_b.disp)
@@ -339,7 +339,7 @@ def test_small_build_stripe_costs(w):
     p = stripe_params(w, 10, 64, window=3, stripe_pass=16, margin=6)
     assert validate(p, SMALL) == set()
     mem = loaded(p, seed=w)
-    res = run_job(p, mem, SMALL, write=False)
+    res = run_job(p, mem, SMALL, write=False, keep_passes=True)
     full = run_job(p, mem, FULL, write=False)
     assert len(res.passes) == len(job_passes(p, SMALL)) >= 2
     for start, end, core, core_end, part in res.passes:

@@ -64,7 +64,8 @@ def _split(items, short):
     return everywhere, uses
 
 
-def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=True):
+def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=True,
+            keep_passes=False):
     """Compute one job bit-exactly and write its two output planes into mem.
 
     params: Params (register field values; they are truncated to the field
@@ -83,7 +84,8 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
     disp, conf, removed and memerr_bit. Its passes holds (a, e, c, c_next,
     JobResult of the pass), whose planes are in pass columns. inject is then
     a dict from pass index to the Inject of that pass, in pass coordinates
-    (source pixels of a rectified pass are absolute).
+    (source pixels of a rectified pass are absolute). Without keep_passes the
+    per-disparity planes of the passes (cost, sums, paths) are dropped.
     """
     p = params.masked()
     refused = validate(p, build)
@@ -98,7 +100,7 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
         res = _run_pass(p, build, src, nodes, w, inject or Inject(), keep_paths,
                         rcache_mod.last_column(w, p.pix12))
     else:
-        res = _run_stripes(p, build, src, nodes, inject or {}, keep_paths)
+        res = _run_stripes(p, build, src, nodes, inject or {}, keep_paths, keep_passes)
     res.source_left, res.source_right = src
 
     if write:
@@ -107,7 +109,7 @@ def run_job(params, mem, build=Build(), inject=None, keep_paths=False, write=Tru
     return res
 
 
-def _run_stripes(p, build, src, nodes, injects, keep_paths, passes=None):
+def _run_stripes(p, build, src, nodes, injects, keep_paths, keep_passes=True, passes=None):
     """Passes of a stripe job, stitched at their core columns.
 
     passes replaces the passes of the descriptor, for model tests of
@@ -136,6 +138,8 @@ def _run_stripes(p, build, src, nodes, injects, keep_paths, passes=None):
         part = _run_pass(p, build, part_src, part_nodes, end - start,
                          injects.get(index) or Inject(), keep_paths,
                          rcache_mod.last_column(end, p.pix12))
+        if not keep_passes:
+            part.cost = part.sums = part.paths = None
         res.passes.append((start, end, core, core_end, part))
 
         # CORES
