@@ -203,5 +203,11 @@ STRIPE_TESTS = [
     _stripe("TOP-STR-PRF-04", ["REQ-PERF-02", "REQ-FUN-05", "REQ-FUN-03"], 2032, 480, 32, 40,
             4, tags=["rectify", "perf", "long"], seed=434, perf=2.3, pix12=1,
             scene="terrain_2032x480_12_radial", **PERF),
+    # 12-bit with the identity grid, as the 640-wide throughput tests run 12-bit jobs
+    _stripe("TOP-STR-PRF-05", ["REQ-PERF-02", "REQ-FUN-05", "REQ-FUN-03"], 2032, 480, 32, 40,
+            4, tags=["rectify", "perf", "long"], seed=435, perf=2.3, pix12=1,
+            scene="terrain_2032x480_12", **PERF),
+    _stripe("TOP-STR-PRF-06", ["REQ-PERF-01", "REQ-FUN-05", "REQ-FUN-03"], 2032, 480, 128, 40,
+            10, tags=["rectify", "perf", "long"], seed=436, perf=8.5, pix12=1,
+            scene="terrain_2032x480_12", **PERF),
 ]
-

@@ -174,6 +174,7 @@ SCENES = [
     ('terrain_2032_8_radial', 6, 2032, 240, 8, 'terrain', -0.12, 1.0),
     ('terrain_2032x480_8_radial', 7, 2032, 480, 8, 'terrain', -0.12, 2.0),
     ('terrain_2032x480_12_radial', 8, 2032, 480, 12, 'terrain', -0.12, 2.0),
+    ('terrain_2032x480_12', 8, 2032, 480, 12, 'terrain', 0.0, 2.0),
 ]
 
 
