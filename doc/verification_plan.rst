@@ -56,14 +56,30 @@ an ID. AR, AW and W ready and R and B valid are dropped at random with set
 probabilities. An address range can answer SLVERR or DECERR on reads, writes
 or both. The responses a correct memory never sends can each be injected at
 a chosen burst: an unknown RID, an unknown BID, RLAST early, RLAST missing,
-EXOKAY on R or B, and a lost R or B burst. A read that touches a hold range is
-answered a set number of cycles after the B that leaves no write outstanding,
-which keeps it in flight past the last B of a job while later reads of its ID
-wait behind it. The model is reset with the engine.
+EXOKAY on R or B, and a lost R or B burst. Instead of a burst number, the
+illegal response can take the first burst that touches an address range, so
+that it lands in a chosen pass of a stripe job. A read that touches a hold
+range is answered a set number of cycles after the B that leaves no write
+outstanding, which keeps it in flight past the last B of a job while later
+reads of its ID wait behind it. A hold range without a cycle count keeps its
+reads until the script releases them, which holds a stripe job in the
+changeover between two passes for as long as a test needs. The model is reset
+with the engine.
 
 The scoreboard holds the expected bytes of each output plane row. A write
 outside those rows, a second write of one byte, a burst spanning two rows and
-a burst below the previous one of its plane are errors at once. Reads are
+a burst below the previous one of its plane are errors at once.
+
+For a stripe job the scoreboard runs the pass procedure of the interface
+specification itself, from the SIZE, STRIPE, DISP_ADDR and CONF_ADDR values
+that tb_top has written before each SUBMIT, and gives a plane the core columns
+of the job whose address equals its first row. A burst then belongs to the
+pass whose core holds its first strobed byte. A burst whose bytes fall in two
+cores is an error, the bursts of one pass must rise within each plane, and a
+burst of an earlier pass after one of a later pass, on either plane of the job,
+is an error. A beat at a seam can so be written by two passes, and the byte
+check still requires disjoint strobes. A job with W at most MAX_WIDTH has one
+pass and gets exactly the checks above. Reads are
 checked beat by beat against the input plane rows. For a rectified job the
 bursts of IDs 0 and 1 must also match the model's strip fills in order, split
 as the read port splits a request, and every expected burst must have been
@@ -112,9 +128,9 @@ hexadecimal.
    * - ``latency``, ``ready_low``, ``gap``, ``reorder``
      - memory timing: latency range, percentage of ready drops and valid
        gaps, 0 in order, 1 bursts reordered across IDs, 2 beats interleaved
-   * - ``err_range``, ``fault``
+   * - ``err_range``, ``fault``, ``fault_range``
      - SLVERR or DECERR range on reads, writes or both, one illegal response
-       at a chosen burst
+       at a chosen burst or at the first burst that touches a range
    * - ``mark``
      - count the memory's accepted responses so far, for ``check_counter``
        with ``since``
@@ -125,14 +141,20 @@ hexadecimal.
    * - ``submit``, ``abort``, ``abort_at``, ``reset``, ``reset_at``,
        ``wait_reset``
      - CMD writes and resets, now, at a cycle, after a number of bursts, once
-       a number of output bytes are written, or (abort only) once a number of
-       reads are outstanding after a number of bursts
+       a number of output bytes are written (counted from now or from the
+       loading of the expected planes), or (abort only) once a number of
+       reads are outstanding after a number of bursts, or once given numbers
+       of reads and writes are outstanding
    * - ``ar_order``, ``check_ar_order``
      - set the expected read bursts per ID, require all of them issued
-   * - ``hold_rd``, ``check_late``
-     - hold reads of an address range until after the last B, require that
-       the held read came back after the last B and that no read was
-       outstanding at the interrupt
+   * - ``hold_rd``, ``release_rd``, ``check_late``
+     - hold reads of an address range until after the last B or until
+       released, release them, require that the held read came back after
+       the last B and that no read was outstanding at the interrupt
+   * - ``wait_pass``, ``wait_bytes``, ``check_pass``, ``check_bytes``
+     - wait for the first write burst of a stripe pass or for a number of
+       output bytes, require that no burst of a later pass was written, or
+       an exact number of output bytes
    * - ``wait``, ``wait_irq``, ``wait_status``, ``record``
      - wait for cycles, the interrupt, a STATUS value or a completion record,
        each with a cycle limit
@@ -156,8 +178,10 @@ hexadecimal.
    * - ``perf``
      - cycles per pixel from CNT_CYCLES against a limit, or printed only
        with a limit of 0
-   * - ``flip``
-     - arm a SECDED flip at a named RAM
+   * - ``flip``, ``flip_pass``
+     - arm a SECDED flip at a named RAM, now or at the ``job_start`` of a
+       given pass of the next stripe job, so that its write count is that
+       pass's own
 
 When ``check_output`` fails, the written bytes are saved as ``seen.txt`` in
 the case folder.
@@ -262,10 +286,49 @@ Requirements
    * - REQ-SPK-07
      - A single or double flip in every RAM of the filter follows the
        interface specification's rule for that RAM, with exact counters
+   * - REQ-STR-01
+     - Stripe jobs are bit-exact against the model's passes at widths 1025,
+       1500 and 2033 with rectification and 2048 in bypass, 8 and 12 bits,
+       every window, D = 32 and 128, the filter on and off, the smallest
+       margin and a wide one, passes narrower than MAX_WIDTH, and at
+       MAX_WIDTH 256 with D = 64
+   * - REQ-STR-02
+     - In a stripe job every byte of both planes is written exactly once,
+       with odd strides, unaligned bases and seams inside a beat
+   * - REQ-STR-03
+     - The pass procedure tiles [0, W) with cores on multiples of 16 in at
+       most 32 passes, and its last step (a last pass narrower than
+       MIN_WIDTH) never applies to an accepted descriptor
+   * - REQ-STR-04
+     - The costs of every core pixel of every pass equal those of a
+       full-width run (the margin bound)
+   * - REQ-STR-05
+     - The STRIPE rules and W limits set REFUSE bit 23 or 16 as specified,
+       for each build
+   * - REQ-STR-06
+     - CNT_MISSES follows the cache policy of each pass (empty cache, right
+       prefetch up to CL, whole-image clamp), and CNT_SPECKLE counts the
+       removed pixels that are written
+   * - REQ-STR-07
+     - The accuracy figures of REQ-ACC-01 hold on a 2032-wide terrain pair in
+       stripe mode, bypass and rectified, over the frame and within 32
+       columns of each seam
+   * - REQ-STR-08
+     - At most 8.5 cycles per processed pixel at D = 128 and 2.3 at D = 32,
+       2032x480, 16 lanes, rectified, at the recommended pass widths, 8 and
+       12 bits
+   * - REQ-STR-09
+     - Abort, bus and protocol errors, the drain timeout, reset and SECDED
+       flips in a pass after the first and between two passes act as in any
+       job: one record, no burst after the stop, exact counters, the next
+       job exact, and a queue mixes stripe jobs with other jobs
 
 The throughput figures hold with the memory at a fixed 100-cycle latency and
 25% random back-pressure, which the throughput tests apply to AR, AW and W
 ready and to R and B valid. Cycles per pixel are CNT_CYCLES divided by W H.
+In a stripe job they are divided by the pixels of every pass, margins
+included, and the cycles per written pixel (CNT_CYCLES over W H) are printed
+beside them.
 
 Builds
 ------
@@ -913,6 +976,101 @@ Tests
    * - TOP-SPK-PRF-12
      - 640x480 dense scene at D = 32, SPK_SIZE 255, limit 2.3
      - REQ-SPK-01, 05, REQ-PERF-02
+   * - TOP-STR-01, 02
+     - W = 1025: rectified radial 8-bit at D = 128, 5x5 window, margin 160;
+       bypass 12-bit at D = 32, 3x3, the smallest margin (48)
+     - REQ-STR-01, 06, REQ-FUN-03, 05, 06
+   * - TOP-STR-03, 04
+     - W = 1500: rectified radial 12-bit at D = 32 in passes of 640; bypass
+       at D = 128 with the smallest margin (144) and the filter on
+     - REQ-STR-01, 06, REQ-FUN-03, 05, 06, REQ-SPK-01
+   * - TOP-STR-05, 06
+     - W = 2033 rectified: zigzag grid at D = 128 with a margin of 320 (four
+       passes); 12-bit at D = 32 in passes of 640 with the filter on
+     - REQ-STR-01, 06, REQ-FUN-03, 05, 06, REQ-SPK-01
+   * - TOP-STR-07, 08
+     - W = 2048 bypass: 12-bit at D = 128, 1x1 window; D = 32 in seven passes
+       of 384 with the filter on
+     - REQ-STR-01, 06, REQ-FUN-03, 06, REQ-SPK-01
+   * - TOP-STR-09, 10
+     - odd strides and unaligned bases drawn until a seam falls inside a
+       beat of both planes: W = 1500 bypass and W = 2033 rectified 12-bit
+     - REQ-STR-01, 02, REQ-MEM-01, REQ-FUN-05
+   * - TOP-STR-11, 12
+     - grids that leave the source image: near the seam only (both cameras
+       past the left, right, top and bottom borders), and the zoomed-out
+       grid over all four passes of a 1500-wide 12-bit job at D = 128
+     - REQ-STR-01, 06, REQ-FUN-05
+   * - TOP-STR-13 to 15
+     - MAX_WIDTH 256, D = 64, passes of 256: W = 300 and 2048 (21 passes) in
+       bypass, W = 600 rectified 12-bit
+     - REQ-STR-01, 06, REQ-BLD-01, REQ-FUN-05
+   * - TOP-STR-ACC-01, 02
+     - 2032x240 terrain pairs, bypass and radial, D = 64, passes of 1024 with
+       a margin of 96, figures over the frame and within 32 columns of each
+       seam
+     - REQ-STR-07, REQ-ACC-01
+   * - TOP-STR-PRF-01 to 04
+     - 2032x480 radial terrain pairs, D = 128 and 32, 8-bit in passes of
+       1024 and 12-bit in passes of 640, margin D + 32, limits 8.5 and 2.3 per
+       processed pixel, cycles per written pixel printed
+     - REQ-STR-08, REQ-PERF-01, 02, REQ-FUN-03, 05
+   * - TOP-STR-REF-01, 02
+     - every stripe refusal (W 2049 in bypass and 2034 with rectify at the
+       default build, STRIPE left at 0, 16 PASS one step above MAX_WIDTH,
+       16 MARGIN one step below D + 16, an inner core of 48 columns, and the
+       margin rule checked with a D that fails its own rule), each with the
+       REFUSE bits that the rules give, which the model must also give;
+       then the descriptors at each limit run bit-exact: 16 MARGIN = D + 16
+       and an inner core of exactly 64 columns (15 passes) at the default
+       build, and at MAX_WIDTH 256 (w256_d128_l32) D = 128 refused and D = 64
+       with 16 MARGIN = D + 16 accepted
+     - REQ-STR-05, REQ-REG-02, REQ-BLD-01
+   * - TOP-STR-REF-03
+     - STRIPE at 0xFFFF with W = MAX_WIDTH and at values a stripe job would
+       refuse with W = 333: accepted and bit-exact
+     - REQ-STR-05, REQ-REG-02
+   * - TOP-STR-ABT-01
+     - 1500x16 12-bit stripe job, memory latency raised to 4,000 cycles once
+       the second pass writes, abort with 8 reads and 8 writes outstanding; no
+       AR or AW after the abort, one aborted record, next stripe job exact
+     - REQ-STR-09, REQ-JOB-03
+   * - TOP-STR-ABT-02
+     - rectified 1100x16 stripe job whose unused prefetches at the end of the
+       first pass are held, latency 3,000 cycles for the last row of the
+       pass, abort at its last byte, so in the changeover with reads and
+       writes outstanding; no second pass, CNT_MISSES the fills of the first
+       pass, next stripe job exact
+     - REQ-STR-09, REQ-JOB-03
+   * - TOP-STR-ERR-01 to 04
+     - 2048x12 stripe job (three passes) with SLVERR on a write and on a read
+       that only the second pass makes, RLAST early on such a read and EXOKAY
+       on such a write; status 3 or 4, no burst after the error and none of
+       the third pass, counters, next stripe job exact
+     - REQ-STR-09, REQ-ERR-01, 02
+   * - TOP-STR-ERR-05
+     - the unused prefetches at the end of the first pass never answered:
+       the changeover times out, aborted record, HALTED, every byte of the
+       first pass and none of the second written, late beats as protocol
+       errors
+     - REQ-STR-09, REQ-ERR-03
+   * - TOP-STR-RST-01
+     - reset 200 cycles into the writes of the second pass, register reads
+       from the first cycle after it, then a stripe job exact with tag 0
+     - REQ-STR-09, REQ-RST-02
+   * - TOP-STR-ECC-01 to 14
+     - a single and a double flip in a word that the second pass writes, in
+       every RAM class (cache data of a bypass job, census pixel lines,
+       descriptor lines, path rows, grid rows, median lines, the filter's
+       delay store), armed at the start of that pass after a chosen write of
+       it, inside the core columns; planes, ECC counters and record exact,
+       and a double flip must change the planes
+     - REQ-STR-09, REQ-ECC-01, 02
+   * - TOP-STR-QUE-01
+     - one running and four queued jobs: stripe 1100 wide, 200 wide, stripe
+       1500 wide 12-bit at D = 64, 97 wide, stripe 1300 wide rectified; each
+       exact, records in order, CNT_MISSES over all
+     - REQ-STR-09, REQ-JOB-01, 02
 
 Requirement coverage
 --------------------
@@ -1006,6 +1164,29 @@ Requirement coverage
        TOP-SPK-ECC-23 to 70 for the labeller's RAMs, within the model's
        restrictions (see Speckle filter), TOP-SPK-ECC-71 to 91 for the
        region pool
+   * - REQ-STR-01
+     - TOP-STR-01 to 15
+   * - REQ-STR-02
+     - scoreboard in TOP-STR-01 to 15, TOP-STR-09, 10
+   * - REQ-STR-03
+     - model tests ``test_pass_procedure_over_every_width_and_stripe`` and
+       ``test_last_pass_step_applies_to_refused_stripes`` (see Stripe mode
+       model)
+   * - REQ-STR-04
+     - model tests ``test_margin_bound_core_costs_equal_full_width`` and
+       ``test_small_build_stripe_costs``
+   * - REQ-STR-05
+     - TOP-STR-REF-01 to 03, model test ``test_stripe_refusals``
+   * - REQ-STR-06
+     - TOP-STR-01, 03 to 06, 08, 11, 12, 14 (CNT_MISSES and CNT_SPECKLE
+       exact), model tests of the cache per pass
+   * - REQ-STR-07
+     - TOP-STR-ACC-01, 02 under ``make test-long``
+   * - REQ-STR-08
+     - TOP-STR-PRF-01 to 04 under ``make test-long``
+   * - REQ-STR-09
+     - TOP-STR-ABT-01, 02, TOP-STR-ERR-01 to 05, TOP-STR-RST-01, TOP-STR-ECC-01
+       to 14, TOP-STR-QUE-01
 
 Negative tests
 --------------
@@ -1136,6 +1317,29 @@ Negative tests
        outside MIN_WIDTH to MAX_WIDTH
      - REFUSE bits, SUBMIT_TAG[8] low, STATUS unchanged
      - TOP-SPK-RND-02, 05
+   * - stripe descriptors breaking the W limits and each STRIPE rule, at the
+       default build and at MAX_WIDTH 256 with D = 128
+     - REFUSE bits 16 or 23 with INVALID (18 too where D fails), nothing
+       queued; the descriptors at each limit accepted and exact
+     - TOP-STR-REF-01, 02
+   * - abort in the second pass with 8 reads and 8 writes outstanding, and in
+       the changeover with held reads
+     - aborted record, no AR or AW after the abort, no later pass, next job
+       exact
+     - TOP-STR-ABT-01, 02
+   * - SLVERR on a read and a write of the second pass, RLAST early and EXOKAY
+       there
+     - status 3 or 4, no burst of a later pass, next job exact
+     - TOP-STR-ERR-01 to 04
+   * - read responses lost in the changeover
+     - drain timeout, aborted record, HALTED, late beats as protocol errors
+     - TOP-STR-ERR-05
+   * - reset in the second pass
+     - reset values, no record, next stripe job exact with tag 0
+     - TOP-STR-RST-01
+   * - single and double flips in every RAM class in the second pass
+     - class rule in that pass only, counts, MEMERR
+     - TOP-STR-ECC-01 to 14
 
 Checked counters
 ----------------
@@ -1339,6 +1543,44 @@ Replayed on the 640x480 scenes, the identity grids fill exactly the image's
 strips at 8 and 12 bits (304 and 608 per camera) and the radial terrain grid
 fills 299. The 1024x480 12-bit radial grid of TOP-PRF-08 fills 10,860 strips
 per camera, 11 times its 974 strips.
+
+Stripe mode model
+-----------------
+
+The model runs a stripe job as the interface specification defines it: each
+pass is a job on the sub-image of its input columns, with the bypass images
+cut to those columns and, with rectification, the grid cut to the pass's
+nodes while the taps clamp to the whole W x H image. The cache is replayed
+per pass from empty, with the right prefetch stopped at the pass's last
+strip column CL. The cores of the passes are stitched into the planes, and
+CNT_SPECKLE counts the removed pixels inside the cores. The model never
+compares a stripe result with a full-width one, because the paths restart
+at every stripe edge. Its tests in ``dv/model/test_stripe.py`` check:
+
+- the passes of the specification's table, and over every W from MAX_WIDTH
+  + 1 to 2048 and every PASS and MARGIN that some D accepts, at MAX_WIDTH
+  1024 and 256: cores that tile [0, W), boundaries on multiples of 16,
+  margins of exactly 16 MARGIN, at most 32 passes;
+- the margin bound: for six settings of W, D, window, pixel size and
+  rectification, the costs and rectified pixels of every core pixel equal
+  those of a full-width run of the model, and a margin of D pixels gives
+  other costs;
+- the STRIPE rules per build, whose largest accepted D matches the
+  specification's table;
+- the cache per pass: with the identity grid each pass fills exactly the
+  strips of its input columns, where the prefetch of the whole row would
+  fetch the next column, and the pixels read through the banks equal the
+  pass's rectified pixels.
+
+The last step of the pass procedure moves a last pass narrower than
+MIN_WIDTH to the left. It can apply only when 2 x 16 MARGIN is below
+MIN_WIDTH, which the margin rule excludes, so no accepted descriptor reaches
+it and no top-level test can construct it. The model test over every width
+and stripe shows that it never applies, and a second test shows that it
+does apply to refused STRIPE values (passes of 128 with a margin of 16).
+
+The 2048-pixel throughput target of the stripe feature is measured at 2032
+pixels, because a rectified job is at most 2033 pixels wide.
 
 SECDED injection
 ----------------
@@ -2185,10 +2427,26 @@ the same way, named by checker and label.
        every input row has been read), abort of a filter job with rows held
        and while they drain, reset of a filter job
      - REQ-SPK-02, REQ-JOB-03, REQ-RST-02
+   * - cg_stripe
+     - ``job_start``, W beats, CMD.ABORT write, each cycle of a changeover
+     - a beat at a seam written by two passes with disjoint strobes (the
+       first beat of a burst where a burst of the pass before ended), an
+       abort in a changeover, a job of three or more passes, a changeover
+       waiting for read responses
+     - REQ-STR-02, 09
 
 A bin that cannot be hit is listed in ``dv/known_issues.txt`` as
 ``COVER-<bin>``, and a listed bin that is hit fails the run, so the list is
 kept true. No bin is listed today.
+
+cg_stripe reads ``wr_pass_done``, ``par_core_width`` and ``par_src_width``
+of ``asg_top``. A changeover is the time from ``wr_pass_done`` of a pass
+whose cores do not yet reach W to the next ``job_start``. The last step of the
+pass procedure, which moves a last pass narrower than MIN_WIDTH to the left,
+has no cover point: the interface specification shows that it never applies to
+a descriptor that passes the STRIPE rules, the engine does not implement it,
+and the model test of the pass procedure shows it over every W and STRIPE
+value that the builds accept. A bin for it could never be hit.
 
 Results
 ~~~~~~~
