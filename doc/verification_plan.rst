@@ -1031,13 +1031,15 @@ Tests
      - reset 200 cycles into the writes of the second pass, register reads
        from the first cycle after it, then a stripe job exact with tag 0
      - REQ-STR-09, REQ-RST-02
-   * - TOP-STR-ECC-01 to 14
+   * - TOP-STR-ECC-01 to 16
      - a single and a double flip in a word that the second pass writes, in
        every RAM class (cache data of a bypass job, census pixel lines,
        descriptor lines, path rows, grid rows, median lines, the filter's
-       delay store), armed at the start of that pass after a chosen write of
-       it, inside the core columns; planes, ECC counters and record exact,
-       and a double flip must change the planes
+       delay store, and cache data of a rectified job in ECC-15 and 16, a
+       word of a fill of that pass read in its core), armed at the start of
+       that pass after a chosen write of it, inside the core columns;
+       planes, ECC counters and record exact, and a double flip must change
+       the planes
      - REQ-STR-09, REQ-ECC-01, 02
    * - TOP-STR-QUE-01
      - one running and four queued jobs: stripe 1100 wide, 200 wide, stripe
@@ -1159,7 +1161,7 @@ Requirement coverage
      - TOP-STR-PRF-01 to 04 under ``make test-long``
    * - REQ-STR-09
      - TOP-STR-ABT-01, 02, TOP-STR-ERR-01 to 05, TOP-STR-RST-01, TOP-STR-ECC-01
-       to 14, TOP-STR-QUE-01
+       to 16, TOP-STR-QUE-01
 
 Negative tests
 --------------
@@ -1307,7 +1309,7 @@ Negative tests
      - TOP-STR-RST-01
    * - single and double flips in every RAM class in the second pass
      - class rule in that pass only, counts, MEMERR
-     - TOP-STR-ECC-01 to 14
+     - TOP-STR-ECC-01 to 16
 
 Checked counters
 ----------------

@@ -468,7 +468,37 @@ def gen_stripe_reset(test, build, rng):
 
 # SECDED IN THE SECOND PASS
 
-STRIPE_RAMS = ["cache", "pixline", "desc", "path", "grid", "median", "speckle"]
+STRIPE_RAMS = ["cache", "pixline", "desc", "path", "grid", "median", "speckle", "cache_rect"]
+
+
+def cache_line_flip(job, build, stripe, rng, core, bits):
+    """(site, flip, Inject) of a cache word that a fill of the pass writes in the middle half of
+    its writes and a lookup of the core reads before the next fill overwrites it.
+
+    The run is the pass's own, from an empty cache, with source pixels absolute and
+    output pixels in pass columns, as the model takes them.
+    """
+    start, end = stripe[:2]
+    width = end - start
+    camera = int(rng.integers(0, 2))
+    run = M.rcache.camera_runs(job.params, job.result.coords, detail=True,
+                               columns=(start, end))[camera]
+    count = len(run.writes)
+    first = int(rng.integers(count // 4, 3 * count // 4))
+    for index in list(range(first, count)) + list(range(first)):
+        bank, address = run.writes[index]
+        writes = run.writes[:index + 1].count((bank, address))
+        uses = R.cache_word_reads(run, camera, bank, address, writes, width)
+        if not any(core[0] <= item[3] < core[1] for use in uses for item in use):
+            continue
+        inject = M.Inject()
+        if len(bits) == 1:
+            inject.corr[R.CLASS_CACHE] += len(uses)
+        else:
+            inject.cache.extend(uses)
+        flip = R.Flip(R.CLASS_CACHE, (camera, bank), address, writes, R.bit_mask(bits))
+        return "cache_%s%d" % ("lr"[camera], bank), flip, inject
+    raise AssertionError("no cache word of the pass is read in its core")
 
 
 def pass_site(ram, build, pp, rng, core):
@@ -526,7 +556,7 @@ def gen_stripe_secded(test, build, rng, ram="path", flips=1, size=(1100, 12, 32)
     planes as without them, double flips change or flag pixels of its core.
     """
     w, h, d = size
-    extra = dict(rectify=1, grid="radial") if ram == "grid" else {}
+    extra = dict(rectify=1, grid="radial") if ram in ("grid", "cache_rect") else {}
     if ram == "speckle":
         extra.update(spk_size=100, spk_diff=16)
     job = stripe_job(rng, build, w, h, d, base=0x1000_0000, **extra)
@@ -535,15 +565,22 @@ def gen_stripe_secded(test, build, rng, ram="path", flips=1, size=(1100, 12, 32)
     pp = pass_params(job.params, stripes[SECOND])
     scratch = C.Case(test.test_id, build)
     C.add_job(scratch, job)
-    site, flip, data_bits = pass_site(ram, build, pp, rng, (core - start, core_end - start))
-    bits = sorted(int(b) for b in rng.choice(T.secded_code_width(data_bits), flips,
-                                             replace=False))
-    flip.mask = R.bit_mask(bits)
-    if ram == "speckle":
-        inject = M.Inject()
-        inject.speckle.append(flip)
+    if ram == "cache_rect":
+        job.result = M.run_job(job.params, scratch.mem.copy(), build, write=False)
+        bits = sorted(int(b) for b in rng.choice(T.secded_code_width(64), flips, replace=False))
+        site, flip, inject = cache_line_flip(job, build, stripes[SECOND], rng,
+                                             (core - start, core_end - start), bits)
+        job.result = None
     else:
-        inject = R.inject([flip], pp, build, scratch.mem)
+        site, flip, data_bits = pass_site(ram, build, pp, rng, (core - start, core_end - start))
+        bits = sorted(int(b) for b in rng.choice(T.secded_code_width(data_bits), flips,
+                                                 replace=False))
+        flip.mask = R.bit_mask(bits)
+        if ram == "speckle":
+            inject = M.Inject()
+            inject.speckle.append(flip)
+        else:
+            inject = R.inject([flip], pp, build, scratch.mem)
     job.inject = {SECOND: inject}
 
     clean = M.run_job(job.params, scratch.mem.copy(), build, write=False)
