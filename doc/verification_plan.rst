@@ -317,7 +317,7 @@ Requirements
      - At most 8.5 cycles per processed pixel at D = 128 and 2.3 at D = 32,
        2032x480, 16 lanes, rectified, at the recommended pass widths, 8 and
        12 bits
-   * - REQ-STR-09
+   * - REQ-STR-10
      - Abort, bus and protocol errors, the drain timeout, reset and SECDED
        flips in a pass after the first and between two passes act as in any
        job: one record, no burst after the stop, exact counters, the next
@@ -1007,30 +1007,30 @@ Tests
      - 1500x16 12-bit stripe job, memory latency raised to 4,000 cycles once
        the second pass writes, abort with 8 reads and 8 writes outstanding; no
        AR or AW after the abort, one aborted record, next stripe job exact
-     - REQ-STR-09, REQ-JOB-03
+     - REQ-STR-10, REQ-JOB-03
    * - TOP-STR-ABT-02
      - rectified 1100x16 stripe job whose unused prefetches at the end of the
        first pass are held, latency 3,000 cycles for the last row of the
        pass, abort at its last byte, so in the changeover with reads and
        writes outstanding; no second pass, CNT_MISSES the fills of the first
        pass, next stripe job exact
-     - REQ-STR-09, REQ-JOB-03
+     - REQ-STR-10, REQ-JOB-03
    * - TOP-STR-ERR-01 to 04
      - 2048x12 stripe job (three passes) with SLVERR on a write and on a read
        that only the second pass makes, RLAST early on such a read and EXOKAY
        on such a write; status 3 or 4, no burst after the error and none of
        the third pass, counters, next stripe job exact
-     - REQ-STR-09, REQ-ERR-01, 02
+     - REQ-STR-10, REQ-ERR-01, 02
    * - TOP-STR-ERR-05
      - the unused prefetches at the end of the first pass never answered:
        the changeover times out, aborted record, HALTED, every byte of the
        first pass and none of the second written, late beats as protocol
        errors
-     - REQ-STR-09, REQ-ERR-03
+     - REQ-STR-10, REQ-ERR-03
    * - TOP-STR-RST-01
      - reset 200 cycles into the writes of the second pass, register reads
        from the first cycle after it, then a stripe job exact with tag 0
-     - REQ-STR-09, REQ-RST-02
+     - REQ-STR-10, REQ-RST-02
    * - TOP-STR-ECC-01 to 16
      - a single and a double flip in a word that the second pass writes, in
        every RAM class (cache data of a bypass job, census pixel lines,
@@ -1040,12 +1040,12 @@ Tests
        that pass after a chosen write of it, inside the core columns;
        planes, ECC counters and record exact, and a double flip must change
        the planes
-     - REQ-STR-09, REQ-ECC-01, 02
+     - REQ-STR-10, REQ-ECC-01, 02
    * - TOP-STR-QUE-01
      - one running and four queued jobs: stripe 1100 wide, 200 wide, stripe
        1500 wide 12-bit at D = 64, 97 wide, stripe 1300 wide rectified; each
        exact, records in order, CNT_MISSES over all
-     - REQ-STR-09, REQ-JOB-01, 02
+     - REQ-STR-10, REQ-JOB-01, 02
 
 Requirement coverage
 --------------------
@@ -1159,7 +1159,7 @@ Requirement coverage
      - TOP-STR-ACC-01, 02 under ``make test-long``
    * - REQ-STR-08
      - TOP-STR-PRF-01 to 04 under ``make test-long``
-   * - REQ-STR-09
+   * - REQ-STR-10
      - TOP-STR-ABT-01, 02, TOP-STR-ERR-01 to 05, TOP-STR-RST-01, TOP-STR-ECC-01
        to 16, TOP-STR-QUE-01
 
@@ -2390,7 +2390,7 @@ the same way, named by checker and label.
        first beat of a burst where a burst of the pass before ended), an
        abort in a changeover, a job of three or more passes, a changeover
        waiting for read responses
-     - REQ-STR-02, 09
+     - REQ-STR-02, 10
 
 A bin that cannot be hit is listed in ``dv/known_issues.txt`` as
 ``COVER-<bin>``, and a listed bin that is hit fails the run, so the list is

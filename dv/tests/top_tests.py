@@ -132,7 +132,7 @@ def refusal_variants(build, base):
         out.append((label, C.replace(base, **changes)))
 
     v("width below MIN_WIDTH", width=build.min_width - 1)
-    v("width above MAX_WIDTH", width=build.max_width + 1)
+    v("W = MAX_WIDTH + 1 with STRIPE 0, a stripe job", width=build.max_width + 1)
     v("width zero", width=0)
     v("height 7", height=7)
     v("height 2034", height=2034)
