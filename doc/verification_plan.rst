@@ -2486,6 +2486,22 @@ abort drain in TOP-RST-03, and the write count of one path-row flip in
 TOP-ECC-26, so that it landed after the job. Each run then failed on that
 check.
 
+The stripe fault tests (TOP-STR-REF, ABT, ERR, RST, ECC and QUE, 28 tests)
+were run against the first integrated stripe RTL with
+``python3 dv/run_tests.py "TOP-STR-REF-*" "TOP-STR-ABT-*" "TOP-STR-ERR-*"
+"TOP-STR-RST-*" "TOP-STR-ECC-*" "TOP-STR-QUE-*"``. All pass but TOP-STR-ECC-10,
+whose planes, counters and record are exact while the expected read order of
+its damaged grid is taken from the undamaged coordinates (see
+``dv/known_issues.txt`` while it is listed). TOP-STR-ABT-01 aborts with 8
+reads and 8 writes outstanding, and TOP-STR-ABT-02 with 8 and 8 in the
+changeover. A Verilator coverage run of TOP-STR-REF-01, ABT-02, ERR-01 and
+ERR-05 hit the four bins of cg_stripe. To show that the stripe checks can
+fail, we ran the scoreboard with cores forced onto a 64-pixel job, which
+reported bursts across two cores and, with the confidence plane put in a later
+pass, bursts of an earlier pass after it, and we armed the double path-row
+flip of TOP-STR-ECC-08 at the first pass instead of the second, which changed
+44 output bytes.
+
 .. list-table::
    :header-rows: 1
 
