@@ -33,7 +33,7 @@ Testbench
    * - scoreboard
      - ``dv/tb/tb_scoreboard.sv``
      - output bytes against the expected planes, pixels removed by the speckle
-       filter, read and write address rules
+       filter, read and write address rules, the pass order of stripe jobs
    * - checkers
      - ``dv/sva/asg_top_sva.sv``
      - AXI4 and APB4 rules, bound to ``asg_top``
@@ -43,8 +43,10 @@ Testbench
        arrays while the engine is idle, bound to ``asg_top``, to every RAM
        wrapper and to every gated flop array
    * - generators
-     - ``dv/tests/casegen.py``, ``dv/tests/top_tests.py``
-     - case folders and the test list
+     - ``dv/tests/casegen.py``, ``dv/tests/top_tests.py``,
+       ``dv/tests/stripe_fault_tests.py``
+     - case folders and the test list, with the stripe fault tests in their
+       own file
    * - runner
      - ``dv/run_tests.py``
      - one build per configuration, generation, runs, known issues
