@@ -1010,12 +1010,13 @@ Tests
        the second pass writes, abort with 8 reads and 8 writes outstanding; no
        AR or AW after the abort, one aborted record, next stripe job exact
      - REQ-STR-10, REQ-JOB-03
-   * - TOP-STR-ABT-02
+   * - TOP-STR-ABT-02, 03
      - rectified 1100x16 stripe job whose unused prefetches at the end of the
        first pass are held, latency 3,000 cycles for the last row of the
-       pass, abort at its last byte, so in the changeover with reads and
+       pass, abort at its last byte, so in the changeover with 8 reads and 8
        writes outstanding; no second pass, CNT_MISSES the fills of the first
-       pass, next stripe job exact
+       pass, next stripe job exact; the same at the end of the second of
+       three passes of a 2033x16 job in ABT-03
      - REQ-STR-10, REQ-JOB-03
    * - TOP-STR-ERR-01 to 04
      - 2048x12 stripe job (three passes) with SLVERR on a write and on a read
@@ -1162,8 +1163,8 @@ Requirement coverage
    * - REQ-STR-08
      - TOP-STR-PRF-01 to 04 under ``make test-long``
    * - REQ-STR-10
-     - TOP-STR-ABT-01, 02, TOP-STR-ERR-01 to 05, TOP-STR-RST-01, TOP-STR-ECC-01
-       to 16, TOP-STR-QUE-01
+     - TOP-STR-ABT-01 to 03, TOP-STR-ERR-01 to 05, TOP-STR-RST-01,
+       TOP-STR-ECC-01 to 16, TOP-STR-QUE-01
 
 Negative tests
 --------------
@@ -1298,7 +1299,7 @@ Negative tests
        the changeover with held reads
      - aborted record, no AR or AW after the abort, no later pass, next job
        exact
-     - TOP-STR-ABT-01, 02
+     - TOP-STR-ABT-01 to 03
    * - SLVERR on a read and a write of the second pass, RLAST early and EXOKAY
        there
      - status 3 or 4, no burst of a later pass, next job exact
@@ -2488,15 +2489,15 @@ abort drain in TOP-RST-03, and the write count of one path-row flip in
 TOP-ECC-26, so that it landed after the job. Each run then failed on that
 check.
 
-The stripe fault tests (TOP-STR-REF, ABT, ERR, RST, ECC and QUE, 28 tests)
+The stripe fault tests (TOP-STR-REF, ABT, ERR, RST, ECC and QUE, 29 tests)
 were run against the first integrated stripe RTL with
 ``python3 dv/run_tests.py "TOP-STR-REF-*" "TOP-STR-ABT-*" "TOP-STR-ERR-*"
 "TOP-STR-RST-*" "TOP-STR-ECC-*" "TOP-STR-QUE-*"``. All pass but TOP-STR-ECC-10,
 whose planes, counters and record are exact while the expected read order of
 its damaged grid is taken from the undamaged coordinates (see
 ``dv/known_issues.txt`` while it is listed). TOP-STR-ABT-01 aborts with 8
-reads and 8 writes outstanding, and TOP-STR-ABT-02 with 8 and 8 in the
-changeover. A Verilator coverage run of TOP-STR-REF-01, ABT-02, ERR-01 and
+reads and 8 writes outstanding, and TOP-STR-ABT-02 and 03 with 8 and 8 in
+a changeover. A Verilator coverage run of TOP-STR-REF-01, ABT-02, ERR-01 and
 ERR-05 hit the four bins of cg_stripe. To show that the stripe checks can
 fail, we ran the scoreboard with cores forced onto a 64-pixel job, which
 reported bursts across two cores and, with the confidence plane put in a later

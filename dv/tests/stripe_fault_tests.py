@@ -241,15 +241,14 @@ def pass_misses(job, index):
     return job.result.passes[index][4].stats["misses"]
 
 
-def gen_stripe_abort_changeover(test, build, rng, size=(1100, 16, 32)):
-    """Abort between the first and the second pass.
+def gen_stripe_abort_changeover(test, build, rng, size=(1100, 16, 32), index=0):
+    """Abort between a pass (the first unless index is given) and the next.
 
-    The unused prefetches at the end of the first pass are held until released,
-    so the changeover waits for them. The memory latency goes to 3,000 cycles
-    for the last row of the first pass, so that its writes are still
-    outstanding, and the abort is written when the last byte of the first pass
-    is written. The second pass never starts, so CNT_MISSES holds exactly the
-    fills of the first pass.
+    The unused prefetches at the end of the pass are held until released, so
+    the changeover waits for them. The memory latency goes to 3,000 cycles for
+    the last row of the pass, so that its writes are still outstanding, and the
+    abort is written when the last byte of the pass is written. The next pass
+    never starts, so CNT_MISSES holds exactly the fills of the passes so far.
     """
     case = C.Case(test.test_id, build)
     engine = M.Engine(build)
@@ -258,10 +257,12 @@ def gen_stripe_abort_changeover(test, build, rng, size=(1100, 16, 32)):
     for job in (running, after):
         C.add_job(case, job)
         C.compute(case, job)
-    first = passes(running, build)[0]
-    held = trailing_requests(running, build, 0)
+    stripes = passes(running, build)
+    if index + 1 >= len(stripes):
+        raise AssertionError("the job has no pass after pass %d" % index)
+    held = trailing_requests(running, build, index)
     if not held:
-        raise AssertionError("the first pass leaves no unused prefetch")
+        raise AssertionError("pass %d leaves no unused prefetch" % index)
     case.comment("%d strip rows of unused prefetches held" % len(held))
     case.memory_file()
     case.expect_file("partial.txt", [], partial=[running])
@@ -273,8 +274,8 @@ def gen_stripe_abort_changeover(test, build, rng, size=(1100, 16, 32)):
     C.program(case, running.params)
     engine.submit(running.params)
     case.cmd("submit")
-    total = core_bytes(running.params, first)
-    last_row = 3 * (first[3] - first[2])
+    total = sum(core_bytes(running.params, stripe) for stripe in stripes[:index + 1])
+    last_row = 3 * (stripes[index][3] - stripes[index][2])
     case.cmd("abort_at", "t", total)
     case.cmd("wait_bytes", total - last_row, C.job_timeout(running.params, build))
     case.cmd("latency", 3000, 3000)
@@ -284,13 +285,13 @@ def gen_stripe_abort_changeover(test, build, rng, size=(1100, 16, 32)):
     case.cmd("release_rd", 100)
     engine.abort()
     case.cmd("wait_status", 0x73, 0x00, 2_000_000)
-    case.cmd("check_pass", 0)
+    case.cmd("check_pass", index)
     for record in list(engine.fifo):
         case.cmd("record", record.value, C.ALL, 0x1000)
     case.read(C.COMPLETION, 0)
     case.read(C.IRQ_STATUS, engine.irq_status, 0x3)
     case.read(C.CNT_ABORTED, engine.cnt_aborted)
-    case.read(C.CNT_MISSES, pass_misses(running, 0))
+    case.read(C.CNT_MISSES, sum(pass_misses(running, k) for k in range(index + 1)))
     case.cmd("check_counter", C.CNT_BUS_ERR, "bus")
     case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
     case.cmd("check_partial")
@@ -681,6 +682,8 @@ STRIPE_FAULT_TESTS = [
           tags=["abort", "negative"], seed=511),
     _test("TOP-STR-ABT-02", ["REQ-STR-10", "REQ-JOB-03"], gen_stripe_abort_changeover,
           tags=["abort", "rectify", "negative"], seed=512),
+    _test("TOP-STR-ABT-03", ["REQ-STR-10", "REQ-JOB-03"], gen_stripe_abort_changeover,
+          tags=["abort", "rectify", "negative"], seed=513, size=(2033, 16, 32), index=1),
     _test("TOP-STR-ERR-01", ["REQ-STR-10", "REQ-ERR-01"], gen_stripe_bus_error,
           tags=["error", "negative"], seed=521, channel="wr"),
     _test("TOP-STR-ERR-02", ["REQ-STR-10", "REQ-ERR-01"], gen_stripe_bus_error,
