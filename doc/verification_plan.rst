@@ -1030,9 +1030,11 @@ Tests
        first pass and none of the second written, late beats as protocol
        errors
      - REQ-STR-10, REQ-ERR-03
-   * - TOP-STR-RST-01
-     - reset 200 cycles into the writes of the second pass, register reads
-       from the first cycle after it, then a stripe job exact with tag 0
+   * - TOP-STR-RST-01, 02
+     - reset 200 cycles into the writes of the second pass, and in RST-02 in
+       the changeover of a rectified job held by its unused prefetches,
+       register reads from the first cycle after it, then a stripe job exact
+       with tag 0
      - REQ-STR-10, REQ-RST-02
    * - TOP-STR-ECC-01 to 16
      - a single and a double flip in a word that the second pass writes, in
@@ -1163,7 +1165,7 @@ Requirement coverage
    * - REQ-STR-08
      - TOP-STR-PRF-01 to 04 under ``make test-long``
    * - REQ-STR-10
-     - TOP-STR-ABT-01 to 03, TOP-STR-ERR-01 to 05, TOP-STR-RST-01,
+     - TOP-STR-ABT-01 to 03, TOP-STR-ERR-01 to 05, TOP-STR-RST-01, 02,
        TOP-STR-ECC-01 to 16, TOP-STR-QUE-01
 
 Negative tests
@@ -1307,9 +1309,9 @@ Negative tests
    * - read responses lost in the changeover
      - drain timeout, aborted record, HALTED, late beats as protocol errors
      - TOP-STR-ERR-05
-   * - reset in the second pass
+   * - reset in the second pass and in a changeover
      - reset values, no record, next stripe job exact with tag 0
-     - TOP-STR-RST-01
+     - TOP-STR-RST-01, 02
    * - single and double flips in every RAM class in the second pass
      - class rule in that pass only, counts, MEMERR
      - TOP-STR-ECC-01 to 16
@@ -2489,7 +2491,7 @@ abort drain in TOP-RST-03, and the write count of one path-row flip in
 TOP-ECC-26, so that it landed after the job. Each run then failed on that
 check.
 
-The stripe fault tests (TOP-STR-REF, ABT, ERR, RST, ECC and QUE, 29 tests)
+The stripe fault tests (TOP-STR-REF, ABT, ERR, RST, ECC and QUE, 30 tests)
 were run against the first integrated stripe RTL with
 ``python3 dv/run_tests.py "TOP-STR-REF-*" "TOP-STR-ABT-*" "TOP-STR-ERR-*"
 "TOP-STR-RST-*" "TOP-STR-ECC-*" "TOP-STR-QUE-*"``. All pass but TOP-STR-ECC-10,

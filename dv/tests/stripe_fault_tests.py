@@ -473,6 +473,49 @@ def gen_stripe_reset(test, build, rng):
     return case
 
 
+def gen_stripe_reset_changeover(test, build, rng, size=(1100, 16, 32)):
+    """Reset in the changeover after the first pass, held there by its unused prefetches,
+    a read in the first cycle after it, then an exact job."""
+    case = C.Case(test.test_id, build)
+    first = stripe_job(rng, build, *size, rectify=1, grid="lifted", base=0x1000_0000)
+    second = stripe_job(rng, build, 1025, 8, 32, base=0x3000_0000)
+    for job in (first, second):
+        C.add_job(case, job)
+        C.compute(case, job)
+    held = trailing_requests(first, build, 0)
+    if not held:
+        raise AssertionError("the first pass leaves no unused prefetch")
+    case.comment("%d strip rows of unused prefetches held" % len(held))
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[first])
+    case.reads_file("reads_first.txt", [], partial=[first])
+    for line in [("latency", 40, 80), ("reorder", 1)]:
+        case.cmd(*line)
+    hold_requests(case, held)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, first.params)
+    case.cmd("submit")
+    case.cmd("wait_bytes", core_bytes(first.params, passes(first, build)[0]),
+             C.job_timeout(first.params, build))
+    case.cmd("wait", 500)
+    case.cmd("check_pass", 0)
+    case.cmd("check_partial")
+    case.cmd("reset", 5)
+    case.read(C.ID, C.ID_VALUE)
+    case.read(C.STATUS, 0)
+    case.read(C.IRQ_STATUS, 0)
+    case.read(C.COMPLETION, 0)
+    case.read(C.CNT_ABORTED, 0)
+    case.read(C.CNT_MISSES, 0)
+    case.cmd("check_idle")
+
+    case.comment("the next stripe job is exact and gets tag 0")
+    case.write(C.IRQ_ENABLE, 0x1F)
+    engine = M.Engine(build)
+    run_next(case, engine, build, second)
+    return case
+
+
 # SECDED IN THE SECOND PASS
 
 STRIPE_RAMS = ["cache", "pixline", "desc", "path", "grid", "median", "speckle", "cache_rect"]
@@ -696,6 +739,8 @@ STRIPE_FAULT_TESTS = [
           tags=["error", "rectify", "negative"], seed=525),
     _test("TOP-STR-RST-01", ["REQ-STR-10", "REQ-RST-02"], gen_stripe_reset,
           tags=["reset"], seed=531),
+    _test("TOP-STR-RST-02", ["REQ-STR-10", "REQ-RST-02"], gen_stripe_reset_changeover,
+          tags=["reset", "rectify"], seed=532),
     _test("TOP-STR-QUE-01", ["REQ-STR-10", "REQ-JOB-01", "REQ-JOB-02"], gen_stripe_queue,
           tags=["queue"], seed=541),
 ] + [
