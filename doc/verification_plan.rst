@@ -2492,7 +2492,7 @@ TOP-ECC-26, so that it landed after the job. Each run then failed on that
 check.
 
 The stripe fault tests (TOP-STR-REF, ABT, ERR, RST, ECC and QUE, 30 tests)
-were run against the first integrated stripe RTL with
+were run against the integrated stripe RTL with
 ``python3 dv/run_tests.py "TOP-STR-REF-*" "TOP-STR-ABT-*" "TOP-STR-ERR-*"
 "TOP-STR-RST-*" "TOP-STR-ECC-*" "TOP-STR-QUE-*"``. All pass but TOP-STR-ECC-10,
 whose planes, counters and record are exact while the expected read order of
@@ -2505,7 +2505,10 @@ fail, we ran the scoreboard with cores forced onto a 64-pixel job, which
 reported bursts across two cores and, with the confidence plane put in a later
 pass, bursts of an earlier pass after it, and we armed the double path-row
 flip of TOP-STR-ECC-08 at the first pass instead of the second, which changed
-44 output bytes.
+44 output bytes. With the stripe checks in the testbench, the 88 register,
+refusal, bypass, queue, abort, error, reset, SECDED, rectification, counter,
+APB and build tests of the default set (``TOP-REG-*`` to ``TOP-BLD-*``) passed
+on the same RTL.
 
 .. list-table::
    :header-rows: 1
