@@ -33,7 +33,7 @@ Testbench
    * - scoreboard
      - ``dv/tb/tb_scoreboard.sv``
      - output bytes against the expected planes, pixels removed by the speckle
-       filter, read and write address rules
+       filter, read and write address rules, the pass order of stripe jobs
    * - checkers
      - ``dv/sva/asg_top_sva.sv``
      - AXI4 and APB4 rules, bound to ``asg_top``
@@ -43,8 +43,10 @@ Testbench
        arrays while the engine is idle, bound to ``asg_top``, to every RAM
        wrapper and to every gated flop array
    * - generators
-     - ``dv/tests/casegen.py``, ``dv/tests/top_tests.py``
-     - case folders and the test list
+     - ``dv/tests/casegen.py``, ``dv/tests/top_tests.py``,
+       ``dv/tests/stripe_fault_tests.py``
+     - case folders and the test list, with the stripe fault tests in their
+       own file
    * - runner
      - ``dv/run_tests.py``
      - one build per configuration, generation, runs, known issues
@@ -317,7 +319,7 @@ Requirements
      - At most 8.5 cycles per processed pixel at D = 128 and 2.3 at D = 32,
        2032x480, 16 lanes, rectified, at the recommended pass widths, 8 and
        12 bits
-   * - REQ-STR-09
+   * - REQ-STR-10
      - Abort, bus and protocol errors, the drain timeout, reset and SECDED
        flips in a pass after the first and between two passes act as in any
        job: one record, no burst after the stop, exact counters, the next
@@ -1034,43 +1036,48 @@ Tests
      - 1500x16 12-bit stripe job, memory latency raised to 4,000 cycles once
        the second pass writes, abort with 8 reads and 8 writes outstanding; no
        AR or AW after the abort, one aborted record, next stripe job exact
-     - REQ-STR-09, REQ-JOB-03
-   * - TOP-STR-ABT-02
+     - REQ-STR-10, REQ-JOB-03
+   * - TOP-STR-ABT-02, 03
      - rectified 1100x16 stripe job whose unused prefetches at the end of the
        first pass are held, latency 3,000 cycles for the last row of the
-       pass, abort at its last byte, so in the changeover with reads and
+       pass, abort at its last byte, so in the changeover with 8 reads and 8
        writes outstanding; no second pass, CNT_MISSES the fills of the first
-       pass, next stripe job exact
-     - REQ-STR-09, REQ-JOB-03
+       pass, next stripe job exact; the same at the end of the second of
+       three passes of a 2033x16 job in ABT-03
+     - REQ-STR-10, REQ-JOB-03
    * - TOP-STR-ERR-01 to 04
      - 2048x12 stripe job (three passes) with SLVERR on a write and on a read
        that only the second pass makes, RLAST early on such a read and EXOKAY
        on such a write; status 3 or 4, no burst after the error and none of
        the third pass, counters, next stripe job exact
-     - REQ-STR-09, REQ-ERR-01, 02
+     - REQ-STR-10, REQ-ERR-01, 02
    * - TOP-STR-ERR-05
      - the unused prefetches at the end of the first pass never answered:
        the changeover times out, aborted record, HALTED, every byte of the
        first pass and none of the second written, late beats as protocol
        errors
-     - REQ-STR-09, REQ-ERR-03
-   * - TOP-STR-RST-01
-     - reset 200 cycles into the writes of the second pass, register reads
-       from the first cycle after it, then a stripe job exact with tag 0
-     - REQ-STR-09, REQ-RST-02
-   * - TOP-STR-ECC-01 to 14
+     - REQ-STR-10, REQ-ERR-03
+   * - TOP-STR-RST-01, 02
+     - reset 200 cycles into the writes of the second pass, and in RST-02 in
+       the changeover of a rectified job held by its unused prefetches,
+       register reads from the first cycle after it, then a stripe job exact
+       with tag 0
+     - REQ-STR-10, REQ-RST-02
+   * - TOP-STR-ECC-01 to 16
      - a single and a double flip in a word that the second pass writes, in
        every RAM class (cache data of a bypass job, census pixel lines,
        descriptor lines, path rows, grid rows, median lines, the filter's
-       delay store), armed at the start of that pass after a chosen write of
-       it, inside the core columns; planes, ECC counters and record exact,
-       and a double flip must change the planes
-     - REQ-STR-09, REQ-ECC-01, 02
+       delay store, and cache data of a rectified job in ECC-15 and 16, a
+       word of a fill of that pass read in its core), armed at the start of
+       that pass after a chosen write of it, inside the core columns;
+       planes, ECC counters and record exact, and a double flip must change
+       the planes
+     - REQ-STR-10, REQ-ECC-01, 02
    * - TOP-STR-QUE-01
      - one running and four queued jobs: stripe 1100 wide, 200 wide, stripe
        1500 wide 12-bit at D = 64, 97 wide, stripe 1300 wide rectified; each
        exact, records in order, CNT_MISSES over all
-     - REQ-STR-09, REQ-JOB-01, 02
+     - REQ-STR-10, REQ-JOB-01, 02
 
 Requirement coverage
 --------------------
@@ -1184,9 +1191,9 @@ Requirement coverage
      - TOP-STR-ACC-01, 02 under ``make test-long``
    * - REQ-STR-08
      - TOP-STR-PRF-01 to 04 under ``make test-long``
-   * - REQ-STR-09
-     - TOP-STR-ABT-01, 02, TOP-STR-ERR-01 to 05, TOP-STR-RST-01, TOP-STR-ECC-01
-       to 14, TOP-STR-QUE-01
+   * - REQ-STR-10
+     - TOP-STR-ABT-01 to 03, TOP-STR-ERR-01 to 05, TOP-STR-RST-01, 02,
+       TOP-STR-ECC-01 to 16, TOP-STR-QUE-01
 
 Negative tests
 --------------
@@ -1326,7 +1333,7 @@ Negative tests
        the changeover with held reads
      - aborted record, no AR or AW after the abort, no later pass, next job
        exact
-     - TOP-STR-ABT-01, 02
+     - TOP-STR-ABT-01 to 03
    * - SLVERR on a read and a write of the second pass, RLAST early and EXOKAY
        there
      - status 3 or 4, no burst of a later pass, next job exact
@@ -1334,12 +1341,12 @@ Negative tests
    * - read responses lost in the changeover
      - drain timeout, aborted record, HALTED, late beats as protocol errors
      - TOP-STR-ERR-05
-   * - reset in the second pass
+   * - reset in the second pass and in a changeover
      - reset values, no record, next stripe job exact with tag 0
-     - TOP-STR-RST-01
+     - TOP-STR-RST-01, 02
    * - single and double flips in every RAM class in the second pass
      - class rule in that pass only, counts, MEMERR
-     - TOP-STR-ECC-01 to 14
+     - TOP-STR-ECC-01 to 16
 
 Checked counters
 ----------------
@@ -2433,7 +2440,7 @@ the same way, named by checker and label.
        first beat of a burst where a burst of the pass before ended), an
        abort in a changeover, a job of three or more passes, a changeover
        waiting for read responses
-     - REQ-STR-02, 09
+     - REQ-STR-02, 10
 
 A bin that cannot be hit is listed in ``dv/known_issues.txt`` as
 ``COVER-<bin>``, and a listed bin that is hit fails the run, so the list is
@@ -2528,6 +2535,25 @@ TOP-RCT-07 without its held read, the REFUSE value of the SUBMIT during the
 abort drain in TOP-RST-03, and the write count of one path-row flip in
 TOP-ECC-26, so that it landed after the job. Each run then failed on that
 check.
+
+The stripe fault tests (TOP-STR-REF, ABT, ERR, RST, ECC and QUE, 30 tests)
+were run against the integrated stripe RTL with
+``python3 dv/run_tests.py "TOP-STR-REF-*" "TOP-STR-ABT-*" "TOP-STR-ERR-*"
+"TOP-STR-RST-*" "TOP-STR-ECC-*" "TOP-STR-QUE-*"``. All pass but TOP-STR-ECC-10,
+whose planes, counters and record are exact while the expected read order of
+its damaged grid is taken from the undamaged coordinates (see
+``dv/known_issues.txt`` while it is listed). TOP-STR-ABT-01 aborts with 8
+reads and 8 writes outstanding, and TOP-STR-ABT-02 and 03 with 8 and 8 in
+a changeover. A Verilator coverage run of TOP-STR-REF-01, ABT-02, ERR-01 and
+ERR-05 hit the four bins of cg_stripe. To show that the stripe checks can
+fail, we ran the scoreboard with cores forced onto a 64-pixel job, which
+reported bursts across two cores and, with the confidence plane put in a later
+pass, bursts of an earlier pass after it, and we armed the double path-row
+flip of TOP-STR-ECC-08 at the first pass instead of the second, which changed
+44 output bytes. With the stripe checks in the testbench, the 88 register,
+refusal, bypass, queue, abort, error, reset, SECDED, rectification, counter,
+APB and build tests of the default set (``TOP-REG-*`` to ``TOP-BLD-*``) passed
+on the same RTL.
 
 .. list-table::
    :header-rows: 1
