@@ -26,7 +26,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 from run_units import load_known  # noqa: E402
-from run_tests import rtl_options  # noqa: E402
+from run_tests import sim_command  # noqa: E402
 import top_tests  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 DIRECTED = ROOT / "dv" / "mutants" / "directed.tsv"
@@ -99,17 +99,9 @@ def run_test(test, tree, cases, log):
         cmd = [sys.executable, str(tree / "dv" / "run_units.py"), name, "--root", str(tree),
                "--seeds", "1", "-j", "2", "--out", str(log.parent / (log.stem + "_units"))]
     else:
-        case = top_case(name, cases)
+        # the same command as the top-level runner, seed and random start state included
         test_def = top_test(name)
-        build = top_tests.BUILDS[test_def.build]
-        tb = ["dv/tb/tb_apb_host.sv", "dv/tb/tb_axi_mem.sv", "dv/tb/tb_scoreboard.sv",
-              "dv/tb/tb_top.sv"]
-        sva = sorted(str(p.relative_to(tree)) for p in (tree / "dv" / "sva").glob("*.sv"))
-        cmd = [sys.executable, str(ROOT / "tools" / "simulate.py"), "--top", "tb_top",
-               "--incdir", "rtl", "--incdir", "dv/tb",
-               "--param=MAX_WIDTH=%d" % build.max_width, "--param=MAX_DISP=%d" % build.max_disp,
-               "--param=LANES=%d" % build.lanes] + rtl_options(test_def) + \
-            tb + sva + ["+test=%s" % name, "+case=%s" % case]
+        cmd = sim_command(test_def.build, test_def, top_case(name, cases))
     try:
         res = subprocess.run(cmd, cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                              text=True, timeout=WALL_TIMEOUT)
