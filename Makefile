@@ -107,7 +107,7 @@ test-long:
 NETLIST_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
                  $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v \
                  $(sort $(wildcard $(SRAM_MODELS)/RM_IHPSG13_*.v))
-NETLIST_TESTS  = TOP-GLS-01 TOP-GLS-02
+NETLIST_TESTS  = TOP-GLS-01 TOP-GLS-02 TOP-STR-GLS-01
 
 netlist-test: check-pdk
 	$(MAKE) synth MAX_WIDTH=256 MAX_DISP=64 LANES=16 NPROC=$(JOBS)

@@ -631,6 +631,10 @@ Tests
      - a 64x24 job with the speckle filter on (SPK_SIZE 100, SPK_DIFF 16) and
        at least four regions removed, on the same netlist from unknown values
      - REQ-NET-01, REQ-SPK-01
+   * - TOP-STR-GLS-01
+     - a 300x8 stripe job at D = 64 in passes of 256 with a margin of 80
+       (two passes), on the same netlist from unknown values
+     - REQ-NET-01, REQ-STR-01
    * - TOP-PWR-01, 02
      - 128x64 jobs at D = 32 and 128 under the throughput memory settings,
        submitted at a fixed cycle that opens the activity window
@@ -1146,8 +1150,8 @@ Requirement coverage
    * - REQ-PWR-02
      - TOP-PWR-03 against TOP-PWR-01, 02 under ``make power``
    * - REQ-NET-01
-     - TOP-GLS-01, 02 under ``make netlist-test``, control output check in
-       every test
+     - TOP-GLS-01, 02 and TOP-STR-GLS-01 under ``make netlist-test``, control
+       output check in every test
    * - REQ-PWR-03
      - idle checker in every test, TOP-QUE-01, TOP-ABT-01, 02, TOP-RAM-01
        (word clocks of the flop arrays)

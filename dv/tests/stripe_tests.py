@@ -183,6 +183,10 @@ STRIPE_TESTS = [
     _stripe("TOP-STR-15", ["REQ-BLD-01"], 2048, 8, 64, 16, 5, SMALL, ["sweep"], seed=415,
             window=1),
 
+    # on the synthesized netlist of the layout build (make netlist-test)
+    _stripe("TOP-STR-GLS-01", ["REQ-NET-01", "REQ-BLD-01"], 300, 8, 64, 16, 5, SMALL,
+            ["netlist", "long"], seed=441),
+
     # terrain accuracy over the frame and near each seam
     T.Test("TOP-STR-ACC-01", ["REQ-STR-07", "REQ-ACC-01"], gen_stripe_accuracy, DEFAULT,
            ["stripe", "accuracy", "long"], 421, dict(scene="terrain_2032_8", limits=LIMITS)),
