@@ -26,7 +26,7 @@ SG13G2 at 96 MHz.
 ## Features
 
 - Job descriptor with addresses and byte strides of five planes, width 64 to
-  1024, height 8 to 2033, 32 to 128 disparities in steps of the lane count,
+  1024 (2048 in stripe mode), height 8 to 2033, 32 to 128 disparities in steps of the lane count,
   P1, P2 and the gradient shift of the adaptive P2, window, census threshold
   and uniqueness ratio.
 - Four queued jobs besides the running one, with shadowed parameters, an
@@ -51,6 +51,18 @@ SG13G2 at 96 MHz.
   RAMs hold 1.69 Mbit with check bits at the default build (delay store,
   marks and links 1.17 Mbit, the labeller's lines, root lists, record pool
   and its lists 0.52 Mbit).
+- Stripe mode: a job wider than MAX_WIDTH, up to 2048 pixels without
+  rectification and 2033 with it, runs as passes over vertical stripes of at
+  most 16 x STRIPE.PASS pixels, each starting 16 x STRIPE.MARGIN columns
+  before its core, and each pass writes only its core columns. A pass is a
+  job on the sub-image of its input columns (with rectification the grid is
+  cut to the pass's nodes and the source coordinates stay absolute), so the
+  result is not that of a full-width run: the paths restart at every stripe
+  edge. One tag, one record and one interrupt per job. A margin of at least
+  D + 16 columns makes every core pixel's costs those of a full-width run;
+  D + 32 is recommended, with passes of 640 pixels for 12-bit rectified jobs
+  and MAX_WIDTH otherwise. At MAX_WIDTH 256 stripe jobs take D up to 80.
+  The pass geometry lives in flops of asg_regs, and no RAM is added.
 - SECDED on every RAM with per-class counters and fixed double-error rules.
 - One clock-gate wrapper per unit clock. With the queue empty every unit clock
   and every RAM select is off.
