@@ -1184,6 +1184,16 @@ that record is within SPK_SIZE and SPK_ROWS, so it can be removed although
 the whole region is larger than SPK_SIZE. The notes of the filter give each
 read of the repair, and MEMERR is set as for any other record word.
 
+The same outcome follows when a repair's search for the root reaches its
+limit of parent reads, which the notes of the filter give for each repair,
+on an entry that lost a merge. The search ends at the entry whose parent
+word it read last, whatever that word holds, and takes it as the region's
+root, so the kept mark lands on it as above. A repair that a root-list entry
+starts in the two rows after the last image row is followed by no lookup, so
+its mark keeps no pixel, and the region is kept or removed by its record
+alone. Every read of the search counts, and MEMERR is set as for any other
+record word.
+
 A region of the filter that is not kept holds an entry of a pool of
 2 x MAX_WIDTH + 64 records, which are reused during the job. Entries that
 the rules above drop are lost for the rest of the job. While fewer than 8

@@ -537,9 +537,14 @@ parent word. A clean word that names S ends the search at S, and one that
 names another entry goes on from that entry. When the parent word is
 damaged, the search reads S's fields word: a clean merged-away mark goes on
 from the winner that the mark names, and any other fields word, damaged
-included, ends the search at S. The entry where it ends is the root found.
-A search that has not ended after three parent reads has no outcome given
-here, and the model refuses such a frame. The repairs are:
+included, ends the search at S. A search has a limit of parent reads, four
+in repair 2 and three in repairs 1 and 4 (in repair 1 counted from the winner
+that S's fields word names). A mark that is followed counts through the
+parent read of its winner. The read that reaches the limit ends the search
+at its own entry, whatever its word holds. When that word is damaged, repairs
+1 and 4 still read the entry's fields word, which counts and flags, but
+follow no mark in it, and repair 2 reads no fields word. The entry where a
+search ends is the root found. The repairs are:
 
 1. Damaged parent word of entry S at a lookup: S's fields word. If it marks
    S merged away, a search from the winner it names; else S is the root
@@ -556,8 +561,9 @@ here, and the model refuses such a frame. The repairs are:
    merged-away mark. In the two extra rows there is no run, so the third
    write is always made.
 3. A root whose fields word says merged away, which only a lost replay
-   causes: the parent words from that root, up to three hops, then the fields
-   word of the root found; the pixel then proceeds with that record. A
+   causes: the parent words from that root, up to four reads, then the fields
+   word of the root found. The fourth read ends the hops at its own entry
+   unless its word is damaged; the pixel then proceeds with that record. A
    damaged fields word here keeps that region as in the table. A damaged
    parent word met on these hops is repaired as in repair 1 from its entry,
    so the root that it leads to gets a kept mark.
@@ -574,12 +580,16 @@ because a record read was damaged, frees nothing (see Region pool).
 
 With these repairs a region is kept whole however many of its record words
 are damaged, except when a search ends at an entry whose parent and fields
-words are both damaged. That entry is taken as the root found. When it is
+words are both damaged, or at its read limit on an entry that is not a root.
+That entry is taken as the root found. When it is
 in fact a merged-away entry, the kept mark lands on it and not on the
 region's root, so only the pixels labelled under that mark from then on are
 kept (the repaired pixel and the rest of its run, when a lookup started the
-repair), together with every region that a kept run meets later. The region's root keeps its record without the pixels kept under the
-mark, and it is handed over and decided by that record. No other word names
+repair), together with every region that a kept run meets later. A
+check in the two extra rows labels no pixel after it, so its mark keeps
+none. The region's root keeps its record without the pixels kept under the
+mark, and it is handed over and decided by that record. The read limit
+bounds the freeze of a repair. For the two damaged words, no other word names
 the winner of a merged-away entry, so no read of a repair can find the root.
 Finding it another way would take a search of the held rows' labels or a
 pass over a row's root lists, up to W reads, and a row end has 14 cycles, so
