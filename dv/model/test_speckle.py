@@ -1505,7 +1505,7 @@ def test_flags_once_per_decision():
                                                             {(1, 1): flags})
 
 
-def test_repair_search_reads_at_most_three_parent_words():
+def test_repair_search_read_limits():
     valid = np.ones((2, 4), bool)
     right, down = S.joins(np.zeros((2, 4), np.uint16), 0)
 
@@ -1528,31 +1528,47 @@ def test_repair_search_reads_at_most_three_parent_words():
     # 1 -> 2 -> 3, which names itself on the third read
     chain = {0: 1, 1: 2, 2: 3, 3: 3}
     pool = schedule(chain)
-    assert pool.search(1, (0, 2), "test") == 3 and reads(pool) == [1, 2, 3]
+    assert pool.search(1, (0, 2)) == 3 and reads(pool) == [1, 2, 3]
     assert not pool.flagged_now and pool.corr == pool.uncorr == 0
-    # from 0 the third read names another entry: no outcome is given
+    # from 0 the third read names another entry: the search ends at the third entry
     pool = schedule(chain)
-    with pytest.raises(S.Undecided):
-        pool.search(0, (0, 2), "test")
-    assert reads(pool) == [0, 1, 2]
+    assert pool.search(0, (0, 2)) == 2 and reads(pool) == [0, 1, 2]
+    # a root-list repair reads a fourth word and ends at its entry whatever it holds
+    longer = {0: 1, 1: 2, 2: 3, 3: 4, 4: 4}
+    pool = schedule(longer)
+    assert pool.search(0, (0, 2), 4, last_fields=False) == 3 and reads(pool) == [0, 1, 2, 3]
+    pool = schedule(longer, damaged=[3], records_={3: ("merged", 4)})
+    assert pool.search(0, (0, 2), 4, last_fields=False) == 3 and reads(pool) == [0, 1, 2, 3]
+    assert reads(pool, "fields") == [] and pool.uncorr == 1
+    assert pool.flagged_now == {(0, 2)}
+    # a lookup repair whose third word is damaged reads that entry's fields word and
+    # stops there, although the word marks it merged away
+    pool = schedule(chain, damaged=[2], records_={2: ("merged", 3)})
+    assert pool.search(0, (0, 2)) == 2 and reads(pool) == [0, 1, 2]
+    assert reads(pool, "fields") == [2] and pool.uncorr == 1
+    # a mark followed counts as the read of its winner's word
+    pool = schedule(longer, damaged=[1], records_={1: ("merged", 3)})
+    assert pool.search(0, (0, 2), 4, last_fields=False) == 4 and reads(pool) == [0, 1, 3, 4]
+    pool = schedule(longer, damaged=[1], records_={1: ("merged", 2)})
+    assert pool.search(0, (0, 2)) == 2 and reads(pool) == [0, 1, 2]
     # a damaged word reads its entry's fields word; a record that is not merged away
     # ends the search at that entry, and the pixel given is flagged
     pool = schedule(chain, damaged=[2], records_={2: ("record", (0, 0), (0, 0))})
-    assert pool.search(0, (0, 2), "test") == 2 and reads(pool) == [0, 1, 2]
+    assert pool.search(0, (0, 2)) == 2 and reads(pool) == [0, 1, 2]
     assert reads(pool, "fields") == [2]
     assert pool.flagged_now == {(0, 2)} and pool.uncorr == 1
     # a clean merged-away mark goes on from its winner, within the three reads
     pool = schedule(chain, damaged=[1], records_={1: ("merged", 3)})
-    assert pool.search(0, (0, 2), "test") == 3 and reads(pool) == [0, 1, 3]
+    assert pool.search(0, (0, 2)) == 3 and reads(pool) == [0, 1, 3]
     assert pool.uncorr == 1
     # a damaged fields word ends the search at its entry
     pool = schedule(chain, damaged=[1], records_={1: ("merged", 3)}, bad_fields=[1])
-    assert pool.search(0, (0, 2), "test") == 1 and reads(pool) == [0, 1]
+    assert pool.search(0, (0, 2)) == 1 and reads(pool) == [0, 1]
     assert pool.uncorr == 2
     # a corrected word is read as a clean one
     pool = schedule(chain)
     pool.damaged[("parent", 2)] = "corr"
-    assert pool.search(1, (0, 2), "test") == 3
+    assert pool.search(1, (0, 2)) == 3
     assert not pool.flagged_now and (pool.corr, pool.uncorr) == (1, 0)
 
 

@@ -6,7 +6,8 @@ FREE = 'free'
 PEND = 'pend'
 POOL_RAMS = (PARENT, FIELDS, FREE, PEND)
 WINDOW_SLOTS = 6
-REPAIR_HOPS = 3
+SEARCH_READS = 3  # lookup repairs
+ENTRY_READS = 4  # root-list and lost-replay repairs
 POOL_LOW = 8
 POOL_MARGIN = 64
 STAMP_EXTRA_BITS = 3
@@ -66,8 +67,7 @@ class PoolSchedule:
 
     Undecided is raised only where the specification gives no outcome: a take
     of an entry that is still live, a list holding more than SPK_POOL words,
-    a repair search that finds no root in three parent reads, and a
-    lost-replay repair whose root found holds a merged-away record. No frame
+    and a lost-replay repair whose root found holds a merged-away record. No frame
     without errors reaches them, and the random flips of the tests have not.
 
     After run_frame: corr and uncorr (pool RAM reads), flags (pixel: number of
@@ -318,7 +318,7 @@ class PoolSchedule:
             if ram == PARENT:
                 return self.repair_parent(entry, run, above), True
             # repair 4: the root that the lookup reached may have lost a merge
-            root = self.search(root, above, 'the record repair')
+            root = self.search(root, above)
             self.keep_above(root, run)
             return root, True
         if run is not None and root == run_root:
@@ -337,26 +337,30 @@ class PoolSchedule:
         else:
             self.first_fields = (root, KEPT, 'kept by damage', False)
 
-    def search(self, entry, pixel, what):
-        """The root found from an entry, in at most three parent reads.
+    def search(self, entry, pixel, reads=SEARCH_READS, last_fields=True):
+        """The root found from an entry, in at most reads parent reads.
 
         A damaged parent word reads the entry's fields word: a clean merged-away mark
-        goes on from its winner, anything else ends the search at the entry.
+        goes on from its winner, anything else ends the search at the entry. The last
+        read ends the search at its own entry whatever the word holds, after that
+        entry's fields word when the word is damaged and last_fields is set.
         """
-        for _ in range(REPAIR_HOPS):
+        for count in range(1, reads + 1):
+            last = count == reads
             if self.read(PARENT, entry, 'repair') == 'uncorr':
                 self.flag(pixel)
+                if last and not last_fields:
+                    return entry
                 winner = self.winner(entry, pixel)
-                if winner is None:
+                if winner is None or last:
                     return entry
                 entry = winner
                 continue
             following = self.parent(entry)
-            if following == entry:
+            if following == entry or last:
                 return entry
             entry = following
-        raise Undecided('%s of pixel (%d, %d) finds no root in three parent reads'
-                        % (what, self.x, self.y))
+        return entry
 
     def winner(self, entry, pixel):
         """The winner that a clean merged-away mark of the entry names, else None."""
@@ -369,24 +373,21 @@ class PoolSchedule:
     def repair_parent(self, entry, run, pixel):
         """Repair 1: the root of the damaged parent word's entry, kept."""
         winner = self.winner(entry, pixel)
-        root = entry if winner is None else self.search(winner, pixel, 'the parent repair')
+        root = entry if winner is None else self.search(winner, pixel)
         self.keep_above(root, run)
         return root
 
     def repair_lost(self, root, run, pixel):
         """Repair 3: a root whose record says merged away, after a lost replay."""
         entry = root
-        for _ in range(REPAIR_HOPS):
+        for count in range(1, ENTRY_READS + 1):
             if self.read(PARENT, entry, 'repair') == 'uncorr':
                 self.flag(pixel)
                 return self.repair_parent(entry, run, pixel), True
             following = self.parent(entry)
-            if following == entry:
+            if following == entry or count == ENTRY_READS:
                 break
             entry = following
-        else:
-            raise Undecided('the lost-replay repair of pixel (%d, %d) finds no root in three '
-                            'hops' % (self.x, self.y))
         if self.read(FIELDS, entry, 'repair') == 'uncorr':
             self.flag(pixel)
             self.keep_above(entry, run)
@@ -423,7 +424,7 @@ class PoolSchedule:
 
     def repair_entry(self, entry, pixel):
         """Repair 2: the entry's root is kept, by a third fields write or by the run."""
-        root = self.search(entry, pixel, 'the root-list repair')
+        root = self.search(entry, pixel, ENTRY_READS, last_fields=False)
         self.kept.add(self.root_of(root))
         self.entry_kept = root
         self.third_fields = (root, KEPT, 'repair kept', False)
