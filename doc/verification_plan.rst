@@ -900,6 +900,13 @@ Tests
        past P's damaged word through P's clean mark, so Q's region of 17
        pixels is kept and the single pixel Z removed
      - REQ-SPK-01, 07, REQ-ECC-02
+   * - TOP-SPK-ECC-92
+     - a last row whose run merges E into P, P into Q, Q into X and X into Y,
+       with double flips in E's merged-away mark and in the parent word of
+       P's loss: the repair of E's check in the first extra row reads the
+       parent words of E, P, Q and X, ends at X with its fourth read, and the
+       kept mark lands on X, so the region of 32 pixels is removed
+     - REQ-SPK-01, 07, REQ-ECC-02
    * - TOP-SPK-PRF-11
      - 64x240 dense scene at D = 32 and SPK_SIZE 255 under the throughput
        memory, cycles per pixel printed with no limit

@@ -3098,6 +3098,55 @@ def gen_forced_winner_repair(test, build, rng, w=64, h=8):
                        notes=["Q's region of 17 pixels is kept, and Z is removed"])
 
 
+def gen_forced_limit_repair(test, build, rng, w=64, h=8):
+    """A root-list repair in the first extra row whose search reaches its read limit.
+
+    Rows 1 to 7 hold Y (column 1, from row 1), X (column 3, from row 2), Q (column 5,
+    from row 3) and P (column 7, from row 4), and E (columns 10 to 12 in row 6, column
+    12 in row 7). Row 7 ends E's run at (12,7), then a run from (10,7) to (1,7) takes
+    E and merges it into P, P into Q, Q into X and X into Y, each into the older
+    region. E's merged-away mark and the parent word of P's loss are damaged. The
+    check of (12,6) reads E's mark, and its repair reads the parent words of E, P
+    (damaged), Q and X, with P's clean mark between, and ends at X with its fourth
+    read. X is not a root, so the kept mark keeps none of the region, which is
+    removed with its record.
+    """
+    plane = np.full((h, w), 0xFFFF, np.uint16)
+    for column, top in ((1, 1), (3, 2), (5, 3), (7, 4)):
+        plane[top:8, column] = 10
+    plane[6, 10:13] = 10
+    plane[7, 12] = 10
+    plane[7, 1:11] = 10
+    _, clean = pool_schedule(plane, 255, 16, build)
+    entry = {name: clean.taken[pixel] for name, pixel in
+             (("Y", (1, 1)), ("X", (2, 3)), ("Q", (3, 5)), ("P", (4, 7)), ("E", (6, 10)))}
+    mark = [a.count for a in clean.log[("fields", entry["E"])]
+            if a.op == "write" and a.cause == "merged"]
+    loss = [a.count for a in clean.log[("parent", entry["P"])]
+            if a.op == "write" and a.cause == "loser"]
+    assert len(mark) == 1 and len(loss) == 1
+    flip_mark, line_mark = pool_flip_line("fields", entry["E"], mark[0], 2, build, rng)
+    flip_loss, line_loss = pool_flip_line("parent", entry["P"], loss[0], 2, build, rng)
+    res, schedule = pool_schedule(plane, 255, 16, build, [flip_mark, flip_loss])
+    repair = [(ram, address, a.kind) for (ram, address), events in schedule.log.items()
+              for a in events if a.op == "read" and a.cause == "repair" and (a.y, a.x) == (8, 12)]
+    assert sorted(repair) == sorted([("parent", entry["E"], None),
+                                     ("parent", entry["P"], "uncorr"),
+                                     ("fields", entry["P"], None),
+                                     ("parent", entry["Q"], None),
+                                     ("parent", entry["X"], None)]), repair
+    kept = [(a.y, a.x) for a in schedule.log[("fields", entry["X"])]
+            if a.op == "write" and a.cause == "repair kept"]
+    assert kept == [(8, 12), (9, 12)], kept
+    assert res["removed"] == int((plane != 0xFFFF).sum()), res["removed"]
+    job = forced_job(rng, build, w, h, size=255, diff=16)
+    return forced_case(test, build, job, plane, [flip_mark, flip_loss],
+                       ["# E's merged-away mark, written at (7,7)", line_mark,
+                        "# the parent word of P's loss, written at (5,7)", line_loss],
+                       notes=["the search ends at X, and the region of %d pixels is removed"
+                              % res["removed"]])
+
+
 def gen_forced_dr17(test, build, rng, size, w=64, h=8):
     """The frame of DR-17 (SPK_DIFF 50), one region of 24 pixels over three rows."""
     plane = speckle_module().dr17_plane(w, h)
@@ -3587,6 +3636,8 @@ TESTS += [
          tags=["speckle", "secded", "negative", "pool"], seed=390),
     Test("TOP-SPK-ECC-91", POOL_ECC + ["REQ-ECC-02"], gen_forced_winner_repair, LAYOUT,
          tags=["speckle", "secded", "negative", "pool"], seed=391),
+    Test("TOP-SPK-ECC-92", POOL_ECC + ["REQ-ECC-02"], gen_forced_limit_repair, LAYOUT,
+         tags=["speckle", "secded", "negative", "pool"], seed=392),
 ]
 
 # The terrain accuracy runs and the 640x480 throughput runs with the filter on
