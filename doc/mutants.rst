@@ -155,8 +155,8 @@ it failed on ``a_enables_known`` of the RAM checker and on the watchdog.
 Equivalence proofs
 ------------------
 
-Nine mutants survived every test. On reading the RTL we found all nine
-equivalent, so no test can kill them. Seven are proved and two are waived. A
+Ten mutants survived every test. On reading the RTL we found all ten
+equivalent, so no test can kill them. Eight are proved and two are waived. A
 proof runs eqy on the unit at its
 default parameters, with the original RTL in ``gold/`` and the mutated copy in
 ``gate/`` of the row's build folder. Submodules that the mutant does not touch
@@ -210,6 +210,17 @@ their inputs equal.
   fill in are taken as 0, as a four-state simulator treats the condition,
   and are not left free for the solver. The proof took 3.5 and 6 minutes
   in two runs.
+* M65 stops clearing the valid bit of the labeller's front token at a reset
+  or job command. The lookup stage's first token register is the only reader
+  of the front token, and it takes the token only in the second cycle of a
+  running slot, after the first cycle has loaded it. The proof reads the
+  labeller with its lookup stage flattened in (by the Verilog front end, as
+  the labeller's proofs do) and its other submodules boxed. The front token
+  and the slot's second-cycle flag are left unmatched, the flag starts from
+  its reset value, and ``slot_b`` is amended, as it feeds boxed submodules and
+  would otherwise cut the flag from the register that it loads. The SAT
+  strategy then proves every register and boxed input equal, in about one
+  minute.
 
   The first runs of this proof failed on the original side. Yosys took the
   loop indices that the lookup shared with the later blocks of the stage as
@@ -231,6 +242,9 @@ equivalent:
   failed on ``last_row_reg``
 * M34 against a lookup that leaves out the last way (``w < WAYS - 1``), where
   eqy failed on the age, key and output registers of ``asg_rcache_tag``
+* M65 with the front token loaded only when a pixel or row is issued, so that
+  a slot without one passes on the token before, where eqy failed on the
+  lookup stage's first token register
 
 A planted fault in the allocation (the victim line taken in the set of
 operation 0 rather than of the missing operation) made the ``rcache_tag``
@@ -249,8 +263,8 @@ their proofs need an invariant over pipeline state that we did not complete:
 Results
 -------
 
-Of M57 to M66, six were killed by the check named in the table and two by
-tests added for them, and two survive and stand in ``dv/known_issues.txt``.
+Of M57 to M66, six were killed by the check named in the table and three by
+tests added for them, and one is proved equivalent.
 M62 sets the replay record's valid bit of a history event at reset, which
 the window reads only together with the replay write, so the labeller's
 output is unchanged; the new assertion ``a_history_replay_record`` of the
@@ -262,23 +276,21 @@ the run being labelled is already the region's. M63 inverts the test for a
 merged-away mark in the search of a root-list repair. It needs a
 damaged parent word of a second entry that the check's repair reads before
 any lookup does, and TOP-SPK-ECC-91 was added for it: a check in the first
-extra row, after the last row merged three regions in one run. The two that
-survive:
-
-* M58 changes the hop count of a root-list repair's search after a
-  merged-away mark, which matters only once a search has read three parent
-  words without a root. The specification gives no outcome there, so no
-  bit-exact test can kill it, and it is not equivalent.
-* M65 stops clearing the front token's valid bit at a job command. The front
-  token is loaded in the first cycle of every running slot, before the
-  lookup stage reads it, so the mutant is equivalent, but no proof has been
-  written.
+extra row, after the last row merged three regions in one run. M58 counts
+the parent reads of a root-list repair's search down after it follows a
+merged-away mark, which matters only once a search has read three parent
+words without a root. The interface specification now gives the outcome of
+a search at its read limit, and TOP-SPK-ECC-92 was added for it: a check in
+the first extra row whose repair follows a mark past a damaged word and
+reads a fourth parent word, so that the search ends on a merged-away entry
+and the region is removed. The mutant searches on to the region's root and
+keeps the region. M65 is proved equivalent (see Equivalence proofs).
 
 The check of ``run.py`` for ``top:`` rows runs the simulator without the
 random initial state and the seed that ``run_tests.py`` gives it. In that
 form TOP-ABT-01 fails ``a_bypass_stream`` on the unmutated tree, so
 ``run.py --find`` reports any mutant that reaches it as killed by it. We
-did not use those verdicts: every ``top:`` check of M57 to M66 was run once on
+did not use those verdicts: every ``top:`` check of M57 to M66, TOP-SPK-ECC-92 included, was run once on
 the unmutated tree in the same way, and it passed. M39, M41 to M45 and M47
 to M56 were run again on this RTL and are still killed by their checks.
 
@@ -507,7 +519,7 @@ the pool testbench stops at its watchdog.
    * - M58
      - spk
      - data
-     - survives TOP-SPK-ECC-91 (``dv/known_issues.txt``)
+     - killed by TOP-SPK-ECC-92
    * - M59
      - spk
      - data
@@ -535,7 +547,7 @@ the pool testbench stops at its watchdog.
    * - M65
      - spk
      - control
-     - survives (``dv/known_issues.txt``)
+     - proved equivalent (``dv/mutants/eqy/M65.eqy``)
    * - M66
      - spk
      - control

@@ -127,7 +127,7 @@ requirement. The bypass figures are given for comparison only.
 | cycles per pixel, rectified 64x240 and 1024x480, D = 32, fixed 200-cycle latency (design review DR-05) | none (the test uses 2.3) | 2.627 (TOP-PRF-09, known issue), 2.194 (TOP-PRF-10) | `make test` |
 | line and branch coverage of the RTL with the speckle filter and its record pool (Verilator points) | 90% | 99.8% lines (840/842), 100.0% branches (1636/1636) | `make coverage` |
 | cover points of the verification plan | all hit | 189 of 189 | `make coverage` |
-| mutants (deliberate test bugs on copies), 59 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 6 on the speckle filter (two lines are gone), 10 on the labeller's record pool, 10 on the labeller's valid-bit resets and repair search | killed or proved, at most 2 waived | 48 killed, 7 proved equivalent, 2 waived (M21, M23), 2 survive (M58, M65, known issues) | `make test-mutants` |
+| mutants (deliberate test bugs on copies), 59 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 6 on the speckle filter (two lines are gone), 10 on the labeller's record pool, 10 on the labeller's valid-bit resets and repair search | killed or proved, at most 2 waived | 49 killed, 8 proved equivalent, 2 waived (M21, M23) | `make test-mutants` |
 | idle checker: deliberate RAM select, clock enable and flop-array word enable left on | fires | 4 of 4 caught | `make test-mutants` |
 | formal proofs at 16/8/4 | unbounded | all unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, write order and pixel bytes of asg_wr, cache set invariant, speckle order and walker (69 runs with those below) | `make formal` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack by the synthesis estimate (the sign-off basis of `syn/README.rst`) | +0.027 ns (487,496 cells, 120 SRAM macros, 29.9 mm2); plain netlist timing, not the sign-off, -2.335 ns | `make synth` |
@@ -145,7 +145,7 @@ Speckle filter, measured on the RTL with the filter:
 | cycles per pixel, 640x480, 16 lanes, rectified, filter on, D = 32: identity 8-bit, identity 12-bit, radial 8-bit | at most 2.3 | 2.096, 2.093, 2.103 (TOP-SPK-PRF-05, 03, 06) | `make test-long` |
 | cycles per pixel, scene dense in removals, D = 32: 64x240 and 640x480 (SPK_SIZE 255) | none | 2.521, 2.221 (TOP-SPK-PRF-11, 12) | `make test`, `make test-long` |
 | terrain 320x240 with the filter on, 8 bits, 12 bits, radial 8-bit rectified: within 1 px, density | 95%, 90% | 99.65%, 99.07%; 99.79%, 97.73%; 99.59%, 99.22% (TOP-SPK-ACC-01 to 03) | `make test-long` |
-| mutants on the filter, M39, M41 to M45 and M47 to M66 | killed or proved | 24 killed, 2 survive (M58 changes only an outcome the specification leaves open, M65 is equivalent without a proof; `dv/known_issues.txt`) | `make test-mutants` |
+| mutants on the filter, M39, M41 to M45 and M47 to M66 | killed or proved | 25 killed, 1 proved equivalent (M65) | `make test-mutants` |
 | synthesis, default build with the filter and its record pool, slow corner, 96 MHz | no negative slack by the estimate | +0.213 ns (552,901 cells, 205 macros, 43.5 mm2; with per-slot records 552,468 cells, 267 macros, 57.6 mm2); plain -2.535 ns on the lookup loop of the caches, -1.669 ns at worst in the filter (-21.4 ns with per-slot records) | `make synth` |
 | synthesis of the filter alone and of its labeller, default build | none | asg_spk 65,825 cells, 85 macros, 13.5 mm2; asg_spk_label 29,311 cells, 25 macros, 6.3 mm2 (20.5 mm2 with per-slot records) | `make synth-unit UNIT=asg_spk`, `make synth-unit UNIT=asg_spk_label` |
 | formal at the proof build (SPK_ROWS 4): each pixel leaves once and in raster order behind an abstract labeller, the walker marks only its own region's slots, a removal is reached, labelling never takes a merged-away record, and no lookup, write or decision uses a freed pool entry, no entry is held by two regions, at most 2W + 3 entries are live, a new region takes an entry exactly when FREE is at least the threshold | proved | order and walker unbounded (k-induction), cover reached in step 25; labeller and pool invariants bounded, on every frame of 4 x 3 and 3 x 4 pixels (80 and 100 steps), with a proof pool of 9 entries and a threshold of 5: the 3 x 4 frame takes an entry back from the free list at its last pixel, both frames reach the low-pool rule (covers `cover` and `cover3x4`) | `make formal` |
@@ -248,10 +248,16 @@ These points of it stay open:
   and with fewer than 8 entries free a new region is kept, so a long job
   with many errors keeps small regions it would otherwise remove.
 - Mutants. Of the ten drawn on the labeller's valid-bit resets and repair
-  search (M57 to M66), two survive and are listed in `dv/known_issues.txt`:
-  M58 changes only what a search does after three parent reads without a
-  root, which the specification leaves open, and M65 is equivalent but has
-  no proof (`doc/mutants.rst`, Results).
+  search (M57 to M66), nine are killed and M65 is proved equivalent. M58,
+  which changes only what a search does after three parent reads without a
+  root, is killed by TOP-SPK-ECC-92 now that the interface specification
+  gives that outcome (`doc/mutants.rst`, Results).
+- Repair read limit. A repair's search for a region's root reads at most
+  three or four parent words (the unit notes give the limit of each repair)
+  and ends at the entry it read last. When that entry lost a merge, the
+  kept mark lands on it, as for an entry with both record words damaged, and
+  a check in the extra rows then keeps none of the region (TOP-SPK-ECC-92,
+  the region of 32 pixels is removed).
 - Rate. The labeller spends 14 cycles at the end of each row, so a row of
   width W takes 2 + 14/W cycles a pixel at the input (2.2 at width 64, 2.02
   at 640). The throughput figures are met with it, and the dense scene at
