@@ -290,9 +290,10 @@ The check of ``run.py`` for ``top:`` rows runs the simulator without the
 random initial state and the seed that ``run_tests.py`` gives it. In that
 form TOP-ABT-01 fails ``a_bypass_stream`` on the unmutated tree, so
 ``run.py --find`` reports any mutant that reaches it as killed by it. We
-did not use those verdicts: every ``top:`` check of M57 to M66, TOP-SPK-ECC-92 included, was run once on
-the unmutated tree in the same way, and it passed. M39, M41 to M45 and M47
-to M56 were run again on this RTL and are still killed by their checks.
+did not use those verdicts: every ``top:`` check of M57 to M66,
+TOP-SPK-ECC-92 included, was run once on the unmutated tree in the same way,
+and it passed. M39, M41 to M45 and M47 to M56 were run again on this RTL and
+are still killed by their checks.
 
 All ten rows of the labeller draw were killed by the unit testbench named in
 the table when it was committed, so no new test was needed. M39 to M45 were
