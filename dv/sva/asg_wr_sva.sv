@@ -2,60 +2,68 @@
 `include "asg_defs.vh"
 
 module asg_wr_sva (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        job_start,
-    input wire        job_stop,
-    input wire        job_clear,
-    input wire [31:0] par_disp_addr,
-    input wire [31:0] par_conf_addr,
-    input wire [15:0] par_disp_stride,
-    input wire [15:0] par_conf_stride,
-    input wire [15:0] par_width,
-    input wire [15:0] par_height,
-    input wire [10:0] par_core_first,
-    input wire [15:0] par_core_width,
-    input wire        s_out_valid,
-    input wire        s_out_ready,
-    input wire [15:0] s_out_disp,
-    input wire [ 7:0] s_out_conf,
-    input wire        s_out_eol,
-    input wire        s_out_eof,
-    input wire [ 3:0] m_axi_awid,
-    input wire [31:0] m_axi_awaddr,
-    input wire [ 7:0] m_axi_awlen,
-    input wire [ 2:0] m_axi_awsize,
-    input wire [ 1:0] m_axi_awburst,
-    input wire        m_axi_awlock,
-    input wire [ 3:0] m_axi_awcache,
-    input wire [ 2:0] m_axi_awprot,
-    input wire [ 3:0] m_axi_awqos,
-    input wire        m_axi_awvalid,
-    input wire        m_axi_awready,
-    input wire [63:0] m_axi_wdata,
-    input wire [ 7:0] m_axi_wstrb,
-    input wire        m_axi_wlast,
-    input wire        m_axi_wvalid,
-    input wire        m_axi_wready,
-    input wire        m_axi_bvalid,
-    input wire        m_axi_bready,
-    input wire        wr_done,
-    input wire        wr_pass_done,
-    input wire        wr_idle,
-    input wire        wr_resp,
-    input wire        wr_bus_err,
-    input wire        wr_prot_err,
-    input wire        wr_removed,
+    input wire         clk,
+    input wire         rst_n,
+    input wire         job_start,
+    input wire         job_stop,
+    input wire         job_clear,
+    input wire [ 31:0] par_disp_addr,
+    input wire [ 31:0] par_conf_addr,
+    input wire [ 15:0] par_disp_stride,
+    input wire [ 15:0] par_conf_stride,
+    input wire [ 15:0] par_width,
+    input wire [ 15:0] par_height,
+    input wire [ 10:0] par_core_first,
+    input wire [ 15:0] par_core_width,
+    input wire         s_out_valid,
+    input wire         s_out_ready,
+    input wire [ 15:0] s_out_disp,
+    input wire [  7:0] s_out_conf,
+    input wire         s_out_eol,
+    input wire         s_out_eof,
+    input wire [  3:0] m_axi_awid,
+    input wire [ 31:0] m_axi_awaddr,
+    input wire [  7:0] m_axi_awlen,
+    input wire [  2:0] m_axi_awsize,
+    input wire [  1:0] m_axi_awburst,
+    input wire         m_axi_awlock,
+    input wire [  3:0] m_axi_awcache,
+    input wire [  2:0] m_axi_awprot,
+    input wire [  3:0] m_axi_awqos,
+    input wire         m_axi_awvalid,
+    input wire         m_axi_awready,
+    input wire [ 63:0] m_axi_wdata,
+    input wire [  7:0] m_axi_wstrb,
+    input wire         m_axi_wlast,
+    input wire         m_axi_wvalid,
+    input wire         m_axi_wready,
+    input wire         m_axi_bvalid,
+    input wire         m_axi_bready,
+    input wire         wr_done,
+    input wire         wr_pass_done,
+    input wire         wr_idle,
+    input wire         wr_resp,
+    input wire         wr_bus_err,
+    input wire         wr_prot_err,
+    input wire         wr_removed,
     // internal state, connected by the bind
-    input wire [ 3:0] outst,
-    input wire [ 3:0] order_count,
-    input wire        w_active,
-    input wire [28:0] disp_first,
-    input wire [28:0] disp_beat,
-    input wire [ 3:0] disp_count,
-    input wire [28:0] conf_first,
-    input wire [28:0] conf_beat,
-    input wire [ 3:0] conf_count
+    input wire [  3:0] outst,
+    input wire [  3:0] order_count,
+    input wire         w_active,
+    input wire [ 28:0] disp_first,
+    input wire [ 28:0] disp_beat,
+    input wire [  3:0] disp_count,
+    input wire [ 28:0] conf_first,
+    input wire [ 28:0] conf_beat,
+    input wire [  3:0] conf_count,
+    input wire [  1:0] beat_push,
+    input wire [143:0] beat_entry,
+    input wire [  1:0] burst_push,
+    input wire [ 67:0] burst_entry,
+    input wire         w_load,
+    input wire         w_load_plane,
+    input wire [  5:0] disp_beats,
+    input wire [  5:0] conf_beats
 );
 
   localparam OUTST_MAX = `ASG_AXI_OUTSTANDING;
@@ -462,6 +470,70 @@ module asg_wr_sva (
     end
   end
 
+  // FIFOS TO THE BUS
+  // The n-th W beat of a plane carries the n-th beat its packer pushed, each
+  // AW the plane's next pushed burst, and the W loader never takes a beat
+  // from an empty buffer.
+  logic [71:0] pushed_beats [2]                                                 [$];
+  bit   [32:0] pushed_bursts[2]                                                 [$];
+  bit          fifo_beat_ok;
+  bit          fifo_aw_ok;
+  bit   [ 4:0] fifo_aw_q    [$];  // plane and length of the bursts on AW, for W
+  int          fifo_w_index;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      for (int p = 0; p < 2; p++) begin
+        pushed_beats[p].delete();
+        pushed_bursts[p].delete();
+      end
+      fifo_aw_q.delete();
+      fifo_w_index = 0;
+      fifo_beat_ok = 1'b1;
+      fifo_aw_ok   = 1'b1;
+    end else begin
+      if (m_axi_wvalid && m_axi_wready && fifo_aw_q.size() != 0) begin
+        bit p;
+        p = fifo_aw_q[0][4];
+        fifo_beat_ok = pushed_beats[p].size() != 0 && pushed_beats[p][0][71:64] == m_axi_wstrb &&
+            m_axi_wlast == (fifo_w_index == int'(fifo_aw_q[0][3:0]));
+        // Unstrobed bytes carry stale data and are not compared.
+        for (int b = 0; b < 8; b++) begin
+          if (m_axi_wstrb[b] && pushed_beats[p].size() != 0 &&
+              pushed_beats[p][0][b*8+:8] != m_axi_wdata[b*8+:8]) begin
+            fifo_beat_ok = 1'b0;
+          end
+        end
+        if (pushed_beats[p].size() != 0) void'(pushed_beats[p].pop_front());
+        if (fifo_w_index == int'(fifo_aw_q[0][3:0])) begin
+          void'(fifo_aw_q.pop_front());
+          fifo_w_index = 0;
+        end else begin
+          fifo_w_index++;
+        end
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        bit p;
+        p = m_axi_awid[0];
+        fifo_aw_ok = pushed_bursts[p].size() != 0 &&
+            pushed_bursts[p][0] == {m_axi_awaddr[31:3], m_axi_awlen[3:0]};
+        if (pushed_bursts[p].size() != 0) void'(pushed_bursts[p].pop_front());
+        fifo_aw_q.push_back({p, m_axi_awlen[3:0]});
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (beat_push[p]) pushed_beats[p].push_back(beat_entry[p*72+:72]);
+        if (burst_push[p]) pushed_bursts[p].push_back(burst_entry[p*34+:33]);
+      end
+    end
+  end
+
+  a_fifo_beat :
+  assert property (rst_n && !job_clear && m_axi_wvalid && m_axi_wready |=> fifo_beat_ok);
+  a_fifo_aw :
+  assert property (rst_n && !job_clear && m_axi_awvalid && m_axi_awready |=> fifo_aw_ok);
+  a_no_empty_pop :
+  assert property (w_load |-> (w_load_plane ? conf_beats : disp_beats) != 0);
+
   // The block above checks a beat or AW at the edge that takes it, so its
   // result is sampled one cycle later.
   a_beat_order :
@@ -473,13 +545,21 @@ endmodule
 
 bind asg_wr asg_wr_sva u_sva (
     .*,
-    .outst      (outst_reg),
-    .order_count(order_count),
-    .w_active   (w_active_reg),
-    .disp_first (g_plane[0].g_disp.u_pack.first_reg),
-    .disp_beat  (g_plane[0].g_disp.u_pack.beat_reg),
-    .disp_count (g_plane[0].g_disp.u_pack.count_reg),
-    .conf_first (g_plane[1].g_conf.u_pack.first_reg),
-    .conf_beat  (g_plane[1].g_conf.u_pack.beat_reg),
-    .conf_count (g_plane[1].g_conf.u_pack.count_reg)
+    .outst       (outst_reg),
+    .order_count (order_count),
+    .w_active    (w_active_reg),
+    .disp_first  (g_plane[0].g_disp.u_pack.first_reg),
+    .disp_beat   (g_plane[0].g_disp.u_pack.beat_reg),
+    .disp_count  (g_plane[0].g_disp.u_pack.count_reg),
+    .conf_first  (g_plane[1].g_conf.u_pack.first_reg),
+    .conf_beat   (g_plane[1].g_conf.u_pack.beat_reg),
+    .conf_count  (g_plane[1].g_conf.u_pack.count_reg),
+    .beat_push   (beat_push),
+    .beat_entry  (beat_entry),
+    .burst_push  (burst_push),
+    .burst_entry (burst_entry),
+    .w_load      (w_take),
+    .w_load_plane(w_plane_reg),
+    .disp_beats  (g_plane[0].u_beats.count_reg),
+    .conf_beats  (g_plane[1].u_beats.count_reg)
 );
