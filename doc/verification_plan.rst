@@ -988,6 +988,10 @@ Tests
        1024 and 12-bit in passes of 640, margin D + 32, limits 8.5 and 2.3 per
        processed pixel, cycles per written pixel printed
      - REQ-STR-08, REQ-PERF-01, 02, REQ-FUN-03, 05
+   * - TOP-STR-PRF-05, 06
+     - TOP-STR-PRF-04 and 03 on the identity grid, as TOP-PRF-03 and 07 run
+       12-bit jobs
+     - REQ-STR-08, REQ-PERF-01, 02, REQ-FUN-03, 05
    * - TOP-STR-REF-01, 02
      - every stripe refusal (W 2049 in bypass and 2034 with rectify at the
        default build, STRIPE left at 0, 16 PASS one step above MAX_WIDTH,
@@ -1156,7 +1160,7 @@ Requirement coverage
    * - REQ-STR-07
      - TOP-STR-ACC-01, 02 under ``make test-long``
    * - REQ-STR-08
-     - TOP-STR-PRF-01 to 04 under ``make test-long``
+     - TOP-STR-PRF-01 to 06 under ``make test-long``
    * - REQ-STR-09
      - TOP-STR-ABT-01, 02, TOP-STR-ERR-01 to 05, TOP-STR-RST-01, TOP-STR-ECC-01
        to 14, TOP-STR-QUE-01
@@ -2541,6 +2545,52 @@ back-pressure, and TOP-PRF-09 and 10 at 200 cycles. TOP-PRF-08 shows the
 limit of the 16 KiB cache at width 1024 and 12 bits: the radial grid fills
 each strip of the image about 11 times and the job takes almost four times
 the ideal 2 cycles per pixel. The requirements set no figure there.
+
+The stripe figures below were measured by ``make test-long`` with the
+simulator set to Verilator (``TOP_SIM=verilator``). Cycles per processed
+pixel count the pixels of every pass, margins included, and carry the
+limit. Cycles per written pixel are CNT_CYCLES over W H. CNT_MISSES matched
+the model in every run. TOP-STR-PRF-04 misses its limit and is listed in
+``dv/known_issues.txt``: the same job on the identity grid (TOP-STR-PRF-05)
+and the 8-bit job on the radial grid (TOP-STR-PRF-02) meet it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Result
+     - Target
+   * - TOP-STR-PRF-01, 2032x480, D = 128, 8-bit radial, passes of 1024
+     - 8.021 per processed pixel, 10.548 per written pixel, 2,812 fills
+     - 8.5
+   * - TOP-STR-PRF-02, 2032x480, D = 32, 8-bit radial, passes of 1024
+     - 2.023 per processed pixel, 2.278 per written pixel, 2,302 fills
+     - 2.3
+   * - TOP-STR-PRF-03, 2032x480, D = 128, 12-bit radial, passes of 640
+     - 8.113 per processed pixel, 14.501 per written pixel, 11,006 fills
+     - 8.5
+   * - TOP-STR-PRF-04, 2032x480, D = 32, 12-bit radial, passes of 640
+     - 2.453 per processed pixel (fails, known issue), 2.916 per written
+       pixel, 7,614 fills
+     - 2.3
+   * - TOP-STR-PRF-05, 2032x480, D = 32, 12-bit identity, passes of 640
+     - 2.022 per processed pixel, 2.405 per written pixel, 4,622 fills
+     - 2.3
+   * - TOP-STR-PRF-06, 2032x480, D = 128, 12-bit identity, passes of 640
+     - not measured by the end of the session
+     - 8.5
+   * - TOP-STR-ACC-01, 2032x240 terrain, 8 bits, bypass, D = 64
+     - frame 99.90% within 1 pixel, density 99.76%; within 32 columns of
+       the seams at 928 and 1760, 100% and 100%
+     - 95%, 90%
+   * - TOP-STR-ACC-02, 2032x240 terrain, 8 bits, radial grid, D = 64
+     - frame 99.89% within 1 pixel, density 99.77%; within 32 columns of
+       the seams at 928 and 1760, 100% and 100%
+     - 95%, 90%
+
+A margin of D + 32 columns more than doubles the pixels of a 12-bit pass
+of 640 at D = 128, so TOP-STR-PRF-03 takes 14.5 cycles per written pixel
+although it meets the limit per processed pixel.
 
 Open points
 -----------
