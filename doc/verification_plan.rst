@@ -2588,9 +2588,10 @@ and the 8-bit job on the radial grid (TOP-STR-PRF-02) meet it.
        the seams at 928 and 1760, 100% and 100%
      - 95%, 90%
 
-A margin of D + 32 columns more than doubles the pixels of a 12-bit pass
-of 640 at D = 128, so TOP-STR-PRF-03 takes 14.5 cycles per written pixel
-although it meets the limit per processed pixel.
+At D = 128 a margin of D + 32 leaves a 12-bit pass of 640 only 320 core
+columns, so TOP-STR-PRF-03 processes 1.79 pixels for each pixel it writes
+and takes 14.5 cycles per written pixel, although it meets the limit per
+processed pixel.
 
 Open points
 -----------
