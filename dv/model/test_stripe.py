@@ -345,3 +345,23 @@ def test_small_build_stripe_costs(w):
     for start, end, core, core_end, part in res.passes:
         inner = slice(core - start, core_end - start)
         np.testing.assert_array_equal(part.cost[:, inner], full.cost[:, core:core_end])
+
+
+def test_damaged_grid_node_moves_only_its_pass_lookups():
+    """A node taken as zero in pass 1 (pass node indices) changes that pass's
+    coordinates and fills, and the cache replay of the pass's own coordinates
+    gives its misses; pass 0 is unchanged."""
+    from asgmodel import Inject
+    p = stripe_params(1100, 12, 32, window=3, rectify=1, margin=4)
+    mem = loaded(p, seed=10)
+    clean = run_job(p, mem, Build(), write=False)
+    hit = run_job(p, mem, Build(), write=False, inject={1: Inject(grid=[[(3, 0)]])})
+    (_, _, _, _, clean0), (_, end, _, _, clean1) = clean.passes
+    (_, _, _, _, hit0), (_, _, _, _, hit1) = hit.passes
+    np.testing.assert_array_equal(clean0.coords, hit0.coords)
+    assert not np.array_equal(clean1.coords, hit1.coords)
+    runs = rcache.pass_runs(p, hit1.coords, end)
+    assert sum(run.misses for run in runs) == hit1.stats['misses']
+    clean_runs = rcache.pass_runs(p, clean1.coords, end)
+    assert [r.requests for r in runs] != [r.requests for r in clean_runs]
+    assert hit.stats['ecc_uncorr'][4] == 1 and hit.stats['memerr']

@@ -165,7 +165,12 @@ class Case:
         """Expected AR bursts of both cameras of a rectified job, in order within each ID,
         pass after pass in a stripe job."""
         out = []
-        passes = M.rcache.job_runs(job.params, job.result.coords, self.build)
+        if job.result.passes is None:
+            passes = M.rcache.job_runs(job.params, job.result.coords, self.build)
+        else:
+            # each pass with its own coordinates, which a damaged grid node moves
+            passes = [(None, M.rcache.pass_runs(job.params, part.coords, end))
+                      for _, end, _, _, part in job.result.passes]
         for camera in (0, 1):
             for _, runs in passes:
                 for addr, nbytes in runs[camera].requests:

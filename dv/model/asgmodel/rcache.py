@@ -244,11 +244,17 @@ def camera_runs(params, coords, mem=None, detail=False, columns=None):
     """
     p = params.masked()
     start, end = (0, p.width) if columns is None else columns
-    part = coords[:, start:end]
+    return pass_runs(p, coords[:, start:end], end, mem, detail)
+
+
+def pass_runs(params, coords, end, mem=None, detail=False):
+    """CacheRun of both cameras over the coordinates of one pass, whose input
+    columns end at end."""
+    p = params.masked()
     runs = []
     for cam, (addr, stride) in enumerate(((p.left_addr, p.left_stride),
                                           (p.right_addr, p.right_stride))):
-        runs.append(simulate(part[..., 2 * cam], part[..., 2 * cam + 1],
+        runs.append(simulate(coords[..., 2 * cam], coords[..., 2 * cam + 1],
                              p.width, p.height, p.pix12, addr, stride, mem, detail,
                              last_column(end, p.pix12)))
     return runs
