@@ -55,6 +55,7 @@ def run_next(case, engine, build, job):
     engine.cache_fills(job.result.stats["misses"])
     engine.job_end(C.DONE, removed=job.result.stats["speckle"])
     case.cmd("record", engine.read_completion(), C.ALL, timeout)
+    case.read(C.COMPLETION, 0)
     C.check_counters(case, engine)
     case.cmd("check_output")
     C.check_removed(case, job)
@@ -200,6 +201,7 @@ def gen_stripe_abort_mid(test, build, rng, size=(1500, 16, 32), pix12=1):
     case.cmd("wait_status", 0x73, 0x00, 2_000_000)
     for record in list(engine.fifo):
         case.cmd("record", record.value, C.ALL, 0x1000)
+    case.read(C.COMPLETION, 0)
     case.read(C.IRQ_STATUS, engine.irq_status, 0x3)
     case.read(C.CNT_ABORTED, engine.cnt_aborted)
     case.cmd("check_counter", C.CNT_BUS_ERR, "bus")
@@ -239,15 +241,14 @@ def pass_misses(job, index):
     return job.result.passes[index][4].stats["misses"]
 
 
-def gen_stripe_abort_changeover(test, build, rng, size=(1100, 16, 32)):
-    """Abort between the first and the second pass.
+def gen_stripe_abort_changeover(test, build, rng, size=(1100, 16, 32), index=0):
+    """Abort between a pass (the first unless index is given) and the next.
 
-    The unused prefetches at the end of the first pass are held until released,
-    so the changeover waits for them. The memory latency goes to 3,000 cycles
-    for the last row of the first pass, so that its writes are still
-    outstanding, and the abort is written when the last byte of the first pass
-    is written. The second pass never starts, so CNT_MISSES holds exactly the
-    fills of the first pass.
+    The unused prefetches at the end of the pass are held until released, so
+    the changeover waits for them. The memory latency goes to 3,000 cycles for
+    the last row of the pass, so that its writes are still outstanding, and the
+    abort is written when the last byte of the pass is written. The next pass
+    never starts, so CNT_MISSES holds exactly the fills of the passes so far.
     """
     case = C.Case(test.test_id, build)
     engine = M.Engine(build)
@@ -256,10 +257,12 @@ def gen_stripe_abort_changeover(test, build, rng, size=(1100, 16, 32)):
     for job in (running, after):
         C.add_job(case, job)
         C.compute(case, job)
-    first = passes(running, build)[0]
-    held = trailing_requests(running, build, 0)
+    stripes = passes(running, build)
+    if index + 1 >= len(stripes):
+        raise AssertionError("the job has no pass after pass %d" % index)
+    held = trailing_requests(running, build, index)
     if not held:
-        raise AssertionError("the first pass leaves no unused prefetch")
+        raise AssertionError("pass %d leaves no unused prefetch" % index)
     case.comment("%d strip rows of unused prefetches held" % len(held))
     case.memory_file()
     case.expect_file("partial.txt", [], partial=[running])
@@ -271,8 +274,8 @@ def gen_stripe_abort_changeover(test, build, rng, size=(1100, 16, 32)):
     C.program(case, running.params)
     engine.submit(running.params)
     case.cmd("submit")
-    total = core_bytes(running.params, first)
-    last_row = 3 * (first[3] - first[2])
+    total = sum(core_bytes(running.params, stripe) for stripe in stripes[:index + 1])
+    last_row = 3 * (stripes[index][3] - stripes[index][2])
     case.cmd("abort_at", "t", total)
     case.cmd("wait_bytes", total - last_row, C.job_timeout(running.params, build))
     case.cmd("latency", 3000, 3000)
@@ -282,12 +285,13 @@ def gen_stripe_abort_changeover(test, build, rng, size=(1100, 16, 32)):
     case.cmd("release_rd", 100)
     engine.abort()
     case.cmd("wait_status", 0x73, 0x00, 2_000_000)
-    case.cmd("check_pass", 0)
+    case.cmd("check_pass", index)
     for record in list(engine.fifo):
         case.cmd("record", record.value, C.ALL, 0x1000)
+    case.read(C.COMPLETION, 0)
     case.read(C.IRQ_STATUS, engine.irq_status, 0x3)
     case.read(C.CNT_ABORTED, engine.cnt_aborted)
-    case.read(C.CNT_MISSES, pass_misses(running, 0))
+    case.read(C.CNT_MISSES, sum(pass_misses(running, k) for k in range(index + 1)))
     case.cmd("check_counter", C.CNT_BUS_ERR, "bus")
     case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
     case.cmd("check_partial")
@@ -326,6 +330,7 @@ def stripe_error_case(test, build, rng, setup, status):
     case.cmd("submit")
     case.cmd("wait_irq", C.job_timeout(faulty.params, build))
     case.cmd("record", C.record_value(0, status), C.ALL, 0x1000)
+    case.read(C.COMPLETION, 0)
     case.cmd("check_pass", SECOND)
     case.read(C.IRQ_STATUS, 0x5, 0x5)
     case.read(C.CNT_DONE, 0)
@@ -339,6 +344,7 @@ def stripe_error_case(test, build, rng, setup, status):
     case.cmd("submit")
     case.cmd("wait_irq", C.job_timeout(second.params, build))
     case.cmd("record", C.record_value(1, C.DONE), C.ALL, 0x1000)
+    case.read(C.COMPLETION, 0)
     case.read(C.CNT_DONE, 1)
     case.cmd("check_counter", C.CNT_BUS_ERR, "bus")
     case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
@@ -408,6 +414,7 @@ def gen_stripe_changeover_halt(test, build, rng, size=(1100, 16, 32)):
     engine.cache_fills(pass_misses(job, 0))
     engine.halt()
     case.cmd("record", engine.read_completion(), C.ALL, 0x1000)
+    case.read(C.COMPLETION, 0)
     case.read(C.STATUS, engine.status)
     case.read(C.IRQ_STATUS, engine.irq_status)
     case.read(C.CNT_DONE, engine.cnt_done)
@@ -466,9 +473,82 @@ def gen_stripe_reset(test, build, rng):
     return case
 
 
+def gen_stripe_reset_changeover(test, build, rng, size=(1100, 16, 32)):
+    """Reset in the changeover after the first pass, held there by its unused prefetches,
+    a read in the first cycle after it, then an exact job."""
+    case = C.Case(test.test_id, build)
+    first = stripe_job(rng, build, *size, rectify=1, grid="lifted", base=0x1000_0000)
+    second = stripe_job(rng, build, 1025, 8, 32, base=0x3000_0000)
+    for job in (first, second):
+        C.add_job(case, job)
+        C.compute(case, job)
+    held = trailing_requests(first, build, 0)
+    if not held:
+        raise AssertionError("the first pass leaves no unused prefetch")
+    case.comment("%d strip rows of unused prefetches held" % len(held))
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[first])
+    case.reads_file("reads_first.txt", [], partial=[first])
+    for line in [("latency", 40, 80), ("reorder", 1)]:
+        case.cmd(*line)
+    hold_requests(case, held)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, first.params)
+    case.cmd("submit")
+    case.cmd("wait_bytes", core_bytes(first.params, passes(first, build)[0]),
+             C.job_timeout(first.params, build))
+    case.cmd("wait", 500)
+    case.cmd("check_pass", 0)
+    case.cmd("check_partial")
+    case.cmd("reset", 5)
+    case.read(C.ID, C.ID_VALUE)
+    case.read(C.STATUS, 0)
+    case.read(C.IRQ_STATUS, 0)
+    case.read(C.COMPLETION, 0)
+    case.read(C.CNT_ABORTED, 0)
+    case.read(C.CNT_MISSES, 0)
+    case.cmd("check_idle")
+
+    case.comment("the next stripe job is exact and gets tag 0")
+    case.write(C.IRQ_ENABLE, 0x1F)
+    engine = M.Engine(build)
+    run_next(case, engine, build, second)
+    return case
+
+
 # SECDED IN THE SECOND PASS
 
-STRIPE_RAMS = ["cache", "pixline", "desc", "path", "grid", "median", "speckle"]
+STRIPE_RAMS = ["cache", "pixline", "desc", "path", "grid", "median", "speckle", "cache_rect"]
+
+
+def cache_line_flip(job, build, stripe, rng, core, bits):
+    """(site, flip, Inject) of a cache word that a fill of the pass writes in the middle half of
+    its writes and a lookup of the core reads before the next fill overwrites it.
+
+    The run is the pass's own, from an empty cache, with source pixels absolute and
+    output pixels in pass columns, as the model takes them.
+    """
+    start, end = stripe[:2]
+    width = end - start
+    camera = int(rng.integers(0, 2))
+    run = M.rcache.camera_runs(job.params, job.result.coords, detail=True,
+                               columns=(start, end))[camera]
+    count = len(run.writes)
+    first = int(rng.integers(count // 4, 3 * count // 4))
+    for index in list(range(first, count)) + list(range(first)):
+        bank, address = run.writes[index]
+        writes = run.writes[:index + 1].count((bank, address))
+        uses = R.cache_word_reads(run, camera, bank, address, writes, width)
+        if not any(core[0] <= item[3] < core[1] for use in uses for item in use):
+            continue
+        inject = M.Inject()
+        if len(bits) == 1:
+            inject.corr[R.CLASS_CACHE] += len(uses)
+        else:
+            inject.cache.extend(uses)
+        flip = R.Flip(R.CLASS_CACHE, (camera, bank), address, writes, R.bit_mask(bits))
+        return "cache_%s%d" % ("lr"[camera], bank), flip, inject
+    raise AssertionError("no cache word of the pass is read in its core")
 
 
 def pass_site(ram, build, pp, rng, core):
@@ -526,7 +606,7 @@ def gen_stripe_secded(test, build, rng, ram="path", flips=1, size=(1100, 12, 32)
     planes as without them, double flips change or flag pixels of its core.
     """
     w, h, d = size
-    extra = dict(rectify=1, grid="radial") if ram == "grid" else {}
+    extra = dict(rectify=1, grid="radial") if ram in ("grid", "cache_rect") else {}
     if ram == "speckle":
         extra.update(spk_size=100, spk_diff=16)
     job = stripe_job(rng, build, w, h, d, base=0x1000_0000, **extra)
@@ -535,15 +615,22 @@ def gen_stripe_secded(test, build, rng, ram="path", flips=1, size=(1100, 12, 32)
     pp = pass_params(job.params, stripes[SECOND])
     scratch = C.Case(test.test_id, build)
     C.add_job(scratch, job)
-    site, flip, data_bits = pass_site(ram, build, pp, rng, (core - start, core_end - start))
-    bits = sorted(int(b) for b in rng.choice(T.secded_code_width(data_bits), flips,
-                                             replace=False))
-    flip.mask = R.bit_mask(bits)
-    if ram == "speckle":
-        inject = M.Inject()
-        inject.speckle.append(flip)
+    if ram == "cache_rect":
+        job.result = M.run_job(job.params, scratch.mem.copy(), build, write=False)
+        bits = sorted(int(b) for b in rng.choice(T.secded_code_width(64), flips, replace=False))
+        site, flip, inject = cache_line_flip(job, build, stripes[SECOND], rng,
+                                             (core - start, core_end - start), bits)
+        job.result = None
     else:
-        inject = R.inject([flip], pp, build, scratch.mem)
+        site, flip, data_bits = pass_site(ram, build, pp, rng, (core - start, core_end - start))
+        bits = sorted(int(b) for b in rng.choice(T.secded_code_width(data_bits), flips,
+                                                 replace=False))
+        flip.mask = R.bit_mask(bits)
+        if ram == "speckle":
+            inject = M.Inject()
+            inject.speckle.append(flip)
+        else:
+            inject = R.inject([flip], pp, build, scratch.mem)
     job.inject = {SECOND: inject}
 
     clean = M.run_job(job.params, scratch.mem.copy(), build, write=False)
@@ -634,26 +721,30 @@ STRIPE_FAULT_TESTS = [
           accepted=[("D = 64 at 16 MARGIN = D + 16", 300, 64, 16, 5)]),
     _test("TOP-STR-REF-03", ["REQ-STR-05", "REQ-REG-02"], gen_stripe_ignored,
           tags=["regs"], seed=503),
-    _test("TOP-STR-ABT-01", ["REQ-STR-09", "REQ-JOB-03"], gen_stripe_abort_mid,
+    _test("TOP-STR-ABT-01", ["REQ-STR-10", "REQ-JOB-03"], gen_stripe_abort_mid,
           tags=["abort", "negative"], seed=511),
-    _test("TOP-STR-ABT-02", ["REQ-STR-09", "REQ-JOB-03"], gen_stripe_abort_changeover,
+    _test("TOP-STR-ABT-02", ["REQ-STR-10", "REQ-JOB-03"], gen_stripe_abort_changeover,
           tags=["abort", "rectify", "negative"], seed=512),
-    _test("TOP-STR-ERR-01", ["REQ-STR-09", "REQ-ERR-01"], gen_stripe_bus_error,
+    _test("TOP-STR-ABT-03", ["REQ-STR-10", "REQ-JOB-03"], gen_stripe_abort_changeover,
+          tags=["abort", "rectify", "negative"], seed=513, size=(2033, 16, 32), index=1),
+    _test("TOP-STR-ERR-01", ["REQ-STR-10", "REQ-ERR-01"], gen_stripe_bus_error,
           tags=["error", "negative"], seed=521, channel="wr"),
-    _test("TOP-STR-ERR-02", ["REQ-STR-09", "REQ-ERR-01"], gen_stripe_bus_error,
+    _test("TOP-STR-ERR-02", ["REQ-STR-10", "REQ-ERR-01"], gen_stripe_bus_error,
           tags=["error", "negative"], seed=522, channel="rd"),
-    _test("TOP-STR-ERR-03", ["REQ-STR-09", "REQ-ERR-02"], gen_stripe_protocol_error,
+    _test("TOP-STR-ERR-03", ["REQ-STR-10", "REQ-ERR-02"], gen_stripe_protocol_error,
           tags=["error", "negative"], seed=523, fault="early_rlast"),
-    _test("TOP-STR-ERR-04", ["REQ-STR-09", "REQ-ERR-02"], gen_stripe_protocol_error,
+    _test("TOP-STR-ERR-04", ["REQ-STR-10", "REQ-ERR-02"], gen_stripe_protocol_error,
           tags=["error", "negative"], seed=524, fault="exokay_b"),
-    _test("TOP-STR-ERR-05", ["REQ-STR-09", "REQ-ERR-03"], gen_stripe_changeover_halt,
+    _test("TOP-STR-ERR-05", ["REQ-STR-10", "REQ-ERR-03"], gen_stripe_changeover_halt,
           tags=["error", "rectify", "negative"], seed=525),
-    _test("TOP-STR-RST-01", ["REQ-STR-09", "REQ-RST-02"], gen_stripe_reset,
+    _test("TOP-STR-RST-01", ["REQ-STR-10", "REQ-RST-02"], gen_stripe_reset,
           tags=["reset"], seed=531),
-    _test("TOP-STR-QUE-01", ["REQ-STR-09", "REQ-JOB-01", "REQ-JOB-02"], gen_stripe_queue,
+    _test("TOP-STR-RST-02", ["REQ-STR-10", "REQ-RST-02"], gen_stripe_reset_changeover,
+          tags=["reset", "rectify"], seed=532),
+    _test("TOP-STR-QUE-01", ["REQ-STR-10", "REQ-JOB-01", "REQ-JOB-02"], gen_stripe_queue,
           tags=["queue"], seed=541),
 ] + [
-    _test("TOP-STR-ECC-%02d" % (2 * k + flips), ["REQ-STR-09", "REQ-ECC-01", "REQ-ECC-02"],
+    _test("TOP-STR-ECC-%02d" % (2 * k + flips), ["REQ-STR-10", "REQ-ECC-01", "REQ-ECC-02"],
           gen_stripe_secded, tags=["secded"] + (["negative"] if flips == 2 else []),
           seed=550 + 2 * k + flips, ram=ram, flips=flips)
     for k, ram in enumerate(STRIPE_RAMS) for flips in (1, 2)
