@@ -329,7 +329,11 @@ reserved a word it did not deliver, and ``rd_empty`` must be high. In every
 cycle with ``rd_empty`` high no response word may reach a client, no client
 may hold one and no splitter may hold a request or a burst, and the run must
 see cycles with ``rd_idle`` high and ``rd_empty`` still low. A client stopped
-by an early RLAST keeps its request, so those jobs do not end empty. Jobs cover clean traffic with fast and slow
+by an early RLAST keeps its request, so those jobs do not end empty. Two runs
+of five passes each clear only the client models between passes, once they
+are done and ``rd_empty`` is high, and start the next pass at once. With the
+wait on ``rd_idle`` instead, the second pass stalls on the credits that the
+clear lost. Jobs cover clean traffic with fast and slow
 credit, heavy back-pressure, errors, job_stop and job_clear in mid-traffic,
 reset in mid-traffic, and a request in the first cycle after reset.
 

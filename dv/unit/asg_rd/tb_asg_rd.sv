@@ -431,6 +431,34 @@ module tb_asg_rd;
     if (rst_n && !job_clear && rd_idle && !rd_empty) n_empty_waits++;
   end
 
+  // PASS CHANGEOVERS
+  // asg_rd is not cleared between the passes of a stripe job while its
+  // clients are. Each pass here ends once the clients are done and rd_empty
+  // is high, the clients then drop their state and the next pass starts at
+  // once. A word of one pass that reached the next would arrive with no
+  // request, and a lost credit would stall a later pass.
+  task automatic run_passes(string name, int quota, int passes);
+    for (int k = 0; k < passes; k++) begin
+      int n;
+      set_clients(1, quota);
+      n = 0;
+      while (!(u_client_l.done() && u_client_r.done() && u_client_g.done() && rd_empty)) begin
+        @(posedge clk);
+        n++;
+        if (n > JOB_CYCLES) begin
+          $error("watchdog: %s, pass %0d", name, k);
+          $finish;
+        end
+      end
+      set_clients(0, quota);
+      u_client_l.flush();
+      u_client_r.flush();
+      u_client_g.flush();
+    end
+    end_job();
+    check_counts(name);
+  endtask
+
   task automatic run_stopped(string name, int quota, bit clear_early);
     set_clients(1, quota);
     wait_cycles($urandom_range(3000, 300));
@@ -506,6 +534,7 @@ module tb_asg_rd;
     u_client_r.credit_pct = 20;
     u_client_g.credit_pct = 10;
     run_complete("clean, slow credit", 25);
+    run_passes("stripe passes, slow credit", 12, 5);
     u_client_l.credit_pct = 60;
     u_client_r.credit_pct = 60;
     u_client_g.credit_pct = 60;
@@ -513,6 +542,7 @@ module tb_asg_rd;
     u_mem.ar_stall_pct = 60;
     u_mem.r_gap_pct = 50;
     run_complete("clean, unaligned grid, heavy back-pressure", 25);
+    run_passes("stripe passes, heavy back-pressure", 12, 5);
     u_client_g.grid_like = 1;
     u_mem.ar_stall_pct = 25;
     u_mem.r_gap_pct = 25;
