@@ -354,6 +354,77 @@ changed for every finding.
        TOP-SPK-PRF-11 (rate of a dense scene at width 64, unchanged with the
        pool); the labeller keeps its seven empty slots, 14 cycles a row
 
+Stripe mode
+-----------
+
+The plan's stripe mode got the same review before its design work, by a
+reviewer who had no part in it, with the requirements, the whole plan and
+the interface and architecture notes as built. The reviewer worked the pass
+geometry for every W from 1025 to 2048 and every valid margin: the cores
+tile [0, W) exactly, every pass starts on a multiple of 16, and the
+changeover costs about 0.06 cycles per processed pixel with the filter on at
+H = 480. The plan was changed for every finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 8 26 32
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-20
+     - W = 2048, H = 480, 12-bit, identity grid, D = 32, passes of 1024: a
+       pass row is 16 strip columns, the whole cache, so every prefetch
+       evicts a strip in use. Replaying the cache policy gives 6,840 and
+       7,258 fills per camera in the first two passes against 974 ideal, at
+       least 3.3 cycles per processed pixel on the read channel against 2.3.
+       The right prefetch, taken from the full W, also reaches past the
+       pass.
+     - high
+     - The pass width is the software's (STRIPE.PASS), and the interface
+       specification recommends passes of 640 for 12-bit rectified jobs. The
+       right prefetch stops at the strip column CL of the pass's last input
+       column.
+     - TOP-STR-PRF-01 to 06 under ``make test-long`` (2032 x 480, rectified,
+       8 and 12 bits, D = 128 and 32, at the recommended pass widths, with
+       CNT_MISSES checked against the model); the cache unit bench's stripe
+       cases (prefetch limit, clamp to the whole image)
+   * - DR-21
+     - W = 2048 with rectification: the last grid node lies at x = 2048,
+       outside signed 12.4. Written as is it wraps to -2048 and pixel 2047
+       samples column 0; saturated, the identity grid cannot be expressed.
+     - medium
+     - W is at most 2033 with rectify and 2048 without, as H is limited.
+     - TOP-STR-REF-01 (W = 2034 with rectify refused, 2049 without),
+       TOP-STR-05, 06 and 10 (W = 2033 rectified), TOP-STR-07 and 08
+       (W = 2048 bypass)
+   * - DR-22
+     - Proof build, MAX_WIDTH 16: every margin fails the inner-core rule,
+       so no stripe job is accepted and a write-order proof of the whole
+       engine never sees a second pass. At MAX_WIDTH 256 every stripe job
+       with D of 96 or more is refused.
+     - medium
+     - The write-order proof runs on asg_wr with the pass geometry as free
+       inputs. The interface specification gives the D that each build
+       accepts in stripe jobs.
+     - ``make formal`` runs ``wr_once:pass_pack``, ``pass_order``,
+       ``pass_bus`` and ``pass_cover``; TOP-STR-REF-02 (D = 128 refused and
+       D = 64 accepted at MAX_WIDTH 256), TOP-STR-13 to 15
+   * - DR-23
+     - The interface specification required rising AWADDR per plane.
+       W = 1500, D = 128, M = 10: pass 1 ends with row 479 at DISP_ADDR +
+       479 stride + 1696, and pass 2 begins at DISP_ADDR + 1728, so the rule
+       fails at every seam. A seam can also fall inside a beat.
+     - medium
+     - Addresses rise within a pass, every burst of a pass follows every
+       burst of the pass before, and at a seam one beat can be written by
+       two passes with disjoint strobes.
+     - the scoreboard's per-pass order check and its byte-by-byte check of
+       every written byte in every stripe test; TOP-STR-09 and 10 (odd
+       strides and unaligned bases with seams inside a beat of both planes)
+
 Open findings
 -------------
 
