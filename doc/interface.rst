@@ -626,7 +626,9 @@ lets the horizontal and diagonal paths, which restart at a stripe edge as at
 the image border, settle before the core. We recommend 16 MARGIN = D + 32. We
 recommend PASS = 40 (640 pixels) for 12-bit jobs with rectify, because a
 1024-pixel 12-bit pass fills every line of the cache with one band of strips,
-and PASS = MAX_WIDTH / 16 otherwise.
+and PASS = MAX_WIDTH / 16 otherwise. Where the grid bends the rows strongly, a
+12-bit band spans more strips than the cache holds, and PASS = 32 (512
+pixels) keeps the rate at D = 32.
 
 Passes of the default build at PASS = 64 and MARGIN = (D + 32) / 16, given as
 input columns and core columns:

@@ -175,7 +175,7 @@ throughput figure of the plan is measured at 2032.
 | bit-exact stripe jobs: W = 1025, 1200, 1500, 2033 rectified and 2048 bypass, D = 32, 64 and 128, 8 and 12 bits, windows 1, 3, 5, filter on and off, the smallest margin (D + 16) and wide ones, passes of 256 to 1024, odd strides and unaligned bases with seams inside a beat of both planes, grids that leave the source image across a seam; MAX_WIDTH 256: W = 300, 600 and 2048 (21 passes) at D = 64 | exact, every byte of both planes written once, counters exact | all pass (TOP-STR-01 to 15) | `make test` |
 | refusals (W 2049 bypass, 2034 rectified, 16 PASS above MAX_WIDTH, 16 MARGIN below D + 16, inner core below 64, D = 128 at MAX_WIDTH 256) and the descriptors at each limit | refused with the specified bits, limits exact | all pass (TOP-STR-REF-01 to 03) | `make test` |
 | abort in a pass and in the changeover with 8 reads and 8 writes outstanding, SLVERR and illegal responses in the second pass, the changeover's drain timeout, reset in a pass with an APB access in the first cycle after it, SECDED single and double flips in the second pass in every RAM class, a queue mixing stripe and other jobs | as for any job: one record per job, no write after the abort, next job exact, counters exact | all pass (TOP-STR-ABT, ERR, RST, ECC, QUE) | `make test` |
-| cycles per processed pixel, 2032x480, 16 lanes, rectified, D = 128: 8-bit radial in passes of 1024, 12-bit radial in passes of 640 | at most 8.5 | 8.021, 8.113 (10.548 and 14.501 per written pixel; 2,812 and 11,006 strip fills, as the model gives) (TOP-STR-PRF-01, 03) | `make test-long` |
+| cycles per processed pixel, 2032x480, 16 lanes, rectified, D = 128: 8-bit radial in passes of 1024, 12-bit radial and 12-bit identity in passes of 640 | at most 8.5 | 8.021, 8.113, 8.022 (10.548, 14.501 and 14.339 per written pixel; 2,812, 11,006 and 6,940 strip fills, as the model gives) (TOP-STR-PRF-01, 03, 06) | `make test-long` |
 | cycles per processed pixel, 2032x480, 16 lanes, rectified, D = 32: 8-bit radial in passes of 1024, 12-bit identity in passes of 640 | at most 2.3 | 2.023, 2.022 (2.278 and 2.405 per written pixel; 2,302 and 4,622 fills) (TOP-STR-PRF-02, 05) | `make test-long` |
 | cycles per processed pixel, 2032x480, rectified, D = 32, 12-bit radial in passes of 640 (not a case of the requirements, which take 12-bit jobs on the identity grid) | 2.3 set by the test | 2.453 (2.916 per written pixel, 7,614 fills), known issue (TOP-STR-PRF-04) | `make test-long` |
 | terrain 2032x240, 8 bits, D = 64, bypass and radial, over the frame and within 32 columns of each seam: within 1 px, density | 95%, 90% | frame 99.90%, 99.76% and 99.89%, 99.77%; near the seams 100%, 100% (TOP-STR-ACC-01, 02) | `make test-long` |
@@ -216,7 +216,11 @@ stay open:
   where the same job takes 2.022, and the 8-bit job on the radial grid meets
   the figure in passes of 1024 (2.023). The radial grid refills strips about
   1.6 times per pass at 12 bits, and the read side does not hide that at
-  D = 32. At D = 128 a margin of D + 32 leaves a 12-bit pass of 640 only 320
+  D = 32. The same limit shows without stripe mode: a 640x480 12-bit job on
+  that grid took 2.557 on the RTL before stripe mode, and the stripe job in
+  passes of 512 took 2.183 (both single runs on scratch copies of the tests,
+  not part of `make test-long`), so the interface specification recommends
+  passes of 512 for 12-bit jobs on such grids. At D = 128 a margin of D + 32 leaves a 12-bit pass of 640 only 320
   core columns, so such a job processes 1.79 pixels for each one it writes
   (14.5 cycles per written pixel).
 - Formal. The write-order proofs over passes run on asg_wr alone, with the
