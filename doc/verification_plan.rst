@@ -2498,10 +2498,11 @@ check.
 The stripe fault tests (TOP-STR-REF, ABT, ERR, RST, ECC and QUE, 30 tests)
 were run against the integrated stripe RTL with
 ``python3 dv/run_tests.py "TOP-STR-REF-*" "TOP-STR-ABT-*" "TOP-STR-ERR-*"
-"TOP-STR-RST-*" "TOP-STR-ECC-*" "TOP-STR-QUE-*"``. All pass but TOP-STR-ECC-10,
-whose planes, counters and record are exact while the expected read order of
-its damaged grid is taken from the undamaged coordinates (see
-``dv/known_issues.txt`` while it is listed). TOP-STR-ABT-01 aborts with 8
+"TOP-STR-RST-*" "TOP-STR-ECC-*" "TOP-STR-QUE-*"``, and all pass.
+TOP-STR-ECC-10 first failed on the expected read order of its damaged grid,
+which the model took from the undamaged coordinates while the planes, counters
+and record were exact, and passes since each pass of the model takes its fill
+order from its own coordinates. TOP-STR-ABT-01 aborts with 8
 reads and 8 writes outstanding, and TOP-STR-ABT-02 and 03 with 8 and 8 in
 a changeover. A Verilator coverage run of TOP-STR-REF-01, ABT-02, ERR-01 and
 ERR-05 hit the four bins of cg_stripe. To show that the stripe checks can
