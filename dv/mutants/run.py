@@ -34,7 +34,8 @@ WALL_TIMEOUT = 900
 EQY_TIMEOUT = 900
 TOP_CANDIDATES = ["TOP-BYP-02", "TOP-ABT-01", "TOP-ERR-03", "TOP-ERR-01", "TOP-ERR-09",
                   "TOP-REF-01", "TOP-REG-01", "TOP-QUE-01", "TOP-MEM-01", "TOP-WIN-02",
-                  "TOP-PIX-01", "TOP-RST-01"]
+                  "TOP-PIX-01", "TOP-RST-01", "TOP-STR-01", "TOP-STR-ERR-01", "TOP-STR-RST-01",
+                  "TOP-STR-ABT-02", "TOP-STR-QUE-01"]
 
 
 def read_table(path=TABLE):
