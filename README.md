@@ -139,7 +139,7 @@ requirement. The bypass figures are given for comparison only.
 | cycles per pixel, rectified 64x240 and 1024x480, D = 32, fixed 200-cycle latency (design review DR-05) | none (the test uses 2.3) | 2.627 (TOP-PRF-09, known issue), 2.194 (TOP-PRF-10) | `make test` |
 | line and branch coverage of the RTL with the speckle filter and its record pool (Verilator points) | 90% | 99.8% lines (840/842), 100.0% branches (1636/1636) | `make coverage` |
 | cover points of the verification plan | all hit | 189 of 189 | `make coverage` |
-| mutants (deliberate test bugs on copies), 59 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 6 on the speckle filter (two lines are gone), 10 on the labeller's record pool, 10 on the labeller's valid-bit resets and repair search | killed or proved, at most 2 waived | 49 killed, 8 proved equivalent, 2 waived (M21, M23) | `make test-mutants` |
+| mutants (deliberate test bugs on copies), 69 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 6 on the speckle filter (two lines are gone), 10 on the labeller's record pool, 10 on the labeller's valid-bit resets and repair search, 10 on stripe mode | killed or proved, at most 2 waived | 53 killed, 11 proved equivalent, 2 waived (M21, M23), 3 neither and listed as known issues (M68, M69, M76) | `make test-mutants` |
 | idle checker: deliberate RAM select, clock enable and flop-array word enable left on | fires | 4 of 4 caught | `make test-mutants` |
 | formal proofs at 16/8/4 | unbounded | all unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, write order and pixel bytes of asg_wr, cache set invariant, speckle order and walker (69 runs with those below) | `make formal` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack by the synthesis estimate (the sign-off basis of `syn/README.rst`) | +0.027 ns (487,496 cells, 120 SRAM macros, 29.9 mm2); plain netlist timing, not the sign-off, -2.335 ns | `make synth` |
@@ -264,6 +264,12 @@ These points of it stay open:
   which changes only what a search does after three parent reads without a
   root, is killed by TOP-SPK-ECC-92 now that the interface specification
   gives that outcome (`doc/mutants.rst`, Results).
+- Mutants on stripe mode. Of M67 to M76, four are killed by the unit
+  testbenches and M70 to M72 are proved equivalent. M68 and M69 reset the
+  next pass's offsets, which are reloaded in every cycle, but their proofs do
+  not pass, and M76 loses a write error only when it lands in the cycle that
+  a later pass starts, which no test times. All three are listed as known
+  issues (`doc/mutants.rst`, Results).
 - Repair read limit. A repair's search for a region's root reads at most
   three or four parent words (the unit notes give the limit of each repair)
   and ends at the entry it read last. When that entry lost a merge, the
