@@ -292,8 +292,11 @@ equivalent:
 * M71 with ones in place of the zero fill, where PDR found ``next_width_reg``
   not equivalent
 * M72 with the ``job_start`` load of ``x_last_reg`` also removed from the
-  mutated side, where PDR found the row and column counters not equivalent
-* M70 with the reload of the AW pass tag also removed from the mutated side
+  mutated side, where PDR found the column and row counters and the done
+  flags not equivalent
+* M70 with the reload of the AW pass tag also removed from the mutated side,
+  where PDR found the AW arbitration and the burst queue pointers not
+  equivalent
 
 A planted fault in the allocation (the victim line taken in the set of
 operation 0 rather than of the missing operation) made the ``rcache_tag``
