@@ -180,7 +180,7 @@ throughput figure of the plan is measured at 2032.
 | cycles per processed pixel, 2032x480, rectified, D = 32, 12-bit radial in passes of 640 (not a case of the requirements, which take 12-bit jobs on the identity grid) | 2.3 set by the test | 2.453 (2.916 per written pixel, 7,614 fills), known issue (TOP-STR-PRF-04) | `make test-long` |
 | terrain 2032x240, 8 bits, D = 64, bypass and radial, over the frame and within 32 columns of each seam: within 1 px, density | 95%, 90% | frame 99.90%, 99.76% and 99.89%, 99.77%; near the seams 100%, 100% (TOP-STR-ACC-01, 02) | `make test-long` |
 | formal at the proof build, asg_wr with the pass geometry as free inputs: each plane's packer pushes exactly the core bytes of every row in order pass after pass, AW keeps pass order across both planes, the n-th W beat of a plane is its n-th pushed beat | proved | unbounded (k-induction): `wr_once:pass_pack`, `pass_order`, `pass_bus`, cover `pass_cover` (two seams inside a beat, a burst of the third pass) | `make formal` |
-| mutants on the lines stripe mode changed (M67 to M76) | killed or proved | MUTANT_RESULT | `make test-mutants` |
+| mutants on the lines stripe mode changed (M67 to M76) | killed or proved | 4 killed (M67, M73 to M75), 3 proved equivalent (M70 to M72), 3 neither and listed as known issues (M68, M69, M76) | `make test-mutants` |
 | layout of the units stripe mode changed: asg_regs, asg_pwr, asg_wr, asg_rcache, asg_rd | routed, no DRC, no negative slack at slow and fast, proved equal | all pass: 18,280, 237, 26,741, 26,166 and 10,914 cells, worst setup +0.684, 0.000 (a clock-gate latch borrowing), +2.042, +0.281 and +0.637 ns, hold +0.385, +0.395, +0.397, +0.306 and +0.399 ns | `make pnr-unit UNIT=<run>` |
 | synthesized netlist with a two-pass stripe job (300x8, D = 64, layout build) from X | pass | pass (TOP-STR-GLS-01 beside TOP-GLS-01, 02) | `make netlist-test` |
 
@@ -229,6 +229,16 @@ stay open:
   cycle; stop and clear over passes are covered by the single-pass proofs
   and by simulation. The pass sequencing of asg_regs is checked by its unit
   bench and bound checker, not by a proof.
+- Mutants. Of M67 to M76, four are killed by the unit testbenches and M70 to
+  M72 are proved equivalent. M68 and M69 reset the next pass's offsets,
+  which are reloaded in every cycle, but their proofs do not pass, and M76
+  loses a write error only when it lands in the cycle that a later pass
+  starts, which no test times. All three are listed as known issues
+  (`doc/mutants.rst`, Results). While setting up these proofs, the bounded
+  SAT strategy of the equivalence tool (depth 5) passed a control pair that
+  is not equivalent, so M70 to M72 use PDR alone. The rows proved earlier
+  with the SAT strategy first (M04, M17, M26, M35, M65) have not been run
+  again with PDR alone.
 - The last step of the pass procedure (a last pass narrower than MIN_WIDTH)
   never applies to a descriptor that passes the STRIPE rules, as the
   interface specification shows, so it is not built and no test reaches it;
@@ -318,12 +328,6 @@ These points of it stay open:
   which changes only what a search does after three parent reads without a
   root, is killed by TOP-SPK-ECC-92 now that the interface specification
   gives that outcome (`doc/mutants.rst`, Results).
-- Mutants on stripe mode. Of M67 to M76, four are killed by the unit
-  testbenches and M70 to M72 are proved equivalent. M68 and M69 reset the
-  next pass's offsets, which are reloaded in every cycle, but their proofs do
-  not pass, and M76 loses a write error only when it lands in the cycle that
-  a later pass starts, which no test times. All three are listed as known
-  issues (`doc/mutants.rst`, Results).
 - Repair read limit. A repair's search for a region's root reads at most
   three or four parent words (the unit notes give the limit of each repair)
   and ends at the entry it read last. When that entry lost a merge, the
