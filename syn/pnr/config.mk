@@ -45,6 +45,14 @@ export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff.tcl
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 0.4
 
+# The whole filter at width 1024 missed setup at the slow corner without a
+# margin (-0.240 ns from par_width into the labeller's front list), so this one
+# run repairs setup with 0.2 ns in hand.
+PNR_SETUP_MARGIN_RUNS = asg_spk_1024_s4
+ifneq ($(filter $(PNR_NAME),$(PNR_SETUP_MARGIN_RUNS)),)
+export SETUP_SLACK_MARGIN = 0.2
+endif
+
 # FINISH
 # Fill cells alone, because the decap cells break rule M1.b.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
