@@ -183,7 +183,7 @@ throughput figure of the plan is measured at 2032.
 | mutants on the lines stripe mode changed (M67 to M76) | killed or proved | 4 killed (M67, M73 to M75), 3 proved equivalent (M70 to M72), 3 neither and listed as known issues (M68, M69, M76) | `make test-mutants` |
 | layout of the units stripe mode changed: asg_regs, asg_pwr, asg_wr, asg_rcache, asg_rd | routed, no DRC, no negative slack at slow and fast, proved equal | all pass: 18,280, 237, 26,741, 26,166 and 10,914 cells, worst setup +0.684, 0.000 (a clock-gate latch borrowing), +2.042, +0.281 and +0.637 ns, hold +0.385, +0.395, +0.397, +0.306 and +0.399 ns | `make pnr-unit UNIT=<run>` |
 | synthesized netlist with a two-pass stripe job (300x8, D = 64, layout build) from X | pass | pass (TOP-STR-GLS-01 beside TOP-GLS-01, 02) | `make netlist-test` |
-| synthesis, default build with stripe mode and the labeller changes, slow corner, 96 MHz | no negative slack by the estimate | +0.008 ns (556,000 cells, 205 macros, 43.5 mm2), from `rst_n` into a register of the upper-left path; plain -2.482 ns from `rst_n` into a path-row macro address (the pass logic of asg_regs at +2.3 ns or more after its address sums were split over two stages; -4.287 ns before) | `make synth` |
+| synthesis, default build with stripe mode and the labeller changes, slow corner, 96 MHz | no negative slack by the estimate | +0.008 ns (556,000 cells, 205 macros, 43.5 mm2), from `rst_n` into a register of the upper-left path; plain -2.482 ns from `rst_n` into a path-row macro address (the next pass's address sums in asg_regs, at -4.287 ns before they were split over two stages, are no longer among the worst 20,000 endpoints) | `make synth` |
 
 The accuracy figures are those of the model's output, which the engine
 matched bit for bit in the same runs. The accuracy runs use the 5x5 window.
