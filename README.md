@@ -162,7 +162,7 @@ Speckle filter, measured on the RTL with the filter:
 | synthesis of the filter alone and of its labeller, default build | none | asg_spk 65,825 cells, 85 macros, 13.5 mm2; asg_spk_label 29,311 cells, 25 macros, 6.3 mm2 (20.5 mm2 with per-slot records) | `make synth-unit UNIT=asg_spk`, `make synth-unit UNIT=asg_spk_label` |
 | formal at the proof build (SPK_ROWS 4): each pixel leaves once and in raster order behind an abstract labeller, the walker marks only its own region's slots, a removal is reached, labelling never takes a merged-away record, and no lookup, write or decision uses a freed pool entry, no entry is held by two regions, at most 2W + 3 entries are live, a new region takes an entry exactly when FREE is at least the threshold | proved | order and walker unbounded (k-induction), cover reached in step 25; labeller and pool invariants bounded, on every frame of 4 x 3 and 3 x 4 pixels (80 and 100 steps), with a proof pool of 9 entries and a threshold of 5: the 3 x 4 frame takes an entry back from the free list at its last pixel, both frames reach the low-pool rule (covers `cover` and `cover3x4`) | `make formal` |
 | layout of asg_spk in three parts: asg_spk_label (with its record pool) and asg_spk_walk at the layout build, asg_spk_rows at SPK_ROWS 8 | routed, no DRC, no negative slack at slow and fast, proved equal | all pass: 26,166, 15,979 and 26,673 cells, worst setup +0.001, +0.029 and 0.000 ns (a clock-gate latch borrowing), hold +0.264, +0.401 and +0.323 ns; the labeller without a setup margin since its token stages reset only their valid bits | `make pnr-unit UNIT=<run>` |
-| layout of the whole asg_spk at MAX_WIDTH 1024 and SPK_ROWS 4 (51,662 cells, over the 40,000 of one run, since no legal size is smaller), so that the paths between its parts are timed | routed, no DRC, no negative slack at slow and fast, proved equal | pass without a setup margin: 51,759 cells, setup +0.153 ns, hold +0.268 ns; the earlier run with the 0.2 ns margin gave setup +0.013 ns and hold +0.178 ns, and its paths between the parts at least +0.602 ns setup and +0.219 ns hold | `make pnr-unit UNIT=asg_spk_1024_s4` |
+| layout of the whole asg_spk at MAX_WIDTH 1024 and SPK_ROWS 4, run `asg_spk_1024_s4` of `make pnr` (51,779 cells, the one run over the 40,000 of one layout, since no legal size is smaller), so that the paths between its parts are timed | routed, no DRC, no negative slack at slow and fast, proved equal | pass with a 0.2 ns setup repair margin for this run alone: setup +0.080 ns, hold +0.243 ns; without the margin setup missed by 0.240 ns (par_width into the labeller's front list); paths between the parts at least +0.68 ns setup and +0.23 ns hold in an earlier run | `make pnr-unit UNIT=asg_spk_1024_s4` |
 
 Stripe mode, measured on the RTL with stripe mode. Throughput is given per
 processed pixel (every pixel of every pass, margins and changeovers
@@ -275,10 +275,14 @@ These points of it stay open:
   at SPK_ROWS 8, since at SPK_ROWS 16 it has 43,577 cells. The whole unit is
   laid out by the run `asg_spk_1024_s4` of `make pnr`, at MAX_WIDTH 1024 and
   SPK_ROWS 4, its smallest legal size, at about 51,700 cells, the one run over
-  the 40,000 cells of one layout. The labeller's token stages, front token, write
-  events and run record now reset only their valid bits, so neither the
-  labeller's run nor that of the whole unit (51,759 cells, setup +0.153 ns)
-  repairs setup with 0.2 ns in hand any more. The labeller met setup by
+  the 40,000 cells of one layout. The labeller's token stages, front token,
+  write events and run record now reset only their valid bits, so the
+  labeller's run no longer repairs setup with 0.2 ns in hand. The whole
+  unit still needs that margin: on the RTL as it stands it missed setup by
+  0.240 ns without it, from `par_width` into the labeller's front list, and
+  passed with it (+0.080 ns); runs of nearly the same RTL gave -0.082 and
+  +0.153 ns without it (`syn/pnr/README.rst`, Whole speckle filter). The
+  labeller met setup by
   0.001 ns at the slow corner, on a path between two token stages that
   carries two hold delay cells (0.168 ns before the repairs below were
   extended). The walker met setup by 0.029 ns, and the bypass multiplexer
