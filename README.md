@@ -161,7 +161,7 @@ Speckle filter, measured on the RTL with the filter:
 | synthesis, default build with the filter and its record pool, slow corner, 96 MHz | no negative slack by the estimate | +0.213 ns (552,901 cells, 205 macros, 43.5 mm2; with per-slot records 552,468 cells, 267 macros, 57.6 mm2); plain -2.535 ns on the lookup loop of the caches, -1.669 ns at worst in the filter (-21.4 ns with per-slot records) | `make synth` |
 | synthesis of the filter alone and of its labeller, default build | none | asg_spk 65,825 cells, 85 macros, 13.5 mm2; asg_spk_label 29,311 cells, 25 macros, 6.3 mm2 (20.5 mm2 with per-slot records) | `make synth-unit UNIT=asg_spk`, `make synth-unit UNIT=asg_spk_label` |
 | formal at the proof build (SPK_ROWS 4): each pixel leaves once and in raster order behind an abstract labeller, the walker marks only its own region's slots, a removal is reached, labelling never takes a merged-away record, and no lookup, write or decision uses a freed pool entry, no entry is held by two regions, at most 2W + 3 entries are live, a new region takes an entry exactly when FREE is at least the threshold | proved | order and walker unbounded (k-induction), cover reached in step 25; labeller and pool invariants bounded, on every frame of 4 x 3 and 3 x 4 pixels (80 and 100 steps), with a proof pool of 9 entries and a threshold of 5: the 3 x 4 frame takes an entry back from the free list at its last pixel, both frames reach the low-pool rule (covers `cover` and `cover3x4`) | `make formal` |
-| layout of asg_spk in three parts: asg_spk_label (with its record pool) and asg_spk_walk at the layout build, asg_spk_rows at SPK_ROWS 8 | routed, no DRC, no negative slack at slow and fast, proved equal | all pass: 26,166, 15,979 and 26,673 cells, worst setup +0.001, +0.029 and 0.000 ns (a clock-gate latch borrowing), hold +0.264, +0.401 and +0.323 ns; the labeller without a setup margin since its token stages reset only their valid bits | `make pnr-unit UNIT=<run>` |
+| layout of asg_spk in three parts: asg_spk_label (with its record pool) and asg_spk_walk at the layout build, asg_spk_rows at SPK_ROWS 8 | routed, no DRC, no negative slack at slow and fast, proved equal | all pass: 26,166, 15,979 and 26,631 cells, worst setup +0.001, +0.029 and 0.000 ns (a clock-gate latch borrowing), hold +0.264, +0.401 and +0.275 ns (the rows block on the RTL with stripe mode); the labeller without a setup margin since its token stages reset only their valid bits | `make pnr-unit UNIT=<run>` |
 | layout of the whole asg_spk at MAX_WIDTH 1024 and SPK_ROWS 4, run `asg_spk_1024_s4` of `make pnr` (51,779 cells, the one run over the 40,000 of one layout, since no legal size is smaller), so that the paths between its parts are timed | routed, no DRC, no negative slack at slow and fast, proved equal | pass with a 0.2 ns setup repair margin for this run alone: setup +0.080 ns, hold +0.243 ns; without the margin setup missed by 0.240 ns (par_width into the labeller's front list); paths between the parts at least +0.68 ns setup and +0.23 ns hold in an earlier run | `make pnr-unit UNIT=asg_spk_1024_s4` |
 
 Stripe mode, measured on the RTL with stripe mode. Throughput is given per
