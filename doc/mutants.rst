@@ -146,8 +146,12 @@ check, as is a row without a check. The last line of the run is
 ``N passed, N failed``, where a row passes when it is killed or proved.
 ``run.py --find`` tries the unit testbench and then a fixed list of top-level
 tests on every row and writes the first that kills it into the table.
-A top-level check compiles the build parameters and the RAM path of its
-test, so TOP-RAM-01 runs on the synthesis path of the RAM wrappers.
+A top-level check runs its test with the top-level runner's own command,
+build parameters, RAM path, seed and random start state included, so
+TOP-RAM-01 runs on the synthesis path of the RAM wrappers. Before, the check
+ran without the seed and the random start state, and TOP-ABT-01 then failed
+on the unmutated tree, so ``--find`` could report a kill that was not one.
+Every row was run again with the runner as it is now.
 
 The copy must hold ``tools/``, because the unit runner reaches the simulator
 through the hook there. All 26 unit rows were run with the full copy, and
