@@ -49,6 +49,13 @@ module axi_wr_responder #(
   int lat_min = LAT_MIN;
   int lat_max = LAT_MAX;
 
+  // A held responder sends nothing, except at cycle b_send_cycle one due
+  // response with the fault b_send_fault, after which the hold ends.
+  bit b_hold = 0;
+  longint b_send_cycle = -1;
+  int b_send_fault = F_SLVERR;
+  longint b_sent_cycle = -1;
+
   // Expected classification of every accepted response.
   int n_resp = 0;
   int n_bus = 0;
@@ -75,6 +82,11 @@ module axi_wr_responder #(
 
   function automatic bit pending();
     return aw_q.size() != 0 || b_q[0].size() != 0 || b_q[1].size() != 0;
+  endfunction
+
+  function automatic bit response_due();
+    for (int i = 0; i < 2; i++) if (b_q[i].size() != 0 && b_q[i][0].due <= cycle) return 1;
+    return 0;
   endfunction
 
   function automatic void clear_mem();
@@ -193,7 +205,28 @@ module axi_wr_responder #(
       // NEXT RESPONSE
       bvalid  <= 1'b0;
       cur_q = -1;
-      if ($urandom_range(99) >= b_gap_pct) begin
+      if (b_hold) begin
+        if (cycle == b_send_cycle) begin
+          int i;
+          i = (b_q[0].size() != 0 && b_q[0][0].due <= cycle) ? 0 : 1;
+          if (b_q[i].size() == 0 || b_q[i][0].due > cycle) begin
+            $error("no response due at the planned cycle");
+            errors++;
+          end else begin
+            b_q[i][0].fault = fault_e'(b_send_fault);
+            cur_q = i;
+            bvalid <= 1'b1;
+            bid <= 4'(i);
+            case (b_q[i][0].fault)
+              F_SLVERR: bresp <= 2'b10;
+              F_DECERR: bresp <= 2'b11;
+              default:  bresp <= 2'b01;
+            endcase
+            b_sent_cycle = cycle;
+          end
+          b_hold = 0;
+        end
+      end else if ($urandom_range(99) >= b_gap_pct) begin
         int ready_ids[$];
         ready_ids.delete();
         for (int i = 0; i < 2; i++)

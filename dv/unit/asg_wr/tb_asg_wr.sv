@@ -606,6 +606,119 @@ module tb_asg_wr;
     check_order(name);
   endtask
 
+  // ERRORS AROUND A PASS START
+  // Responses are held after pass 0 and one of them is sent as an error
+  // lead cycles before pass 1 starts, so that a sweep of the lead puts the
+  // error in pass 0, in the cycle of the start, and in pass 1. An error in
+  // any pass holds wr_done low until the clear.
+  bit     done_barred = 0;
+  int     done_in_error_job = 0;
+  int     error_at_start = 0;  // error responses classified in a job_start cycle
+  longint err_taken_cycle = 0;
+  longint pass_start_cycle = 0;
+
+  always @(posedge clk) begin
+    if (done_barred && wr_done) done_in_error_job++;
+    if (bvalid && bready && bresp != 2'b00) err_taken_cycle = cycle;
+    if (job_start) pass_start_cycle = cycle;
+    if (job_start && dut.started_reg && dut.b_valid_reg && (dut.b_bus || dut.b_prot))
+      error_at_start++;
+  end
+
+  task automatic wait_pass_done(string name, int k);
+    int n;
+    n = 0;
+    @(posedge clk);
+    while (!wr_pass_done) begin
+      @(posedge clk);
+      n++;
+      if (n > JOB_CYCLES) begin
+        $error("watchdog: %s pass %0d, %0d pixels sent", name, k, src_sent);
+        $finish;
+      end
+    end
+  endtask
+
+  task automatic start_pass();
+    src_x = 0;
+    src_y = 0;
+    src_sent = 0;
+    src_done = 0;
+    job_start <= 1'b1;
+    @(posedge clk);
+    job_start  <= 1'b0;
+    src_enable <= 1'b1;
+  endtask
+
+  task automatic run_stripe_error(string name, int lead, int fault);
+    logic [15:0] disp_stride;
+    logic [15:0] conf_stride;
+    int n;
+    done_in_error_job = 0;
+    stripe_geometry(200, 4, 2, 1);
+    disp_stride = par_disp_stride;
+    conf_stride = par_conf_stride;
+    exp_mem.delete();
+    u_mem.clear_mem();
+
+    // pass 0, its responses still due at its end
+    load_pass(0);
+    par_disp_stride <= disp_stride;
+    par_conf_stride <= conf_stride;
+    @(posedge clk);
+    start_pass();
+    wait_pass_done(name, 0);
+    src_enable <= 1'b0;
+    u_mem.b_hold = 1;
+    done_barred = 1;
+    n = 0;
+    while (!u_mem.response_due()) begin
+      @(posedge clk);
+      if (++n > JOB_CYCLES) begin
+        $error("watchdog: %s, no response due", name);
+        $finish;
+      end
+    end
+
+    // error response and pass 1
+    load_pass(1);
+    par_disp_stride <= disp_stride;
+    par_conf_stride <= conf_stride;
+    @(posedge clk);
+    u_mem.b_send_fault = fault;
+    u_mem.b_send_cycle = cycle + 8;
+    wait_cycles(lead);
+    start_pass();
+    wait_pass_done(name, 1);
+    if (!src_done) begin
+      $error("%s: wr_pass_done in pass 1 with %0d pixels sent", name, src_sent);
+      errors++;
+    end
+    src_enable <= 1'b0;
+
+    // drain, then hold a while with every write answered
+    n = 0;
+    while (u_mem.b_hold || u_mem.pending() || !wr_idle) begin
+      @(posedge clk);
+      if (++n > JOB_CYCLES) begin
+        $error("watchdog: %s, writes pending", name);
+        $finish;
+      end
+    end
+    wait_cycles(50);
+    done_barred = 0;
+    $display("%s: error response taken %0d cycles after the start of pass 1", name,
+             err_taken_cycle - pass_start_cycle);
+    if (done_in_error_job != 0) begin
+      $error("%s: wr_done high for %0d cycles after an error response", name, done_in_error_job);
+      errors++;
+    end
+    check_memory(name, 1);
+    check_order(name);
+    clear_job();
+    check_counts(name);
+  endtask
+
   initial begin
     int seed;
     // +seed=N overrides the simulator seed.
@@ -711,6 +824,22 @@ module tb_asg_wr;
     u_mem.fault_pct = 0;
     u_mem.fault_prot = 0;
     u_mem.stray_pct = 0;
+
+    // One error response from 52 cycles before to 4 after a pass start.
+    u_mem.lat_min = 300;
+    u_mem.lat_max = 400;
+    period = 1;
+    for (int lead = 4; lead <= 14; lead++) begin
+      run_stripe_error("stripe, error near a pass start", lead, lead % 3 + 1);
+    end
+    run_stripe_error("stripe, error in the pass before", 60, 1);
+    if (error_at_start == 0) begin
+      $error("no error response was classified in the cycle of a pass start");
+      errors++;
+    end
+    u_mem.lat_min = 40;
+    u_mem.lat_max = 200;
+    period = 2;
 
     // Stop and clear in mid-traffic.
     period = 1;
