@@ -342,8 +342,8 @@ reads a fourth parent word, so that the search ends on a merged-away entry
 and the region is removed. The mutant searches on to the region's root and
 keeps the region. M65 is proved equivalent (see Equivalence proofs).
 
-Of the stripe-mode draw, M67 to M76, four are killed by their unit
-testbenches and three are proved equivalent, and three are listed in
+Of the stripe-mode draw, M67 to M76, five are killed by their unit
+testbenches and three are proved equivalent, and two are listed in
 ``dv/known_issues.txt``. M67 makes every pass the last, M73 resets the grid
 address register to all ones, and M74 and M75 break the reset and the
 toggling of the pass tags of ``asg_wr``. The first top-level candidates of
@@ -351,10 +351,14 @@ toggling of the pass tags of ``asg_wr``. The first top-level candidates of
 list now ends with five stripe tests. M76 clears the write error flag at every
 pass start. An error that lands in the cycle a later pass starts is then lost,
 and in a stripe job every earlier error ends the job at the changeover, so
-only that cycle tells the mutant apart. It survived every stripe test except
-TOP-STR-ECC-10, which fails on the unmutated tree as a listed known issue, and
-no test yet times a write error response to a pass start. M68 and M69 are
-discussed under Equivalence proofs.
+only that cycle tells the mutant apart at the top level. It survived every
+stripe test except TOP-STR-ECC-10, which fails on the unmutated tree as a
+listed known issue. The ``asg_wr`` testbench now sends one error response at
+a swept distance from the start of a second pass and checks that
+``wr_done`` stays low until the clear. It kills M76 with the error classified
+in the cycle of the pass start and with every earlier error, since the unit
+bench starts the second pass regardless. M68 and M69 are discussed under
+Equivalence proofs.
 
 The check of ``run.py`` for ``top:`` rows runs the simulator without the
 random initial state and the seed that ``run_tests.py`` gives it. In that
@@ -662,7 +666,7 @@ the pool testbench stops at its watchdog.
    * - M76
      - wr
      - control
-     - survives TOP-STR-ERR-01, listed in ``dv/known_issues.txt``
+     - killed by the ``asg_wr`` testbench
 
 Directed checker tests
 ----------------------

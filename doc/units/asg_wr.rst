@@ -329,6 +329,14 @@ also cover job_stop with closed bursts still buffered, job_clear with
 responses outstanding, reset in mid-traffic, and job_start in the first cycle
 after reset.
 
+Write errors over passes are covered by two-pass stripe jobs. The responses
+of the first pass are held after its ``wr_pass_done``, and one of them is sent
+as SLVERR, DECERR or EXOKAY at a set distance from the start of the second
+pass, from 52 cycles before it to 4 cycles after it. The sweep includes the
+response that is classified in the cycle of the second ``job_start``.
+``wr_done`` must stay low from the first pass's end until job_clear, with
+every write answered for 50 cycles before the clear.
+
 .. list-table::
    :header-rows: 1
 
