@@ -2474,10 +2474,9 @@ Results
 ~~~~~~~
 
 CI runs ``make coverage`` after the unit and top-level tests. The figures below were
-measured with ``make coverage JOBS=2`` over 115 passing runs: 22 unit runs
-and 93 top-level tests, with TOP-PRF-09 not counted because it is a known
-issue. The run took 8 minutes with the Verilator builds of an earlier run at
-hand, and 21 minutes from clean, on a machine shared with other work.
+measured with ``make coverage JOBS=4`` over 195 passing runs on the RTL with
+stripe mode, with the known issues not counted. The run took 20 minutes on a
+machine shared with other work.
 
 .. list-table::
    :header-rows: 1
@@ -2486,25 +2485,18 @@ hand, and 21 minutes from clean, on a machine shared with other work.
      - Result
      - Target
    * - lines of ``rtl/``
-     - 632/632 (100%)
+     - 871/872 (99.9%)
      - 90%
    * - branches of ``rtl/``
-     - 1055/1056 (99.9%)
+     - 1692/1694 (99.9%)
      - 90%
    * - cover points
-     - 168 of 168 hit
+     - 193 of 193 hit
      - every point
 
-Every RTL file with procedural code reaches all of its lines, and all but
-``asg_sgm_min`` (13 of 14) all of its branches. Every cover property of the
-checkers is hit. The per-file figures are printed by the run and kept in
-``build/coverage/report.txt``.
-
-The 93 top-level runs alone, merged from the same data files, reach 628/632
-lines (99.4%) and 1053/1056 branches (99.7%) and every cover point. They
-miss two lines of ``asg_rd_split``, two lines and a branch of
-``asg_regs_job`` and a branch of ``asg_ram_array``, which the unit tests
-reach, and the branch of ``asg_sgm_min`` that no run reaches.
+The per-file figures are printed by the run and kept in
+``build/coverage/report.txt``. The figures of release 1.0 were 632/632
+lines, 1055/1056 branches and 168 of 168 cover points over 115 runs.
 
 Status
 ------
