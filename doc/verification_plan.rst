@@ -2474,8 +2474,8 @@ Results
 ~~~~~~~
 
 CI runs ``make coverage`` after the unit and top-level tests. The figures below were
-measured with ``make coverage JOBS=4`` over 195 passing runs on the RTL with
-stripe mode, with the known issues not counted. The run took 20 minutes on a
+measured with ``make coverage JOBS=4`` on the RTL with stripe mode, 326
+runs merged, with the known issues not counted. The run took 20 minutes on a
 machine shared with other work.
 
 .. list-table::
