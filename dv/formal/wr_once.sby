@@ -32,6 +32,7 @@ pass_cover: depth 30
 pass_cover: vcd_sim on
 multiclock off
 timeout 1200
+pass_bus: timeout 2700
 
 [engines]
 prove: smtbmc --nopresat bitwuzla
