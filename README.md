@@ -141,7 +141,7 @@ requirement. The bypass figures are given for comparison only.
 | cover points of the verification plan, the four of stripe mode included (a seam inside a beat, an abort between passes, a job of three or more passes, a changeover waiting for reads) | all hit | 193 of 193 | `make coverage` |
 | mutants (deliberate test bugs on copies), 69 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 6 on the speckle filter (two lines are gone), 10 on the labeller's record pool, 10 on the labeller's valid-bit resets and repair search, 10 on stripe mode | killed or proved, at most 2 waived | 54 killed, 11 proved equivalent, 2 waived (M21, M23), 2 neither and listed as known issues (M68, M69) | `make test-mutants` |
 | idle checker: deliberate RAM select, clock enable and flop-array word enable left on | fires | 4 of 4 caught | `make test-mutants` |
-| formal proofs at 16/8/4 | unbounded | all unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, write order and pixel bytes of asg_wr, cache set invariant, speckle order and walker (69 runs with those below) | `make formal` |
+| formal proofs at 16/8/4 | unbounded | all unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, write order and pixel bytes of asg_wr, cache set invariant, speckle order and walker (73 runs with those below) | `make formal` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack by the synthesis estimate (the sign-off basis of `syn/README.rst`) | +0.027 ns (487,496 cells, 120 SRAM macros, 29.9 mm2); plain netlist timing, not the sign-off, -2.335 ns | `make synth` |
 | layout, layout build, 14 runs, slow and fast corners, 96 MHz | routed, no DRC, no negative slack, proved equal | 14 of 14 on release 1.0 with the word-gated flop arrays: routed with no DRC violation, worst setup 0.000 ns (a clock-gate enable latch borrowing) and +0.022 ns elsewhere, hold +0.154 ns, every routed netlist proved equal to its RTL (asg_select module by module); asg_regs and asg_pwr laid out again with the filter, both pass | `make pnr`, `make pnr-unit` |
 | synthesized netlist: bit-exact jobs from X, control outputs known after reset | pass | pass (TOP-GLS-01, and TOP-GLS-02 with the speckle filter on) | `make netlist-test` |
