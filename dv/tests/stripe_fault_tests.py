@@ -237,6 +237,26 @@ def hold_requests(case, requests):
             case.cmd("hold_rd", addr + 8, addr + nbytes - 9, 0)
 
 
+def start_held(case, build, job, index, reads_name, engine=None):
+    """Submit a job whose unused prefetches at the end of pass index are held until
+    released, so that the changeover after that pass waits for them."""
+    held = trailing_requests(job, build, index)
+    if not held:
+        raise AssertionError("pass %d leaves no unused prefetch" % index)
+    case.comment("%d strip rows of unused prefetches held" % len(held))
+    case.memory_file()
+    case.expect_file("partial.txt", [], partial=[job])
+    case.reads_file(reads_name, [], partial=[job])
+    for line in [("latency", 40, 80), ("reorder", 1)]:
+        case.cmd(*line)
+    hold_requests(case, held)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, job.params)
+    if engine is not None:
+        engine.submit(job.params)
+    case.cmd("submit")
+
+
 def pass_misses(job, index):
     return job.result.passes[index][4].stats["misses"]
 
@@ -260,20 +280,7 @@ def gen_stripe_abort_changeover(test, build, rng, size=(1100, 16, 32), index=0):
     stripes = passes(running, build)
     if index + 1 >= len(stripes):
         raise AssertionError("the job has no pass after pass %d" % index)
-    held = trailing_requests(running, build, index)
-    if not held:
-        raise AssertionError("pass %d leaves no unused prefetch" % index)
-    case.comment("%d strip rows of unused prefetches held" % len(held))
-    case.memory_file()
-    case.expect_file("partial.txt", [], partial=[running])
-    case.reads_file("reads_aborted.txt", [], partial=[running])
-    for line in [("latency", 40, 80), ("reorder", 1)]:
-        case.cmd(*line)
-    hold_requests(case, held)
-    case.write(C.IRQ_ENABLE, 0x1F)
-    C.program(case, running.params)
-    engine.submit(running.params)
-    case.cmd("submit")
+    start_held(case, build, running, index, "reads_aborted.txt", engine)
     total = sum(core_bytes(running.params, stripe) for stripe in stripes[:index + 1])
     last_row = 3 * (stripes[index][3] - stripes[index][2])
     case.cmd("abort_at", "t", total)
@@ -394,21 +401,8 @@ def gen_stripe_changeover_halt(test, build, rng, size=(1100, 16, 32)):
     job = stripe_job(rng, build, *size, rectify=1, grid="lifted", base=0x1000_0000)
     C.add_job(case, job)
     C.compute(case, job)
-    held = trailing_requests(job, build, 0)
-    if not held:
-        raise AssertionError("the first pass leaves no unused prefetch")
     first = passes(job, build)[0]
-    case.comment("%d strip rows of unused prefetches held" % len(held))
-    case.memory_file()
-    case.expect_file("partial.txt", [], partial=[job])
-    case.reads_file("reads.txt", [], partial=[job])
-    for line in [("latency", 40, 80), ("reorder", 1)]:
-        case.cmd(*line)
-    hold_requests(case, held)
-    case.write(C.IRQ_ENABLE, 0x1F)
-    C.program(case, job.params)
-    engine.submit(job.params)
-    case.cmd("submit")
+    start_held(case, build, job, 0, "reads.txt", engine)
     case.cmd("wait_status", 0x5, 0x4, C.job_timeout(job.params, build))
     case.cmd("mark")
     engine.cache_fills(pass_misses(job, 0))
@@ -482,19 +476,7 @@ def gen_stripe_reset_changeover(test, build, rng, size=(1100, 16, 32)):
     for job in (first, second):
         C.add_job(case, job)
         C.compute(case, job)
-    held = trailing_requests(first, build, 0)
-    if not held:
-        raise AssertionError("the first pass leaves no unused prefetch")
-    case.comment("%d strip rows of unused prefetches held" % len(held))
-    case.memory_file()
-    case.expect_file("partial.txt", [], partial=[first])
-    case.reads_file("reads_first.txt", [], partial=[first])
-    for line in [("latency", 40, 80), ("reorder", 1)]:
-        case.cmd(*line)
-    hold_requests(case, held)
-    case.write(C.IRQ_ENABLE, 0x1F)
-    C.program(case, first.params)
-    case.cmd("submit")
+    start_held(case, build, first, 0, "reads_first.txt")
     case.cmd("wait_bytes", core_bytes(first.params, passes(first, build)[0]),
              C.job_timeout(first.params, build))
     case.cmd("wait", 500)
