@@ -548,7 +548,6 @@ module tb_asg_wr;
   task automatic run_stripe(string name, int full_w, int height, int passes, bit odd_cuts);
     logic [15:0] disp_stride;
     logic [15:0] conf_stride;
-    int n;
     stripe_geometry(full_w, height, passes, odd_cuts);
     disp_stride = par_disp_stride;
     conf_stride = par_conf_stride;
@@ -571,16 +570,7 @@ module tb_asg_wr;
       @(posedge clk);
       job_start  <= 1'b0;
       src_enable <= 1'b1;
-      n = 0;
-      @(posedge clk);
-      while (!wr_pass_done) begin
-        @(posedge clk);
-        n++;
-        if (n > JOB_CYCLES) begin
-          $error("watchdog: %s pass %0d, %0d pixels sent", name, k, src_sent);
-          $finish;
-        end
-      end
+      wait_pass_done(name, k);
       if (!src_done) begin
         $error("%s: wr_pass_done in pass %0d with %0d pixels sent", name, k, src_sent);
         errors++;
