@@ -331,6 +331,18 @@ module tb_asg_regs #(
     end
   endtask
 
+  // Cycles from the next edge until halted rises, at most 5,000
+  task automatic quiet_until_halt(output integer cycles);
+    @(posedge clk);
+    #1;
+    cycles = 1;
+    while (!halted && cycles < 5000) begin
+      @(posedge clk);
+      #1;
+      cycles++;
+    end
+  endtask
+
   task automatic idle(input integer cycles);
     repeat (cycles) @(posedge clk);
     #1;
@@ -1130,14 +1142,7 @@ module tb_asg_regs #(
     check(!halted, "halted although responses arrived");
 
     // 4,096 quiet cycles halt, not one less
-    @(posedge clk);
-    #1;
-    quiet = 1;
-    while (!halted && quiet < 5000) begin
-      @(posedge clk);
-      #1;
-      quiet++;
-    end
+    quiet_until_halt(quiet);
     check(quiet == 4096, $sformatf("halted after %0d quiet cycles, expected 4096", quiet));
     expect_record(next_tag - 3, BUS_ERROR);
     expect_record(next_tag - 2, ABORTED);
@@ -1973,14 +1978,7 @@ module tb_asg_regs #(
     idle(3000);
     pulse(wr_resp);
     check(!halted, "halted in a changeover although responses arrived");
-    @(posedge clk);
-    #1;
-    quiet = 1;
-    while (!halted && quiet < 5000) begin
-      @(posedge clk);
-      #1;
-      quiet++;
-    end
+    quiet_until_halt(quiet);
     check(quiet == 4096, $sformatf("changeover halted after %0d quiet cycles, expected 4096",
                                    quiet));
     expect_record(next_tag - 2, ABORTED);
