@@ -90,6 +90,12 @@ Conventions
   unit returns all job state to idle on it, exactly as on reset. Units other
   than asg_regs, asg_rd and asg_wr take ``unit_clear`` on their
   ``job_clear`` port, which also pulses between the passes of a stripe job.
+  ``unit_clear`` leaves asg_regs from a register.
+- The pipeline units and their RAM wrappers take their ``rst_n`` from a
+  register of asg_pwr, one per unit clock, loaded with ``rst_n`` and not
+  ``unit_clear``. It is low in the cycle after each cycle with ``rst_n`` low
+  or ``unit_clear`` high, and the unit clocks run in that cycle. asg_regs,
+  asg_pwr, asg_rd and asg_wr take the port ``rst_n``.
 - Register names end in ``_reg``, their next values in ``_next``. Reset is
   synchronous and active low on ``rst_n``.
 - Every count and flag that enters asg_regs or asg_pwr from another unit
@@ -372,10 +378,13 @@ Power
 asg_pwr drives one gated clock per unit through ``asg_clock_gate`` (a latch
 open while the clock is low, and an AND), the only intended latch. asg_regs
 and asg_pwr run on the free clock. A unit's enable is high while rst_n is low,
-in the job_clear cycle, and while the running job needs the unit (asg_warp only
-with rectify, asg_spk only with SPK_SIZE not 0). asg_rd's enable is also high while ``m_axi_rvalid`` is high and
-while halted, and asg_wr's while ``m_axi_bvalid`` is high and while halted, so
-every response is classified and counted. With the queue empty every unit clock
+in the unit_clear cycle and the cycle after it (the unit reset register is low
+then), and while the running job needs the unit (asg_warp only with rectify,
+asg_spk only with SPK_SIZE not 0). asg_rd's enable is also high while
+``m_axi_rvalid`` is high, in the two cycles after, and while halted, and
+asg_wr's likewise with ``m_axi_bvalid``. A response is classified two edges
+after its handshake, so every response is classified and counted once, and no
+event register of a manager is left set on a stopped clock. With the queue empty every unit clock
 and every RAM select is off, which bound assertions check outside reset.
 
 Inside a unit, pipeline registers load only with valid data, and lanes, rows

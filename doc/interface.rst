@@ -540,7 +540,11 @@ the status over the abort. Queued jobs are not affected by an error of the runni
 CMD.ABORT ends the running job and every queued job. STATUS.ABORTING is high
 from the write until the acknowledge. The running job's record is aborted,
 unless its end (done or error) was already reached, in which case it keeps that
-status. Each queued job then gets an aborted record, in acceptance order. After
+status. The order is taken at the ports: a response counts as reached before
+the abort when its handshake comes in the cycle of the ABORT access phase or
+earlier. A job whose last B response (or, when reads were still outstanding,
+last R beat) comes in the access phase of the ABORT or before it is therefore
+done, and an error response in that cycle or before it decides the status. Each queued job then gets an aborted record, in acceptance order. After
 the last record is pushed, ABORTING falls and IRQ_STATUS.ABORT_DONE is set.
 An abort with no running or queued job is acknowledged at once:
 IRQ_STATUS.ABORT_DONE is set from the next cycle and ABORTING does not rise. A
