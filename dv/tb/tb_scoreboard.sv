@@ -23,6 +23,7 @@ module tb_scoreboard #(
 
   typedef struct {
     logic [31:0] addr;
+    logic        side;      // 0 disparity (AWID 0), 1 confidence (AWID 1)
     int          beats;
     int          sent;
     int          row;       // row region of the first strobed byte, -1 before it
@@ -35,12 +36,16 @@ module tb_scoreboard #(
   } ar_t;
 
   // EXPECTATIONS
-  logic [7:0]  expected[logic [31:0]];
-  int          row_of[logic [31:0]];     // plane * 65536 + row of each output byte
+  // Output bytes are keyed by {side, address}, the side being the plane's parity, so
+  // that the two output planes of a job may overlap.
+  typedef logic [32:0] key_t;
+  logic [7:0]  expected[key_t];
+  int          row_of[key_t];            // plane * 65536 + row of each output byte
   logic [31:0] row_base[int];            // first byte of each plane row, by plane * 65536 + row
   int          row_bytes[int];
   int          plane_rows[int];
-  bit          partial[logic [31:0]];    // may be written, not compared (jobs that do not finish)
+  bit          partial[key_t];           // may be written, not compared (jobs that do not finish)
+  bit          undefined[key_t];         // must be written once, contents undefined (overlaps)
   bit          read_ok[logic [28:0]];    // allowed 8-byte read beats
   bit          check_reads = 0;
   logic [31:0] line_base[int];           // first byte of each line of the expected file, by row key
@@ -58,7 +63,7 @@ module tb_scoreboard #(
   cores_t      plane_cores[int];
 
   // OBSERVED
-  logic [7:0]  written[logic [31:0]];
+  logic [7:0]  written[key_t];
   logic [31:0] plane_last[int];          // last byte written per plane
   int          plane_pass[int];          // pass of the last burst per plane
   int          job_pass[int];            // latest pass of either plane of a job (plane pair)
@@ -85,12 +90,22 @@ module tb_scoreboard #(
     if (errors <= max_report) $error("scoreboard: %s", msg);
   endfunction
 
+  function automatic key_t key(int plane, logic [31:0] addr);
+    return {plane[0], addr};
+  endfunction
+
   // LOADING
   function automatic void expect_byte(logic [31:0] addr, logic [7:0] value, int row,
                                       bit unchecked);
-    expected[addr] = value;
-    row_of[addr] = row;
-    if (unchecked) partial[addr] = 1'b1;
+    key_t k;
+    k = key(row >> 16, addr);
+    expected[k] = value;
+    row_of[k] = row;
+    if (unchecked) partial[k] = 1'b1;
+  endfunction
+
+  function automatic void expect_undefined(int plane, logic [31:0] addr, int bytes);
+    for (int i = 0; i < bytes; i++) undefined[key(plane, addr + 32'(i))] = 1'b1;
   endfunction
 
   function automatic void expect_row(int row, logic [31:0] addr, int bytes);
@@ -192,6 +207,7 @@ module tb_scoreboard #(
     row_bytes.delete();
     plane_rows.delete();
     partial.delete();
+    undefined.delete();
     written.delete();
     plane_last.delete();
     plane_pass.delete();
@@ -246,17 +262,18 @@ module tb_scoreboard #(
   // COMPARISON
   function automatic int check_output(int max_list);
     int mismatches = 0;
-    foreach (expected[addr]) begin
-      if (partial.exists(addr)) continue;
-      if (!written.exists(addr)) begin
+    foreach (expected[k]) begin
+      if (partial.exists(k)) continue;
+      if (!written.exists(k)) begin
         mismatches++;
         if (mismatches <= max_list)
-          $display("  byte 0x%08x never written, expected 0x%02x", addr, expected[addr]);
-      end else if (written[addr] !== expected[addr]) begin
+          $display("  byte 0x%08x of side %0d never written, expected 0x%02x", k[31:0], k[32],
+                   expected[k]);
+      end else if (!undefined.exists(k) && written[k] !== expected[k]) begin
         mismatches++;
         if (mismatches <= max_list)
-          $display("  byte 0x%08x written 0x%02x, expected 0x%02x", addr, written[addr],
-                   expected[addr]);
+          $display("  byte 0x%08x of side %0d written 0x%02x, expected 0x%02x", k[31:0], k[32],
+                   written[k], expected[k]);
       end
     end
     foreach (plane_rows[plane]) begin
@@ -271,12 +288,12 @@ module tb_scoreboard #(
   // Bytes written to partial planes, where a job was cut short, against the model.
   function automatic int check_partial(int max_list);
     int mismatches = 0;
-    foreach (partial[addr]) begin
-      if (!written.exists(addr) || written[addr] === expected[addr]) continue;
+    foreach (partial[k]) begin
+      if (!written.exists(k) || undefined.exists(k) || written[k] === expected[k]) continue;
       mismatches++;
       if (mismatches <= max_list)
-        $display("  byte 0x%08x of a partial plane written 0x%02x, expected 0x%02x", addr,
-                 written[addr], expected[addr]);
+        $display("  byte 0x%08x of a partial plane written 0x%02x, expected 0x%02x", k[31:0],
+                 written[k], expected[k]);
     end
     return mismatches;
   endfunction
@@ -285,14 +302,24 @@ module tb_scoreboard #(
   // Even planes hold disparities and the next plane their confidence bytes. A pixel
   // written as disparity 0xFFFF with VALID set was removed by the speckle filter, and
   // it must be one that the expected planes remove, in partial planes too. Returns the
-  // number of removed pixels written in the pair that starts at plane.
+  // number of removed pixels written in the pair that starts at plane. Pixels with
+  // undefined contents are left out.
   function automatic bit written_removed(logic [31:0] disp, logic [31:0] conf);
-    if (!written.exists(disp) || !written.exists(disp + 1) || !written.exists(conf)) return 1'b0;
-    return written[disp] == 8'hFF && written[disp+1] == 8'hFF && written[conf][7];
+    key_t low;
+    key_t high;
+    key_t confidence;
+    low = key(0, disp);
+    high = key(0, disp + 32'd1);
+    confidence = key(1, conf);
+    if (!written.exists(low) || !written.exists(high) || !written.exists(confidence)) return 1'b0;
+    if (undefined.exists(low) || undefined.exists(high) || undefined.exists(confidence))
+      return 1'b0;
+    return written[low] == 8'hFF && written[high] == 8'hFF && written[confidence][7];
   endfunction
 
   function automatic bit expected_removed(logic [31:0] disp, logic [31:0] conf);
-    return expected[disp] == 8'hFF && expected[disp+1] == 8'hFF && expected[conf][7];
+    return expected[key(0, disp)] == 8'hFF && expected[key(0, disp + 32'd1)] == 8'hFF &&
+        expected[key(1, conf)][7];
   endfunction
 
   function automatic int removed_written(int plane, output int unexpected, input int max_list);
@@ -316,20 +343,22 @@ module tb_scoreboard #(
           unexpected++;
           if (unexpected <= max_list)
             $display("  pixel (%0d, %0d) of plane %0d written as removed, expected %02x%02x %02x",
-                     x, y, plane, expected[disp+1], expected[disp], expected[conf]);
+                     x, y, plane, expected[key(0, disp + 32'd1)], expected[key(0, disp)],
+                     expected[key(1, conf)]);
         end
       end
     end
     return count;
   endfunction
 
-  // Bytes written to the expected planes, one "addr value" line each, for failure analysis.
+  // Bytes written to the expected planes, one "side addr value" line each, for failure
+  // analysis.
   function automatic void dump(string name);
     int fd;
     fd = $fopen(name, "w");
     if (fd == 0) return;
-    foreach (expected[addr])
-      if (written.exists(addr)) $fdisplay(fd, "%08x %02x", addr, written[addr]);
+    foreach (expected[k])
+      if (written.exists(k)) $fdisplay(fd, "%0d %08x %02x", k[32], k[31:0], written[k]);
     $fclose(fd);
   endfunction
 
@@ -338,8 +367,9 @@ module tb_scoreboard #(
   endfunction
 
   // WRITE BEAT CHECK
-  // Within a pass the bursts of a plane rise. A burst of a later pass, on either plane
-  // of its job, starts that pass for both planes, and an earlier pass may not follow.
+  // A burst writes the plane of its AWID. Within a pass the bursts of a plane rise. A
+  // burst of a later pass, on either plane of its job, starts that pass for both planes,
+  // and an earlier pass may not follow.
   function automatic void take_beat(logic [63:0] data, logic [7:0] strb, logic last);
     logic [31:0] base;
     int plane;
@@ -348,17 +378,21 @@ module tb_scoreboard #(
     base = {aw_q[0].addr[31:3], 3'b000} + 32'(aw_q[0].sent * 8);
     for (int b = 0; b < 8; b++) begin
       logic [31:0] addr;
+      key_t k;
+      int row;
       addr = base + 32'(b);
+      k = {aw_q[0].side, addr};
       if (!strb[b]) continue;
-      if (!expected.exists(addr)) begin
-        fail($sformatf("write to 0x%08x outside the output planes (AW 0x%08x)", addr,
-                       aw_q[0].addr));
+      if (!expected.exists(k)) begin
+        fail($sformatf("write to 0x%08x outside the %s planes (AW 0x%08x)", addr,
+                       aw_q[0].side ? "confidence" : "disparity", aw_q[0].addr));
         continue;
       end
-      plane = row_of[addr] >> 16;
-      pass = line_base.exists(row_of[addr]) ? pass_of(plane, int'(addr - line_base[row_of[addr]])) : 0;
+      row = row_of[k];
+      plane = row >> 16;
+      pass = line_base.exists(row) ? pass_of(plane, int'(addr - line_base[row])) : 0;
       if (aw_q[0].row < 0) begin
-        aw_q[0].row = row_of[addr];
+        aw_q[0].row = row;
         aw_q[0].pass = pass;
         job = plane >> 1;
         if (job_pass.exists(job) && pass < job_pass[job])
@@ -372,17 +406,18 @@ module tb_scoreboard #(
         plane_pass[plane] = pass;
         last_pass = pass;
         if (pass > max_pass) max_pass = pass;
-      end else if (row_of[addr] != aw_q[0].row) begin
+      end else if (row != aw_q[0].row) begin
         fail($sformatf("burst at 0x%08x spans two rows or planes", aw_q[0].addr));
       end else if (pass != aw_q[0].pass) begin
         fail($sformatf("burst at 0x%08x spans passes %0d and %0d", aw_q[0].addr, aw_q[0].pass,
                        pass));
         aw_q[0].pass = pass;
       end
-      if (written.exists(addr))
-        fail($sformatf("byte 0x%08x written twice", addr));
-      written[addr] = data[8*b+:8];
-      plane_last[row_of[addr] >> 16] = addr;
+      if (written.exists(k))
+        fail($sformatf("byte 0x%08x of the %s plane written twice", addr,
+                       aw_q[0].side ? "confidence" : "disparity"));
+      written[k] = data[8*b+:8];
+      plane_last[plane] = addr;
       bytes_written++;
     end
     aw_q[0].sent++;
@@ -424,6 +459,7 @@ module tb_scoreboard #(
         if (forbid_after >= 0 && aw_rise > forbid_after)
           fail($sformatf("AW 0x%08x issued after the stop point (cycle %0d)", awaddr, aw_rise));
         burst.addr = awaddr;
+        burst.side = awid[0];
         burst.beats = int'(awlen) + 1;
         burst.sent = 0;
         burst.row = -1;

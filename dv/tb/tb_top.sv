@@ -480,7 +480,8 @@ module tb_top #(
   endfunction
 
   // Lines of "addr hexbytes"; kind 0 preloads memory, 1 expected output, 2 allowed reads,
-  // 3 expected read bursts ("id addr beats").
+  // 3 expected read bursts ("id addr beats"). Expected output may also hold "undefined
+  // addr bytes" runs of its plane, written once but not compared.
   function automatic int load_file(string name, int kind);
     int fd;
     int count = 0;
@@ -505,6 +506,11 @@ module tb_top #(
         void'($sscanf(text, "plane %d %s", plane, word));
         unchecked = word == "partial";
         plane_row = 0;
+        continue;
+      end
+      if (kind == 1 && text.substr(0, 9) == "undefined ") begin
+        if ($sscanf(text, "undefined %h %h", addr, bytes) != 2) return -1;
+        u_sb.expect_undefined(plane, addr, bytes);
         continue;
       end
       if (kind == 3) begin

@@ -126,7 +126,11 @@ class Case:
         self.cmd("load", name)
 
     def expect_file(self, name, jobs, partial=()):
-        """Expected planes of jobs that must complete, and writable planes of jobs that may not."""
+        """Expected planes of jobs that must complete, and writable planes of jobs that may not.
+
+        Bytes whose contents an overlap of planes leaves undefined follow their plane as
+        "undefined ADDR BYTES" runs, which must be written once and are not compared.
+        """
         out = []
         for job in list(jobs) + list(partial):
             p, index = job.params, self.jobs.index(job)
@@ -136,14 +140,17 @@ class Case:
             known = job in jobs or job.result is not None
             disp = job.result.disp if known else np.zeros((p.height, p.width), np.uint16)
             conf = job.result.conf if known else np.zeros((p.height, p.width), np.uint8)
+            undefined = undefined_runs(p)
             out.append("plane %d%s" % (2 * index, tail))
             for y in range(p.height):
                 out.append("%08x %s" % (p.disp_addr + y * p.disp_stride,
                                         disp[y].astype("<u2").tobytes().hex()))
+            out += ["undefined %08x %x" % run for run in undefined["disp"]]
             out.append("plane %d%s" % (2 * index + 1, tail))
             for y in range(p.height):
                 out.append("%08x %s" % (p.conf_addr + y * p.conf_stride,
                                         conf[y].astype(np.uint8).tobytes().hex()))
+            out += ["undefined %08x %x" % run for run in undefined["conf"]]
         self.files[name] = "\n".join(out) + "\n"
         self.cmd("expect", name)
 
@@ -185,6 +192,62 @@ class Case:
         for name, text in self.files.items():
             (folder / name).write_text(text)
         (folder / "script.txt").write_text("\n".join(self.lines + ["end"]) + "\n")
+
+
+# PLANE EXTENTS AND OVERLAPS
+
+def plane_rows(params, plane):
+    """(first byte, bytes) of every row of one plane of a job."""
+    p = params
+    bpp = 2 if p.pix12 else 1
+    rows = {"left": (p.left_addr, p.left_stride, p.height, bpp * p.width),
+            "right": (p.right_addr, p.right_stride, p.height, bpp * p.width),
+            "grid": (p.grid_addr, p.grid_stride, p.ny, 8 * p.nx),
+            "disp": (p.disp_addr, p.disp_stride, p.height, 2 * p.width),
+            "conf": (p.conf_addr, p.conf_stride, p.height, p.width)}
+    addr, stride, count, nbytes = rows[plane]
+    return [(addr + y * stride, nbytes) for y in range(count)]
+
+
+def top_address(params, plane):
+    """Address at which the plane's last byte is 0xFFFFFFFF."""
+    first, _ = plane_rows(params, plane)[0]
+    last, nbytes = plane_rows(params, plane)[-1]
+    return (1 << 32) - (last + nbytes - first)
+
+
+def undefined_runs(params):
+    """Runs (addr, bytes) of each output plane whose contents are undefined.
+
+    When an output plane overlaps an input plane, both output planes are
+    undefined as a whole, since the inputs may change under the job. Where only
+    the two output planes overlap, their shared bytes are.
+    """
+    inputs = ["left", "right"] + (["grid"] if params.rectify else [])
+    spans = {name: [(a, a + n) for a, n in plane_rows(params, name)]
+             for name in inputs + ["disp", "conf"]}
+
+    def extent(name):
+        return min(a for a, _ in spans[name]), max(e for _, e in spans[name])
+
+    def meet(one, other):
+        lo, hi = extent(one)
+        lo2, hi2 = extent(other)
+        if hi <= lo2 or hi2 <= lo:
+            return []
+        runs = []
+        for a, e in spans[one]:
+            for a2, e2 in spans[other]:
+                if max(a, a2) < min(e, e2):
+                    runs.append((max(a, a2), min(e, e2)))
+        return runs
+
+    inputs_hit = any(meet(name, source) for name in ("disp", "conf") for source in inputs)
+    runs = {}
+    for name, other in (("disp", "conf"), ("conf", "disp")):
+        shared = spans[name] if inputs_hit else meet(name, other)
+        runs[name] = [(a, e - a) for a, e in sorted(shared)]
+    return runs
 
 
 # INPUT SCENES
