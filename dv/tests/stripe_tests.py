@@ -64,10 +64,14 @@ def stripe_job(rng, build, w, h, d, stripe_pass, margin, grid="identity", family
 
 
 def gen_stripe(test, build, rng, w, h, d, stripe_pass, margin, memory=T.RANDOM_LATENCY,
-               perf=None, scene=None, removals=False, **extra):
+               perf=None, scene=None, removals=False, top_plane=None, **extra):
+    """A stripe job; with top_plane, that plane is moved to end at 0xFFFFFFFF."""
     job = stripe_job(rng, build, w, h, d, stripe_pass, margin, **extra)
     if scene is not None:
         job.left, job.right, job.grid = T.scene_images(scene, job.params)
+    if top_plane is not None:
+        job.params = C.replace(job.params, **{top_plane + "_addr":
+                                              C.top_address(job.params, top_plane)})
     p = job.params
     assert M.is_stripe(p, build) and not M.validate(p, build), M.validate(p, build)
     if p.spk_size:
@@ -174,6 +178,11 @@ STRIPE_TESTS = [
             rectify=1, window=3, grid=seam_outside_grid(960)),
     _stripe("TOP-STR-12", COUNT + ["REQ-FUN-05"], 1500, 12, 128, 40, 10, tags=["rectify"], seed=412,
             rectify=1, pix12=1, window=3, grid="outside"),
+    # an output plane that ends at 0xFFFFFFFF, with a seam in its last row
+    _stripe("TOP-STR-16", ["REQ-MEM-05", "REQ-FUN-06"], 2048, 8, 32, 64, 3,
+            tags=["address"], seed=416, top_plane="disp"),
+    _stripe("TOP-STR-17", ["REQ-MEM-05", "REQ-FUN-05"], 2033, 8, 32, 40, 4,
+            tags=["rectify", "address"], seed=417, rectify=1, grid="radial", top_plane="conf"),
 
     # MAX_WIDTH 256: D = 64 with margins of 80 and 96
     _stripe("TOP-STR-13", ["REQ-BLD-01"], 300, 16, 64, 16, 5, SMALL, ["sweep"], seed=413,

@@ -758,6 +758,44 @@ def gen_odd_strides(test, build, rng, w=320, h=24, d=32, strides=(333, 336)):
     return case
 
 
+def gen_top_plane(test, build, rng, w, h, d, plane, **extra):
+    """One plane moved so that its last byte is 0xFFFFFFFF, the job bit-exact."""
+    job = C.make_job(rng, build, w, h, d, **extra)
+    job.params = C.replace(job.params, **{plane + "_addr": C.top_address(job.params, plane)})
+    rows = C.plane_rows(job.params, plane)
+    assert rows[-1][0] + rows[-1][1] == 1 << 32
+    case = C.single_job_case(test.test_id, build, job, memory=RANDOM_LATENCY)
+    if job.params.rectify and plane in ("left", "right"):
+        runs = M.rcache.job_runs(job.params, job.result.coords, build)
+        camera = ("left", "right").index(plane)
+        if not any(a + n == 1 << 32 for _, run in runs for a, n in run[camera].requests):
+            raise AssertionError("no strip fill of the %s camera reads its last byte" % plane)
+    case.lines.insert(0, "# %s plane at %08x, last row at %08x" % (plane, rows[0][0], rows[-1][0]))
+    return case
+
+
+def gen_overlap(test, build, rng, w, h, d, onto, offset, **extra):
+    """The confidence plane placed at an offset from another plane of the job.
+
+    The job must end done with its record and every byte of both output planes
+    written once. Bytes whose contents the overlap leaves undefined are not
+    compared, and the generator checks that some are and, for an overlap of the
+    two output planes, that others are still compared.
+    """
+    job = C.make_job(rng, build, w, h, d, **extra)
+    job.params = C.replace(job.params, conf_addr=getattr(job.params, onto + "_addr") + offset)
+    case = C.single_job_case(test.test_id, build, job, memory=RANDOM_LATENCY)
+    runs = C.undefined_runs(job.params)
+    undefined = {name: sum(n for _, n in runs[name]) for name in runs}
+    total = {"disp": 2 * w * h, "conf": w * h}
+    if not undefined["conf"] or (onto == "disp" and undefined["disp"] == total["disp"]):
+        raise AssertionError("overlap leaves %r of %r bytes undefined" % (undefined, total))
+    for name in ("disp", "conf"):
+        case.lines.insert(0, "# %s plane: %d of %d bytes undefined" %
+                          (name, undefined[name], total[name]))
+    return case
+
+
 def gen_abort_idle(test, build, rng):
     """Abort with nothing running, and SUBMIT together with ABORT."""
     case = C.Case(test.test_id, build)
@@ -3256,6 +3294,18 @@ TESTS = [
     _bypass("TOP-BYP-08", 65, 12, 128, ["REQ-FUN-01", "REQ-FUN-02", "REQ-FUN-06"],
             tags=["bypass"], seed=8),
     _bypass("TOP-BYP-09", 100, 10, 32, ["REQ-FUN-06"], tags=["bypass"], seed=9),
+    Test("TOP-BYP-10", ["REQ-MEM-05", "REQ-MEM-03"], gen_overlap, tags=["bypass", "address"],
+         seed=171, args=dict(w=64, h=8, d=32, onto="disp", offset=4, odd=False)),
+    Test("TOP-BYP-11", ["REQ-MEM-05", "REQ-MEM-03"], gen_overlap, tags=["bypass", "address"],
+         seed=172, args=dict(w=67, h=9, d=32, onto="left", offset=3 * 67 + 5)),
+    Test("TOP-BYP-12", ["REQ-MEM-05", "REQ-FUN-01"], gen_top_plane,
+         tags=["bypass", "address"], seed=173, args=dict(w=67, h=9, d=32, plane="conf")),
+    Test("TOP-BYP-13", ["REQ-MEM-05", "REQ-FUN-01"], gen_top_plane,
+         tags=["bypass", "address"], seed=174, args=dict(w=67, h=9, d=32, plane="disp")),
+    Test("TOP-BYP-14", ["REQ-MEM-05", "REQ-FUN-03"], gen_top_plane,
+         tags=["bypass", "address"], seed=175, args=dict(w=67, h=9, d=32, plane="left", pix12=1)),
+    Test("TOP-BYP-15", ["REQ-MEM-05", "REQ-FUN-01"], gen_top_plane,
+         tags=["bypass", "address"], seed=176, args=dict(w=67, h=9, d=32, plane="right")),
     _bypass("TOP-PIX-01", 333, 10, 64, ["REQ-FUN-03", "REQ-MEM-01"], tags=["bypass"],
             seed=11, pix12=1),
     _bypass("TOP-PIX-02", 64, 16, 32, ["REQ-FUN-03"], tags=["bypass"], seed=12, pix12=1),
@@ -3339,6 +3389,13 @@ TESTS = [
          args=dict(w=256, h=40, d=32, pix12=1, grid="zigzag", window=5)),
     Test("TOP-RCT-09", ["REQ-FUN-05", "REQ-MEM-01"], gen_odd_strides, tags=["rectify"],
          seed=69),
+    Test("TOP-RCT-10", ["REQ-MEM-05", "REQ-FUN-05"], gen_top_plane, tags=["rectify", "address"],
+         seed=177, args=dict(w=67, h=9, d=32, plane="left", rectify=1, grid="radial")),
+    Test("TOP-RCT-11", ["REQ-MEM-05", "REQ-FUN-05", "REQ-FUN-03"], gen_top_plane,
+         tags=["rectify", "address"], seed=178,
+         args=dict(w=67, h=9, d=32, plane="right", rectify=1, pix12=1)),
+    Test("TOP-RCT-12", ["REQ-MEM-05", "REQ-FUN-05"], gen_top_plane, tags=["rectify", "address"],
+         seed=179, args=dict(w=67, h=20, d=32, plane="grid", rectify=1, grid="radial")),
     Test("TOP-RCT-07", ["REQ-FUN-05", "REQ-JOB-02", "REQ-MEM-04"], gen_late_prefetch,
          tags=["rectify"], seed=67),
     Test("TOP-RCT-08", ["REQ-FUN-05", "REQ-ERR-03"], gen_late_halt,
