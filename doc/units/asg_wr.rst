@@ -287,11 +287,14 @@ started since the clear and follows each plane with two cursors, one moved by
 AW and one by W, so every AW must start at the beat of the next byte due and
 stay in its row (``a_aw_order``), every W beat must continue the bytes due
 (``a_beat_order``), and a burst of a pass must not go out while the other
-plane still has a burst of the pass before (``a_aw_pass_order``). The n-th W
-beat of a plane must carry the strobes and bytes of the n-th beat its packer
-pushed, with WLAST on the last beat of its burst (``a_fifo_beat``), each AW
-the plane's next pushed burst (``a_fifo_aw``), and the W loader must never
-take a beat from an empty buffer (``a_no_empty_pop``).
+plane still has a burst of the pass before (``a_aw_pass_order``). The bytes
+due are kept per plane, because the two output planes may share addresses,
+and row and burst ends are formed in 33 bits, because a plane may end at
+0xFFFFFFFF. The n-th W beat of a plane must carry the strobes and bytes of
+the n-th beat its packer pushed, with WLAST on the last beat of its burst
+(``a_fifo_beat``), each AW the plane's next pushed burst (``a_fifo_aw``), and
+the W loader must never take a beat from an empty buffer
+(``a_no_empty_pop``).
 ``wr_pass_done`` must be low after job_start, high two cycles after the last
 pixel of a pass unless a burst of the pass before still waits, and held until
 the next job_start or job_clear. ``wr_removed`` must follow every accepted

@@ -214,7 +214,8 @@ module asg_wr_sva (
   // Two bursts can start at one address when a row ends and the next begins
   // inside the same beat, and so can the last burst of a row of one pass and
   // the first of the next pass at a seam. A cursor per plane follows AW and
-  // another follows W through the passes started since the clear.
+  // another follows W through the passes started since the clear. Ends of rows
+  // and bursts are formed in 33 bits, because a plane may end at 0xFFFFFFFF.
   typedef struct {
     bit [31:0] addr[2];
     bit [31:0] stride[2];
@@ -241,7 +242,7 @@ module asg_wr_sva (
   int w_index;
   bit beat_ok;  // every check of the last W beat held
   bit aw_ok;  // every check of the last AW held
-  bit [7:0] due_byte[bit [31:0]];  // accepted bytes not yet written, by address
+  bit [7:0] due_byte[bit [32:0]];  // accepted bytes not yet written, by plane and address
   int pixel_x;
   int pixel_y;
   int core_lo;
@@ -314,7 +315,8 @@ module asg_wr_sva (
           aw_t        a;
           bit  [31:0] beat;
           bit  [31:0] due;
-          bit  [31:0] row_stop;
+          bit  [32:0] row_stop;
+          bit  [32:0] run_stop;
           int         lo;
           int         n;
           bit         p;
@@ -326,7 +328,8 @@ module asg_wr_sva (
           beat_ok = w_cur[p].pass < passes.size();
           if (beat_ok) begin
             due = row_addr(p, w_cur[p]) + w_cur[p].col;
-            row_stop = row_addr(p, w_cur[p]) + passes[w_cur[p].pass].bytes[p];
+            row_stop = {1'b0, row_addr(p, w_cur[p])} + 33'(passes[w_cur[p].pass].bytes[p]);
+            run_stop = {1'b0, beat} + 33'(lo + n);
             a_w_last :
             assert (m_axi_wlast == (w_index == a.len))
             else $error("WLAST %b at beat %0d of %0d", m_axi_wlast, w_index, a.len + 1);
@@ -337,23 +340,25 @@ module asg_wr_sva (
             assert (beat + lo == due)
             else $error("plane %0d: byte %h written, %h due", p, beat + lo, due);
             a_strb_end :
-            assert (lo + n == 8 || beat + lo + n == row_stop)
-            else $error("plane %0d: run ends at %h inside the row", p, beat + lo + n);
+            assert (lo + n == 8 || run_stop == row_stop)
+            else $error("plane %0d: run ends at %h inside the row", p, run_stop);
             // A burst is cut short only at the end of its row or of a 4 KiB page.
             a_burst_full :
-            assert (w_index != a.len || a.len == 15 || beat + lo + n == row_stop ||
+            assert (w_index != a.len || a.len == 15 || run_stop == row_stop ||
                     beat[11:3] == 9'h1FF)
             else $error("plane %0d: burst of %0d beats ends at %h", p, a.len + 1, beat);
             beat_ok = (n != 0) && (m_axi_wstrb == (((9'd1 << n) - 1) << lo)) &&
-                (beat + lo == due) && ((lo + n == 8) || (beat + lo + n == row_stop)) &&
+                (beat + lo == due) && ((lo + n == 8) || (run_stop == row_stop)) &&
                 (m_axi_wlast == (w_index == a.len));
             // every strobed byte carries the pixel accepted for it, once
             for (int b = 0; b < 8; b++) begin
+              bit [32:0] key;
+              key = {p, beat + 32'(b)};
               if (m_axi_wstrb[b]) begin
-                if (!due_byte.exists(beat + b) || (due_byte[beat+b] != m_axi_wdata[b*8+:8])) begin
+                if (!due_byte.exists(key) || (due_byte[key] != m_axi_wdata[b*8+:8])) begin
                   beat_ok = 1'b0;
                 end else begin
-                  due_byte.delete(beat + b);
+                  due_byte.delete(key);
                 end
               end
             end
@@ -380,18 +385,19 @@ module asg_wr_sva (
           removed_due = (s_out_disp == 16'hFFFF) && s_out_conf[7];
           disp_byte   = par_disp_addr + pixel_y * par_disp_stride + 2 * (pixel_x - core_lo);
           conf_byte   = par_conf_addr + pixel_y * par_conf_stride + (pixel_x - core_lo);
+          // The two planes may overlap, so each keeps its own bytes.
           a_byte_once :
           assert (!due_byte.exists(
-              disp_byte
+              {1'b0, disp_byte}
           ) && !due_byte.exists(
-              disp_byte + 1
+              {1'b0, disp_byte + 32'd1}
           ) && !due_byte.exists(
-              conf_byte
+              {1'b1, conf_byte}
           ))
           else $error("byte due twice in one job");
-          due_byte[disp_byte]   = s_out_disp[7:0];
-          due_byte[disp_byte+1] = s_out_disp[15:8];
-          due_byte[conf_byte]   = s_out_conf;
+          due_byte[{1'b0, disp_byte}]         = s_out_disp[7:0];
+          due_byte[{1'b0, disp_byte + 32'd1}] = s_out_disp[15:8];
+          due_byte[{1'b1, conf_byte}]         = s_out_conf;
         end
         if (pixel_x == int'(par_width) - 1) begin
           pixel_x = 0;
@@ -414,11 +420,11 @@ module asg_wr_sva (
         aw_ok   = aw_cur[p].pass < passes.size();
         if (aw_ok) begin
           bit [31:0] due;
-          bit [31:0] row_stop;
-          bit [31:0] burst_end;
+          bit [32:0] row_stop;
+          bit [32:0] burst_end;
           due = row_addr(p, aw_cur[p]) + aw_cur[p].col;
-          row_stop = row_addr(p, aw_cur[p]) + passes[aw_cur[p].pass].bytes[p];
-          burst_end = m_axi_awaddr + 8 * (a.len + 1);
+          row_stop = {1'b0, row_addr(p, aw_cur[p])} + 33'(passes[aw_cur[p].pass].bytes[p]);
+          burst_end = {1'b0, m_axi_awaddr} + 33'(8 * (a.len + 1));
           a_aw_next :
           assert (m_axi_awaddr == {due[31:3], 3'b000} && burst_end - 8 < row_stop)
           else
@@ -438,8 +444,9 @@ module asg_wr_sva (
           aw_ok = (m_axi_awaddr == {due[31:3], 3'b000}) && (burst_end - 8 < row_stop) &&
               (aw_cur[!p].pass >= aw_cur[p].pass) &&
               ((aw_cur[p].col == 0 && aw_cur[p].row == 0) || m_axi_awaddr >= last_aw[p]);
-          aw_cur[p] =
-              advance(p, aw_cur[p], int'(((burst_end < row_stop) ? burst_end : row_stop) - due));
+          aw_cur[p] = advance(
+              p, aw_cur[p], int'(((burst_end < row_stop) ? burst_end : row_stop) - {1'b0, due})
+          );
         end else begin
           a_aw_pass :
           assert (0)
