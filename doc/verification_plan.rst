@@ -68,9 +68,12 @@ reads until the script releases them, which holds a stripe job in the
 changeover between two passes for as long as a test needs. The model is reset
 with the engine.
 
-The scoreboard holds the expected bytes of each output plane row. A write
-outside those rows, a second write of one byte, a burst spanning two rows and
-a burst below the previous one of its plane are errors at once.
+The scoreboard holds the expected bytes of each output plane row, keyed by
+the plane's side (disparity or confidence) and address, and a burst writes
+the side of its AWID. Both output planes of a job may so hold the same
+address. A write outside the rows of its side, a second write of one byte of
+a side, a burst spanning two rows and a burst below the previous one of its
+plane are errors at once.
 
 For a stripe job the scoreboard runs the pass procedure of the interface
 specification itself, from the SIZE, STRIPE, DISP_ADDR and CONF_ADDR values
@@ -119,6 +122,14 @@ Plane 2k is the disparity plane of the k-th job of the case and plane 2k + 1
 its confidence plane. A partial plane holds the model's output where the
 generator ran the model, and zeros otherwise. Numbers in the script are
 hexadecimal.
+
+Where the planes of a job overlap, the interface specification leaves the
+output contents undefined. The generator then lists ``undefined ADDR BYTES``
+runs after the rows of each output plane. Such bytes must still be written
+exactly once, but their values are not compared and they are never counted
+as removed pixels. When an output plane overlaps an input plane, every byte
+of both output planes is undefined, because the inputs can change under the
+job. When only the two output planes overlap, just their shared bytes are.
 
 .. list-table::
    :header-rows: 1
@@ -219,6 +230,10 @@ Requirements
    * - REQ-MEM-04
      - Correct results under any latency, reordering across IDs and
        back-pressure
+   * - REQ-MEM-05
+     - A plane that ends at byte 0xFFFFFFFF is read or written exactly, and a
+       job whose output plane overlaps the other output plane or an input
+       plane ends done, with every byte of each output plane written once
    * - REQ-REG-01
      - Register reset values, access types, strobes and reserved bits
    * - REQ-REG-02
@@ -421,6 +436,21 @@ Tests
    * - TOP-BYP-09
      - D = 32, two lane groups in the default build
      - REQ-FUN-06
+   * - TOP-BYP-10
+     - 64x8 job with CONF_ADDR = DISP_ADDR + 4, so the confidence plane lies
+       inside the disparity plane. Done with its record and counters, every
+       byte of both planes written once, the 512 disparity bytes outside the
+       overlap compared with the model
+     - REQ-MEM-05, 03
+   * - TOP-BYP-11
+     - 67x9 job whose confidence plane starts inside the left image. Done
+       with its record and counters, every byte of both planes written once,
+       no contents compared
+     - REQ-MEM-05, 03
+   * - TOP-BYP-12 to 15
+     - 67x9 jobs whose confidence, disparity, left (12-bit) or right plane
+       ends at 0xFFFFFFFF, bit-exact
+     - REQ-MEM-05, REQ-FUN-01, 03
    * - TOP-PIX-01, 02
      - 12-bit pixels with junk in bits 15:12, odd strides
      - REQ-FUN-03, REQ-MEM-01
@@ -521,6 +551,11 @@ Tests
        The generator requires strip rows of 17 beats and strip rows across
        4 KiB in both cameras (design review DR-06).
      - REQ-FUN-05, REQ-MEM-01
+   * - TOP-RCT-10 to 12
+     - rectified 67-wide jobs whose left plane (radial grid), right plane
+       (12-bit) or grid ends at 0xFFFFFFFF, bit-exact with their fills. The
+       generator requires a strip fill that reads the camera's last byte.
+     - REQ-MEM-05, REQ-FUN-05, 03
    * - TOP-QUE-01
      - 200 idle cycles after reset, five jobs submitted back to back, sixth
        refused QUEUE_FULL, descriptor rewritten while jobs wait, five records
@@ -1018,6 +1053,11 @@ Tests
      - MAX_WIDTH 256, D = 64, passes of 256: W = 300 and 2048 (21 passes) in
        bypass, W = 600 rectified 12-bit
      - REQ-STR-01, 06, REQ-BLD-01, REQ-FUN-05
+   * - TOP-STR-16, 17
+     - an output plane that ends at 0xFFFFFFFF in a stripe job: the
+       disparity plane of a 2048x8 bypass job in three passes, and the
+       confidence plane of a 2033x8 rectified job
+     - REQ-STR-01, REQ-MEM-05, REQ-FUN-05, 06
    * - TOP-STR-ACC-01, 02
      - 2032x240 terrain pairs, bypass and radial, D = 64, passes of 1024 with
        a margin of 96, figures over the frame and within 32 columns of each
@@ -1112,7 +1152,7 @@ Requirement coverage
    * - REQ-FUN-04
      - TOP-WIN-01 to 03
    * - REQ-FUN-05
-     - TOP-RCT-01 to 09, TOP-ABT-04, TOP-RST-02, TOP-ECC-09, 10, 16 to 19,
+     - TOP-RCT-01 to 12, TOP-ABT-04, TOP-RST-02, TOP-ECC-09, 10, 16 to 19,
        TOP-PRF-09, 10, TOP-RAM-01; TOP-PRF-03 to 08 and TOP-ACC-03 under
        ``make test-long``
    * - REQ-FUN-06
@@ -1122,10 +1162,12 @@ Requirement coverage
    * - REQ-MEM-02
      - checkers in every test, TOP-MEM-01, TOP-ABT-06
    * - REQ-MEM-03
-     - scoreboard in every test, TOP-MEM-01, 02, TOP-RCT-05
+     - scoreboard in every test, TOP-MEM-01, 02, TOP-RCT-05, TOP-BYP-10, 11
    * - REQ-MEM-04
      - TOP-MEM-01 to 04, TOP-RCT-06, 07, TOP-PRF-09, 10, random latency in
        every job test
+   * - REQ-MEM-05
+     - TOP-BYP-10 to 15, TOP-RCT-10 to 12, TOP-STR-16, 17
    * - REQ-REG-01
      - TOP-REG-01 to 03, TOP-APB-01, 02
    * - REQ-REG-02
@@ -1187,9 +1229,9 @@ Requirement coverage
        restrictions (see Speckle filter), TOP-SPK-ECC-71 to 91 for the
        region pool
    * - REQ-STR-01
-     - TOP-STR-01 to 15
+     - TOP-STR-01 to 17
    * - REQ-STR-02
-     - scoreboard in TOP-STR-01 to 15, TOP-STR-09, 10
+     - scoreboard in TOP-STR-01 to 17, TOP-STR-09, 10
    * - REQ-STR-03
      - model tests ``test_pass_procedure_over_every_width_and_stripe`` and
        ``test_last_pass_step_applies_to_refused_stripes`` (see Stripe mode
@@ -1322,6 +1364,10 @@ Negative tests
    * - unused prefetch answered 6,000 cycles after the last B
      - drain timeout, aborted record, HALTED, late beats as protocol errors
      - TOP-RCT-08
+   * - output planes that overlap each other or an input plane
+     - the job ends done, every byte of each output plane written once,
+       contents left undefined by the overlap not compared
+     - TOP-BYP-10, 11
    * - SPK_SIZE and SPK_DIFF at 0 and 255, SPK_SIZE 0 with SPK_DIFF not 0
      - accepted (no refusal applies), filter off at SPK_SIZE 0
      - TOP-SPK-04, 05, 23, 24
