@@ -40,6 +40,8 @@ module tb_axi_mem (
   localparam int ILL_EXOKAY_B = 6;
   localparam int ILL_LOSE_R = 7;
   localparam int ILL_LOSE_B = 8;
+  localparam int ERR_FIRST_BEAT = 9;  // SLVERR on the first beat of a read burst only
+  localparam int ERR_B = 10;          // SLVERR on the B of a write burst
 
   // The engine never uses ID 3, so a response on it always has no burst outstanding.
   localparam logic [3:0] STRAY_ID = 4'd3;
@@ -74,6 +76,8 @@ module tb_axi_mem (
 
   int         lat_min = 40;
   int         lat_max = 200;
+  int         b_lat_min = -1;         // B latency range, -1 takes the read range
+  int         b_lat_max = -1;
   int         ready_low_pct = 0;      // AR, AW, W ready low probability
   int         gap_pct = 0;            // R and B valid gap probability
   int         reorder = 1;            // 0 in order, 1 across IDs by burst, 2 beat interleave
@@ -95,6 +99,9 @@ module tb_axi_mem (
   int         prot_err_sent = 0;      // accepted responses a correct memory never sends
   longint     last_activity = 0;      // cycle of the last handshake on any channel
   longint     last_b_cycle = 0;       // cycle of the last accepted B
+  longint     last_r_cycle = -1;      // cycle of the last accepted R beat
+  longint     first_err_cycle = -1;   // cycle of the first accepted error response
+  int         b_count = 0;            // accepted B responses
   longint     last_late_r_cycle = -1; // cycle of the last accepted beat of a held burst
   int         late_bursts = 0;        // AR bursts held
   int         responses = 0;          // accepted R beats and B responses
@@ -106,8 +113,9 @@ module tb_axi_mem (
   wbeat_t     w_q[$];
   int         r_cur;                  // index in rd_q of the beat on the bus, -1 none
   bit         r_stray;                // the beat on the bus is a stray one
-  int         stray_r_pending = 0;
-  int         stray_b_pending = 0;
+  logic [3:0] stray_r_ids[$];         // IDs of stray R beats still to send
+  logic [3:0] stray_b_ids[$];
+  longint     stray_cycles[$];        // cycles at which stray responses were accepted
   int         b_cur;
   bit         b_stray;
 
@@ -124,6 +132,21 @@ module tb_axi_mem (
   function automatic void set_latency(int lo, int hi);
     lat_min = lo;
     lat_max = hi;
+  endfunction
+
+  function automatic void set_b_latency(int lo, int hi);
+    b_lat_min = lo;
+    b_lat_max = hi;
+  endfunction
+
+  // A response on an ID with no burst outstanding, sent as soon as its channel is free.
+  function automatic void send_stray(bit on_b, logic [3:0] id);
+    if (on_b) stray_b_ids.push_back(id);
+    else stray_r_ids.push_back(id);
+  endfunction
+
+  function automatic int strays_pending();
+    return stray_r_ids.size() + stray_b_ids.size();
   endfunction
 
   function automatic void add_err_range(logic [31:0] lo, logic [31:0] hi, logic [1:0] resp,
@@ -205,6 +228,10 @@ module tb_axi_mem (
   function automatic void clear_stats();
     bus_err_sent = 0;
     prot_err_sent = 0;
+    b_count = 0;
+    last_r_cycle = -1;
+    first_err_cycle = -1;
+    stray_cycles.delete();
   endfunction
 
   function automatic int outstanding();
@@ -214,6 +241,11 @@ module tb_axi_mem (
   // HELPERS
   function automatic longint due_cycle();
     return cycle + longint'($urandom_range(lat_max, lat_min));
+  endfunction
+
+  function automatic longint due_b_cycle();
+    if (b_lat_min < 0) return due_cycle();
+    return cycle + longint'($urandom_range(b_lat_max, b_lat_min));
   endfunction
 
   function automatic logic [1:0] range_resp(logic [31:0] addr, int beats, bit is_read);
@@ -274,7 +306,7 @@ module tb_axi_mem (
       aw_q[0].sent++;
       if (aw_q[0].sent == burst.beats || beat.last) begin
         burst = aw_q.pop_front();
-        burst.due = due_cycle();
+        burst.due = due_b_cycle();
         b_q.push_back(burst);
       end
     end
@@ -288,8 +320,8 @@ module tb_axi_mem (
       aw_q.delete();
       b_q.delete();
       w_q.delete();
-      stray_r_pending = 0;
-      stray_b_pending = 0;
+      stray_r_ids.delete();
+      stray_b_ids.delete();
       r_cur = -1;
       b_cur = -1;
       r_stray = 0;
@@ -314,10 +346,12 @@ module tb_axi_mem (
       // R beat completion
       if (rvalid && rready) begin
         responses++;
+        last_r_cycle = cycle;
         if (rresp == 2'b10 || rresp == 2'b11) bus_err_sent++;
         if (r_stray) begin
           prot_err_sent++;
-          stray_r_pending--;
+          void'(stray_r_ids.pop_front());
+          stray_cycles.push_back(cycle);
         end else begin
           burst_t burst;
           burst = rd_q[r_cur];
@@ -333,11 +367,13 @@ module tb_axi_mem (
       // B completion
       if (bvalid && bready) begin
         responses++;
+        b_count++;
         if (bresp == 2'b10 || bresp == 2'b11) bus_err_sent++;
         last_b_cycle = cycle;
         if (b_stray) begin
           prot_err_sent++;
-          stray_b_pending--;
+          void'(stray_b_ids.pop_front());
+          stray_cycles.push_back(cycle);
         end else begin
           if (bresp == 2'b01) prot_err_sent++;
           b_q.delete(b_cur);
@@ -348,6 +384,8 @@ module tb_axi_mem (
         b_cur = -1;
         b_stray = 0;
       end
+
+      if (first_err_cycle < 0 && bus_err_sent + prot_err_sent > 0) first_err_cycle = cycle;
 
       // AR acceptance
       if (arvalid && arready) begin
@@ -368,7 +406,7 @@ module tb_axi_mem (
         if (fault_due(ar_count, araddr, burst.beats)) begin
           case (fault_kind)
             ILL_UNKNOWN_RID: begin
-              stray_r_pending++;
+              stray_r_ids.push_back(STRAY_ID);
               fault_done = 1;
             end
             ILL_EARLY_RLAST:
@@ -376,7 +414,7 @@ module tb_axi_mem (
               burst.fault = fault_kind;
               fault_done = 1;
             end
-            ILL_MISSING_RLAST, ILL_EXOKAY_R, ILL_LOSE_R: begin
+            ILL_MISSING_RLAST, ILL_EXOKAY_R, ILL_LOSE_R, ERR_FIRST_BEAT: begin
               burst.fault = fault_kind;
               fault_done = 1;
             end
@@ -402,10 +440,10 @@ module tb_axi_mem (
         if (fault_due(aw_count, awaddr, burst.beats)) begin
           case (fault_kind)
             ILL_STRAY_B: begin
-              stray_b_pending++;
+              stray_b_ids.push_back(STRAY_ID);
               fault_done = 1;
             end
-            ILL_EXOKAY_B, ILL_LOSE_B: begin
+            ILL_EXOKAY_B, ILL_LOSE_B, ERR_B: begin
               burst.fault = fault_kind;
               fault_done = 1;
             end
@@ -413,6 +451,7 @@ module tb_axi_mem (
           endcase
         end
         if (burst.fault == ILL_EXOKAY_B) burst.resp = 2'b01;
+        if (burst.fault == ERR_B) burst.resp = 2'b10;
         aw_q.push_back(burst);
       end
       if (wvalid && wready) begin
@@ -433,10 +472,10 @@ module tb_axi_mem (
           foreach (rd_q[i]) if (rd_q[i].sent > 0) r_cur = i;
         end else if (reorder == 2) r_cur = -1;
         if (!roll(gap_pct)) begin
-          if (stray_r_pending > 0 && r_cur < 0) begin
+          if (stray_r_ids.size() > 0 && r_cur < 0) begin
             r_stray = 1;
             rvalid <= 1'b1;
-            rid <= STRAY_ID;
+            rid <= stray_r_ids[0];
             rdata <= 64'hDEAD_BEEF_DEAD_BEEF;
             rresp <= 2'b00;
             rlast <= 1'b1;
@@ -450,7 +489,7 @@ module tb_axi_mem (
               rvalid <= 1'b1;
               rid <= burst.id;
               rdata <= beat_data(burst.addr + 32'(burst.sent * 8));
-              rresp <= burst.resp;
+              rresp <= burst.fault == ERR_FIRST_BEAT && burst.sent == 0 ? 2'b10 : burst.resp;
               case (burst.fault)
                 ILL_EARLY_RLAST: rlast <= 1'b1;
                 ILL_MISSING_RLAST: rlast <= 1'b0;
@@ -466,10 +505,10 @@ module tb_axi_mem (
         bvalid <= 1'b0;
         b_cur = -1;
         if (!roll(gap_pct)) begin
-          if (stray_b_pending > 0) begin
+          if (stray_b_ids.size() > 0) begin
             b_stray = 1;
             bvalid <= 1'b1;
-            bid <= STRAY_ID;
+            bid <= stray_b_ids[0];
             bresp <= 2'b00;
           end else begin
             b_cur = pick(b_q, reorder == 0);

@@ -240,6 +240,14 @@ module tb_top #(
   bit     reset_fired = 0;
   int     stop_check = 0;            // arm the no-new-burst check at the first error response
   longint job_cycle = 0;
+  longint submit_edge = -1;          // access phase of the last SUBMIT write
+  // Replayed events: an edge found in a first run of a job, as cycles after its SUBMIT, and
+  // the ABORT placed at a set offset from it in later runs of the same job from reset.
+  string  anchor_kind = "";
+  longint anchor_delta = -1;
+  int     anchor_b_count = 0;        // B responses of the first run, for anchor last_b
+  longint abort_edge = -1;           // access phase of the placed ABORT
+  longint abort_offset = 0;
   logic [31:0] cycles_seen = 0;      // CNT_CYCLES accepted by the last watch_job
   localparam longint RUNNING_EXTRA = 2;  // the load and clear cycles of a job
   longint cycles_short_low = -(64'sd1 <<< 40);  // RUNNING cycles minus CNT_CYCLES, as
@@ -459,6 +467,35 @@ module tb_top #(
     end
   endtask
 
+  // ANCHORED EVENTS
+  function automatic longint anchor_seen();
+    if (anchor_kind == "last_b") return u_mem.b_count == anchor_b_count ? u_mem.last_b_cycle : -1;
+    return u_mem.first_err_cycle;
+  endfunction
+
+  // The ABORT goes out so that its access phase comes at the anchor plus the offset. Called
+  // just after a rising edge, a write has its setup phase at the next edge and its access
+  // phase at the one after.
+  task automatic abort_on_anchor(longint offset);
+    longint target;
+    target = submit_edge + anchor_delta + offset;
+    abort_edge = -1;
+    if (anchor_delta < 0 || submit_edge < 0) begin
+      fail("no anchor or no SUBMIT to place the ABORT from");
+      return;
+    end
+    if (cycle > target - 2) begin
+      fail($sformatf("ABORT for edge %0d is too late at edge %0d", target, cycle));
+      return;
+    end
+    while (cycle < target - 2) tick();
+    do_abort();
+    abort_edge = u_apb.sample_edge + 1;
+    abort_offset = offset;
+    if (abort_edge != target)
+      fail($sformatf("ABORT access phase at edge %0d, intended %0d", abort_edge, target));
+  endtask
+
   // A request raised within two cycles of the access phase was decided before the engine
   // could see the abort, so the no-new-burst check starts after that.
   localparam int ABORT_GRACE = 1;  // edges after the access phase, counted from the next one
@@ -659,6 +696,10 @@ module tb_top #(
           void'($sscanf(line_text, "latency %h %h", a0, a1));
           u_mem.set_latency(int'(a0), int'(a1));
         end
+        "b_latency": begin
+          void'($sscanf(line_text, "b_latency %h %h", a0, a1));
+          u_mem.set_b_latency(int'(a0), int'(a1));
+        end
         "ready_low": begin
           void'($sscanf(line_text, "ready_low %h", a0));
           u_mem.ready_low_pct = int'(a0);
@@ -741,6 +782,77 @@ module tb_top #(
           u_sb.forbid_after = -1;
           job_cycle = cycle;
           reg_write(`ASG_REG_CMD, 32'h1, 4'hF, 1'b0);
+          submit_edge = u_apb.sample_edge + 1;
+        end
+        "anchor": begin
+          // anchor last_b | err: take the last B of the job (which must come after its last
+          // R beat) or its first error response as the anchor, counted from the SUBMIT
+          void'($sscanf(line_text, "anchor %s", s0));
+          anchor_kind = s0;
+          anchor_b_count = u_mem.b_count;
+          anchor_delta = -1;
+          if (s0 == "last_b" && u_mem.b_count > 0) begin
+            anchor_delta = u_mem.last_b_cycle - submit_edge;
+            if (u_mem.last_r_cycle >= u_mem.last_b_cycle)
+              fail($sformatf("last R beat at edge %0d, not before the last B at %0d",
+                             u_mem.last_r_cycle, u_mem.last_b_cycle));
+          end else if (s0 == "err" && u_mem.first_err_cycle >= 0)
+            anchor_delta = u_mem.first_err_cycle - submit_edge;
+          if (anchor_delta < 0) fail({"no response for anchor ", s0});
+          else
+            $display("  anchor %s at edge %0d, %0d cycles after the SUBMIT access phase", s0,
+                     submit_edge + anchor_delta, anchor_delta);
+        end
+        "abort_anchor": begin
+          // abort_anchor [-]OFFSET: ABORT access phase at that many edges after the anchor
+          longint offset;
+          void'($sscanf(line_text, "abort_anchor %s", s0));
+          if (s0.len() > 1 && s0[0] == "-") offset = -longint'(s0.substr(1, s0.len() - 1).atohex());
+          else offset = longint'(s0.atohex());
+          abort_on_anchor(offset);
+        end
+        "check_anchor": begin
+          // check_anchor: the anchor came where the first run had it, and the ABORT at its
+          // offset from it
+          longint seen;
+          seen = anchor_seen();
+          $display("  ABORT access phase at edge %0d, %s at edge %0d, offset %0d", abort_edge,
+                   anchor_kind, seen, abort_edge - seen);
+          if (seen != submit_edge + anchor_delta)
+            fail($sformatf("%s at edge %0d, the first run had it at %0d", anchor_kind, seen,
+                           submit_edge + anchor_delta));
+          else if (abort_edge - seen != abort_offset)
+            fail($sformatf("ABORT %0d edges from the %s, intended %0d", abort_edge - seen,
+                           anchor_kind, abort_offset));
+        end
+        "fault_next": begin
+          // fault_next KIND N: the fault takes the N-th burst of its channel from now
+          void'($sscanf(line_text, "fault_next %h %h", a0, a1));
+          n = (a0 == 5 || a0 == 6 || a0 == 8 || a0 == 10) ? u_mem.aw_count : u_mem.ar_count;
+          u_mem.set_fault(int'(a0), n + int'(a1));
+        end
+        "stray": begin
+          // stray r|b ID: a response on an ID with no burst outstanding
+          void'($sscanf(line_text, "stray %s %h", s0, a0));
+          u_mem.send_stray(s0 == "b", a0[3:0]);
+        end
+        "strays_taken": begin
+          // strays_taken TIMEOUT [1]: every stray accepted within TIMEOUT cycles, with 1
+          // all in one cycle
+          void'($sscanf(line_text, "strays_taken %h %h", a0, a1));
+          n = 0;
+          while (u_mem.strays_pending() > 0 && n < int'(a0)) begin
+            tick();
+            n++;
+          end
+          if (u_mem.strays_pending() > 0)
+            fail($sformatf("%0d stray responses not accepted within %0d cycles",
+                           u_mem.strays_pending(), a0));
+          foreach (u_mem.stray_cycles[i]) begin
+            $display("  stray response accepted at edge %0d", u_mem.stray_cycles[i]);
+            if (a1 != 0 && u_mem.stray_cycles[i] != u_mem.stray_cycles[0])
+              fail("stray responses accepted in different cycles");
+          end
         end
         "abort": do_abort();
         "abort_at": begin

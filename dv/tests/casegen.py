@@ -39,7 +39,8 @@ DESCRIPTOR = [
 
 # memory-model fault kinds, as numbered in tb_axi_mem
 FAULTS = {"unknown_rid": 1, "early_rlast": 2, "missing_rlast": 3, "exokay_r": 4,
-          "stray_b": 5, "exokay_b": 6, "lose_r": 7, "lose_b": 8}
+          "stray_b": 5, "exokay_b": 6, "lose_r": 7, "lose_b": 8, "slverr_first_beat": 9,
+          "slverr_b": 10}
 
 RESP_SLVERR, RESP_DECERR = 2, 3
 DONE, ABORTED, BUS_ERROR, PROT_ERROR = 1, 2, 3, 4
