@@ -52,13 +52,17 @@ Testbench
      - one build per configuration, generation, runs, known issues
 
 The memory model draws a latency of 40 to 200 cycles per burst, or a fixed
-latency for throughput runs. It returns bursts of different IDs out of order,
+latency for throughput runs, and B responses can take a latency range of
+their own. It returns bursts of different IDs out of order,
 either burst by burst or with beats interleaved, and keeps the order within
 an ID. AR, AW and W ready and R and B valid are dropped at random with set
 probabilities. An address range can answer SLVERR or DECERR on reads, writes
 or both. The responses a correct memory never sends can each be injected at
 a chosen burst: an unknown RID, an unknown BID, RLAST early, RLAST missing,
-EXOKAY on R or B, and a lost R or B burst. Instead of a burst number, the
+EXOKAY on R or B, and a lost R or B burst. SLVERR on the first beat of one
+read burst or on the B of one write burst is injected the same way. A stray
+R beat or B on a chosen ID can also be sent at any time, with the engine
+idle. Instead of a burst number, the
 illegal response can take the first burst that touches an address range, so
 that it lands in a chosen pass of a stripe job. A read that touches a hold
 range is answered a set number of cycles after the B that leaves no write
@@ -130,9 +134,16 @@ hexadecimal.
    * - ``latency``, ``ready_low``, ``gap``, ``reorder``
      - memory timing: latency range, percentage of ready drops and valid
        gaps, 0 in order, 1 bursts reordered across IDs, 2 beats interleaved
-   * - ``err_range``, ``fault``, ``fault_range``
-     - SLVERR or DECERR range on reads, writes or both, one illegal response
-       at a chosen burst or at the first burst that touches a range
+   * - ``b_latency``
+     - B latency range, apart from the read latency
+   * - ``err_range``, ``fault``, ``fault_next``, ``fault_range``
+     - SLVERR or DECERR range on reads, writes or both, one illegal or
+       SLVERR response at a chosen burst (counted from reset or from now)
+       or at the first burst that touches a range
+   * - ``stray``, ``strays_taken``
+     - send an R beat or a B on a chosen ID with no burst outstanding,
+       require every stray accepted within a limit (optionally all in one
+       cycle)
    * - ``mark``
      - count the memory's accepted responses so far, for ``check_counter``
        with ``since``
@@ -160,6 +171,11 @@ hexadecimal.
    * - ``wait``, ``wait_irq``, ``wait_status``, ``record``
      - wait for cycles, the interrupt, a STATUS value or a completion record,
        each with a cycle limit
+   * - ``anchor``, ``abort_anchor``, ``check_anchor``
+     - take the edge of a job's last B or first error response, counted from
+       its SUBMIT, as the anchor; place the ABORT's access phase at a signed
+       offset from it in a later run; require that the anchor came at the
+       same edge and the ABORT at its offset (see Abort against a job's end)
    * - ``start_at``, ``show``
      - wait until a given cycle (fails if it has passed), print a register
    * - ``idle``, ``poll_record``
@@ -555,6 +571,20 @@ Tests
        writes are outstanding, then ABORT; record, no AR or AW afterwards,
        next job bit-exact
      - REQ-JOB-03, REQ-MEM-02
+   * - TOP-ABT-07
+     - a 64x8 job at D = 32 with a 5x5 window, fixed read latency 30 and B
+       latency 12, no read outstanding at its last B, run again from reset
+       with the ABORT's access phase at every offset from 6 cycles before to
+       8 after that B: aborted before it, done at it and after, with record,
+       CNT_DONE, CNT_ABORTED, IRQ_STATUS and bit-exact planes of every done run
+     - REQ-JOB-03, REQ-JOB-02
+   * - TOP-ABT-08, 09
+     - the same job at read latency 40 and B latency 20, with SLVERR on the
+       first beat of the eighth read burst (08) or on the B of the eighth
+       write burst (09), run again with the ABORT at every offset from 3
+       cycles before to 3 after that response: aborted before it, bus error
+       with IRQ_STATUS.ERROR at it and after, CNT_BUS_ERR 1 in every run
+     - REQ-JOB-03, REQ-ERR-01
    * - TOP-ERR-01, 02, 11, 13, 14
      - SLVERR on reads, DECERR on writes, SLVERR with a queued job, DECERR
        on reads, SLVERR on writes
@@ -567,6 +597,12 @@ Tests
      - lost R burst and lost B, then ABORT, drain timeout, HALTED, SUBMIT
        refused, reset
      - REQ-ERR-03
+   * - TOP-ERR-15 to 18
+     - before any job, stray responses with the queue empty: one B on ID 0,
+       one R beat on ID 0, two B on IDs 6 and 1, an R beat and a B in the
+       same cycle. CNT_PROT_ERR read 100 and 200 cycles later, one count per
+       stray, IRQ_STATUS 0, then a 64x8 job exact with a clean record
+     - REQ-ERR-02, REQ-JOB-02
    * - TOP-ECC-01 to 12
      - one single and one double flip per RAM class, mid-frame (grid rows
        with rectification)
@@ -1134,13 +1170,13 @@ Requirement coverage
      - TOP-QUE-01, 02, TOP-ABT-02, TOP-ERR-11, 12
    * - REQ-JOB-02
      - every job test (record, interrupt, counters), TOP-QUE-02, TOP-RCT-07,
-       TOP-APB-02, TOP-CNT-01 to 03
+       TOP-APB-02, TOP-CNT-01 to 03, TOP-ABT-07, TOP-ERR-15 to 18
    * - REQ-JOB-03
-     - TOP-ABT-01 to 06, TOP-QUE-02, TOP-RST-03
+     - TOP-ABT-01 to 09, TOP-QUE-02, TOP-RST-03
    * - REQ-ERR-01
-     - TOP-ERR-01, 02, 11, 13, 14, TOP-CNT-03
+     - TOP-ERR-01, 02, 11, 13, 14, TOP-CNT-03, TOP-ABT-08, 09
    * - REQ-ERR-02
-     - TOP-ERR-03 to 08, 12
+     - TOP-ERR-03 to 08, 12, 15 to 18
    * - REQ-ERR-03
      - TOP-ERR-09, 10, TOP-RCT-08
    * - REQ-RST-01
@@ -1251,6 +1287,15 @@ Negative tests
    * - unknown RID or BID, RLAST early or missing, EXOKAY
      - status 4, IRQ ERROR, CNT_PROT_ERR
      - TOP-ERR-03 to 08, 12
+   * - ABORT from 6 cycles before to 8 after the last B of a job
+     - aborted before the B, done at it and after, planes exact when done
+     - TOP-ABT-07
+   * - ABORT from 3 cycles before to 3 after a SLVERR R beat or B
+     - aborted before the response, status 3 and IRQ ERROR at it and after
+     - TOP-ABT-08, 09
+   * - R beat or B on an ID with no burst outstanding, engine idle
+     - one CNT_PROT_ERR count each, no interrupt, next job done and exact
+     - TOP-ERR-15 to 18
    * - lost response
      - drain timeout, HALTED, IRQ HALT, records pushed
      - TOP-ERR-09, 10
@@ -1410,6 +1455,28 @@ job reads, and the last row's writes carry its last responses.
 The SECDED injection holds one armed flip per RAM, and a second flip armed
 in the same RAM replaces the first, so TOP-CNT-02 puts its two flips in two
 jobs.
+
+Abort against a job's end
+-------------------------
+
+The interface specification orders an ABORT against a job's last B, or
+against an error response, by the cycle of each at the ports, so these tests
+need an ABORT whose access phase lands on an exact edge. The memory answers
+at fixed latencies, in order and without back-pressure, so a job repeats its
+responses edge for edge after every reset. TOP-ABT-07 to 09 run the job once
+from reset without an ABORT and take the anchor: the edge of the last B
+(whose last R beat must come before it) or of the SLVERR response, counted
+from the SUBMIT's access phase. Each offset is then a new run from reset,
+with the same writes before the SUBMIT. ``abort_anchor`` starts the ABORT
+write two edges before its target, and ``check_anchor`` fails the run if the
+access phase missed the target or the anchor moved, and for the last B also
+if the number of B responses differs from the first run.
+
+The expected record, counters and IRQ_STATUS of each run come from the
+register-level model, with the abort and the job's end applied in the order
+that the offset gives. A done run loads the expected planes, which must be
+written whole and exact. An aborted run loads them as partial planes, whose
+written bytes must match the model.
 
 Reset tests
 -----------

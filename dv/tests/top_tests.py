@@ -883,6 +883,118 @@ def gen_halt(test, build, rng, fault="lose_r"):
     return case
 
 
+# ABORT AGAINST A JOB'S LAST RESPONSES
+# A first run from reset finds the edge of the job's last B or of its error
+# response, counted from the SUBMIT. Every later run repeats the job from reset
+# with the ABORT's access phase placed at one offset from that edge. The memory
+# answers at fixed latencies, in order and without back-pressure, so each run
+# repeats the first up to the ABORT, and check_anchor fails any run where the
+# edge moved or the ABORT missed its cycle.
+
+def race_run(case, build, job, offset, anchor, fault, timeout):
+    """One run of the job from reset: without an ABORT (offset None), which sets the
+    anchor, or with the ABORT at that offset from it."""
+    p = job.params
+    engine = M.Engine(build)
+    ends_done = anchor == "last_b" and (offset is None or offset >= 0)
+    case.cmd("reset", 4)
+    if ends_done:
+        case.expect_file("expect.txt", [job])
+    else:
+        case.expect_file("partial.txt", [], partial=[job])
+    case.reads_file("reads.txt", [job])
+    if fault:
+        case.cmd("fault_next", C.FAULTS[fault[0]], fault[1])
+        case.cmd("stop_check", 6)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, p)
+    engine.submit(p)
+    case.cmd("submit")
+
+    # order of the ABORT and the job's end at the ports
+    if offset is not None and offset < 0:
+        case.cmd("abort_anchor", "-%x" % -offset)
+        engine.abort()
+    elif offset is not None:
+        case.cmd("abort_anchor", "%x" % offset)
+    if anchor == "last_b":
+        if engine.running is not None:
+            engine.job_end(C.DONE, removed=job.result.stats["speckle"])
+    else:
+        engine.responses(bus=1)
+    if offset is not None and offset >= 0:
+        engine.abort()
+
+    case.cmd("record", engine.read_completion(), C.ALL, timeout)
+    case.cmd("wait_status", 0x73, 0x00, 20_000)
+    if offset is None:
+        case.cmd("anchor", anchor)
+    else:
+        case.cmd("check_anchor")
+    case.read(C.STATUS, engine.status)
+    case.read(C.IRQ_STATUS, engine.irq_status)
+    case.read(C.CNT_DONE, engine.cnt_done)
+    case.read(C.CNT_ABORTED, engine.cnt_aborted)
+    case.read(C.CNT_BUS_ERR, engine.cnt_bus_err)
+    case.read(C.CNT_PROT_ERR, engine.cnt_prot_err)
+    case.cmd("check_counter", C.CNT_BUS_ERR, "bus")
+    case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
+    case.cmd("check_output" if ends_done else "check_partial")
+    case.cmd("check_idle")
+    if fault:
+        case.cmd("stop_check", 0)
+
+
+def gen_abort_race(test, build, rng, offsets, anchor="last_b", latency=(30, 12), fault=None):
+    case = C.Case(test.test_id, build)
+    job = C.make_job(rng, build, 64, 8, 32, window=5, odd=False)
+    C.add_job(case, job)
+    C.compute(case, job)
+    case.memory_file()
+    for line in [("latency", latency[0], latency[0]), ("b_latency", latency[1], latency[1]),
+                 ("reorder", 0)]:
+        case.cmd(*line)
+    timeout = C.job_timeout(job.params, build)
+    case.comment("first run, which finds the %s edge" % anchor)
+    race_run(case, build, job, None, anchor, fault, timeout)
+    for offset in offsets:
+        case.comment("ABORT access phase %d cycles from the %s" % (offset, anchor))
+        race_run(case, build, job, offset, anchor, fault, timeout)
+    return case
+
+
+# STRAY RESPONSES WHILE IDLE
+
+def gen_idle_strays(test, build, rng, strays, together=False):
+    """Responses on IDs with no burst outstanding, before any job has run: each one
+    counts once in CNT_PROT_ERR, raises no interrupt, and the next job is exact."""
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    job = C.make_job(rng, build, 64, 8, 32, window=5)
+    C.add_job(case, job)
+    C.compute(case, job)
+    case.memory_file()
+    for line in RANDOM_LATENCY:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    case.read(C.STATUS, 0)
+    for channel, ident in strays:
+        case.cmd("stray", channel, ident)
+        engine.responses(prot=1)
+    case.cmd("strays_taken", 100, int(together))
+    for _ in range(2):
+        case.cmd("wait", 100)
+        case.read(C.CNT_PROT_ERR, engine.cnt_prot_err)
+        case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
+        case.read(C.IRQ_STATUS, engine.irq_status)
+        case.read(C.STATUS, engine.status)
+        case.read(C.COMPLETION, 0)
+    case.comment("the next job is exact")
+    next_job(case, engine, build, job, checks=[("read", C.IRQ_STATUS, 1 << 0, C.ALL)])
+    case.read(C.CNT_PROT_ERR, engine.cnt_prot_err)
+    return case
+
+
 # SECDED INJECTION
 
 RAM_CLASSES = ["cache", "pixline", "desc", "path", "grid", "median"]
@@ -3385,6 +3497,25 @@ TESTS = [
          args=dict(fault="lose_r")),
     Test("TOP-ERR-10", ["REQ-ERR-03"], gen_halt, tags=["error", "negative"], seed=100,
          args=dict(fault="lose_b")),
+    Test("TOP-ABT-07", ["REQ-JOB-03", "REQ-JOB-02"], gen_abort_race, tags=["abort"], seed=86,
+         args=dict(offsets=range(-6, 9))),
+    Test("TOP-ABT-08", ["REQ-JOB-03", "REQ-ERR-01"], gen_abort_race,
+         tags=["abort", "error", "negative"], seed=87,
+         args=dict(offsets=range(-3, 4), anchor="err", latency=(40, 20),
+                   fault=("slverr_first_beat", 8))),
+    Test("TOP-ABT-09", ["REQ-JOB-03", "REQ-ERR-01"], gen_abort_race,
+         tags=["abort", "error", "negative"], seed=88,
+         args=dict(offsets=range(-3, 4), anchor="err", latency=(40, 20),
+                   fault=("slverr_b", 8))),
+    Test("TOP-ERR-15", ["REQ-ERR-02", "REQ-JOB-02"], gen_idle_strays,
+         tags=["error", "negative"], seed=105, args=dict(strays=[("b", 0)])),
+    Test("TOP-ERR-16", ["REQ-ERR-02", "REQ-JOB-02"], gen_idle_strays,
+         tags=["error", "negative"], seed=106, args=dict(strays=[("r", 0)])),
+    Test("TOP-ERR-17", ["REQ-ERR-02", "REQ-JOB-02"], gen_idle_strays,
+         tags=["error", "negative"], seed=107, args=dict(strays=[("b", 6), ("b", 1)])),
+    Test("TOP-ERR-18", ["REQ-ERR-02", "REQ-JOB-02"], gen_idle_strays,
+         tags=["error", "negative"], seed=108,
+         args=dict(strays=[("r", 2), ("b", 1)], together=True)),
 ] + [
     Test("TOP-ECC-%02d" % (2 * k + flips), ["REQ-ECC-0%d" % flips], gen_secded,
          tags=["secded", "negative"], seed=110 + 2 * k + flips,

@@ -356,6 +356,15 @@ points of release 1.0 are:
   pessimistic figure and is not the sign-off: -2.335 ns at the default build,
   led by the lookup loop of the caches, which meets both the estimate and
   its layout. No layout of the whole engine has been run.
+- Order of an ABORT against a job's end and idle responses (TOP-ABT-07 to
+  09, TOP-ERR-15 to 18, known issues). An ABORT whose access phase comes in
+  the cycle of the job's last B or up to two cycles after it (and four after
+  it) gives an aborted record for a job that was done, and an ABORT in the
+  cycle of a SLVERR response or the cycle after it loses the bus error. A
+  stray R beat or B with the engine idle is counted only when the next job
+  starts, which then ends with protocol error status, and after two stray B
+  responses CNT_PROT_ERR rises in every cycle. The interface specification
+  gives the order by cycle at the ports and counts each stray once.
 - Throughput at a latency beyond the requirement (TOP-PRF-09). A rectified
   64x240 job at D = 32 under a fixed 200-cycle latency takes 2.627 cycles per
   pixel, against 2.208 at 100 cycles, because the cache stalls once the
