@@ -58,7 +58,9 @@ an ID. AR, AW and W ready and R and B valid are dropped at random with set
 probabilities. An address range can answer SLVERR or DECERR on reads, writes
 or both. The responses a correct memory never sends can each be injected at
 a chosen burst: an unknown RID, an unknown BID, RLAST early, RLAST missing,
-EXOKAY on R or B, and a lost R or B burst. Instead of a burst number, the
+EXOKAY on R or B, and a lost R or B burst. The script can also send a stray
+R beat or B on a chosen ID at any time, the engine idle included. Instead of
+a burst number, the
 illegal response can take the first burst that touches an address range, so
 that it lands in a chosen pass of a stripe job. A read that touches a hold
 range is answered a set number of cycles after the B that leaves no write
@@ -567,6 +569,12 @@ Tests
      - lost R burst and lost B, then ABORT, drain timeout, HALTED, SUBMIT
        refused, reset
      - REQ-ERR-03
+   * - TOP-ERR-15 to 18
+     - stray responses with the engine idle before the first job: one B,
+       one R beat, two B and two R beats back to back, and three strays 40
+       cycles apart. CNT_PROT_ERR counts each once and holds over 200
+       cycles, no interrupt, then a 64x8 job done and exact
+     - REQ-ERR-02
    * - TOP-ECC-01 to 12
      - one single and one double flip per RAM class, mid-frame (grid rows
        with rectification)
@@ -1140,7 +1148,7 @@ Requirement coverage
    * - REQ-ERR-01
      - TOP-ERR-01, 02, 11, 13, 14, TOP-CNT-03
    * - REQ-ERR-02
-     - TOP-ERR-03 to 08, 12
+     - TOP-ERR-03 to 08, 12, 15 to 18
    * - REQ-ERR-03
      - TOP-ERR-09, 10, TOP-RCT-08
    * - REQ-RST-01
@@ -1251,6 +1259,9 @@ Negative tests
    * - unknown RID or BID, RLAST early or missing, EXOKAY
      - status 4, IRQ ERROR, CNT_PROT_ERR
      - TOP-ERR-03 to 08, 12
+   * - stray R beat or B while idle
+     - CNT_PROT_ERR once each, no record or interrupt, next job done
+     - TOP-ERR-15 to 18
    * - lost response
      - drain timeout, HALTED, IRQ HALT, records pushed
      - TOP-ERR-09, 10
@@ -1467,9 +1478,9 @@ that every RAM wrapper has its select low (``en`` of a one-port RAM, ``wen``
 and ``ren`` of a two-port RAM) and that the clock enables of asg_warp,
 asg_rcache, asg_census, asg_cost, asg_sgm, asg_select and asg_post are off.
 The asg_rd and asg_wr enables must be off as well, except in the first cycle
-after reset, in a cycle in which the bus offers an R beat or a B response,
-and while the engine is halted, as the asg_pwr page describes under
-Clock enables.
+after reset, in a cycle in which the bus offers an R beat or a B response and
+the two cycles after it, and while the engine is halted, as the asg_pwr page
+describes under Clock enables.
 
 The RAM wrappers run on gated clocks that stop while the engine is idle, so
 their checkers sample on the free clock, which the part bound into

@@ -48,6 +48,25 @@ module asg_pwr (
   localparam CNT_W = `ASG_ECC_CNT_W;
   localparam INC_W = `ASG_ECC_INC_W;
 
+  // RESPONSE TAILS
+  // asg_rd and asg_wr classify a response two edges after its handshake and
+  // clear their event registers on the edge after that, so their clocks run
+  // for two cycles after each valid. With a shorter tail an event register
+  // would stay set on the stopped clock and asg_regs would count it in every
+  // cycle.
+  reg [1:0] rvalid_tail_reg;
+  reg [1:0] bvalid_tail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid_tail_reg <= 2'b00;
+      bvalid_tail_reg <= 2'b00;
+    end else begin
+      rvalid_tail_reg <= {rvalid_tail_reg[0], m_axi_rvalid};
+      bvalid_tail_reg <= {bvalid_tail_reg[0], m_axi_bvalid};
+    end
+  end
+
   // CLOCK ENABLES
   // Every enable is forced on in reset and in the unit_clear cycle, so that
   // each gated unit sees its synchronous reset and clear. unit_clear pulses
@@ -62,7 +81,8 @@ module asg_pwr (
     reset_tail_reg <= !rst_n;
   end
 
-  wire enable_rd = enable_common || reset_tail_reg || m_axi_rvalid || halted;
+  wire enable_rd = enable_common || reset_tail_reg || m_axi_rvalid || (|rvalid_tail_reg) ||
+      halted;
   wire enable_warp = !rst_n || unit_clear || (job_active && par_rectify);
   wire enable_rcache = enable_common;
   wire enable_census = enable_common;
@@ -71,7 +91,8 @@ module asg_pwr (
   wire enable_select = enable_common;
   wire enable_post = enable_common;
   wire enable_spk = !rst_n || unit_clear || (job_active && (|par_spk_size));
-  wire enable_wr = enable_common || reset_tail_reg || m_axi_bvalid || halted;
+  wire enable_wr = enable_common || reset_tail_reg || m_axi_bvalid || (|bvalid_tail_reg) ||
+      halted;
 
   // UNIT RESET
   // The unit_clear pulse also resets the RAM wrappers of the pipeline units,

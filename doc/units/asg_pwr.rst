@@ -71,9 +71,10 @@ Clock enables
    * - spk
      - ``!rst_n | unit_clear | (job_active & (par_spk_size != 0))``
    * - rd
-     - as the first row, or ``m_axi_rvalid`` or ``halted``
+     - as the first row, or ``halted``, or ``m_axi_rvalid`` in this cycle or
+       one of the two before
    * - wr
-     - as the first row, or ``m_axi_bvalid`` or ``halted``
+     - the same with ``m_axi_bvalid``
 
 Every enable is on while ``rst_n`` is low and in the ``unit_clear`` cycle,
 so each gated unit sees its synchronous reset and clear. ``unit_clear``
@@ -81,21 +82,26 @@ pulses with every ``job_clear`` and between the passes of a stripe job, so
 asg_rd and asg_wr see their ``job_clear`` too. ``job_active`` covers the job
 from its first ``job_start`` to ``job_clear``, including the drain and every
 changeover between passes, so asg_rd and asg_wr keep running until every
-burst has been answered. Outside a job
-asg_rd runs only in cycles with an R beat on the bus and asg_wr only with a
-B response, which lets them classify and count stray responses, and both run
-all the time while the engine is halted. asg_spk runs only in jobs with the
-speckle filter on, and in a job with SPK_SIZE = 0 its clock stays off while
-the stream passes through it. With the queue empty and no response on the
-bus, every unit clock is off.
+burst has been answered.
+
+Outside a job asg_rd runs only in cycles with an R beat on the bus and in the
+two cycles after, and asg_wr likewise with a B response. A manager takes the
+response on the edge after the handshake, loads its event registers
+(``rd_resp``, ``rd_bus_err``, ``rd_prot_err`` and their asg_wr peers) on the
+next and clears them on the third, so every stray response is counted once and
+no event register is left set on a stopped clock. Both run all the time while
+the engine is halted. asg_spk runs only in jobs with the speckle filter on,
+and in a job with SPK_SIZE = 0 its clock stays off while the stream passes
+through it. With the queue empty and no response on the bus, every unit clock
+is off.
 
 The enables are combinational from ``rst_n``, the job control registers of
-asg_regs and the two AXI valids, and the latch holds them through the high
-phase. ``m_axi_rvalid`` and ``m_axi_bvalid`` each pass only the OR of their
-enable on the way to the latch, and drive nothing else here. An enable must
-settle before the rising edge that closes the latch. One that arrives after
-the falling edge, as the port inputs with their 40% input delay can, borrows
-from the low phase, and timing reports such a path with zero slack.
+asg_regs, the two AXI valids and their tail registers, and the latch holds
+them through the high phase. ``m_axi_rvalid`` and ``m_axi_bvalid`` each reach
+only the OR of their enable and their tail register. An enable must settle
+before the rising edge that closes the latch. One that arrives after the
+falling edge, as the port inputs with their 40% input delay can, borrows from
+the low phase, and timing reports such a path with zero slack.
 
 Every unit runs on a gated clock while asg_regs runs on the free one, so
 flops on both sides of one edge exchange data. We checked in Verilator 5.052,
@@ -152,11 +158,13 @@ Assertions
 ----------
 
 ``dv/sva/asg_pwr_sva.sv`` checks that every enable is on in reset and in the
-``unit_clear`` cycle, and that outside reset and clear with ``job_active``
-low every unit enable is off, except the rd enable while ``m_axi_rvalid`` is
-high or the engine is halted and the wr enable while ``m_axi_bvalid`` is high
-or the engine is halted. The spk enable is checked to be off outside the
-clear cycle whenever SPK_SIZE is 0, and on in every job cycle otherwise.
+``unit_clear`` cycle, that the rd and wr enables stay on for two cycles after
+each ``m_axi_rvalid`` and ``m_axi_bvalid``, and that outside reset and clear
+with ``job_active`` low every unit enable is off, except the rd enable while
+``m_axi_rvalid`` is high, in the two cycles after or while the engine is
+halted, and the wr enable likewise with ``m_axi_bvalid``. The spk enable is
+checked to be off outside the clear cycle whenever SPK_SIZE is 0, and on in
+every job cycle otherwise.
 
 ``dv/sva/asg_idle_sva.sv`` checks the same enables at the level of the
 engine. Whenever the queue is empty, no job runs and ``job_clear`` is low, it

@@ -48,6 +48,14 @@ module asg_idle_sva (
   logic reset_tail = 1'b1;
   always @(posedge clk) reset_tail <= !rst_n;
 
+  // The AXI managers run for two cycles after each response valid.
+  logic [1:0] rvalid_tail = 2'b00;
+  logic [1:0] bvalid_tail = 2'b00;
+  always @(posedge clk) begin
+    rvalid_tail <= {rvalid_tail[0], m_axi_rvalid};
+    bvalid_tail <= {bvalid_tail[0], m_axi_bvalid};
+  end
+
   logic job_seen = 1'b0;  // a job has ended since reset
   always @(posedge clk) begin
     if (!rst_n) job_seen <= 1'b0;
@@ -70,10 +78,12 @@ module asg_idle_sva (
   // the engine is idle, which can only be a stray one, and run throughout a
   // halt, when they wait for reset.
   a_rd_off_when_idle :
-  assert property (idle && !reset_tail && !m_axi_rvalid && !halted |-> !enable_rd)
+  assert property (idle && !reset_tail && !m_axi_rvalid && rvalid_tail == 2'b00 && !halted
+                   |-> !enable_rd)
   else $error("asg_rd clock enabled while the engine is idle");
   a_wr_off_when_idle :
-  assert property (idle && !reset_tail && !m_axi_bvalid && !halted |-> !enable_wr)
+  assert property (idle && !reset_tail && !m_axi_bvalid && bvalid_tail == 2'b00 && !halted
+                   |-> !enable_wr)
   else $error("asg_wr clock enabled while the engine is idle");
 
   // IDLE GAPS

@@ -49,11 +49,27 @@ module asg_pwr_sva (
     enable_spk
   };
 
+  // CYCLES AFTER RESPONSES
+  logic [1:0] rvalid_after = 2'b00;
+  logic [1:0] bvalid_after = 2'b00;
+
+  always @(posedge clk) begin
+    rvalid_after <= {rvalid_after[0], m_axi_rvalid};
+    bvalid_after <= {bvalid_after[0], m_axi_bvalid};
+  end
+
   // FORCED ON
   a_on_in_reset :
   assert property (!rst_n |-> &enables);
   a_on_in_clear :
   assert property (unit_clear |-> &enables);
+
+  // The managers take a response on the edge after the handshake, classify
+  // it on the next and clear their event registers on the one after.
+  a_rd_on_after_rvalid :
+  assert property (disable iff (!rst_n) m_axi_rvalid |-> enable_rd ##1 enable_rd ##1 enable_rd);
+  a_wr_on_after_bvalid :
+  assert property (disable iff (!rst_n) m_axi_bvalid |-> enable_wr ##1 enable_wr ##1 enable_wr);
 
   // OFF WHEN PARKED
   // Outside reset and clear and without a job, only the AXI managers may
@@ -62,10 +78,12 @@ module asg_pwr_sva (
   assert property (disable iff (!rst_n) !job_active && !unit_clear |-> core_enables == 8'd0);
   a_rd_off_when_idle :
   assert property (disable iff (!rst_n)
-      !job_active && !unit_clear && !m_axi_rvalid && !halted && !reset_tail_reg |-> !enable_rd);
+      !job_active && !unit_clear && !m_axi_rvalid && rvalid_after == 2'b00 && !halted &&
+      !reset_tail_reg |-> !enable_rd);
   a_wr_off_when_idle :
   assert property (disable iff (!rst_n)
-      !job_active && !unit_clear && !m_axi_bvalid && !halted && !reset_tail_reg |-> !enable_wr);
+      !job_active && !unit_clear && !m_axi_bvalid && bvalid_after == 2'b00 && !halted &&
+      !reset_tail_reg |-> !enable_wr);
   // The speckle filter runs only in jobs that turn it on
   a_spk_off_when_filter_off :
   assert property (disable iff (!rst_n) !unit_clear && (par_spk_size == '0) |-> !enable_spk);

@@ -108,6 +108,8 @@ module tb_axi_mem (
   bit         r_stray;                // the beat on the bus is a stray one
   int         stray_r_pending = 0;
   int         stray_b_pending = 0;
+  logic [3:0] stray_r_ids[$];         // IDs of the strays that the script asked for
+  logic [3:0] stray_b_ids[$];
   int         b_cur;
   bit         b_stray;
 
@@ -174,6 +176,17 @@ module tb_axi_mem (
         count++;
       end
     return count;
+  endfunction
+
+  // A stray response with a chosen ID, sent as soon as its channel is free.
+  function automatic void add_stray(bit on_b, logic [3:0] id);
+    if (on_b) begin
+      stray_b_ids.push_back(id);
+      stray_b_pending++;
+    end else begin
+      stray_r_ids.push_back(id);
+      stray_r_pending++;
+    end
   endfunction
 
   function automatic void set_fault(int kind, int at);
@@ -290,6 +303,8 @@ module tb_axi_mem (
       w_q.delete();
       stray_r_pending = 0;
       stray_b_pending = 0;
+      stray_r_ids.delete();
+      stray_b_ids.delete();
       r_cur = -1;
       b_cur = -1;
       r_stray = 0;
@@ -436,7 +451,7 @@ module tb_axi_mem (
           if (stray_r_pending > 0 && r_cur < 0) begin
             r_stray = 1;
             rvalid <= 1'b1;
-            rid <= STRAY_ID;
+            rid <= stray_r_ids.size() > 0 ? stray_r_ids.pop_front() : STRAY_ID;
             rdata <= 64'hDEAD_BEEF_DEAD_BEEF;
             rresp <= 2'b00;
             rlast <= 1'b1;
@@ -469,7 +484,7 @@ module tb_axi_mem (
           if (stray_b_pending > 0) begin
             b_stray = 1;
             bvalid <= 1'b1;
-            bid <= STRAY_ID;
+            bid <= stray_b_ids.size() > 0 ? stray_b_ids.pop_front() : STRAY_ID;
             bresp <= 2'b00;
           end else begin
             b_cur = pick(b_q, reorder == 0);

@@ -680,6 +680,12 @@ module tb_top #(
           void'($sscanf(line_text, "fault %h %h", a0, a1));
           u_mem.set_fault(int'(a0), int'(a1));
         end
+        "stray": begin
+          // stray r|b ID: one R beat or B on that ID, with no burst outstanding on it
+          void'($sscanf(line_text, "stray %s %h", s0, a0));
+          if (s0 != "r" && s0 != "b") fail({"stray takes r or b, not ", s0});
+          u_mem.add_stray(s0 == "b", a0[3:0]);
+        end
         "fault_range": begin
           // fault_range KIND LO HI: the fault takes the first burst that touches the range
           void'($sscanf(line_text, "fault_range %h %h %h", a0, a1, a2));

@@ -883,6 +883,49 @@ def gen_halt(test, build, rng, fault="lose_r"):
     return case
 
 
+def gen_idle_stray(test, build, rng, strays, gap=0):
+    """Stray responses while the engine is idle, then a job that must be done and exact.
+
+    Each stray counts once in CNT_PROT_ERR, the count stays put while the engine
+    waits, and neither the job nor the interrupt status sees them. With no gap
+    the strays of one channel come back to back.
+    """
+    case = C.Case(test.test_id, build)
+    job = C.make_job(rng, build, 64, 8, 32, odd=False)
+    C.add_job(case, job)
+    C.compute(case, job)
+    case.memory_file()
+    case.expect_file("expect.txt", [job])
+    case.reads_file("reads.txt", [job])
+    for line in RANDOM_LATENCY:
+        case.cmd(*line)
+    case.comment("strays with the queue empty and no job run yet")
+    for channel, ident in strays:
+        case.cmd("stray", channel, ident)
+        if gap:
+            case.cmd("wait", gap)
+    case.cmd("wait", 100)
+    case.read(C.CNT_PROT_ERR, len(strays))
+    case.cmd("wait", 100)
+    case.read(C.CNT_PROT_ERR, len(strays))
+    case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
+    case.read(C.CNT_BUS_ERR, 0)
+    case.read(C.IRQ_STATUS, 0)
+    case.comment("the next job is done and exact")
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, job.params)
+    case.cmd("submit")
+    case.cmd("wait_irq", C.job_timeout(job.params, build))
+    case.cmd("record", C.record_value(0, C.DONE), C.ALL, 0x1000)
+    case.read(C.IRQ_STATUS, 0x1)
+    case.read(C.CNT_DONE, 1)
+    case.read(C.CNT_PROT_ERR, len(strays))
+    case.read(C.CNT_BUS_ERR, 0)
+    case.cmd("check_output")
+    case.cmd("check_idle")
+    return case
+
+
 # SECDED INJECTION
 
 RAM_CLASSES = ["cache", "pixline", "desc", "path", "grid", "median"]
@@ -3381,6 +3424,14 @@ TESTS = [
          args=dict(channel="rd", resp=C.RESP_DECERR)),
     Test("TOP-ERR-14", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=104,
          args=dict(channel="wr", resp=C.RESP_SLVERR)),
+    Test("TOP-ERR-15", ["REQ-ERR-02"], gen_idle_stray, tags=["error", "negative"], seed=105,
+         args=dict(strays=[("b", 0)])),
+    Test("TOP-ERR-16", ["REQ-ERR-02"], gen_idle_stray, tags=["error", "negative"], seed=106,
+         args=dict(strays=[("r", 2)])),
+    Test("TOP-ERR-17", ["REQ-ERR-02"], gen_idle_stray, tags=["error", "negative"], seed=107,
+         args=dict(strays=[("b", 6), ("b", 1), ("r", 0), ("r", 5)])),
+    Test("TOP-ERR-18", ["REQ-ERR-02"], gen_idle_stray, tags=["error", "negative"], seed=108,
+         args=dict(strays=[("b", 6), ("b", 1), ("r", 1)], gap=40)),
     Test("TOP-ERR-09", ["REQ-ERR-03"], gen_halt, tags=["error", "negative"], seed=99,
          args=dict(fault="lose_r")),
     Test("TOP-ERR-10", ["REQ-ERR-03"], gen_halt, tags=["error", "negative"], seed=100,
