@@ -378,14 +378,16 @@ Power
 asg_pwr drives one gated clock per unit through ``asg_clock_gate`` (a latch
 open while the clock is low, and an AND), the only intended latch. asg_regs
 and asg_pwr run on the free clock. A unit's enable is high while rst_n is low,
-in the unit_clear cycle and the cycle after it (the unit reset register is low
-then), and while the running job needs the unit (asg_warp only with rectify,
-asg_spk only with SPK_SIZE not 0). asg_rd's enable is also high while
-``m_axi_rvalid`` is high, in the two cycles after, and while halted, and
+in the unit_clear cycle, in the cycle after it or after reset (the unit reset
+register is low then), and while the running job needs the unit (asg_warp only
+with rectify, asg_spk only with SPK_SIZE not 0). asg_rd's enable is also high
+while ``m_axi_rvalid`` is high, in the two cycles after, and while halted, and
 asg_wr's likewise with ``m_axi_bvalid``. A response is classified two edges
 after its handshake, so every response is classified and counted once, and no
-event register of a manager is left set on a stopped clock. With the queue empty every unit clock
-and every RAM select is off, which bound assertions check outside reset.
+event register of a manager is left set on a stopped clock. With the queue
+empty every unit clock and every RAM select is off, apart from the unit clocks
+in the cycle after reset or a clear, which bound assertions check outside
+reset.
 
 Inside a unit, pipeline registers load only with valid data, and lanes, rows
 and window entries outside the job's range hold their inputs, so energy per

@@ -70,6 +70,11 @@ reads until the script releases them, which holds a stripe job in the
 changeover between two passes for as long as a test needs. The model is reset
 with the engine.
 
+The pipeline units take their reset from registers of asg_pwr, which hold no
+known value before the first clock edge of a run from a random start state.
+tb_top therefore turns the assertions in the engine off until that edge has
+passed, with ``rst_n`` low throughout.
+
 The scoreboard holds the expected bytes of each output plane row. A write
 outside those rows, a second write of one byte, a burst spanning two rows and
 a burst below the previous one of its plane are errors at once.
@@ -1464,10 +1469,11 @@ control outputs to be known whenever reset is released.
      - write to ID, misaligned read, SIZE write, ABORT, COMPLETION read and
        write, IRQ_ENABLE write
 
-Not tested: a reset in the middle of an APB transfer, and a reset with
-writes outstanding in a rectified job (TOP-RST-02 resets with reads only
-outstanding, and writes are outstanding at reset only in TOP-RST-04 and
-TOP-ERR-10).
+Not tested: a reset in the middle of an APB transfer, a reset of a single
+cycle while a job runs (which the unit resets do not support, see the asg_pwr
+notes), and a reset with writes outstanding in a rectified job (TOP-RST-02
+resets with reads only outstanding, and writes are outstanding at reset only
+in TOP-RST-04 and TOP-ERR-10).
 
 Idle checker
 ------------
@@ -1477,10 +1483,13 @@ is in IDLE and ``job_clear`` is low. In every idle cycle the checker asserts
 that every RAM wrapper has its select low (``en`` of a one-port RAM, ``wen``
 and ``ren`` of a two-port RAM) and that the clock enables of asg_warp,
 asg_rcache, asg_census, asg_cost, asg_sgm, asg_select and asg_post are off.
-The asg_rd and asg_wr enables must be off as well, except in the first cycle
-after reset, in a cycle in which the bus offers an R beat or a B response and
-the two cycles after it, and while the engine is halted, as the asg_pwr page
-describes under Clock enables.
+The pipeline unit enables may be on only in the first cycle after reset and
+in the cycle after ``job_clear``, when the unit resets are low. The asg_rd
+and asg_wr enables must be off as well, except in the first cycle after
+reset, in a cycle in which the bus offers an R beat or a B response and the
+two cycles after it, and while the engine is halted, as the asg_pwr page
+describes under Clock enables. The RAM selects are checked in every idle
+cycle, those included.
 
 The RAM wrappers run on gated clocks that stop while the engine is idle, so
 their checkers sample on the free clock, which the part bound into

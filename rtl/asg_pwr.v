@@ -1,4 +1,4 @@
-// Unit clock enables, unit clock gates and SECDED event summing.
+// Unit resets, clock enables and clock gates, and SECDED event summing.
 `include "asg_defs.vh"
 
 module asg_pwr (
@@ -22,7 +22,16 @@ module asg_pwr (
     output wire                                       gclk_post,
     output wire                                       gclk_spk,
     output wire                                       gclk_wr,
-    output wire                                       unit_rst_n,
+    output wire                                       warp_rst_n,
+    output wire                                       rcache_l_rst_n,
+    output wire                                       rcache_r_rst_n,
+    output wire                                       census_l_rst_n,
+    output wire                                       census_r_rst_n,
+    output wire                                       cost_rst_n,
+    output wire                                       sgm_rst_n,
+    output wire                                       select_rst_n,
+    output wire                                       post_rst_n,
+    output wire                                       spk_rst_n,
     input  wire [                 `ASG_ECC_CNT_W-1:0] rcache_l_corr_cnt,
     input  wire [                 `ASG_ECC_CNT_W-1:0] rcache_l_uncorr_cnt,
     input  wire [                 `ASG_ECC_CNT_W-1:0] rcache_r_corr_cnt,
@@ -48,6 +57,67 @@ module asg_pwr (
   localparam CNT_W = `ASG_ECC_CNT_W;
   localparam INC_W = `ASG_ECC_INC_W;
 
+  // UNIT RESETS
+  // One register a unit instance, so that each unit's reset tree starts from
+  // a flop at its own boundary and not from the rst_n port through a gate.
+  // Each is low in the cycle after rst_n low or unit_clear high.
+  reg warp_rst_n_reg;
+  reg rcache_l_rst_n_reg;
+  reg rcache_r_rst_n_reg;
+  reg census_l_rst_n_reg;
+  reg census_r_rst_n_reg;
+  reg cost_rst_n_reg;
+  reg sgm_rst_n_reg;
+  reg select_rst_n_reg;
+  reg post_rst_n_reg;
+  reg spk_rst_n_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      warp_rst_n_reg     <= 1'b0;
+      rcache_l_rst_n_reg <= 1'b0;
+      rcache_r_rst_n_reg <= 1'b0;
+      census_l_rst_n_reg <= 1'b0;
+      census_r_rst_n_reg <= 1'b0;
+      cost_rst_n_reg     <= 1'b0;
+      sgm_rst_n_reg      <= 1'b0;
+      select_rst_n_reg   <= 1'b0;
+      post_rst_n_reg     <= 1'b0;
+      spk_rst_n_reg      <= 1'b0;
+    end else begin
+      warp_rst_n_reg     <= !unit_clear;
+      rcache_l_rst_n_reg <= !unit_clear;
+      rcache_r_rst_n_reg <= !unit_clear;
+      census_l_rst_n_reg <= !unit_clear;
+      census_r_rst_n_reg <= !unit_clear;
+      cost_rst_n_reg     <= !unit_clear;
+      sgm_rst_n_reg      <= !unit_clear;
+      select_rst_n_reg   <= !unit_clear;
+      post_rst_n_reg     <= !unit_clear;
+      spk_rst_n_reg      <= !unit_clear;
+    end
+  end
+
+  assign warp_rst_n     = warp_rst_n_reg;
+  assign rcache_l_rst_n = rcache_l_rst_n_reg;
+  assign rcache_r_rst_n = rcache_r_rst_n_reg;
+  assign census_l_rst_n = census_l_rst_n_reg;
+  assign census_r_rst_n = census_r_rst_n_reg;
+  assign cost_rst_n     = cost_rst_n_reg;
+  assign sgm_rst_n      = sgm_rst_n_reg;
+  assign select_rst_n   = select_rst_n_reg;
+  assign post_rst_n     = post_rst_n_reg;
+  assign spk_rst_n      = spk_rst_n_reg;
+
+  wire warp_in_reset = !warp_rst_n_reg;
+  wire rcache_in_reset = !rcache_l_rst_n_reg || !rcache_r_rst_n_reg;
+  wire census_in_reset = !census_l_rst_n_reg || !census_r_rst_n_reg;
+  wire cost_in_reset = !cost_rst_n_reg;
+  wire sgm_in_reset = !sgm_rst_n_reg;
+  wire select_in_reset = !select_rst_n_reg;
+  wire post_in_reset = !post_rst_n_reg;
+  wire spk_in_reset = !spk_rst_n_reg;
+
   // RESPONSE TAILS
   // asg_rd and asg_wr classify a response two edges after its handshake and
   // clear their event registers on the edge after that, so their clocks run
@@ -70,7 +140,8 @@ module asg_pwr (
   // CLOCK ENABLES
   // Every enable is forced on in reset and in the unit_clear cycle, so that
   // each gated unit sees its synchronous reset and clear. unit_clear pulses
-  // with every job_clear, so asg_rd and asg_wr see theirs as well.
+  // with every job_clear, so asg_rd and asg_wr see theirs as well. A pipeline
+  // unit also runs in the cycle in which its reset register is low.
   wire enable_common = !rst_n || unit_clear || job_active;
 
   // The AXI managers also run in the first cycle after reset, so that their
@@ -83,22 +154,16 @@ module asg_pwr (
 
   wire enable_rd = enable_common || reset_tail_reg || m_axi_rvalid || (|rvalid_tail_reg) ||
       halted;
-  wire enable_warp = !rst_n || unit_clear || (job_active && par_rectify);
-  wire enable_rcache = enable_common;
-  wire enable_census = enable_common;
-  wire enable_cost = enable_common;
-  wire enable_sgm = enable_common;
-  wire enable_select = enable_common;
-  wire enable_post = enable_common;
-  wire enable_spk = !rst_n || unit_clear || (job_active && (|par_spk_size));
+  wire enable_warp = !rst_n || unit_clear || warp_in_reset || (job_active && par_rectify);
+  wire enable_rcache = enable_common || rcache_in_reset;
+  wire enable_census = enable_common || census_in_reset;
+  wire enable_cost = enable_common || cost_in_reset;
+  wire enable_sgm = enable_common || sgm_in_reset;
+  wire enable_select = enable_common || select_in_reset;
+  wire enable_post = enable_common || post_in_reset;
+  wire enable_spk = !rst_n || unit_clear || spk_in_reset || (job_active && (|par_spk_size));
   wire enable_wr = enable_common || reset_tail_reg || m_axi_bvalid || (|bvalid_tail_reg) ||
       halted;
-
-  // UNIT RESET
-  // The unit_clear pulse also resets the RAM wrappers of the pipeline units,
-  // so that a read still in flight at the end of a job or pass cannot deliver
-  // its word into the next one after the unit clock has stopped.
-  assign unit_rst_n = rst_n & ~unit_clear;
 
   // CLOCK GATES
   asg_clock_gate u_gate_rd (
@@ -168,8 +233,9 @@ module asg_pwr (
   );
 
   // SECDED EVENT SUMS
-  // A count is taken only in a cycle whose edge reaches the unit, because a
-  // stopped unit holds its rvalid and would otherwise be counted every cycle.
+  // rcache, sgm and warp register their counts with a reset, and the last
+  // edge before their clock stops is a unit reset edge, so those registers
+  // read 0 while stopped. They are taken while the unit enable is high.
   function [INC_W-1:0] gated;
     input [CNT_W-1:0] count;
     input enable;
@@ -178,9 +244,11 @@ module asg_pwr (
     end
   endfunction
 
-  // Census, cost, post and spk register their counts on their own clock.
-  // Those registers are taken while the enable of the previous cycle shows
-  // that they were loaded.
+  // Census, cost, post and spk load their count registers on every edge of
+  // their clock, the first three without a reset. A count is taken only when
+  // the edge that loaded it ran outside the unit reset. A word that a RAM
+  // wrapper decodes in the reset cycle after a clear belongs to a read that
+  // the clear cut, and no class counts it.
   reg loaded_census_reg;
   reg loaded_cost_reg;
   reg loaded_post_reg;
@@ -193,10 +261,10 @@ module asg_pwr (
       loaded_post_reg   <= 1'b0;
       loaded_spk_reg    <= 1'b0;
     end else begin
-      loaded_census_reg <= enable_census;
-      loaded_cost_reg   <= enable_cost;
-      loaded_post_reg   <= enable_post;
-      loaded_spk_reg    <= enable_spk;
+      loaded_census_reg <= enable_census && !census_in_reset;
+      loaded_cost_reg   <= enable_cost && !cost_in_reset;
+      loaded_post_reg   <= enable_post && !post_in_reset;
+      loaded_spk_reg    <= enable_spk && !spk_in_reset;
     end
   end
 

@@ -139,7 +139,18 @@ module asg_top #(
   wire                         gclk_post;
   wire                         gclk_spk;
   wire                         gclk_wr;
-  wire                         unit_rst_n;
+
+  // UNIT RESETS
+  wire                         warp_rst_n;
+  wire                         rcache_l_rst_n;
+  wire                         rcache_r_rst_n;
+  wire                         census_l_rst_n;
+  wire                         census_r_rst_n;
+  wire                         cost_rst_n;
+  wire                         sgm_rst_n;
+  wire                         select_rst_n;
+  wire                         post_rst_n;
+  wire                         spk_rst_n;
 
   // SECDED EVENTS
   wire [  `ASG_ECC_CNT_W-1:0]  rcache_l_corr_cnt;
@@ -369,7 +380,16 @@ module asg_top #(
       .gclk_post          (gclk_post),
       .gclk_spk           (gclk_spk),
       .gclk_wr            (gclk_wr),
-      .unit_rst_n         (unit_rst_n),
+      .warp_rst_n         (warp_rst_n),
+      .rcache_l_rst_n     (rcache_l_rst_n),
+      .rcache_r_rst_n     (rcache_r_rst_n),
+      .census_l_rst_n     (census_l_rst_n),
+      .census_r_rst_n     (census_r_rst_n),
+      .cost_rst_n         (cost_rst_n),
+      .sgm_rst_n          (sgm_rst_n),
+      .select_rst_n       (select_rst_n),
+      .post_rst_n         (post_rst_n),
+      .spk_rst_n          (spk_rst_n),
       .rcache_l_corr_cnt  (rcache_l_corr_cnt),
       .rcache_l_uncorr_cnt(rcache_l_uncorr_cnt),
       .rcache_r_corr_cnt  (rcache_r_corr_cnt),
@@ -455,7 +475,7 @@ module asg_top #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_warp (
       .clk             (gclk_warp),
-      .rst_n           (unit_rst_n),
+      .rst_n           (warp_rst_n),
       .job_start       (job_start),
       .job_clear       (unit_clear),
       .par_grid_addr   (par_grid_addr),
@@ -493,7 +513,7 @@ module asg_top #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_rcache_l (
       .clk           (gclk_rcache_l),
-      .rst_n         (unit_rst_n),
+      .rst_n         (rcache_l_rst_n),
       .job_start     (job_start),
       .job_clear     (unit_clear),
       .par_addr      (par_left_addr),
@@ -534,7 +554,7 @@ module asg_top #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_rcache_r (
       .clk           (gclk_rcache_r),
-      .rst_n         (unit_rst_n),
+      .rst_n         (rcache_r_rst_n),
       .job_start     (job_start),
       .job_clear     (unit_clear),
       .par_addr      (par_right_addr),
@@ -577,7 +597,7 @@ module asg_top #(
       .LEFT     (1)
   ) u_census_l (
       .clk           (gclk_census),
-      .rst_n         (unit_rst_n),
+      .rst_n         (census_l_rst_n),
       .job_start     (job_start),
       .job_clear     (unit_clear),
       .par_width     (par_width),
@@ -605,7 +625,7 @@ module asg_top #(
       .LEFT     (0)
   ) u_census_r (
       .clk           (gclk_census),
-      .rst_n         (unit_rst_n),
+      .rst_n         (census_r_rst_n),
       .job_start     (job_start),
       .job_clear     (unit_clear),
       .par_width     (par_width),
@@ -635,7 +655,7 @@ module asg_top #(
       .LANES    (LANES)
   ) u_cost (
       .clk           (gclk_cost),
-      .rst_n         (unit_rst_n),
+      .rst_n         (cost_rst_n),
       .job_start     (job_start),
       .job_clear     (unit_clear),
       .par_width     (par_width),
@@ -675,7 +695,7 @@ module asg_top #(
       .LANES    (LANES)
   ) u_sgm (
       .clk           (gclk_sgm),
-      .rst_n         (unit_rst_n),
+      .rst_n         (sgm_rst_n),
       .job_start     (job_start),
       .job_clear     (unit_clear),
       .par_width     (par_width),
@@ -712,7 +732,7 @@ module asg_top #(
       .LANES    (LANES)
   ) u_select (
       .clk         (gclk_select),
-      .rst_n       (unit_rst_n),
+      .rst_n       (select_rst_n),
       .job_start   (job_start),
       .job_clear   (unit_clear),
       .par_width   (par_width),
@@ -741,7 +761,7 @@ module asg_top #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_post (
       .clk           (gclk_post),
-      .rst_n         (unit_rst_n),
+      .rst_n         (post_rst_n),
       .job_start     (job_start),
       .job_clear     (unit_clear),
       .par_width     (par_width),
@@ -769,7 +789,7 @@ module asg_top #(
       .SPK_ROWS (SPK_ROWS)
   ) u_spk (
       .clk           (gclk_spk),
-      .rst_n         (unit_rst_n),
+      .rst_n         (spk_rst_n),
       .job_start     (job_start),
       .job_clear     (unit_clear),
       .par_width     (par_width),

@@ -248,12 +248,12 @@ Use from a unit
   the port between requesters must arbitrate before the wrapper.
 - A two-port RAM must never read and write the same address in one cycle.
   The read result for that case is not defined.
-- The read pipeline is cleared by ``rst_n`` only. A unit clock stops after
-  ``job_clear``, so a read issued in the ``job_clear`` cycle would leave
-  ``rvalid`` pending until the next job. A unit must either issue no read in
-  that cycle or drive the wrapper's ``rst_n`` with ``rst_n & ~job_clear``.
-  asg_pwr counts a unit's SECDED events only in cycles where the unit clock
-  runs, so a held ``rvalid`` is not counted while the clock is off.
+- The read pipeline is cleared by ``rst_n`` only. The wrappers of a
+  pipeline unit take the unit's reset from asg_pwr, which is low, with the
+  unit clock running, in the cycle after each ``job_clear``. A read issued in
+  the ``job_clear`` cycle or the one before is therefore dropped at that
+  edge, and no ``rvalid`` is left pending while the clock is off. asg_pwr
+  counts no SECDED event that a wrapper decodes in its unit's reset cycle.
 
 Fault injection
 ---------------

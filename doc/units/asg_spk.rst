@@ -632,8 +632,8 @@ Ports
    * - clk, rst_n
      - in
      - 1, 1
-     - the unit's gated clock and unit reset (job_clear included, as for
-       asg_post)
+     - the unit's gated clock and its reset from asg_pwr, also low in the
+       cycle after each job_clear
    * - job_start, job_clear
      - in
      - 1, 1

@@ -44,9 +44,14 @@ module asg_idle_sva (
   assign asg_idle_pkg::idle = idle;
 
   // The AXI managers also run in the first cycle after reset, to raise their
-  // registered ready outputs.
+  // registered ready outputs. The pipeline units run in that cycle and in the
+  // cycle after each job_clear, when their reset registers are low.
   logic reset_tail = 1'b1;
-  always @(posedge clk) reset_tail <= !rst_n;
+  logic clear_tail = 1'b0;
+  always @(posedge clk) begin
+    reset_tail <= !rst_n;
+    clear_tail <= job_clear;
+  end
 
   // The AXI managers run for two cycles after each response valid.
   logic [1:0] rvalid_tail = 2'b00;
@@ -68,10 +73,10 @@ module asg_idle_sva (
   };
 
   a_units_off_when_idle :
-  assert property (idle |-> core_enables == 7'd0)
+  assert property (idle && !reset_tail && !clear_tail |-> core_enables == 7'd0)
   else $error("unit clock enables 0x%02x while the engine is idle", core_enables);
   a_spk_off_when_idle :
-  assert property (idle |-> !enable_spk)
+  assert property (idle && !reset_tail && !clear_tail |-> !enable_spk)
   else $error("asg_spk clock enabled while the engine is idle");
 
   // asg_rd and asg_wr may run to take a response that the bus offers while

@@ -1,4 +1,4 @@
-// Clock enable rules of asg_pwr.
+// Clock enable and unit reset rules of asg_pwr.
 `include "asg_defs.vh"
 
 module asg_pwr_sva (
@@ -49,11 +49,13 @@ module asg_pwr_sva (
     enable_spk
   };
 
-  // CYCLES AFTER RESPONSES
+  // CYCLES AFTER RESET, CLEAR AND RESPONSES
+  logic       reset_cycle = 1'b1;  // the unit resets are low
   logic [1:0] rvalid_after = 2'b00;
   logic [1:0] bvalid_after = 2'b00;
 
   always @(posedge clk) begin
+    reset_cycle  <= !rst_n || unit_clear;
     rvalid_after <= {rvalid_after[0], m_axi_rvalid};
     bvalid_after <= {bvalid_after[0], m_axi_bvalid};
   end
@@ -63,6 +65,8 @@ module asg_pwr_sva (
   assert property (!rst_n |-> &enables);
   a_on_in_clear :
   assert property (unit_clear |-> &enables);
+  a_units_on_in_unit_reset :
+  assert property (reset_cycle |-> &core_enables);
 
   // The managers take a response on the edge after the handshake, classify
   // it on the next and clear their event registers on the one after.
@@ -72,10 +76,11 @@ module asg_pwr_sva (
   assert property (disable iff (!rst_n) m_axi_bvalid |-> enable_wr ##1 enable_wr ##1 enable_wr);
 
   // OFF WHEN PARKED
-  // Outside reset and clear and without a job, only the AXI managers may
-  // run, and only to take a response or while halted.
+  // Outside reset, clear and the unit reset cycle, and without a job, only
+  // the AXI managers may run, and only to take a response or while halted.
   a_core_off_when_idle :
-  assert property (disable iff (!rst_n) !job_active && !unit_clear |-> core_enables == 8'd0);
+  assert property (disable iff (!rst_n)
+      !job_active && !unit_clear && !reset_cycle |-> core_enables == 8'd0);
   a_rd_off_when_idle :
   assert property (disable iff (!rst_n)
       !job_active && !unit_clear && !m_axi_rvalid && rvalid_after == 2'b00 && !halted &&
@@ -86,7 +91,8 @@ module asg_pwr_sva (
       !reset_tail_reg |-> !enable_wr);
   // The speckle filter runs only in jobs that turn it on
   a_spk_off_when_filter_off :
-  assert property (disable iff (!rst_n) !unit_clear && (par_spk_size == '0) |-> !enable_spk);
+  assert property (disable iff (!rst_n)
+      !unit_clear && !reset_cycle && (par_spk_size == '0) |-> !enable_spk);
   a_spk_on_when_filter_on :
   assert property (disable iff (!rst_n) job_active && (par_spk_size != '0) |-> enable_spk);
   a_tail_one_cycle :
@@ -94,4 +100,70 @@ module asg_pwr_sva (
 
 endmodule
 
+// The reset pins of the pipeline units, seen from the top.
+module asg_unit_reset_sva (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       unit_clear,
+    input wire       job_start,
+    input wire [9:0] unit_resets,
+    input wire [9:0] unit_enables
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  logic past_valid = 1'b0;
+  logic expected = 1'b0;
+
+  always @(posedge clk) begin
+    past_valid <= 1'b1;
+    expected   <= rst_n && !unit_clear;
+  end
+
+  // Each unit takes its reset from a register, one cycle after rst_n or unit_clear
+  a_unit_reset_registered :
+  assert property (past_valid |-> unit_resets == {10{expected}})
+  else $error("unit resets 0x%03x, expected every bit %b", unit_resets, expected);
+  // The reset edge reaches every unit
+  a_unit_clock_in_reset :
+  assert property ((~unit_resets & ~unit_enables) == 10'd0)
+  else $error("unit resets 0x%03x low with clock enables 0x%03x", unit_resets, unit_enables);
+  // The unit reset ends before any pass starts
+  a_no_reset_at_start :
+  assert property (disable iff (!rst_n) job_start |-> &unit_resets);
+
+endmodule
+
 bind asg_pwr asg_pwr_sva u_sva (.*);
+
+bind asg_top asg_unit_reset_sva u_unit_reset_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .unit_clear  (unit_clear),
+    .job_start   (job_start),
+    .unit_resets ({
+      u_warp.rst_n,
+      u_rcache_l.rst_n,
+      u_rcache_r.rst_n,
+      u_census_l.rst_n,
+      u_census_r.rst_n,
+      u_cost.rst_n,
+      u_sgm.rst_n,
+      u_select.rst_n,
+      u_post.rst_n,
+      u_spk.rst_n
+    }),
+    .unit_enables({
+      u_pwr.enable_warp,
+      u_pwr.enable_rcache,
+      u_pwr.enable_rcache,
+      u_pwr.enable_census,
+      u_pwr.enable_census,
+      u_pwr.enable_cost,
+      u_pwr.enable_sgm,
+      u_pwr.enable_select,
+      u_pwr.enable_post,
+      u_pwr.enable_spk
+    })
+);

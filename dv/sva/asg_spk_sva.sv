@@ -370,8 +370,14 @@ module asg_spk_walk_sva #(
   logic [SLOT_W-1:0] return_slot;
   int                on_list     [2];
 
+  // The unit reset is a register of asg_pwr, which holds no known value
+  // before the first edge, so that edge is not checked.
+  bit                reset_known = 1'b0;
+
+  always @(posedge clk) reset_known <= 1'b1;
+
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear || !reset_known) begin
       seen.delete();
       walk.delete();
       to_mark.delete();
@@ -633,10 +639,12 @@ module asg_spk_order_sva #(
   assign held_pixels = HELD * int'(width);
 
   // BYPASS
+  // The payload is compared with ===, because the unit clock also runs in the
+  // unit reset cycle after power-up, before the median has ever loaded it.
   a_bypass_stream :
   assert property (bypass |-> m_out_valid == s_in_valid && s_in_ready == m_out_ready &&
-                   m_out_disp == s_in_disp && m_out_conf == s_in_conf && m_out_eol == s_in_eol &&
-                   m_out_eof == s_in_eof && !ram_busy);
+                   m_out_disp === s_in_disp && m_out_conf === s_in_conf &&
+                   m_out_eol === s_in_eol && m_out_eof === s_in_eof && !ram_busy);
 
   // BETWEEN JOBS
   // From the cycle after job_clear or a reset until job_start, the filter path

@@ -975,6 +975,16 @@ module tb_top #(
   `include "tb_flip_sites.svh"
 `endif
 
+  // The pipeline units take their reset from registers that hold no known
+  // value before the first clock edge, so the checkers bound in the engine
+  // start after that edge.
+  initial begin
+    $assertoff(0, u_dut);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, u_dut);
+  end
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("case=%s", case_dir));

@@ -185,7 +185,7 @@ throughput figure of the plan is measured at 2032.
 | mutants on the lines stripe mode changed (M67 to M76) | killed or proved | 5 killed (M67, M73 to M76), 3 proved equivalent (M70 to M72), 2 neither and listed as known issues (M68, M69) | `make test-mutants` |
 | layout of the units stripe mode changed: asg_regs, asg_pwr, asg_wr, asg_rcache, asg_rd | routed, no DRC, no negative slack at slow and fast, proved equal | all pass: 18,280, 237, 26,741, 26,166 and 10,914 cells, worst setup +0.684, 0.000 (a clock-gate latch borrowing), +2.042, +0.281 and +0.637 ns, hold +0.385, +0.395, +0.397, +0.306 and +0.399 ns | `make pnr-unit UNIT=<run>` |
 | synthesized netlist with a two-pass stripe job (300x8, D = 64, layout build) from X | pass | pass (TOP-STR-GLS-01 beside TOP-GLS-01, 02) | `make netlist-test` |
-| synthesis, default build with stripe mode and the labeller changes, slow corner, 96 MHz | no negative slack by the estimate | +0.008 ns (556,000 cells, 205 macros, 43.5 mm2), from `rst_n` into a register of the upper-left path; plain -2.482 ns from `rst_n` into a path-row macro address (the next pass's address sums in asg_regs, at -4.287 ns before they were split over two stages, are no longer among the worst 20,000 endpoints) | `make synth` |
+| synthesis, default build with stripe mode and the labeller changes, slow corner, 96 MHz | no negative slack by the estimate | +0.008 ns (556,000 cells, 205 macros, 43.5 mm2), from `rst_n` into a register of the upper-left path; plain -2.482 ns from `rst_n` into a path-row macro address, both measured before the pipeline unit resets came from registers of asg_pwr (the next pass's address sums in asg_regs, at -4.287 ns before they were split over two stages, are no longer among the worst 20,000 endpoints) | `make synth` |
 
 The accuracy figures are those of the model's output, which the engine
 matched bit for bit in the same runs. The accuracy runs use the 5x5 window.
@@ -387,6 +387,11 @@ points of release 1.0 are:
   load and clear cycles of a job), as the interface specification now states.
   TOP-CNT-01 bounds the difference to 1 or 2 cycles by polling and checks that
   it holds for jobs from 1,800 to 345,000 cycles, not that it is exactly 2.
+- The pipeline units take their reset from registers of asg_pwr, one edge
+  after the `rst_n` port, so `rst_n` must be low for at least two clock edges
+  while a job runs (`doc/units/asg_pwr.rst`, Unit resets). The interface
+  specification does not state this yet, and no test resets a running job
+  for a single cycle.
 - The synthesis read warns that blocks on gated unit clocks read registers of
   the free clock on the same edge. The clock gate is a latch and an AND, so
   simulation orders these as the hardware does, and the layout's clock tree
