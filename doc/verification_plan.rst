@@ -72,6 +72,11 @@ reads until the script releases them, which holds a stripe job in the
 changeover between two passes for as long as a test needs. The model is reset
 with the engine.
 
+The pipeline units take their reset from registers of asg_pwr, which hold no
+known value before the first clock edge of a run from a random start state.
+tb_top therefore turns the assertions in the engine off until that edge has
+passed, with ``rst_n`` low throughout.
+
 The scoreboard holds the expected bytes of each output plane row, keyed by
 the plane's side (disparity or confidence) and address, and a burst writes
 the side of its AWID. Both output planes of a job may so hold the same
@@ -638,6 +643,12 @@ Tests
        same cycle. CNT_PROT_ERR read 100 and 200 cycles later, one count per
        stray, IRQ_STATUS 0, then a 64x8 job exact with a clean record
      - REQ-ERR-02, REQ-JOB-02
+   * - TOP-ERR-19, 20
+     - stray responses with the engine idle before the first job: two B and
+       two R beats back to back, and three strays 40 cycles apart.
+       CNT_PROT_ERR counts each once and holds over 200 cycles, no
+       interrupt, then a 64x8 job done and exact
+     - REQ-ERR-02
    * - TOP-ECC-01 to 12
      - one single and one double flip per RAM class, mid-frame (grid rows
        with rectification)
@@ -1337,7 +1348,7 @@ Negative tests
      - TOP-ABT-08, 09
    * - R beat or B on an ID with no burst outstanding, engine idle
      - one CNT_PROT_ERR count each, no interrupt, next job done and exact
-     - TOP-ERR-15 to 18
+     - TOP-ERR-15 to 20
    * - lost response
      - drain timeout, HALTED, IRQ HALT, records pushed
      - TOP-ERR-09, 10
@@ -1566,10 +1577,11 @@ control outputs to be known whenever reset is released.
      - write to ID, misaligned read, SIZE write, ABORT, COMPLETION read and
        write, IRQ_ENABLE write
 
-Not tested: a reset in the middle of an APB transfer, and a reset with
-writes outstanding in a rectified job (TOP-RST-02 resets with reads only
-outstanding, and writes are outstanding at reset only in TOP-RST-04 and
-TOP-ERR-10).
+Not tested: a reset in the middle of an APB transfer, a reset of a single
+cycle while a job runs (which the unit resets do not support, see the asg_pwr
+notes), and a reset with writes outstanding in a rectified job (TOP-RST-02
+resets with reads only outstanding, and writes are outstanding at reset only
+in TOP-RST-04 and TOP-ERR-10).
 
 Idle checker
 ------------
@@ -1579,10 +1591,13 @@ is in IDLE and ``job_clear`` is low. In every idle cycle the checker asserts
 that every RAM wrapper has its select low (``en`` of a one-port RAM, ``wen``
 and ``ren`` of a two-port RAM) and that the clock enables of asg_warp,
 asg_rcache, asg_census, asg_cost, asg_sgm, asg_select and asg_post are off.
-The asg_rd and asg_wr enables must be off as well, except in the first cycle
-after reset, in a cycle in which the bus offers an R beat or a B response,
-and while the engine is halted, as the asg_pwr page describes under
-Clock enables.
+The pipeline unit enables may be on only in the first cycle after reset and
+in the cycle after ``job_clear``, when the unit resets are low. The asg_rd
+and asg_wr enables must be off as well, except in the first cycle after
+reset, in a cycle in which the bus offers an R beat or a B response and the
+two cycles after it, and while the engine is halted, as the asg_pwr page
+describes under Clock enables. The RAM selects are checked in every idle
+cycle, those included.
 
 The RAM wrappers run on gated clocks that stop while the engine is idle, so
 their checkers sample on the free clock, which the part bound into

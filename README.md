@@ -135,6 +135,7 @@ requirement. The bypass figures are given for comparison only.
 | with the speckle filter on (SPK_SIZE 100, SPK_DIFF 16), record pool: energy per frame D = 32 against D = 128, queue empty against active power | at most 35%, at most 5% | 29.4%, 3.1% (631.2 and 602.7 mW; asg_spk 98.0 and 87.4 mW, its labeller 33.9 and 26.8 mW) | `make power POWER_SPECKLE=1` |
 | SECDED single and double flips in every RAM class and every RAM of the classes with several, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-ECC-01 to 27) | `make test` |
 | abort with reads and writes outstanding, SLVERR, DECERR and illegal responses, full queue and completion FIFO | no write after the abort acknowledge, next job bit-exact, one record per accepted job | all pass (TOP-ABT-01 to 06, TOP-ERR-01 to 14, TOP-QUE-01, 02) | `make test` |
+| stray R beats and B responses with the engine idle before the first job | each counted once in CNT_PROT_ERR, no interrupt, next job done and bit-exact | all pass (TOP-ERR-15 to 18) | `make test` |
 | reset alone, in mid-traffic and with 8 reads and 8 writes outstanding, then an access in the first cycle | outputs low in reset, next job bit-exact | all pass (TOP-RST-01 to 04, TOP-APB-01) | `make test` |
 | APB transfers back to back, refused descriptors, counters read right after each record | as specified | all pass (TOP-APB-01, 02, TOP-REF-01 to 03, TOP-CNT-01 to 03) | `make test` |
 | cycles per pixel, rectified 64x240 and 1024x480, D = 32, fixed 200-cycle latency (design review DR-05) | none (the test uses 2.3) | 2.627 (TOP-PRF-09, known issue), 2.194 (TOP-PRF-10) | `make test` |
@@ -184,7 +185,7 @@ throughput figure of the plan is measured at 2032.
 | mutants on the lines stripe mode changed (M67 to M76) | killed or proved | 5 killed (M67, M73 to M76), 3 proved equivalent (M70 to M72), 2 neither and listed as known issues (M68, M69) | `make test-mutants` |
 | layout of the units stripe mode changed: asg_regs, asg_pwr, asg_wr, asg_rcache, asg_rd | routed, no DRC, no negative slack at slow and fast, proved equal | all pass: 18,280, 237, 26,741, 26,166 and 10,914 cells, worst setup +0.684, 0.000 (a clock-gate latch borrowing), +2.042, +0.281 and +0.637 ns, hold +0.385, +0.395, +0.397, +0.306 and +0.399 ns | `make pnr-unit UNIT=<run>` |
 | synthesized netlist with a two-pass stripe job (300x8, D = 64, layout build) from X | pass | pass (TOP-STR-GLS-01 beside TOP-GLS-01, 02) | `make netlist-test` |
-| synthesis, default build with stripe mode and the labeller changes, slow corner, 96 MHz | no negative slack by the estimate | +0.008 ns (556,000 cells, 205 macros, 43.5 mm2), from `rst_n` into a register of the upper-left path; plain -2.482 ns from `rst_n` into a path-row macro address (the next pass's address sums in asg_regs, at -4.287 ns before they were split over two stages, are no longer among the worst 20,000 endpoints) | `make synth` |
+| synthesis, default build with stripe mode and the labeller changes, slow corner, 96 MHz | no negative slack by the estimate | +0.008 ns (556,000 cells, 205 macros, 43.5 mm2), from `rst_n` into a register of the upper-left path; plain -2.482 ns from `rst_n` into a path-row macro address, both measured before the pipeline unit resets came from registers of asg_pwr (the next pass's address sums in asg_regs, at -4.287 ns before they were split over two stages, are no longer among the worst 20,000 endpoints) | `make synth` |
 
 The accuracy figures are those of the model's output, which the engine
 matched bit for bit in the same runs. The accuracy runs use the 5x5 window.
@@ -395,6 +396,11 @@ points of release 1.0 are:
   load and clear cycles of a job), as the interface specification now states.
   TOP-CNT-01 bounds the difference to 1 or 2 cycles by polling and checks that
   it holds for jobs from 1,800 to 345,000 cycles, not that it is exactly 2.
+- The pipeline units take their reset from registers of asg_pwr, one edge
+  after the `rst_n` port, so `rst_n` must be low for at least two clock edges
+  while a job runs (`doc/units/asg_pwr.rst`, Unit resets). The interface
+  specification does not state this yet, and no test resets a running job
+  for a single cycle.
 - The synthesis read warns that blocks on gated unit clocks read registers of
   the free clock on the same edge. The clock gate is a latch and an AND, so
   simulation orders these as the hardware does, and the layout's clock tree
