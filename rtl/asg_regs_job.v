@@ -56,6 +56,9 @@ module asg_regs_job (
   localparam [3:0] UNDECIDED = 4'd0;
   localparam TIMEOUT = `ASG_DRAIN_TIMEOUT;
   localparam TIMER_W = $clog2(TIMEOUT + 1);
+  // Cycles from an abort to its decision: wr_done rises three cycles after
+  // the last B handshake.
+  localparam [1:0] ABORT_DUE = 2'd3;
 
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
@@ -66,6 +69,12 @@ module asg_regs_job (
   reg seam_start_reg;
   reg aborting_reg;
   reg halted_reg;
+  reg [1:0] abort_age_reg;
+  reg last_run_reg;
+  reg reads_idle_reg;
+  reg job_stop_reg;
+  reg job_clear_reg;
+  reg unit_clear_reg;
   reg memerr_reg;
   reg [TIMER_W-1:0] quiet_cycles_reg;
   reg [31:0] job_cycles_reg;
@@ -78,6 +87,8 @@ module asg_regs_job (
   wire [3:0] error_status = prot_error ? `ASG_JOB_PROT_ERROR : `ASG_JOB_BUS_ERROR;
   wire units_idle = rd_idle && wr_idle;
   wire response = rd_resp || wr_resp;
+  wire in_pass = (state_reg == RUN) || (state_reg == DRAIN) || (state_reg == SEAM) ||
+      (state_reg == SEAM_CLEAR) || (state_reg == SEAM_LOAD);
 
   // DRAIN TIMEOUT
   // Counts drain cycles without any response while a burst is outstanding.
@@ -94,6 +105,26 @@ module asg_regs_job (
   wire job_done = wr_done && pass_last && !seam_starting;
   wire pass_done = wr_pass_done && !pass_last && !seam_starting;
 
+  // ABORT DECISION
+  // An abort stops the job at once, in DRAIN, but its status waits for every
+  // response that met the ports in the cycle of the ABORT access phase or
+  // before. asg_rd and asg_wr take a response into their input register and
+  // classify it in the next cycle, so an error pulse and the rise of rd_idle
+  // come two cycles after the handshake, and wr_done, behind the outstanding
+  // count, three cycles after the last B response. The abort is decided in
+  // its third cycle: an error pulse up to the second decides the status, and
+  // the job is done when wr_done of its last pass is high and rd_idle was
+  // high the cycle before. A wr_done seen in SEAM_LOAD or in the first RUN
+  // cycle of a pass may still be the pass before's, so it counts only after
+  // a RUN cycle of the last pass.
+  wire abort_waits = (abort_age_reg != 2'd0);
+  wire abort_due = (abort_age_reg == ABORT_DUE);
+  wire abort_starts = abort_request && !abort_waits && (status_reg == UNDECIDED) && in_pass;
+  wire error_counts = any_error && !abort_due;
+  wire writes_done = wr_done && last_run_reg;
+  wire reads_done = abort_due ? reads_idle_reg : rd_idle;
+  wire end_reached = reads_done && (abort_waits ? writes_done : wr_idle);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       quiet_cycles_reg <= {TIMER_W{1'b0}};
@@ -108,6 +139,7 @@ module asg_regs_job (
   // An error or an abort decides the status only while it is undecided, so
   // the first end reached is kept. A job left by wr_done is done only once
   // no burst is outstanding, and errors in that drain still count as its end.
+  // An abort goes to DRAIN with the status undecided, and DRAIN decides it.
   wire flush_mode = aborting_reg || halted_reg;
   wire may_load = !flush_mode && !abort_request && !queue_empty;
 
@@ -134,11 +166,8 @@ module asg_regs_job (
         if (any_error) begin
           state_next  = DRAIN;
           status_next = error_status;
-        end else if (job_done) begin
+        end else if (job_done || abort_request) begin
           state_next = DRAIN;
-        end else if (abort_request) begin
-          state_next  = DRAIN;
-          status_next = `ASG_JOB_ABORTED;
         end else if (pass_done) begin
           state_next = SEAM;
         end
@@ -152,8 +181,7 @@ module asg_regs_job (
           state_next  = DRAIN;
           status_next = error_status;
         end else if (abort_request) begin
-          state_next  = DRAIN;
-          status_next = `ASG_JOB_ABORTED;
+          state_next = DRAIN;
         end else if (rd_empty && next_ready) begin
           state_next = SEAM_CLEAR;
         end else if (drain_timeout) begin
@@ -167,24 +195,26 @@ module asg_regs_job (
           state_next  = DRAIN;
           status_next = error_status;
         end else if (abort_request) begin
-          state_next  = DRAIN;
-          status_next = `ASG_JOB_ABORTED;
+          state_next = DRAIN;
         end else begin
           state_next = (state_reg == SEAM_CLEAR) ? SEAM_LOAD : RUN;
         end
       end
 
+      // An error pulse in the decision cycle of an abort met the ports after
+      // it, so it no longer counts, and the job waits for the decision even
+      // with its units idle.
       DRAIN: begin
         if (status_reg == UNDECIDED) begin
-          if (any_error) begin
+          if (error_counts) begin
             status_next = error_status;
-          end else if (abort_request) begin
-            status_next = `ASG_JOB_ABORTED;
-          end else if (units_idle) begin
+          end else if (end_reached) begin
             status_next = `ASG_JOB_DONE;
+          end else if (abort_due) begin
+            status_next = `ASG_JOB_ABORTED;
           end
         end
-        if (units_idle) begin
+        if (units_idle && (status_next != UNDECIDED)) begin
           state_next = CLEAR;
         end else if (drain_timeout) begin
           state_next = CLEAR;
@@ -201,9 +231,7 @@ module asg_regs_job (
     endcase
   end
 
-  wire in_pass = (state_reg == RUN) || (state_reg == DRAIN) || (state_reg == SEAM) ||
-      (state_reg == SEAM_CLEAR) || (state_reg == SEAM_LOAD);
-  wire error_decided = (status_reg == UNDECIDED) && any_error && in_pass;
+  wire error_decided = (status_reg == UNDECIDED) && error_counts && in_pass;
   wire pass_start = ((state_reg == LOAD) || (state_reg == SEAM_LOAD)) && (state_next == RUN);
 
   // SEQUENCER REGISTERS
@@ -243,6 +271,46 @@ module asg_regs_job (
       if (drain_timeout) begin
         halted_reg <= 1'b1;
       end
+    end
+  end
+
+  // The age stays at the decision cycle until CLEAR. Only the status of the
+  // running job waits, so a second abort changes nothing.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_age_reg  <= 2'd0;
+      last_run_reg   <= 1'b0;
+      reads_idle_reg <= 1'b1;
+    end else begin
+      reads_idle_reg <= rd_idle;
+      if (state_reg == CLEAR) begin
+        abort_age_reg <= 2'd0;
+        last_run_reg  <= 1'b0;
+      end else begin
+        if (abort_starts) begin
+          abort_age_reg <= 2'd1;
+        end else if (abort_waits && !abort_due) begin
+          abort_age_reg <= abort_age_reg + 1'b1;
+        end
+        if ((state_reg == RUN) && pass_last) begin
+          last_run_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // UNIT CONTROL REGISTERS
+  // Loaded from the next state, so each equals the decode of the current
+  // state, and the paths into asg_pwr and the units start at a flop.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_stop_reg   <= 1'b0;
+      job_clear_reg  <= 1'b0;
+      unit_clear_reg <= 1'b0;
+    end else begin
+      job_stop_reg   <= (state_next == DRAIN) || (state_next == CLEAR);
+      job_clear_reg  <= (state_next == CLEAR);
+      unit_clear_reg <= (state_next == CLEAR) || (state_next == SEAM_CLEAR);
     end
   end
 
@@ -293,9 +361,9 @@ module asg_regs_job (
   // OUTPUTS
   assign job_start     = start_pulse_reg;
   assign job_active    = started_reg;
-  assign job_stop      = (state_reg == DRAIN) || (state_reg == CLEAR);
-  assign job_clear     = (state_reg == CLEAR);
-  assign unit_clear    = (state_reg == CLEAR) || (state_reg == SEAM_CLEAR);
+  assign job_stop      = job_stop_reg;
+  assign job_clear     = job_clear_reg;
+  assign unit_clear    = unit_clear_reg;
   assign advance       = (state_reg == SEAM_CLEAR) && (state_next == SEAM_LOAD);
   assign halted        = halted_reg;
   assign aborting      = aborting_reg;

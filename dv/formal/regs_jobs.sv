@@ -2,7 +2,7 @@
 `include "asg_defs.vh"
 
 module asg_regs_formal #(
-    parameter ABORT_BOUND = 8  // cycles from idle units to the abort acknowledge
+    parameter ABORT_BOUND = 10  // cycles from idle units to the abort acknowledge
 ) (
     input wire                     clk,
     input wire                     rst_n,

@@ -39,6 +39,13 @@ module asg_regs_sva #(
     input wire        rd_idle,
     input wire        wr_idle,
     input wire        rd_empty,
+    input wire        cmd_abort,
+    input wire        wr_done,
+    input wire        pass_last,
+    input wire        rd_bus_err,
+    input wire        rd_prot_err,
+    input wire        wr_bus_err,
+    input wire        wr_prot_err,
     input wire [31:0] par_left_addr,
     input wire [31:0] par_right_addr,
     input wire [31:0] par_grid_addr,
@@ -261,7 +268,9 @@ module asg_regs_sva #(
   assert property (disable iff (!rst_n) job_clear |-> speckle_value == removed_pixels + wr_removed);
 
   // ABORT PROGRESS
-  // Once both units report idle, the abort is acknowledged within 8 cycles.
+  // Once both units report idle, the abort is acknowledged within 10 cycles:
+  // the status is decided three cycles after the abort, then CLEAR and one
+  // aborted record per queued job.
   int idle_wait;
 
   always @(posedge clk) begin
@@ -270,7 +279,55 @@ module asg_regs_sva #(
   end
 
   a_abort_ack :
-  assert property (disable iff (!rst_n) idle_wait < 8);
+  assert property (disable iff (!rst_n) idle_wait < 10);
+
+  // END STATUS AGAINST AN ABORT
+  // The order is that of the ports. asg_rd and asg_wr report a response two
+  // cycles after its handshake as an error pulse or the rise of rd_idle, and
+  // the last B response three cycles after as wr_done. So an abort with the
+  // first error pulse of the job up to two cycles after it, or with the job's
+  // end (wr_done of the last pass, past its start, and rd_idle, under
+  // job_stop) up to two cycles after it or wr_done in the third cycle with
+  // rd_idle in the second, came after the end and keeps it. An abort with no
+  // such end is recorded as aborted, whatever arrives later. abort_age counts
+  // from the first abort written while the job is active, 0 up to its cycle.
+  // Before the abort the end takes wr_idle as well, as DRAIN does.
+  int abort_age;
+  bit last_started;
+  bit error_in_time;
+  bit done_in_time;
+  bit rd_idle_past;
+  wire in_job = job_active && !job_clear;
+  wire any_error = rd_bus_err || rd_prot_err || wr_bus_err || wr_prot_err;
+  wire writes_done = wr_done && pass_last && last_started;
+  wire end_in_time = job_stop && writes_done && ((abort_age == 0) ? (rd_idle && wr_idle) :
+      ((abort_age <= 2) ? rd_idle : ((abort_age == 3) && rd_idle_past)));
+
+  always @(posedge clk) begin
+    rd_idle_past <= rd_idle;
+    if (!rst_n || job_clear) begin
+      abort_age     <= 0;
+      last_started  <= 1'b0;
+      error_in_time <= 1'b0;
+      done_in_time  <= 1'b0;
+    end else begin
+      if (abort_age > 0) abort_age <= abort_age + 1;
+      else if (cmd_abort && in_job) abort_age <= 1;
+      if (job_start && pass_last) last_started <= 1'b1;
+      if (in_job && any_error && (abort_age <= 2)) error_in_time <= 1'b1;
+      if (in_job && end_in_time) done_in_time <= 1'b1;
+    end
+  end
+
+  a_record_decided :
+  assert property (disable iff (!rst_n) record_push && job_clear |-> record_status != 4'd0);
+  a_abort_keeps_end :
+  assert property (disable iff (!rst_n) record_push && job_clear && record_status ==
+  `ASG_JOB_ABORTED
+  |-> !error_in_time && !done_in_time);
+  a_abort_decides :
+  assert property (disable iff (!rst_n) record_push && job_clear && (abort_age > 3) &&
+      !error_in_time && !done_in_time |-> record_status == `ASG_JOB_ABORTED);
 
   // ONE RECORD PER ACCEPTED JOB, IN ACCEPTANCE ORDER
   // Jobs accepted and not yet recorded are exactly the queued and the

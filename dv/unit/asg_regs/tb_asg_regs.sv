@@ -83,6 +83,7 @@ module tb_asg_regs #(
 
   reg            wr_done_force;
   reg            wr_done_auto;
+  reg            wr_done_hold;
   reg            rd_idle;
   reg            rd_empty;
   reg            wr_idle;
@@ -155,8 +156,8 @@ module tb_asg_regs #(
       .par_rectify     (par_rectify),
       .par_spk_size    (par_spk_size),
       .par_spk_diff    (par_spk_diff),
-      .wr_done         (wr_done_force | wr_done_auto),
-      .wr_pass_done    (wr_done_force | wr_done_auto),
+      .wr_done         (wr_done_force | wr_done_auto | wr_done_hold),
+      .wr_pass_done    (wr_done_force | wr_done_auto | wr_done_hold),
       .rd_idle         (rd_idle),
       .rd_empty        (rd_empty),
       .wr_idle         (wr_idle),
@@ -185,8 +186,19 @@ module tb_asg_regs #(
   end
 
   // UNIT MODEL
-  // In auto mode every job ends AUTO_DELAY cycles after job_start
+  // In auto mode every job ends AUTO_DELAY cycles after job_start.
+  // wr_done_hold is a done flag as asg_wr drives it: raised by a test, held
+  // until job_clear. cycle counts the edges since time 0.
   integer countdown;
+  integer cycle;
+
+  initial cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (job_clear) wr_done_hold <= 1'b0;
+  end
+
   integer job_starts;
   integer job_clears;
   integer active_cycles;
@@ -360,6 +372,7 @@ module tb_asg_regs #(
     pwdata = 32'h0;
     pstrb = 4'h0;
     wr_done_force = 1'b0;
+    wr_done_hold = 1'b0;
     rd_idle = 1'b1;
     wr_idle = 1'b1;
     rd_resp = 1'b0;
@@ -1007,12 +1020,17 @@ module tb_asg_regs #(
     wait_engine_idle("submit and abort");
     read_records("submit and abort");
 
-    // A job aborted after wr_done but before the reads are idle is aborted
+    // A job aborted after wr_done but before the reads are idle is aborted.
+    // rd_idle rises three cycles after the access phase, so the last read
+    // response met the ports in the cycle after the abort.
     submit(1'b1, 0, "done pending");
     rd_idle = 1'b0;
-    pulse(wr_done_force);
+    @(posedge clk);
+    #1;
+    wr_done_hold = 1'b1;
     idle(3);
     wr(`ASG_REG_CMD, 32'h2);
+    idle(2);
     rd_idle = 1'b1;
     expect_record(next_tag - 1, ABORTED);
     wait_engine_idle("abort with reads outstanding");
@@ -1119,6 +1137,131 @@ module tb_asg_regs #(
     expect_reg(`ASG_REG_CNT_BUS_ERR, 32'd4, "CNT_BUS_ERR");
     expect_reg(`ASG_REG_CNT_PROT_ERR, 32'd3, "CNT_PROT_ERR");
     wr(`ASG_REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // END STATUS IN THE ORDER OF THE PORTS
+  // asg_rd and asg_wr show a response at these ports two cycles after its
+  // handshake (an error pulse, the rise of rd_idle or wr_idle) and the last B
+  // response three cycles after it (wr_done). The cases below place the unit
+  // reports as a response at port cycle h would give them, and write ABORT
+  // with its access phase at h + offset: the end reached at h keeps its
+  // status for every offset from 0, and the job is aborted before.
+  task automatic wait_cycle(input integer n);
+    check(cycle <= n, $sformatf("cycle %0d already passed at %0d", n, cycle));
+    while (cycle < n) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // ABORT write whose access phase is in cycle a
+  task automatic abort_in_cycle(input integer a);
+    wait_cycle(a - 1);
+    apb_setup(`ASG_REG_CMD, 1'b1, 32'h2, 4'hF);
+    wait_cycle(a);
+    penable = 1'b1;
+    wait_cycle(a + 1);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // A job whose last B response meets the ports at base + last_b and whose
+  // last R beat meets them at base + last_r (none outstanding when negative)
+  task automatic end_order_case(input integer last_b, input integer last_r, input integer offset);
+    integer base;
+    integer h;
+    integer a;
+    string  what;
+    what = $sformatf("last B %0d, last R %0d, abort at %0d", last_b, last_r, offset);
+    submit(1'b1, 0, what);
+    rd_idle = (last_r < 0);
+    wr_idle = 1'b0;
+    base = cycle + 10;
+    h = base + ((last_r > last_b) ? last_r : last_b);
+    a = h + offset;
+    fork
+      abort_in_cycle(a);
+      for (int c = base; c <= base + 12; c++) begin
+        wait_cycle(c);
+        if (c == base + last_b + 2) wr_idle = 1'b1;
+        if (c == base + last_b + 3) wr_done_hold = 1'b1;
+        if (c == base + last_r + 2) rd_idle = 1'b1;
+      end
+    join
+    expect_record(next_tag - 1, (offset >= 0) ? DONE : ABORTED);
+    wait_engine_idle(what);
+    wr_done_hold = 1'b0;
+    read_records(what);
+    wr(`ASG_REG_IRQ_STATUS, 32'h1F);
+  endtask
+
+  // An error response of the given kind (0 rd bus, 1 rd prot, 2 wr bus,
+  // 3 wr prot) meets the ports at base. IRQ_STATUS.ERROR must rise in the
+  // third cycle after it exactly when the error decides the status.
+  task automatic error_order_case(input integer kind, input integer offset);
+    integer h;
+    integer a;
+    bit     counts;
+    string  what;
+    what   = $sformatf("error %0d, abort at %0d", kind, offset);
+    counts = (offset >= 0);
+    submit(1'b1, 0, what);
+    rd_idle = 1'b0;
+    wr_idle = 1'b0;
+    h = cycle + 10;
+    a = h + offset;
+    fork
+      abort_in_cycle(a);
+      begin
+        wait_cycle(h + 2);
+        case (kind)
+          0: rd_bus_err = 1'b1;
+          1: rd_prot_err = 1'b1;
+          2: wr_bus_err = 1'b1;
+          default: wr_prot_err = 1'b1;
+        endcase
+        check(!u_dut.irq_status_reg[`ASG_IRQ_ERROR], {what, ": ERROR before its cycle"});
+        wait_cycle(h + 3);
+        rd_bus_err  = 1'b0;
+        rd_prot_err = 1'b0;
+        wr_bus_err  = 1'b0;
+        wr_prot_err = 1'b0;
+        check(u_dut.irq_status_reg[`ASG_IRQ_ERROR] == counts, {what, ": ERROR in the third cycle"});
+        wait_cycle(h + 12);
+        rd_idle = 1'b1;
+        wr_idle = 1'b1;
+      end
+    join
+    expect_record(next_tag - 1, !counts ? ABORTED : ((kind % 2) ? PROT_ERROR : BUS_ERROR));
+    wait_engine_idle(what);
+    read_records(what);
+    expect_reg(`ASG_REG_IRQ_STATUS, counts ? 32'h7 : 32'h3, {what, ": IRQ_STATUS"});
+    wr(`ASG_REG_IRQ_STATUS, 32'h1F);
+  endtask
+
+  task automatic test_abort_order();
+    integer done_before;
+    integer aborted_before;
+    apply_reset();
+    release_reset();
+    program_valid();
+    auto_complete = 0;
+    // Writes end the job, no read outstanding: the case of the report
+    for (int offset = -6; offset <= 8; offset++) end_order_case(0, -1, offset);
+    // A read still outstanding ends the job, five cycles or one after the
+    // last B response, and a last B response after the last R beat
+    for (int offset = -6; offset <= 6; offset++) end_order_case(0, 5, offset);
+    for (int offset = -4; offset <= 4; offset++) end_order_case(0, 1, offset);
+    for (int offset = -5; offset <= 4; offset++) end_order_case(3, 0, offset);
+    expect_reg(`ASG_REG_CNT_DONE, 32'd9 + 32'd7 + 32'd5 + 32'd5, "CNT_DONE of the end sweeps");
+    expect_reg(`ASG_REG_CNT_ABORTED, 32'd6 + 32'd6 + 32'd4 + 32'd5,
+               "CNT_ABORTED of the end sweeps");
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int offset = -4; offset <= 4; offset++) error_order_case(kind, offset);
+    end
+    expect_reg(`ASG_REG_CNT_ABORTED, 32'd21 + 32'd16, "CNT_ABORTED of the error sweeps");
+    expect_reg(`ASG_REG_CNT_BUS_ERR, 32'd18, "CNT_BUS_ERR of the error sweeps");
+    expect_reg(`ASG_REG_CNT_PROT_ERR, 32'd18, "CNT_PROT_ERR of the error sweeps");
   endtask
 
   task automatic test_drain_timeout();
@@ -1959,6 +2102,83 @@ module tb_asg_regs #(
     check_passes(1500, 32, MAX_WIDTH / 16, 4, 1'b0, 1'b0, "stripe then normal");
   endtask
 
+  // An abort in a changeover state with an error pulse 0 to 3 cycles after
+  // it (the response met the ports 2 cycles before the pulse), and an abort
+  // in SEAM_LOAD of the last pass while wr_done of the pass before is still
+  // high, which must not make the job done.
+  task automatic stripe_abort_order(input int step, input int age);
+    integer a;
+    string  what;
+    what = $sformatf("abort at changeover step %0d, error %0d cycles after", step, age);
+    start_stripe_manual(what);
+    rd_idle  = 1'b0;
+    rd_empty = 1'b0;
+    end_pass();
+    idle(3);
+    if (step > 0) begin
+      rd_idle  = 1'b1;
+      rd_empty = 1'b1;
+      if (step == 2) idle(1);
+    end
+    a = cycle + 1;
+    fork
+      begin
+        abort_in_cycle(a);
+      end
+      begin
+        wait_cycle(a);
+        check(u_dut.u_job.state_reg == 3'(step + 5), $sformatf(
+              "%s: abort in state %0d", what, u_dut.u_job.state_reg));
+        wait_cycle(a + age);
+        wr_bus_err = 1'b1;
+        wait_cycle(a + age + 1);
+        wr_bus_err = 1'b0;
+      end
+    join
+    idle(4);
+    rd_idle  = 1'b1;
+    rd_empty = 1'b1;
+    expect_record(next_tag - 1, (age <= 2) ? BUS_ERROR : ABORTED);
+    wait_engine_idle(what);
+    read_records(what);
+    check(seen_passes.size() == 1, $sformatf("%s: %0d passes", what, seen_passes.size()));
+    seen_passes.delete();
+    wr(`ASG_REG_IRQ_STATUS, 32'h1F);
+  endtask
+
+  task automatic test_stripe_abort_order();
+    integer starts;
+    integer a;
+    apply_reset();
+    release_reset();
+    for (int step = 0; step < 3; step++) begin
+      for (int age = 0; age < 4; age++) stripe_abort_order(step, age);
+    end
+
+    // wr_done of the second pass rises with its end and stays high
+    start_stripe_manual("abort in SEAM_LOAD of the last pass");
+    starts = job_starts;
+    end_pass();
+    while (job_starts < starts + 1) @(posedge clk);
+    idle(5);
+    wr_done_hold = 1'b1;
+    a = cycle + 3;
+    fork
+      abort_in_cycle(a);
+      begin
+        wait_cycle(a);
+        check(u_dut.u_job.state_reg == 3'd7 && u_dut.pass_last,
+              "abort not in SEAM_LOAD of the last pass");
+      end
+    join
+    expect_record(next_tag - 1, ABORTED);
+    wait_engine_idle("abort in SEAM_LOAD of the last pass");
+    wr_done_hold = 1'b0;
+    read_records("abort in SEAM_LOAD of the last pass");
+    check(seen_passes.size() == 2, "abort in SEAM_LOAD: passes");
+    seen_passes.delete();
+  endtask
+
   // No read response at the end of a pass halts as a drain does
   task automatic test_stripe_timeout();
     integer quiet;
@@ -2072,6 +2292,7 @@ module tb_asg_regs #(
     test_reservation();
     test_abort();
     test_errors();
+    test_abort_order();
     test_drain_timeout();
     test_counters();
     test_speckle_counter();
@@ -2081,6 +2302,7 @@ module tb_asg_regs #(
     test_stripe_passes();
     test_stripe_changeover();
     test_stripe_stops();
+    test_stripe_abort_order();
     test_stripe_timeout();
     test_stripe_counters();
     test_stripe_short_passes();
