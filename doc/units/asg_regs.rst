@@ -135,7 +135,8 @@ Job sequence
      - the next pass is on the pass ports, RUN follows with ``job_start``
    * - DRAIN
      - until idle
-     - ``job_stop``; waits for ``rd_idle`` and ``wr_idle``, bounded by the
+     - ``job_stop``; waits for ``rd_idle`` and ``wr_idle`` and for the end
+       status, which an abort decides in its third cycle, bounded by the
        drain timeout
    * - CLEAR
      - 1
@@ -151,23 +152,61 @@ Job sequence
    * - job_active
      - from the first job_start cycle to the job_clear cycle, both included
    * - job_stop
-     - DRAIN and CLEAR
+     - DRAIN and CLEAR (register)
    * - job_clear
-     - CLEAR (one cycle)
+     - CLEAR, one cycle (register)
    * - unit_clear
-     - CLEAR and SEAM_CLEAR
+     - CLEAR and SEAM_CLEAR (register)
    * - halted
      - from the edge after the timeout until reset
    * - STATUS.RUNNING
      - LOAD to CLEAR
 
+``job_stop``, ``job_clear`` and ``unit_clear`` are registers loaded from the
+next state, so each equals the decode of the state in the table, cycle for
+cycle, and the paths into asg_pwr and the units start at a flop.
+
 A job is done only when ``wr_done`` has been seen and ``rd_idle`` and
 ``wr_idle`` are both high. ``wr_done`` moves the job from RUN to DRAIN with
 its status still open, so an error response or an abort arriving before the
 reads are idle still decides the status. The first end decides it: an error
-(protocol error if both classes arrive in one cycle, and an error wins over
-an abort written in the same cycle), then an abort, then done. Later
+(protocol error if both classes arrive in one cycle), then done. Later
 responses are counted but keep the status.
+
+An abort stops the job at once: RUN, SEAM, SEAM_CLEAR and SEAM_LOAD go to
+DRAIN in the cycle after the access phase, so ``job_stop`` rises as before.
+Its status follows the order in which the events met the AXI ports, with the
+access phase of the ABORT (cycle A) taken after every response handshaken in
+that cycle. asg_rd and asg_wr take each response into an input register and
+classify it in the next cycle, so an error pulse and the rise of ``rd_idle``
+reach asg_regs two cycles after the handshake, and ``wr_done``, behind asg_wr's
+outstanding count and done register, three cycles after the last B response.
+``abort_age_reg`` counts the cycles after A while the status is open, and
+DRAIN decides:
+
+- an error pulse in cycles A to A + 2 (a response at A or before) decides the
+  error status and raises IRQ_STATUS.ERROR, in the same cycles as any first
+  error; in RUN and the SEAM states an error pulse in A itself wins as before;
+- the job is done in A + 1 or A + 2 when ``wr_done`` of the last pass and
+  ``rd_idle`` are high, and in A + 3 when ``wr_done`` is high and ``rd_idle``
+  was high in A + 2 (``reads_idle_reg``): its last B response and its last R
+  beat met the ports in A or before. In DRAIN of a job already left by
+  ``wr_done``, an abort in the cycle that finds both units idle is too late
+  to change done;
+- otherwise the job is aborted in A + 3, and an error pulse from A + 3 on
+  (a response after A) is counted but raises no ERROR.
+
+``wr_done`` counts for this only after a RUN cycle of the last pass
+(``last_run_reg``), since in SEAM_LOAD and in the first RUN cycle of a pass it
+may still be the flag of the pass before. A read is outstanding from the
+cycle its AR is loaded, so an AR loaded in cycle A (ARVALID from A + 1) keeps
+the job from being done. asg_rd pads bursts only after an early RLAST, which
+is a protocol error, so a job that can end done has no padding and its last
+R beat raises ``rd_idle`` exactly two cycles later. DRAIN goes to CLEAR only
+with the status decided, so a job aborted with its units already idle is
+recorded in A + 4 rather than A + 2, and its acknowledge comes two cycles
+later; in every other job the cycles are unchanged. An abort in LOAD goes to
+CLEAR as aborted at once, and a second abort changes nothing.
 
 The abort request sets STATUS.ABORTING from the write. A running job goes to
 DRAIN, and after its CLEAR the sequencer, back in IDLE, pushes one aborted
@@ -179,7 +218,8 @@ The drain timer counts DRAIN cycles with no ``rd_resp`` or ``wr_resp`` while
 either manager still has a burst outstanding, and SEAM cycles with no
 response while ``rd_empty`` is low, and restarts at every response. When it
 reaches ``ASG_DRAIN_TIMEOUT`` (the 4,096th quiet cycle) the job goes to CLEAR
-with its error status, or aborted if the status was still open, ``halted`` and IRQ_STATUS.HALT are set, and IDLE then flushes
+with its error status, or aborted if the status was still open (an abort
+waiting for its decision included), ``halted`` and IRQ_STATUS.HALT are set, and IDLE then flushes
 the queue as for an abort. A pending abort is acknowledged there. Every later
 SUBMIT is refused until reset.
 
@@ -330,7 +370,14 @@ never overflow or underflow, that reserved entries never exceed eight, that
 ``job_clear`` is a one-cycle pulse inside ``job_stop`` with ``unit_clear``,
 that no job is loaded while aborting or halted, and that the accepted jobs not
 yet recorded are exactly the queued and the running ones, with records pushed
-in tag order. It also compares the job cycle count loaded into CNT_CYCLES at
+in tag order. It checks that every record pushed at ``job_clear`` has a
+status, that an aborted record never follows an end that reached the ports
+no later than the abort (an error pulse up to two cycles after the access
+phase, or ``wr_done`` of the last pass with ``rd_idle`` under ``job_stop`` up
+to two cycles after it, or ``wr_done`` three cycles after it with ``rd_idle``
+one cycle earlier), and that a job with no such end, whose abort came more
+than three cycles before its CLEAR, is aborted. Abort progress allows 10
+cycles from idle units to the acknowledge. It also compares the job cycle count loaded into CNT_CYCLES at
 ``job_clear`` with its own count of ``job_active`` cycles, and the count
 loaded into CNT_SPECKLE with its own count of ``wr_removed`` pulses, which
 must only come while a job runs.
@@ -370,6 +417,15 @@ checks against expectations written in the testbench:
   four queued jobs aborted together, with every record read back in order;
 - aborts when idle, while draining, after an error, with SUBMIT in the same
   write, and after ``wr_done`` with reads outstanding;
+- the order of an abort against the end of the job: the unit reports are
+  placed as a response at port cycle h would give them (an error pulse and
+  ``rd_idle`` or ``wr_idle`` at h + 2, ``wr_done`` held from h + 3) and the
+  ABORT access phase is swept from before to after h. Jobs ended by the last
+  B response with no read outstanding, by a last R beat five cycles and one
+  cycle after it and by a last B response three cycles after the last R beat
+  are done from offset 0 and aborted before, with CNT_DONE and CNT_ABORTED;
+  each error class on each manager decides the status, with IRQ_STATUS.ERROR
+  in the third cycle, from offset 0 and is dropped before;
 - bus and protocol errors, both in one cycle, errors after ``wr_done``;
 - the drain timeout at exactly 4,096 quiet cycles, restarted by responses,
   the halt records and refusals, and a timeout after ``wr_done``;
@@ -398,6 +454,10 @@ checks against expectations written in the testbench:
 - an abort, a bus error and a protocol error in each of SEAM, SEAM_CLEAR and
   SEAM_LOAD, an abort in the second pass, and a job queued behind a stripe
   job;
+- an abort in each of SEAM, SEAM_CLEAR and SEAM_LOAD with an error pulse 0
+  to 3 cycles after it (an error for 0 to 2, aborted for 3), and an abort in
+  SEAM_LOAD of the last pass with ``wr_done`` of the pass before still high,
+  which is aborted;
 - the drain timeout in a changeover, at exactly 4,096 quiet cycles;
 - CNT_MISSES and CNT_SPECKLE over three passes, with removed pixels in the
   changeovers;
