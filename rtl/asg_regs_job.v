@@ -217,8 +217,9 @@ module asg_regs_job (
         if (units_idle && (status_next != UNDECIDED)) begin
           state_next = CLEAR;
         end else if (drain_timeout) begin
+          // The timeout keeps an end decided in its own cycle.
           state_next = CLEAR;
-          if (status_reg == UNDECIDED && !any_error) begin
+          if (status_next == UNDECIDED) begin
             status_next = `ASG_JOB_ABORTED;
           end
         end

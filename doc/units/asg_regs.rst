@@ -219,7 +219,8 @@ either manager still has a burst outstanding, and SEAM cycles with no
 response while ``rd_empty`` is low, and restarts at every response. When it
 reaches ``ASG_DRAIN_TIMEOUT`` (the 4,096th quiet cycle) the job goes to CLEAR
 with its error status, or aborted if the status was still open (an abort
-waiting for its decision included), ``halted`` and IRQ_STATUS.HALT are set, and IDLE then flushes
+waiting for its decision included; an end decided in the timeout cycle itself
+is kept), ``halted`` and IRQ_STATUS.HALT are set, and IDLE then flushes
 the queue as for an abort. A pending abort is acknowledged there. Every later
 SUBMIT is refused until reset.
 
