@@ -83,7 +83,11 @@ module asg_regs_job (
   // RESPONSE EVENTS
   wire prot_error = rd_prot_err || wr_prot_err;
   wire bus_error = rd_bus_err || wr_bus_err;
-  wire any_error = prot_error || bus_error;
+  // An error pulse in the first RUN cycle of a job comes from a response
+  // taken two edges before, while the engine was idle, so it is counted but
+  // does not end the job.
+  wire job_first_cycle = start_pulse_reg && !seam_start_reg;
+  wire any_error = (prot_error || bus_error) && !job_first_cycle;
   wire [3:0] error_status = prot_error ? `ASG_JOB_PROT_ERROR : `ASG_JOB_BUS_ERROR;
   wire units_idle = rd_idle && wr_idle;
   wire response = rd_resp || wr_resp;

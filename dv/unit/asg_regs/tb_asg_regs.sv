@@ -1139,6 +1139,45 @@ module tb_asg_regs #(
     wr(`ASG_REG_IRQ_ENABLE, 32'h0);
   endtask
 
+  // RESPONSES BEFORE THE FIRST RUN CYCLE
+  // A protocol error pulse in the first RUN cycle comes from a response taken
+  // while the engine was idle: it is counted and the job ends done. One cycle
+  // later the response met the ports in the LOAD cycle, and ends the job.
+  task automatic error_after_start(input integer delay, input [3:0] status, input string what);
+    fork
+      begin
+        do begin
+          @(posedge clk);
+          #1;
+        end while (!job_start);
+        repeat (delay) begin
+          @(posedge clk);
+          #1;
+        end
+        rd_prot_err = 1'b1;
+        @(posedge clk);
+        #1;
+        rd_prot_err = 1'b0;
+      end
+    join_none
+    submit(1'b1, 0, what);
+    wait fork;
+    expect_record(next_tag - 1, status);
+    wait_engine_idle(what);
+  endtask
+
+  task automatic test_idle_response();
+    apply_reset();
+    release_reset();
+    program_valid();
+    auto_complete = 1;
+    error_after_start(0, DONE, "response before the load");
+    error_after_start(1, PROT_ERROR, "response in the load cycle");
+    read_records("responses around the start");
+    expect_reg(`ASG_REG_CNT_PROT_ERR, 32'd2, "CNT_PROT_ERR of the responses around the start");
+    expect_reg(`ASG_REG_CNT_DONE, 32'd1, "CNT_DONE of the responses around the start");
+  endtask
+
   // END STATUS IN THE ORDER OF THE PORTS
   // asg_rd and asg_wr show a response at these ports two cycles after its
   // handshake (an error pulse, the rise of rd_idle or wr_idle) and the last B
@@ -2292,6 +2331,7 @@ module tb_asg_regs #(
     test_reservation();
     test_abort();
     test_errors();
+    test_idle_response();
     test_abort_order();
     test_drain_timeout();
     test_counters();
