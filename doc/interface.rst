@@ -419,8 +419,9 @@ Register map
 Counters are 32 bits wide and wrap. CMD.CLEAR_COUNTERS clears every counter
 from 0x100 to 0x158. An increment in the same cycle as the clear is lost.
 CNT_CYCLES and CNT_SPECKLE are loaded when a job ends, with the figures of
-that job, aborted and failed jobs included. In a stripe job they and
-CNT_MISSES cover every pass (see Stripe mode).
+that job, aborted and failed jobs included. A queued job that an abort or a
+halt ends has never started, and its record leaves both unchanged. In a stripe
+job they and CNT_MISSES cover every pass (see Stripe mode).
 
 The RAM classes are 0 cache data, 1 census pixel lines, 2 descriptor lines,
 3 path rows, 4 grid rows, 5 median lines and 6 speckle filter.
@@ -439,7 +440,8 @@ A done job always has MEMERR for every counted uncorrectable read.
 
 A read of COMPLETION with the FIFO not empty returns the oldest record with
 VALID set and removes it. A read of an empty FIFO returns 0 and changes
-nothing. ``irq`` is the OR of IRQ_STATUS and IRQ_ENABLE bit by bit, registered.
+nothing. ``irq`` is the OR over the bits of IRQ_STATUS AND IRQ_ENABLE,
+registered, so it follows either register one cycle later.
 
 Job descriptor
 --------------
@@ -532,10 +534,19 @@ record pushed and the next job started. A done job ends the same way, so no
 response of one job can reach the next one.
 
 Every accepted job produces exactly one completion record, in acceptance
-order, which raises IRQ_STATUS.COMPLETE. A bus or protocol error also raises
-IRQ_STATUS.ERROR. When both kinds of error arrive in the same cycle, the status
-is protocol error, and an error in the same cycle as an abort request decides
-the status over the abort. Queued jobs are not affected by an error of the running job.
+order, which raises IRQ_STATUS.COMPLETE. The first bus or protocol error of a
+running job decides its status, unless an abort already has (see below), and
+sets IRQ_STATUS.ERROR in the third cycle after its handshake, long before the
+record is pushed after the drain. When both kinds of error arrive in the same
+cycle, the status is protocol error. Queued jobs are not affected by an error
+of the running job.
+
+A response can decide the status of a job only when its handshake comes
+between the cycle before STATUS.RUNNING rises and the third cycle before the
+job's record is pushed, both included. A response while no job is running is
+counted in CNT_PROT_ERR, since no burst is outstanding, and sets no IRQ_STATUS
+bit. The one exception is a response in the cycle before STATUS.RUNNING
+rises, which counts as a protocol error of the job that then starts.
 
 CMD.ABORT ends the running job and every queued job. STATUS.ABORTING is high
 from the write until the acknowledge. The running job's record is aborted,
@@ -548,7 +559,9 @@ done, and an error response in that cycle or before it decides the status. Each 
 the last record is pushed, ABORTING falls and IRQ_STATUS.ABORT_DONE is set.
 An abort with no running or queued job is acknowledged at once:
 IRQ_STATUS.ABORT_DONE is set from the next cycle and ABORTING does not rise. A
-write of SUBMIT and ABORT together is an abort followed by a refused SUBMIT.
+write of SUBMIT and ABORT together is an abort followed by a refused SUBMIT,
+which sets REFUSE.ABORTING (and any other bit that applies), also when nothing
+is running and ABORTING does not rise.
 No AR or AW valid is newly raised later than two cycles after the access
 phase of the ABORT write, nor later than six cycles after the first error
 response of a job, until the next job starts. A valid already raised is held
@@ -558,12 +571,30 @@ A drain that sees no response for DRAIN_TIMEOUT (4096) consecutive cycles while
 a burst is still outstanding means the memory has lost a response. The wait of a
 job whose output is complete for its last read responses (an unused prefetch
 of the cache, for example) is a drain too, so the timeout applies to it, and
-the job's record is then aborted. The engine
-then halts. The running job gets its record (its error status, or aborted),
-every queued job gets an aborted record, a pending abort is acknowledged,
-STATUS.HALTED and IRQ_STATUS.HALT are set, and every later SUBMIT is refused
-until reset. RREADY and BREADY stay high while halted, and every response that
-arrives is counted as a protocol error.
+the job's record is then aborted. The wait for the last B responses is not a
+drain. Until every B response has returned the job runs without a timeout, so a
+lost B response keeps it running until an ABORT, whose drain then times out.
+
+On a timeout the engine halts. STATUS.HALTED and IRQ_STATUS.HALT are set in
+the cycle in which the running job's record is pushed, with its error status
+or aborted. The aborted records of the queued jobs follow, one a cycle, and a
+pending abort is acknowledged after the last of them. Every later SUBMIT is
+refused until reset. RREADY and BREADY stay high while halted, and every
+response that arrives is counted as a protocol error.
+
+The quiet cycles are counted from the later of the first cycle of the wait and
+the third cycle after the last response (R beat or B). When an abort turns a
+done job's wait or a pass changeover into a drain, the count runs on.
+STATUS.HALTED and IRQ_STATUS.HALT are therefore set at least 4099 cycles after
+the last response, and each kind of wait adds a bound:
+
+- A drain that an ABORT starts halts 4097 cycles after the ABORT access phase
+  or 4099 cycles after the last response, whichever is later.
+- A done job's wait for read responses starts four cycles after its last B
+  response, so it halts 4100 cycles after that B response at the earliest.
+- A pass changeover (see Stripe mode) starts its wait inside the engine, once
+  the last pixel of the pass has reached the write engine. No port shows that
+  cycle, so the ports bound its halt only from below, by the last response.
 
 Stripe mode
 -----------
@@ -790,7 +821,9 @@ row starts inside the last beat of the row before, two bursts share that beat
 address with disjoint strobes, and so do two passes at a seam (see Stripe
 mode).
 Bursts of the two planes interleave in any order. AW is issued only when every
-W beat of the burst is ready, and W beats follow the order of AW.
+W beat of the burst is ready, and W beats follow the order of AW. The W beats
+of a burst start after its AW handshake, and WVALID stays high from the first
+beat of the burst to its last.
 
 The engine accepts R and B responses in any order across IDs and expects them
 in issue order within one ID. RREADY and BREADY are never held low by a full
@@ -923,6 +956,12 @@ its allocation until its last word has been stored. With bursts split as in
 AXI usage, a strip row is one burst, or two when it needs more than 16 beats
 (a full strip row whose start is not 8-byte aligned) or crosses a 4 KiB
 boundary.
+
+A done job newly raises no AR valid later than four cycles after its last B
+response, where its drain starts, so the requests of a fill that are still
+waiting then are never issued. Such a fill is a prefetch that no pixel uses.
+Which of its requests a done job issues therefore depends on timing, and
+CNT_MISSES still counts the fill.
 
 For every used tap the pixel is read from the line that holds its strip. The
 taps of one coordinate lie in at most four RAM words, one per data bank, and
@@ -1141,8 +1180,7 @@ line word stored with a double error is read clean in the pass that writes it,
 where the pixels come from the input stream, and counts once in each later pass
 that reads it from the line. An uncorrectable path-row word restarts the path for every d of
 that pixel. An uncorrectable grid node poisons the pixels of both cameras
-interpolated from it. Every aborted record counts in CNT_ABORTED, and
-IRQ_STATUS.ERROR is set when the record of a job ended by an error is pushed.
+interpolated from it. Every aborted record counts in CNT_ABORTED.
 
 The speckle filter's RAMs and the reads and writes that each pixel makes in
 them are fixed in the architecture notes of the filter (asg_spk), so that the

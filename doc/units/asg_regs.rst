@@ -261,7 +261,7 @@ its record.
 IRQ_STATUS bits are set by a record push (COMPLETE), the abort acknowledge
 (ABORT_DONE), the first error of a job (ERROR), any uncorrectable increment
 (ECC) and the timeout (HALT). A set in the same cycle as a write-one-to-clear
-wins. ``irq`` is the registered OR of IRQ_STATUS and IRQ_ENABLE.
+wins. ``irq`` is registered from the OR over the bits of IRQ_STATUS AND IRQ_ENABLE.
 
 Counters
 --------
