@@ -545,8 +545,8 @@ A response can decide the status of a job only when its handshake comes
 between the cycle before STATUS.RUNNING rises and the third cycle before the
 job's record is pushed, both included. A response while no job is running is
 counted in CNT_PROT_ERR, since no burst is outstanding, and sets no IRQ_STATUS
-bit. The one exception is a response in the cycle before STATUS.RUNNING
-rises, which counts as a protocol error of the job that then starts.
+bit. A response in the cycle before STATUS.RUNNING rises is the exception,
+and counts as a protocol error of the job that then starts.
 
 CMD.ABORT ends the running job and every queued job. STATUS.ABORTING is high
 from the write until the acknowledge. The running job's record is aborted,
@@ -555,8 +555,12 @@ status. The order is taken at the ports: a response counts as reached before
 the abort when its handshake comes in the cycle of the ABORT access phase or
 earlier. A job whose last B response (or, when reads were still outstanding,
 last R beat) comes in the access phase of the ABORT or before it is therefore
-done, and an error response in that cycle or before it decides the status. Each queued job then gets an aborted record, in acceptance order. After
-the last record is pushed, ABORTING falls and IRQ_STATUS.ABORT_DONE is set.
+done, and an error response in that cycle or before it decides the status.
+An ABORT whose access phase is the first cycle of a job (the cycle in which
+STATUS.RUNNING rises) is an exception, and ends it aborted whatever responses
+came in that cycle or the one before. Each queued job then gets an aborted
+record, in acceptance order. After the last record is pushed, ABORTING falls
+and IRQ_STATUS.ABORT_DONE is set.
 An abort with no running or queued job is acknowledged at once:
 IRQ_STATUS.ABORT_DONE is set from the next cycle and ABORTING does not rise. A
 write of SUBMIT and ABORT together is an abort followed by a refused SUBMIT,
