@@ -542,11 +542,10 @@ cycle, the status is protocol error. Queued jobs are not affected by an error
 of the running job.
 
 A response can decide the status of a job only when its handshake comes
-between the cycle before STATUS.RUNNING rises and the third cycle before the
+between the cycle in which STATUS.RUNNING rises and the third cycle before the
 job's record is pushed, both included. A response while no job is running is
 counted in CNT_PROT_ERR, since no burst is outstanding, and sets no IRQ_STATUS
-bit. A response in the cycle before STATUS.RUNNING rises is the exception,
-and counts as a protocol error of the job that then starts.
+bit.
 
 CMD.ABORT ends the running job and every queued job. STATUS.ABORTING is high
 from the write until the acknowledge. The running job's record is aborted,
