@@ -197,7 +197,9 @@ control state: the queue, the completion FIFO, the counters, the interrupt
 status and enable, the descriptor registers and the job tag counter. AXI
 transactions outstanding when reset is asserted are abandoned. The memory
 subsystem must be reset together with the block, because responses to them
-would otherwise arrive as stray responses.
+would otherwise arrive as stray responses. ``rst_n`` must be low for at
+least two rising edges of ``clk``, because the pipeline units take their reset
+from registers one edge after the port.
 
 The first clock edge with ``rst_n`` high is an ordinary cycle. An APB setup
 phase in that cycle, followed by its access phase, completes normally with the
