@@ -135,7 +135,9 @@ requirement. The bypass figures are given for comparison only.
 | with the speckle filter on (SPK_SIZE 100, SPK_DIFF 16), record pool: energy per frame D = 32 against D = 128, queue empty against active power | at most 35%, at most 5% | 29.4%, 3.1% (631.2 and 602.7 mW; asg_spk 98.0 and 87.4 mW, its labeller 33.9 and 26.8 mW) | `make power POWER_SPECKLE=1` |
 | SECDED single and double flips in every RAM class and every RAM of the classes with several, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-ECC-01 to 27) | `make test` |
 | abort with reads and writes outstanding, SLVERR, DECERR and illegal responses, full queue and completion FIFO | no write after the abort acknowledge, next job bit-exact, one record per accepted job | all pass (TOP-ABT-01 to 06, TOP-ERR-01 to 14, TOP-QUE-01, 02) | `make test` |
-| stray R beats and B responses with the engine idle before the first job | each counted once in CNT_PROT_ERR, no interrupt, next job done and bit-exact | all pass (TOP-ERR-15 to 18) | `make test` |
+| stray R beats and B responses with the engine idle before the first job | each counted once in CNT_PROT_ERR, no interrupt, next job done and bit-exact | all pass (TOP-ERR-15 to 20) | `make test` |
+| ABORT at every cycle from 6 before to 8 after a job's last B, and from 3 before to 3 after a SLVERR R beat or B | status by the order at the ports: aborted before the response, done or bus error at it and after | all pass (TOP-ABT-07 to 09) | `make test` |
+| output planes overlapping each other or an input plane, and every plane ending at 0xFFFFFFFF, bypass, rectified and stripe jobs | job ends normally, every byte written once, bit-exact where the contents are defined | all pass (TOP-BYP-10 to 15, TOP-RCT-10 to 12, TOP-STR-16, 17) | `make test` |
 | reset alone, in mid-traffic and with 8 reads and 8 writes outstanding, then an access in the first cycle | outputs low in reset, next job bit-exact | all pass (TOP-RST-01 to 04, TOP-APB-01) | `make test` |
 | APB transfers back to back, refused descriptors, counters read right after each record | as specified | all pass (TOP-APB-01, 02, TOP-REF-01 to 03, TOP-CNT-01 to 03) | `make test` |
 | cycles per pixel, rectified 64x240 and 1024x480, D = 32, fixed 200-cycle latency (design review DR-05) | none (the test uses 2.3) | 2.627 (TOP-PRF-09, known issue), 2.194 (TOP-PRF-10) | `make test` |
@@ -357,15 +359,6 @@ points of release 1.0 are:
   pessimistic figure and is not the sign-off: -2.335 ns at the default build,
   led by the lookup loop of the caches, which meets both the estimate and
   its layout. No layout of the whole engine has been run.
-- Order of an ABORT against a job's end and idle responses (TOP-ABT-07 to
-  09, TOP-ERR-15 to 18, known issues). An ABORT whose access phase comes in
-  the cycle of the job's last B or up to two cycles after it (and four after
-  it) gives an aborted record for a job that was done, and an ABORT in the
-  cycle of a SLVERR response or the cycle after it loses the bus error. A
-  stray R beat or B with the engine idle is counted only when the next job
-  starts, which then ends with protocol error status, and after two stray B
-  responses CNT_PROT_ERR rises in every cycle. The interface specification
-  gives the order by cycle at the ports and counts each stray once.
 - Throughput at a latency beyond the requirement (TOP-PRF-09). A rectified
   64x240 job at D = 32 under a fixed 200-cycle latency takes 2.627 cycles per
   pixel, against 2.208 at 100 cycles, because the cache stalls once the
@@ -397,10 +390,13 @@ points of release 1.0 are:
   TOP-CNT-01 bounds the difference to 1 or 2 cycles by polling and checks that
   it holds for jobs from 1,800 to 345,000 cycles, not that it is exactly 2.
 - The pipeline units take their reset from registers of asg_pwr, one edge
-  after the `rst_n` port, so `rst_n` must be low for at least two clock edges
-  while a job runs (`doc/units/asg_pwr.rst`, Unit resets). The interface
-  specification does not state this yet, and no test resets a running job
-  for a single cycle.
+  after the `rst_n` port, so `rst_n` must be low for at least two clock edges,
+  as the interface specification states. No test resets a running job for a
+  single cycle.
+- A response whose handshake comes in the first or second cycle after a done
+  job's last B response still decides that job's status (protocol error for a
+  stray), as the interface specification's window allows, although the job's
+  end was reached at the ports before it.
 - The synthesis read warns that blocks on gated unit clocks read registers of
   the free clock on the same edge. The clock gate is a latch and an AND, so
   simulation orders these as the hardware does, and the layout's clock tree
