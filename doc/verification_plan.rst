@@ -52,15 +52,17 @@ Testbench
      - one build per configuration, generation, runs, known issues
 
 The memory model draws a latency of 40 to 200 cycles per burst, or a fixed
-latency for throughput runs. It returns bursts of different IDs out of order,
+latency for throughput runs, and B responses can take a latency range of
+their own. It returns bursts of different IDs out of order,
 either burst by burst or with beats interleaved, and keeps the order within
 an ID. AR, AW and W ready and R and B valid are dropped at random with set
 probabilities. An address range can answer SLVERR or DECERR on reads, writes
 or both. The responses a correct memory never sends can each be injected at
 a chosen burst: an unknown RID, an unknown BID, RLAST early, RLAST missing,
-EXOKAY on R or B, and a lost R or B burst. The script can also send a stray
-R beat or B on a chosen ID at any time, the engine idle included. Instead of
-a burst number, the
+EXOKAY on R or B, and a lost R or B burst. SLVERR on the first beat of one
+read burst or on the B of one write burst is injected the same way. A stray
+R beat or B on a chosen ID can also be sent at any time, with the engine
+idle. Instead of a burst number, the
 illegal response can take the first burst that touches an address range, so
 that it lands in a chosen pass of a stripe job. A read that touches a hold
 range is answered a set number of cycles after the B that leaves no write
@@ -75,9 +77,12 @@ known value before the first clock edge of a run from a random start state.
 tb_top therefore turns the assertions in the engine off until that edge has
 passed, with ``rst_n`` low throughout.
 
-The scoreboard holds the expected bytes of each output plane row. A write
-outside those rows, a second write of one byte, a burst spanning two rows and
-a burst below the previous one of its plane are errors at once.
+The scoreboard holds the expected bytes of each output plane row, keyed by
+the plane's side (disparity or confidence) and address, and a burst writes
+the side of its AWID. Both output planes of a job may so hold the same
+address. A write outside the rows of its side, a second write of one byte of
+a side, a burst spanning two rows and a burst below the previous one of its
+plane are errors at once.
 
 For a stripe job the scoreboard runs the pass procedure of the interface
 specification itself, from the SIZE, STRIPE, DISP_ADDR and CONF_ADDR values
@@ -127,6 +132,14 @@ its confidence plane. A partial plane holds the model's output where the
 generator ran the model, and zeros otherwise. Numbers in the script are
 hexadecimal.
 
+Where the planes of a job overlap, the interface specification leaves the
+output contents undefined. The generator then lists ``undefined ADDR BYTES``
+runs after the rows of each output plane. Such bytes must still be written
+exactly once, but their values are not compared and they are never counted
+as removed pixels. When an output plane overlaps an input plane, every byte
+of both output planes is undefined, because the inputs can change under the
+job. When only the two output planes overlap, just their shared bytes are.
+
 .. list-table::
    :header-rows: 1
 
@@ -137,9 +150,16 @@ hexadecimal.
    * - ``latency``, ``ready_low``, ``gap``, ``reorder``
      - memory timing: latency range, percentage of ready drops and valid
        gaps, 0 in order, 1 bursts reordered across IDs, 2 beats interleaved
-   * - ``err_range``, ``fault``, ``fault_range``
-     - SLVERR or DECERR range on reads, writes or both, one illegal response
-       at a chosen burst or at the first burst that touches a range
+   * - ``b_latency``
+     - B latency range, apart from the read latency
+   * - ``err_range``, ``fault``, ``fault_next``, ``fault_range``
+     - SLVERR or DECERR range on reads, writes or both, one illegal or
+       SLVERR response at a chosen burst (counted from reset or from now)
+       or at the first burst that touches a range
+   * - ``stray``, ``strays_taken``
+     - send an R beat or a B on a chosen ID with no burst outstanding,
+       require every stray accepted within a limit (optionally all in one
+       cycle)
    * - ``mark``
      - count the memory's accepted responses so far, for ``check_counter``
        with ``since``
@@ -167,6 +187,11 @@ hexadecimal.
    * - ``wait``, ``wait_irq``, ``wait_status``, ``record``
      - wait for cycles, the interrupt, a STATUS value or a completion record,
        each with a cycle limit
+   * - ``anchor``, ``abort_anchor``, ``check_anchor``
+     - take the edge of a job's last B or first error response, counted from
+       its SUBMIT, as the anchor; place the ABORT's access phase at a signed
+       offset from it in a later run; require that the anchor came at the
+       same edge and the ABORT at its offset (see Abort against a job's end)
    * - ``start_at``, ``show``
      - wait until a given cycle (fails if it has passed), print a register
    * - ``idle``, ``poll_record``
@@ -226,6 +251,10 @@ Requirements
    * - REQ-MEM-04
      - Correct results under any latency, reordering across IDs and
        back-pressure
+   * - REQ-MEM-05
+     - A plane that ends at byte 0xFFFFFFFF is read or written exactly, and a
+       job whose output plane overlaps the other output plane or an input
+       plane ends done, with every byte of each output plane written once
    * - REQ-REG-01
      - Register reset values, access types, strobes and reserved bits
    * - REQ-REG-02
@@ -428,6 +457,21 @@ Tests
    * - TOP-BYP-09
      - D = 32, two lane groups in the default build
      - REQ-FUN-06
+   * - TOP-BYP-10
+     - 64x8 job with CONF_ADDR = DISP_ADDR + 4, so the confidence plane lies
+       inside the disparity plane. Done with its record and counters, every
+       byte of both planes written once, the 512 disparity bytes outside the
+       overlap compared with the model
+     - REQ-MEM-05, 03
+   * - TOP-BYP-11
+     - 67x9 job whose confidence plane starts inside the left image. Done
+       with its record and counters, every byte of both planes written once,
+       no contents compared
+     - REQ-MEM-05, 03
+   * - TOP-BYP-12 to 15
+     - 67x9 jobs whose confidence, disparity, left (12-bit) or right plane
+       ends at 0xFFFFFFFF, bit-exact
+     - REQ-MEM-05, REQ-FUN-01, 03
    * - TOP-PIX-01, 02
      - 12-bit pixels with junk in bits 15:12, odd strides
      - REQ-FUN-03, REQ-MEM-01
@@ -528,6 +572,11 @@ Tests
        The generator requires strip rows of 17 beats and strip rows across
        4 KiB in both cameras (design review DR-06).
      - REQ-FUN-05, REQ-MEM-01
+   * - TOP-RCT-10 to 12
+     - rectified 67-wide jobs whose left plane (radial grid), right plane
+       (12-bit) or grid ends at 0xFFFFFFFF, bit-exact with their fills. The
+       generator requires a strip fill that reads the camera's last byte.
+     - REQ-MEM-05, REQ-FUN-05, 03
    * - TOP-QUE-01
      - 200 idle cycles after reset, five jobs submitted back to back, sixth
        refused QUEUE_FULL, descriptor rewritten while jobs wait, five records
@@ -562,6 +611,20 @@ Tests
        writes are outstanding, then ABORT; record, no AR or AW afterwards,
        next job bit-exact
      - REQ-JOB-03, REQ-MEM-02
+   * - TOP-ABT-07
+     - a 64x8 job at D = 32 with a 5x5 window, fixed read latency 30 and B
+       latency 12, no read outstanding at its last B, run again from reset
+       with the ABORT's access phase at every offset from 6 cycles before to
+       8 after that B: aborted before it, done at it and after, with record,
+       CNT_DONE, CNT_ABORTED, IRQ_STATUS and bit-exact planes of every done run
+     - REQ-JOB-03, REQ-JOB-02
+   * - TOP-ABT-08, 09
+     - the same job at read latency 40 and B latency 20, with SLVERR on the
+       first beat of the eighth read burst (08) or on the B of the eighth
+       write burst (09), run again with the ABORT at every offset from 3
+       cycles before to 3 after that response: aborted before it, bus error
+       with IRQ_STATUS.ERROR at it and after, CNT_BUS_ERR 1 in every run
+     - REQ-JOB-03, REQ-ERR-01
    * - TOP-ERR-01, 02, 11, 13, 14
      - SLVERR on reads, DECERR on writes, SLVERR with a queued job, DECERR
        on reads, SLVERR on writes
@@ -575,10 +638,16 @@ Tests
        refused, reset
      - REQ-ERR-03
    * - TOP-ERR-15 to 18
-     - stray responses with the engine idle before the first job: one B,
-       one R beat, two B and two R beats back to back, and three strays 40
-       cycles apart. CNT_PROT_ERR counts each once and holds over 200
-       cycles, no interrupt, then a 64x8 job done and exact
+     - before any job, stray responses with the queue empty: one B on ID 0,
+       one R beat on ID 0, two B on IDs 6 and 1, an R beat and a B in the
+       same cycle. CNT_PROT_ERR read 100 and 200 cycles later, one count per
+       stray, IRQ_STATUS 0, then a 64x8 job exact with a clean record
+     - REQ-ERR-02, REQ-JOB-02
+   * - TOP-ERR-19, 20
+     - stray responses with the engine idle before the first job: two B and
+       two R beats back to back, and three strays 40 cycles apart.
+       CNT_PROT_ERR counts each once and holds over 200 cycles, no
+       interrupt, then a 64x8 job done and exact
      - REQ-ERR-02
    * - TOP-ECC-01 to 12
      - one single and one double flip per RAM class, mid-frame (grid rows
@@ -1031,6 +1100,11 @@ Tests
      - MAX_WIDTH 256, D = 64, passes of 256: W = 300 and 2048 (21 passes) in
        bypass, W = 600 rectified 12-bit
      - REQ-STR-01, 06, REQ-BLD-01, REQ-FUN-05
+   * - TOP-STR-16, 17
+     - an output plane that ends at 0xFFFFFFFF in a stripe job: the
+       disparity plane of a 2048x8 bypass job in three passes, and the
+       confidence plane of a 2033x8 rectified job
+     - REQ-STR-01, REQ-MEM-05, REQ-FUN-05, 06
    * - TOP-STR-ACC-01, 02
      - 2032x240 terrain pairs, bypass and radial, D = 64, passes of 1024 with
        a margin of 96, figures over the frame and within 32 columns of each
@@ -1125,7 +1199,7 @@ Requirement coverage
    * - REQ-FUN-04
      - TOP-WIN-01 to 03
    * - REQ-FUN-05
-     - TOP-RCT-01 to 09, TOP-ABT-04, TOP-RST-02, TOP-ECC-09, 10, 16 to 19,
+     - TOP-RCT-01 to 12, TOP-ABT-04, TOP-RST-02, TOP-ECC-09, 10, 16 to 19,
        TOP-PRF-09, 10, TOP-RAM-01; TOP-PRF-03 to 08 and TOP-ACC-03 under
        ``make test-long``
    * - REQ-FUN-06
@@ -1135,10 +1209,12 @@ Requirement coverage
    * - REQ-MEM-02
      - checkers in every test, TOP-MEM-01, TOP-ABT-06
    * - REQ-MEM-03
-     - scoreboard in every test, TOP-MEM-01, 02, TOP-RCT-05
+     - scoreboard in every test, TOP-MEM-01, 02, TOP-RCT-05, TOP-BYP-10, 11
    * - REQ-MEM-04
      - TOP-MEM-01 to 04, TOP-RCT-06, 07, TOP-PRF-09, 10, random latency in
        every job test
+   * - REQ-MEM-05
+     - TOP-BYP-10 to 15, TOP-RCT-10 to 12, TOP-STR-16, 17
    * - REQ-REG-01
      - TOP-REG-01 to 03, TOP-APB-01, 02
    * - REQ-REG-02
@@ -1147,11 +1223,11 @@ Requirement coverage
      - TOP-QUE-01, 02, TOP-ABT-02, TOP-ERR-11, 12
    * - REQ-JOB-02
      - every job test (record, interrupt, counters), TOP-QUE-02, TOP-RCT-07,
-       TOP-APB-02, TOP-CNT-01 to 03
+       TOP-APB-02, TOP-CNT-01 to 03, TOP-ABT-07, TOP-ERR-15 to 18
    * - REQ-JOB-03
-     - TOP-ABT-01 to 06, TOP-QUE-02, TOP-RST-03
+     - TOP-ABT-01 to 09, TOP-QUE-02, TOP-RST-03
    * - REQ-ERR-01
-     - TOP-ERR-01, 02, 11, 13, 14, TOP-CNT-03
+     - TOP-ERR-01, 02, 11, 13, 14, TOP-CNT-03, TOP-ABT-08, 09
    * - REQ-ERR-02
      - TOP-ERR-03 to 08, 12, 15 to 18
    * - REQ-ERR-03
@@ -1200,9 +1276,9 @@ Requirement coverage
        restrictions (see Speckle filter), TOP-SPK-ECC-71 to 91 for the
        region pool
    * - REQ-STR-01
-     - TOP-STR-01 to 15
+     - TOP-STR-01 to 17
    * - REQ-STR-02
-     - scoreboard in TOP-STR-01 to 15, TOP-STR-09, 10
+     - scoreboard in TOP-STR-01 to 17, TOP-STR-09, 10
    * - REQ-STR-03
      - model tests ``test_pass_procedure_over_every_width_and_stripe`` and
        ``test_last_pass_step_applies_to_refused_stripes`` (see Stripe mode
@@ -1264,9 +1340,15 @@ Negative tests
    * - unknown RID or BID, RLAST early or missing, EXOKAY
      - status 4, IRQ ERROR, CNT_PROT_ERR
      - TOP-ERR-03 to 08, 12
-   * - stray R beat or B while idle
-     - CNT_PROT_ERR once each, no record or interrupt, next job done
-     - TOP-ERR-15 to 18
+   * - ABORT from 6 cycles before to 8 after the last B of a job
+     - aborted before the B, done at it and after, planes exact when done
+     - TOP-ABT-07
+   * - ABORT from 3 cycles before to 3 after a SLVERR R beat or B
+     - aborted before the response, status 3 and IRQ ERROR at it and after
+     - TOP-ABT-08, 09
+   * - R beat or B on an ID with no burst outstanding, engine idle
+     - one CNT_PROT_ERR count each, no interrupt, next job done and exact
+     - TOP-ERR-15 to 20
    * - lost response
      - drain timeout, HALTED, IRQ HALT, records pushed
      - TOP-ERR-09, 10
@@ -1338,6 +1420,10 @@ Negative tests
    * - unused prefetch answered 6,000 cycles after the last B
      - drain timeout, aborted record, HALTED, late beats as protocol errors
      - TOP-RCT-08
+   * - output planes that overlap each other or an input plane
+     - the job ends done, every byte of each output plane written once,
+       contents left undefined by the overlap not compared
+     - TOP-BYP-10, 11
    * - SPK_SIZE and SPK_DIFF at 0 and 255, SPK_SIZE 0 with SPK_DIFF not 0
      - accepted (no refusal applies), filter off at SPK_SIZE 0
      - TOP-SPK-04, 05, 23, 24
@@ -1426,6 +1512,28 @@ job reads, and the last row's writes carry its last responses.
 The SECDED injection holds one armed flip per RAM, and a second flip armed
 in the same RAM replaces the first, so TOP-CNT-02 puts its two flips in two
 jobs.
+
+Abort against a job's end
+-------------------------
+
+The interface specification orders an ABORT against a job's last B, or
+against an error response, by the cycle of each at the ports, so these tests
+need an ABORT whose access phase lands on an exact edge. The memory answers
+at fixed latencies, in order and without back-pressure, so a job repeats its
+responses edge for edge after every reset. TOP-ABT-07 to 09 run the job once
+from reset without an ABORT and take the anchor: the edge of the last B
+(whose last R beat must come before it) or of the SLVERR response, counted
+from the SUBMIT's access phase. Each offset is then a new run from reset,
+with the same writes before the SUBMIT. ``abort_anchor`` starts the ABORT
+write two edges before its target, and ``check_anchor`` fails the run if the
+access phase missed the target or the anchor moved, and for the last B also
+if the number of B responses differs from the first run.
+
+The expected record, counters and IRQ_STATUS of each run come from the
+register-level model, with the abort and the job's end applied in the order
+that the offset gives. A done run loads the expected planes, which must be
+written whole and exact. An aborted run loads them as partial planes, whose
+written bytes must match the model.
 
 Reset tests
 -----------

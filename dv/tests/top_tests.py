@@ -758,6 +758,44 @@ def gen_odd_strides(test, build, rng, w=320, h=24, d=32, strides=(333, 336)):
     return case
 
 
+def gen_top_plane(test, build, rng, w, h, d, plane, **extra):
+    """One plane moved so that its last byte is 0xFFFFFFFF, the job bit-exact."""
+    job = C.make_job(rng, build, w, h, d, **extra)
+    job.params = C.replace(job.params, **{plane + "_addr": C.top_address(job.params, plane)})
+    rows = C.plane_rows(job.params, plane)
+    assert rows[-1][0] + rows[-1][1] == 1 << 32
+    case = C.single_job_case(test.test_id, build, job, memory=RANDOM_LATENCY)
+    if job.params.rectify and plane in ("left", "right"):
+        runs = M.rcache.job_runs(job.params, job.result.coords, build)
+        camera = ("left", "right").index(plane)
+        if not any(a + n == 1 << 32 for _, run in runs for a, n in run[camera].requests):
+            raise AssertionError("no strip fill of the %s camera reads its last byte" % plane)
+    case.lines.insert(0, "# %s plane at %08x, last row at %08x" % (plane, rows[0][0], rows[-1][0]))
+    return case
+
+
+def gen_overlap(test, build, rng, w, h, d, onto, offset, **extra):
+    """The confidence plane placed at an offset from another plane of the job.
+
+    The job must end done with its record and every byte of both output planes
+    written once. Bytes whose contents the overlap leaves undefined are not
+    compared, and the generator checks that some are and, for an overlap of the
+    two output planes, that others are still compared.
+    """
+    job = C.make_job(rng, build, w, h, d, **extra)
+    job.params = C.replace(job.params, conf_addr=getattr(job.params, onto + "_addr") + offset)
+    case = C.single_job_case(test.test_id, build, job, memory=RANDOM_LATENCY)
+    runs = C.undefined_runs(job.params)
+    undefined = {name: sum(n for _, n in runs[name]) for name in runs}
+    total = {"disp": 2 * w * h, "conf": w * h}
+    if not undefined["conf"] or (onto == "disp" and undefined["disp"] == total["disp"]):
+        raise AssertionError("overlap leaves %r of %r bytes undefined" % (undefined, total))
+    for name in ("disp", "conf"):
+        case.lines.insert(0, "# %s plane: %d of %d bytes undefined" %
+                          (name, undefined[name], total[name]))
+    return case
+
+
 def gen_abort_idle(test, build, rng):
     """Abort with nothing running, and SUBMIT together with ABORT."""
     case = C.Case(test.test_id, build)
@@ -880,6 +918,118 @@ def gen_halt(test, build, rng, fault="lose_r"):
     case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
     case.cmd("reset", 4)
     case.read(C.STATUS, 0)
+    return case
+
+
+# ABORT AGAINST A JOB'S LAST RESPONSES
+# A first run from reset finds the edge of the job's last B or of its error
+# response, counted from the SUBMIT. Every later run repeats the job from reset
+# with the ABORT's access phase placed at one offset from that edge. The memory
+# answers at fixed latencies, in order and without back-pressure, so each run
+# repeats the first up to the ABORT, and check_anchor fails any run where the
+# edge moved or the ABORT missed its cycle.
+
+def race_run(case, build, job, offset, anchor, fault, timeout):
+    """One run of the job from reset: without an ABORT (offset None), which sets the
+    anchor, or with the ABORT at that offset from it."""
+    p = job.params
+    engine = M.Engine(build)
+    ends_done = anchor == "last_b" and (offset is None or offset >= 0)
+    case.cmd("reset", 4)
+    if ends_done:
+        case.expect_file("expect.txt", [job])
+    else:
+        case.expect_file("partial.txt", [], partial=[job])
+    case.reads_file("reads.txt", [job])
+    if fault:
+        case.cmd("fault_next", C.FAULTS[fault[0]], fault[1])
+        case.cmd("stop_check", 6)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, p)
+    engine.submit(p)
+    case.cmd("submit")
+
+    # order of the ABORT and the job's end at the ports
+    if offset is not None and offset < 0:
+        case.cmd("abort_anchor", "-%x" % -offset)
+        engine.abort()
+    elif offset is not None:
+        case.cmd("abort_anchor", "%x" % offset)
+    if anchor == "last_b":
+        if engine.running is not None:
+            engine.job_end(C.DONE, removed=job.result.stats["speckle"])
+    else:
+        engine.responses(bus=1)
+    if offset is not None and offset >= 0:
+        engine.abort()
+
+    case.cmd("record", engine.read_completion(), C.ALL, timeout)
+    case.cmd("wait_status", 0x73, 0x00, 20_000)
+    if offset is None:
+        case.cmd("anchor", anchor)
+    else:
+        case.cmd("check_anchor")
+    case.read(C.STATUS, engine.status)
+    case.read(C.IRQ_STATUS, engine.irq_status)
+    case.read(C.CNT_DONE, engine.cnt_done)
+    case.read(C.CNT_ABORTED, engine.cnt_aborted)
+    case.read(C.CNT_BUS_ERR, engine.cnt_bus_err)
+    case.read(C.CNT_PROT_ERR, engine.cnt_prot_err)
+    case.cmd("check_counter", C.CNT_BUS_ERR, "bus")
+    case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
+    case.cmd("check_output" if ends_done else "check_partial")
+    case.cmd("check_idle")
+    if fault:
+        case.cmd("stop_check", 0)
+
+
+def gen_abort_race(test, build, rng, offsets, anchor="last_b", latency=(30, 12), fault=None):
+    case = C.Case(test.test_id, build)
+    job = C.make_job(rng, build, 64, 8, 32, window=5, odd=False)
+    C.add_job(case, job)
+    C.compute(case, job)
+    case.memory_file()
+    for line in [("latency", latency[0], latency[0]), ("b_latency", latency[1], latency[1]),
+                 ("reorder", 0)]:
+        case.cmd(*line)
+    timeout = C.job_timeout(job.params, build)
+    case.comment("first run, which finds the %s edge" % anchor)
+    race_run(case, build, job, None, anchor, fault, timeout)
+    for offset in offsets:
+        case.comment("ABORT access phase %d cycles from the %s" % (offset, anchor))
+        race_run(case, build, job, offset, anchor, fault, timeout)
+    return case
+
+
+# STRAY RESPONSES WHILE IDLE
+
+def gen_idle_strays(test, build, rng, strays, together=False):
+    """Responses on IDs with no burst outstanding, before any job has run: each one
+    counts once in CNT_PROT_ERR, raises no interrupt, and the next job is exact."""
+    case = C.Case(test.test_id, build)
+    engine = M.Engine(build)
+    job = C.make_job(rng, build, 64, 8, 32, window=5)
+    C.add_job(case, job)
+    C.compute(case, job)
+    case.memory_file()
+    for line in RANDOM_LATENCY:
+        case.cmd(*line)
+    case.write(C.IRQ_ENABLE, 0x1F)
+    case.read(C.STATUS, 0)
+    for channel, ident in strays:
+        case.cmd("stray", channel, ident)
+        engine.responses(prot=1)
+    case.cmd("strays_taken", 100, int(together))
+    for _ in range(2):
+        case.cmd("wait", 100)
+        case.read(C.CNT_PROT_ERR, engine.cnt_prot_err)
+        case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
+        case.read(C.IRQ_STATUS, engine.irq_status)
+        case.read(C.STATUS, engine.status)
+        case.read(C.COMPLETION, 0)
+    case.comment("the next job is exact")
+    next_job(case, engine, build, job, checks=[("read", C.IRQ_STATUS, 1 << 0, C.ALL)])
+    case.read(C.CNT_PROT_ERR, engine.cnt_prot_err)
     return case
 
 
@@ -3299,6 +3449,18 @@ TESTS = [
     _bypass("TOP-BYP-08", 65, 12, 128, ["REQ-FUN-01", "REQ-FUN-02", "REQ-FUN-06"],
             tags=["bypass"], seed=8),
     _bypass("TOP-BYP-09", 100, 10, 32, ["REQ-FUN-06"], tags=["bypass"], seed=9),
+    Test("TOP-BYP-10", ["REQ-MEM-05", "REQ-MEM-03"], gen_overlap, tags=["bypass", "address"],
+         seed=171, args=dict(w=64, h=8, d=32, onto="disp", offset=4, odd=False)),
+    Test("TOP-BYP-11", ["REQ-MEM-05", "REQ-MEM-03"], gen_overlap, tags=["bypass", "address"],
+         seed=172, args=dict(w=67, h=9, d=32, onto="left", offset=3 * 67 + 5)),
+    Test("TOP-BYP-12", ["REQ-MEM-05", "REQ-FUN-01"], gen_top_plane,
+         tags=["bypass", "address"], seed=173, args=dict(w=67, h=9, d=32, plane="conf")),
+    Test("TOP-BYP-13", ["REQ-MEM-05", "REQ-FUN-01"], gen_top_plane,
+         tags=["bypass", "address"], seed=174, args=dict(w=67, h=9, d=32, plane="disp")),
+    Test("TOP-BYP-14", ["REQ-MEM-05", "REQ-FUN-03"], gen_top_plane,
+         tags=["bypass", "address"], seed=175, args=dict(w=67, h=9, d=32, plane="left", pix12=1)),
+    Test("TOP-BYP-15", ["REQ-MEM-05", "REQ-FUN-01"], gen_top_plane,
+         tags=["bypass", "address"], seed=176, args=dict(w=67, h=9, d=32, plane="right")),
     _bypass("TOP-PIX-01", 333, 10, 64, ["REQ-FUN-03", "REQ-MEM-01"], tags=["bypass"],
             seed=11, pix12=1),
     _bypass("TOP-PIX-02", 64, 16, 32, ["REQ-FUN-03"], tags=["bypass"], seed=12, pix12=1),
@@ -3382,6 +3544,13 @@ TESTS = [
          args=dict(w=256, h=40, d=32, pix12=1, grid="zigzag", window=5)),
     Test("TOP-RCT-09", ["REQ-FUN-05", "REQ-MEM-01"], gen_odd_strides, tags=["rectify"],
          seed=69),
+    Test("TOP-RCT-10", ["REQ-MEM-05", "REQ-FUN-05"], gen_top_plane, tags=["rectify", "address"],
+         seed=177, args=dict(w=67, h=9, d=32, plane="left", rectify=1, grid="radial")),
+    Test("TOP-RCT-11", ["REQ-MEM-05", "REQ-FUN-05", "REQ-FUN-03"], gen_top_plane,
+         tags=["rectify", "address"], seed=178,
+         args=dict(w=67, h=9, d=32, plane="right", rectify=1, pix12=1)),
+    Test("TOP-RCT-12", ["REQ-MEM-05", "REQ-FUN-05"], gen_top_plane, tags=["rectify", "address"],
+         seed=179, args=dict(w=67, h=20, d=32, plane="grid", rectify=1, grid="radial")),
     Test("TOP-RCT-07", ["REQ-FUN-05", "REQ-JOB-02", "REQ-MEM-04"], gen_late_prefetch,
          tags=["rectify"], seed=67),
     Test("TOP-RCT-08", ["REQ-FUN-05", "REQ-ERR-03"], gen_late_halt,
@@ -3424,18 +3593,33 @@ TESTS = [
          args=dict(channel="rd", resp=C.RESP_DECERR)),
     Test("TOP-ERR-14", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=104,
          args=dict(channel="wr", resp=C.RESP_SLVERR)),
-    Test("TOP-ERR-15", ["REQ-ERR-02"], gen_idle_stray, tags=["error", "negative"], seed=105,
-         args=dict(strays=[("b", 0)])),
-    Test("TOP-ERR-16", ["REQ-ERR-02"], gen_idle_stray, tags=["error", "negative"], seed=106,
-         args=dict(strays=[("r", 2)])),
-    Test("TOP-ERR-17", ["REQ-ERR-02"], gen_idle_stray, tags=["error", "negative"], seed=107,
+    Test("TOP-ERR-19", ["REQ-ERR-02"], gen_idle_stray, tags=["error", "negative"], seed=109,
          args=dict(strays=[("b", 6), ("b", 1), ("r", 0), ("r", 5)])),
-    Test("TOP-ERR-18", ["REQ-ERR-02"], gen_idle_stray, tags=["error", "negative"], seed=108,
+    Test("TOP-ERR-20", ["REQ-ERR-02"], gen_idle_stray, tags=["error", "negative"], seed=110,
          args=dict(strays=[("b", 6), ("b", 1), ("r", 1)], gap=40)),
     Test("TOP-ERR-09", ["REQ-ERR-03"], gen_halt, tags=["error", "negative"], seed=99,
          args=dict(fault="lose_r")),
     Test("TOP-ERR-10", ["REQ-ERR-03"], gen_halt, tags=["error", "negative"], seed=100,
          args=dict(fault="lose_b")),
+    Test("TOP-ABT-07", ["REQ-JOB-03", "REQ-JOB-02"], gen_abort_race, tags=["abort"], seed=86,
+         args=dict(offsets=range(-6, 9))),
+    Test("TOP-ABT-08", ["REQ-JOB-03", "REQ-ERR-01"], gen_abort_race,
+         tags=["abort", "error", "negative"], seed=87,
+         args=dict(offsets=range(-3, 4), anchor="err", latency=(40, 20),
+                   fault=("slverr_first_beat", 8))),
+    Test("TOP-ABT-09", ["REQ-JOB-03", "REQ-ERR-01"], gen_abort_race,
+         tags=["abort", "error", "negative"], seed=88,
+         args=dict(offsets=range(-3, 4), anchor="err", latency=(40, 20),
+                   fault=("slverr_b", 8))),
+    Test("TOP-ERR-15", ["REQ-ERR-02", "REQ-JOB-02"], gen_idle_strays,
+         tags=["error", "negative"], seed=105, args=dict(strays=[("b", 0)])),
+    Test("TOP-ERR-16", ["REQ-ERR-02", "REQ-JOB-02"], gen_idle_strays,
+         tags=["error", "negative"], seed=106, args=dict(strays=[("r", 0)])),
+    Test("TOP-ERR-17", ["REQ-ERR-02", "REQ-JOB-02"], gen_idle_strays,
+         tags=["error", "negative"], seed=107, args=dict(strays=[("b", 6), ("b", 1)])),
+    Test("TOP-ERR-18", ["REQ-ERR-02", "REQ-JOB-02"], gen_idle_strays,
+         tags=["error", "negative"], seed=108,
+         args=dict(strays=[("r", 2), ("b", 1)], together=True)),
 ] + [
     Test("TOP-ECC-%02d" % (2 * k + flips), ["REQ-ECC-0%d" % flips], gen_secded,
          tags=["secded", "negative"], seed=110 + 2 * k + flips,
