@@ -187,6 +187,16 @@ throughput figure of the plan is measured at 2032.
 | synthesized netlist with a two-pass stripe job (300x8, D = 64, layout build) from X | pass | pass (TOP-STR-GLS-01 beside TOP-GLS-01, 02) | `make netlist-test` |
 | synthesis, default build with stripe mode and the labeller changes, slow corner, 96 MHz | no negative slack by the estimate | +0.008 ns (556,000 cells, 205 macros, 43.5 mm2), from `rst_n` into a register of the upper-left path; plain -2.482 ns from `rst_n` into a path-row macro address, both measured before the pipeline unit resets came from registers of asg_pwr (the next pass's address sums in asg_regs, at -4.287 ns before they were split over two stages, are no longer among the worst 20,000 endpoints) | `make synth` |
 
+Unit resets from registers of asg_pwr, manager clocks kept on for two cycles
+after each response, and the end status decided by the order of events at
+the ports, measured on the RTL with all three:
+
+| Figure | Requirement | Result | Make target |
+|---|---|---|---|
+| synthesis, default build, slow corner, 96 MHz | no negative slack by the estimate | +0.473 ns (558,608 cells, 205 macros, 43.5 mm2), in the speckle filter's link banks; plain -2.090 ns on the lookup loop of the caches; the ten unit reset registers are joined into one, whose worst plain path has +1.250 ns (+3.626 ns into the path-row macro addresses, where `rst_n` had -2.482 ns before); no path from `rst_n` below +0.8 ns plain but those into the clock-gate latches of asg_pwr | `make synth` |
+| layout of the changed units: asg_regs, asg_pwr | routed, no DRC, no negative slack at slow and fast, proved equal | both pass: 18,314 and 269 cells, worst setup +0.768 and +0.091 ns, hold +0.383 and +0.416 ns | `make pnr-unit UNIT=<run>` |
+| synthesized netlist, layout build, from X: TOP-GLS-01, 02 and TOP-STR-GLS-01 | pass | pass (578,083 cells) | `make netlist-test` |
+
 The accuracy figures are those of the model's output, which the engine
 matched bit for bit in the same runs. The accuracy runs use the 5x5 window.
 With a 1x1 window the slanted plane gives 0.326 px. The power figures come
