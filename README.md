@@ -196,7 +196,7 @@ the ports, measured on the RTL with all three:
 | Figure | Requirement | Result | Make target |
 |---|---|---|---|
 | synthesis, default build, slow corner, 96 MHz | no negative slack by the estimate | +0.473 ns (558,608 cells, 205 macros, 43.5 mm2), in the speckle filter's link banks; plain -2.090 ns on the lookup loop of the caches; the ten unit reset registers are joined into one, whose worst plain path has +1.250 ns (+3.626 ns into the path-row macro addresses, where `rst_n` had -2.482 ns before); no path from `rst_n` below +0.8 ns plain but those into the clock-gate latches of asg_pwr | `make synth` |
-| layout of the changed units: asg_regs, asg_pwr | routed, no DRC, no negative slack at slow and fast, proved equal | both pass: 18,314 and 269 cells, worst setup +0.768 and +0.091 ns, hold +0.383 and +0.416 ns | `make pnr-unit UNIT=<run>` |
+| layout of the changed units: asg_regs, asg_pwr | routed, no DRC, no negative slack at slow and fast, proved equal | both pass: 18,309 and 269 cells, worst setup +0.701 and +0.091 ns, hold +0.387 and +0.416 ns | `make pnr-unit UNIT=<run>` |
 | synthesized netlist, layout build, from X: TOP-GLS-01, 02 and TOP-STR-GLS-01 | pass | pass (578,083 cells) | `make netlist-test` |
 
 The accuracy figures are those of the model's output, which the engine
@@ -219,6 +219,15 @@ no wider than MAX_WIDTH runs in the same cycles with the same planes as
 before stripe mode (its tests pass unchanged, and the cycle counts of
 TOP-BYP-01, 02, TOP-RCT-01, TOP-SPK-02, TOP-ABT-01 and TOP-CNT-01 were
 compared with those before stripe mode and are equal).
+
+The last change to laid-out RTL gives each pipeline unit its reset from a
+register of asg_pwr, keeps the clocks of asg_rd and asg_wr on for two cycles
+after each RVALID and BVALID, and decides a job's end status in the order in
+which the events met the ports. It has been through the CI stages, `make
+synth`, `make netlist-test` and the layouts of the two units it changed
+(asg_regs and asg_pwr). `make power` was not run again on it, so the power
+figures are those of the RTL before it. No mutant line was drawn on the
+changed lines, and the rows on them (M13, M18, M30) are still killed.
 
 Stripe mode has been through the CI stages (lint, elab, the tests, coverage,
 the proofs and its mutants), the long throughput and accuracy runs, the
@@ -403,6 +412,11 @@ points of release 1.0 are:
   after the `rst_n` port, so `rst_n` must be low for at least two clock edges,
   as the interface specification states. No test resets a running job for a
   single cycle.
+- Reset through asg_rd. The read splitters of asg_rd drive their request
+  ready from `rst_n` through a gate, into the fill registers of the caches.
+  That path crosses two units with logic on the asg_rd side and no layout
+  times it end to end. Plain timing gives it +1.608 ns at the default build
+  and -0.105 ns at the layout build (`make synth`, `make netlist-test`).
 - A response whose handshake comes in the first or second cycle after a done
   job's last B response still decides that job's status (protocol error for a
   stray), as the interface specification's window allows, although the job's
