@@ -1003,9 +1003,10 @@ def gen_abort_race(test, build, rng, offsets, anchor="last_b", latency=(30, 12),
 
 # STRAY RESPONSES WHILE IDLE
 
-def gen_idle_strays(test, build, rng, strays, together=False):
+def gen_idle_strays(test, build, rng, strays, together=False, gap=0):
     """Responses on IDs with no burst outstanding, before any job has run: each one
-    counts once in CNT_PROT_ERR, raises no interrupt, and the next job is exact."""
+    counts once in CNT_PROT_ERR, raises no interrupt, and the next job is exact.
+    With a gap, each stray is followed by that many idle cycles."""
     case = C.Case(test.test_id, build)
     engine = M.Engine(build)
     job = C.make_job(rng, build, 64, 8, 32, window=5)
@@ -1019,6 +1020,8 @@ def gen_idle_strays(test, build, rng, strays, together=False):
     for channel, ident in strays:
         case.cmd("stray", channel, ident)
         engine.responses(prot=1)
+        if gap:
+            case.cmd("wait", gap)
     case.cmd("strays_taken", 100, int(together))
     for _ in range(2):
         case.cmd("wait", 100)
@@ -1030,49 +1033,6 @@ def gen_idle_strays(test, build, rng, strays, together=False):
     case.comment("the next job is exact")
     next_job(case, engine, build, job, checks=[("read", C.IRQ_STATUS, 1 << 0, C.ALL)])
     case.read(C.CNT_PROT_ERR, engine.cnt_prot_err)
-    return case
-
-
-def gen_idle_stray(test, build, rng, strays, gap=0):
-    """Stray responses while the engine is idle, then a job that must be done and exact.
-
-    Each stray counts once in CNT_PROT_ERR, the count stays put while the engine
-    waits, and neither the job nor the interrupt status sees them. With no gap
-    the strays of one channel come back to back.
-    """
-    case = C.Case(test.test_id, build)
-    job = C.make_job(rng, build, 64, 8, 32, odd=False)
-    C.add_job(case, job)
-    C.compute(case, job)
-    case.memory_file()
-    case.expect_file("expect.txt", [job])
-    case.reads_file("reads.txt", [job])
-    for line in RANDOM_LATENCY:
-        case.cmd(*line)
-    case.comment("strays with the queue empty and no job run yet")
-    for channel, ident in strays:
-        case.cmd("stray", channel, ident)
-        if gap:
-            case.cmd("wait", gap)
-    case.cmd("wait", 100)
-    case.read(C.CNT_PROT_ERR, len(strays))
-    case.cmd("wait", 100)
-    case.read(C.CNT_PROT_ERR, len(strays))
-    case.cmd("check_counter", C.CNT_PROT_ERR, "prot")
-    case.read(C.CNT_BUS_ERR, 0)
-    case.read(C.IRQ_STATUS, 0)
-    case.comment("the next job is done and exact")
-    case.write(C.IRQ_ENABLE, 0x1F)
-    C.program(case, job.params)
-    case.cmd("submit")
-    case.cmd("wait_irq", C.job_timeout(job.params, build))
-    case.cmd("record", C.record_value(0, C.DONE), C.ALL, 0x1000)
-    case.read(C.IRQ_STATUS, 0x1)
-    case.read(C.CNT_DONE, 1)
-    case.read(C.CNT_PROT_ERR, len(strays))
-    case.read(C.CNT_BUS_ERR, 0)
-    case.cmd("check_output")
-    case.cmd("check_idle")
     return case
 
 
@@ -3593,9 +3553,9 @@ TESTS = [
          args=dict(channel="rd", resp=C.RESP_DECERR)),
     Test("TOP-ERR-14", ["REQ-ERR-01"], gen_bus_error, tags=["error", "negative"], seed=104,
          args=dict(channel="wr", resp=C.RESP_SLVERR)),
-    Test("TOP-ERR-19", ["REQ-ERR-02"], gen_idle_stray, tags=["error", "negative"], seed=109,
+    Test("TOP-ERR-19", ["REQ-ERR-02"], gen_idle_strays, tags=["error", "negative"], seed=109,
          args=dict(strays=[("b", 6), ("b", 1), ("r", 0), ("r", 5)])),
-    Test("TOP-ERR-20", ["REQ-ERR-02"], gen_idle_stray, tags=["error", "negative"], seed=110,
+    Test("TOP-ERR-20", ["REQ-ERR-02"], gen_idle_strays, tags=["error", "negative"], seed=110,
          args=dict(strays=[("b", 6), ("b", 1), ("r", 1)], gap=40)),
     Test("TOP-ERR-09", ["REQ-ERR-03"], gen_halt, tags=["error", "negative"], seed=99,
          args=dict(fault="lose_r")),
