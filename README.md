@@ -417,6 +417,11 @@ points of release 1.0 are:
   That path crosses two units with logic on the asg_rd side and no layout
   times it end to end. Plain timing gives it +1.608 ns at the default build
   and -0.105 ns at the layout build (`make synth`, `make netlist-test`).
+  Taking the ready from a register of `rst_n` moves it one cycle later,
+  against the unit contract of asg_rd (a request taken in the first cycle
+  after reset, which its testbench checks). The clients cannot request in
+  that cycle now, since their reset ends one edge later, so the contract can
+  change, but that was not done.
 - A response whose handshake comes in the first or second cycle after a done
   job's last B response still decides that job's status (protocol error for a
   stray), as the interface specification's window allows, although the job's
