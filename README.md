@@ -197,7 +197,7 @@ the ports, measured on the RTL with all three:
 |---|---|---|---|
 | synthesis, default build, slow corner, 96 MHz | no negative slack by the estimate | +0.005 ns on the final RTL (557,159 cells, 205 macros, 43.5 mm2), in the upper-right SGM path, plain -3.078 ns on the lookup loop of the caches; +0.473 ns and plain -2.090 ns on the RTL before the last two edits of the job sequencer (558,608 cells), where the ten unit reset registers are joined into one, whose worst plain path has +1.250 ns (+3.626 ns into the path-row macro addresses, where `rst_n` had -2.482 ns before); no path from `rst_n` below +0.8 ns plain but those into the clock-gate latches of asg_pwr | `make synth` |
 | layout of the changed units: asg_regs, asg_pwr | routed, no DRC, no negative slack at slow and fast, proved equal | both pass: 18,309 and 269 cells, worst setup +0.701 and +0.091 ns, hold +0.387 and +0.416 ns | `make pnr-unit UNIT=<run>` |
-| synthesized netlist, layout build, from X: TOP-GLS-01, 02 and TOP-STR-GLS-01 | pass | pass (578,083 cells) | `make netlist-test` |
+| synthesized netlist, layout build, from X: TOP-GLS-01, 02 and TOP-STR-GLS-01 | pass | pass on the final RTL (578,305 cells) and on the RTL before the last two edits of the job sequencer (578,083 cells) | `make netlist-test` |
 
 The accuracy figures are those of the model's output, which the engine
 matched bit for bit in the same runs. The accuracy runs use the 5x5 window.
