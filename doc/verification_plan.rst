@@ -2602,9 +2602,9 @@ Results
 ~~~~~~~
 
 CI runs ``make coverage`` after the unit and top-level tests. The figures below were
-measured with ``make coverage JOBS=4`` on the RTL with stripe mode, 326
-runs merged, with the known issues not counted. The run took 20 minutes on a
-machine shared with other work.
+measured by ``make coverage`` in a CI run on the RTL with the registered unit
+resets and the end status by port order, 347 runs merged, with the known
+issues not counted. The run took 11 minutes on 8 cores beside the proofs.
 
 .. list-table::
    :header-rows: 1
@@ -2613,10 +2613,10 @@ machine shared with other work.
      - Result
      - Target
    * - lines of ``rtl/``
-     - 871/872 (99.9%)
+     - 876/876 (100.0%)
      - 90%
    * - branches of ``rtl/``
-     - 1692/1694 (99.9%)
+     - 1708/1710 (99.9%)
      - 90%
    * - cover points
      - 193 of 193 hit

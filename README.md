@@ -141,7 +141,7 @@ requirement. The bypass figures are given for comparison only.
 | reset alone, in mid-traffic and with 8 reads and 8 writes outstanding, then an access in the first cycle | outputs low in reset, next job bit-exact | all pass (TOP-RST-01 to 04, TOP-APB-01) | `make test` |
 | APB transfers back to back, refused descriptors, counters read right after each record | as specified | all pass (TOP-APB-01, 02, TOP-REF-01 to 03, TOP-CNT-01 to 03) | `make test` |
 | cycles per pixel, rectified 64x240 and 1024x480, D = 32, fixed 200-cycle latency (design review DR-05) | none (the test uses 2.3) | 2.627 (TOP-PRF-09, known issue), 2.194 (TOP-PRF-10) | `make test` |
-| line and branch coverage of the RTL with the speckle filter, its record pool and stripe mode (Verilator points) | 90% | 99.9% lines (871/872), 99.9% branches (1692/1694) | `make coverage` |
+| line and branch coverage of the RTL with the speckle filter, its record pool, stripe mode, the registered unit resets and the end status by port order (Verilator points) | 90% | 100.0% lines (876/876), 99.9% branches (1708/1710) | `make coverage` |
 | cover points of the verification plan, the four of stripe mode included (a seam inside a beat, an abort between passes, a job of three or more passes, a changeover waiting for reads) | all hit | 193 of 193 | `make coverage` |
 | mutants (deliberate test bugs on copies), 69 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 6 on the speckle filter (two lines are gone), 10 on the labeller's record pool, 10 on the labeller's valid-bit resets and repair search, 10 on stripe mode | killed or proved, at most 2 waived | 54 killed, 11 proved equivalent, 2 waived (M21, M23), 2 neither and listed as known issues (M68, M69) | `make test-mutants` |
 | idle checker: deliberate RAM select, clock enable and flop-array word enable left on | fires | 4 of 4 caught | `make test-mutants` |
