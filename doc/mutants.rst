@@ -179,8 +179,7 @@ Equivalence proofs
 ------------------
 
 Fifteen mutants survived every test and were found equivalent on reading
-the RTL, so no test can kill them. Eleven are proved, two are waived, and
-the proofs of M68 and M69 did not pass. A proof runs eqy on the unit at its
+the RTL, so no test can kill them. Thirteen are proved and two are waived. A proof runs eqy on the unit at its
 default parameters, with the original RTL in ``gold/`` and the mutated copy in
 ``gate/`` of the row's build folder. Submodules that the mutant does not touch
 are the same on both sides, so they are kept as black boxes and eqy proves
@@ -271,11 +270,12 @@ their inputs equal.
 M68 and M69 reset the grid and input start offsets of the next pass in
 ``asg_regs_pass``. The offsets and the address sums that follow them are
 loaded in every cycle, and the changeover that reads the sums is at least
-four job states away from a reset, so we take both to be equivalent. Their
-proofs run on ``asg_regs`` with the pass and job controllers flattened in, and
-they do not pass: in the partitions of the pass address registers PDR finds
-the advance in the second cycle after reset, which we have not explained.
-Both rows are listed in ``dv/known_issues.txt``.
+four job states away from a reset. Their proofs run on ``asg_regs`` with the
+pass and job controllers flattened in, with PDR alone, and pass on the RTL
+whose job controller drives ``unit_clear``, ``job_clear`` and ``job_stop``
+from registers. On the RTL before, PDR found the advance in the second cycle
+after reset in the partitions of the pass address registers, which we did
+not explain.
 
 As a check that each set-up can fail, we ran it once on a pair that is not
 equivalent:
@@ -343,8 +343,7 @@ and the region is removed. The mutant searches on to the region's root and
 keeps the region. M65 is proved equivalent (see Equivalence proofs).
 
 Of the stripe-mode draw, M67 to M76, five are killed by their unit
-testbenches and three are proved equivalent, and two are listed in
-``dv/known_issues.txt``. M67 makes every pass the last, M73 resets the grid
+testbenches and five are proved equivalent. M67 makes every pass the last, M73 resets the grid
 address register to all ones, and M74 and M75 break the reset and the
 toggling of the pass tags of ``asg_wr``. The first top-level candidates of
 ``run.py --find`` hold no stripe test, so M68 to M70 first survived them; the
@@ -634,11 +633,11 @@ the pool testbench stops at its watchdog.
    * - M68
      - regs
      - data
-     - not proved, listed in ``dv/known_issues.txt``
+     - proved equivalent (eqy, PDR)
    * - M69
      - regs
      - control
-     - not proved, listed in ``dv/known_issues.txt``
+     - proved equivalent (eqy, PDR)
    * - M70
      - wr
      - data

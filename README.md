@@ -143,7 +143,7 @@ requirement. The bypass figures are given for comparison only.
 | cycles per pixel, rectified 64x240 and 1024x480, D = 32, fixed 200-cycle latency (design review DR-05) | none (the test uses 2.3) | 2.627 (TOP-PRF-09, known issue), 2.194 (TOP-PRF-10) | `make test` |
 | line and branch coverage of the RTL with the speckle filter, its record pool, stripe mode, the registered unit resets and the end status by port order (Verilator points) | 90% | 100.0% lines (876/876), 99.9% branches (1708/1710) | `make coverage` |
 | cover points of the verification plan, the four of stripe mode included (a seam inside a beat, an abort between passes, a job of three or more passes, a changeover waiting for reads) | all hit | 193 of 193 | `make coverage` |
-| mutants (deliberate test bugs on copies), 69 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 6 on the speckle filter (two lines are gone), 10 on the labeller's record pool, 10 on the labeller's valid-bit resets and repair search, 10 on stripe mode | killed or proved, at most 2 waived | 54 killed, 11 proved equivalent, 2 waived (M21, M23), 2 neither and listed as known issues (M68, M69) | `make test-mutants` |
+| mutants (deliberate test bugs on copies), 69 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 6 on the speckle filter (two lines are gone), 10 on the labeller's record pool, 10 on the labeller's valid-bit resets and repair search, 10 on stripe mode | killed or proved, at most 2 waived | 54 killed, 13 proved equivalent, 2 waived (M21, M23) | `make test-mutants` |
 | idle checker: deliberate RAM select, clock enable and flop-array word enable left on | fires | 4 of 4 caught | `make test-mutants` |
 | formal proofs at 16/8/4 | unbounded | all unbounded: SGM horizontal and row path bound and minimum, left-right sums, job records and counters, write order and pixel bytes of asg_wr, cache set invariant, speckle order and walker (73 runs with those below) | `make formal` |
 | synthesis, default build, slow corner (1.08 V, 125 C), 96 MHz | no negative slack by the synthesis estimate (the sign-off basis of `syn/README.rst`) | +0.027 ns (487,496 cells, 120 SRAM macros, 29.9 mm2); plain netlist timing, not the sign-off, -2.335 ns | `make synth` |
@@ -184,7 +184,7 @@ throughput figure of the plan is measured at 2032.
 | cycles per processed pixel, 2032x480, rectified, D = 32, 12-bit radial in passes of 640 (not a case of the requirements, which take 12-bit jobs on the identity grid) | 2.3 set by the test | 2.453 (2.916 per written pixel, 7,614 fills), known issue (TOP-STR-PRF-04) | `make test-long` |
 | terrain 2032x240, 8 bits, D = 64, bypass and radial, over the frame and within 32 columns of each seam: within 1 px, density | 95%, 90% | frame 99.90%, 99.76% and 99.89%, 99.77%; near the seams 100%, 100% (TOP-STR-ACC-01, 02) | `make test-long` |
 | formal at the proof build, asg_wr with the pass geometry as free inputs: each plane's packer pushes exactly the core bytes of every row in order pass after pass, AW keeps pass order across both planes, the n-th W beat of a plane is its n-th pushed beat | proved | unbounded (k-induction): `wr_once:pass_pack`, `pass_order`, `pass_bus`, cover `pass_cover` (two seams inside a beat, a burst of the third pass) | `make formal` |
-| mutants on the lines stripe mode changed (M67 to M76) | killed or proved | 5 killed (M67, M73 to M76), 3 proved equivalent (M70 to M72), 2 neither and listed as known issues (M68, M69) | `make test-mutants` |
+| mutants on the lines stripe mode changed (M67 to M76) | killed or proved | 5 killed (M67, M73 to M76), 5 proved equivalent (M68 to M72) | `make test-mutants` |
 | layout of the units stripe mode changed: asg_regs, asg_pwr, asg_wr, asg_rcache, asg_rd | routed, no DRC, no negative slack at slow and fast, proved equal | all pass: 18,280, 237, 26,741, 26,166 and 10,914 cells, worst setup +0.684, 0.000 (a clock-gate latch borrowing), +2.042, +0.281 and +0.637 ns, hold +0.385, +0.395, +0.397, +0.306 and +0.399 ns | `make pnr-unit UNIT=<run>` |
 | synthesized netlist with a two-pass stripe job (300x8, D = 64, layout build) from X | pass | pass (TOP-STR-GLS-01 beside TOP-GLS-01, 02) | `make netlist-test` |
 | synthesis, default build with stripe mode and the labeller changes, slow corner, 96 MHz | no negative slack by the estimate | +0.008 ns (556,000 cells, 205 macros, 43.5 mm2), from `rst_n` into a register of the upper-left path; plain -2.482 ns from `rst_n` into a path-row macro address, both measured before the pipeline unit resets came from registers of asg_pwr (the next pass's address sums in asg_regs, at -4.287 ns before they were split over two stages, are no longer among the worst 20,000 endpoints) | `make synth` |
@@ -253,12 +253,13 @@ stay open:
   cycle; stop and clear over passes are covered by the single-pass proofs
   and by simulation. The pass sequencing of asg_regs is checked by its unit
   bench and bound checker, not by a proof.
-- Mutants. Of M67 to M76, five are killed by the unit testbenches and M70 to
+- Mutants. Of M67 to M76, five are killed by the unit testbenches and M68 to
   M72 are proved equivalent. M76, which loses a write error that lands in
   the cycle a later pass starts, is killed by the asg_wr testbench, which
   times an error response to a pass start. M68 and M69 reset the next pass's
-  offsets, which are reloaded in every cycle, but their proofs do not pass.
-  Both are listed as known issues (`doc/mutants.rst`, Results). While
+  offsets, which are reloaded in every cycle. Their proofs pass since the job
+  controller drives its unit control outputs from registers, and did not
+  before (`doc/mutants.rst`, Equivalence proofs). While
   setting up these proofs, the bounded SAT strategy of the equivalence tool
   (depth 5) passed a control pair that is not equivalent, so M70 to M72 use
   PDR alone. The rows proved earlier with the SAT strategy first (M04, M17,
