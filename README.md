@@ -103,11 +103,11 @@ The tools behind these targets, their versions and options are listed in
 side by side, one per core (`JOBS`), and leaves a log for each in `build/lint`.
 `.ci/run` installs what the checks need and runs `make ci`: the formal proofs
 beside lint, elab, the tests and coverage, then the mutants, with a log and a
-verdict for each stage. On a clean clone `.ci/run` took 34 minutes on an
-8-core machine with little else running: lint 3, the tests 12, coverage 12,
-the proofs 22 beside them (led by the labeller's 3 x 4 frame proof and the
-pass proof `wr_once:pass_bus`, 19 minutes each) and the mutants 7. It was not timed on a 2-core
-machine, which will take several times as long. Layout, power and the
+verdict for each stage. On a clean clone `.ci/run` took 35 minutes on an
+8-core machine that was also running a full-size synthesis and the netlist
+run: lint 1, the tests 14, coverage 11, the proofs 21 beside them and the
+mutants 8. It was not timed on a 2-core machine, which will take several
+times as long. Layout, power and the
 netlist run are release gates outside CI.
 
 ## Measured results
