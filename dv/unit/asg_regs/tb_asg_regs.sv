@@ -2049,6 +2049,21 @@ module tb_asg_regs #(
     expect_reg(`ASG_REG_CNT_CYCLES, 32'(last_job_cycles), "CNT_CYCLES of a stripe job");
   endtask
 
+  // First pass ended with reads outstanding, then the changeover taken to a
+  // step: 0 waits for the reads, 1 is the unit_clear cycle and 2 the cycle
+  // that shows the next pass
+  task automatic reach_changeover_step(input int step);
+    rd_idle  = 1'b0;
+    rd_empty = 1'b0;
+    end_pass();
+    idle(3);
+    if (step > 0) begin
+      rd_idle  = 1'b1;
+      rd_empty = 1'b1;
+      if (step == 2) idle(1);
+    end
+  endtask
+
   // Abort and errors at every step of a changeover; no pass starts after them
   task automatic stripe_stop_at(input int step, input int kind, input string what);
     integer starts;
@@ -2056,17 +2071,7 @@ module tb_asg_regs #(
     start_stripe_manual(what);
     starts = job_starts;
     clears = unit_clears;
-    rd_idle  = 1'b0;
-    rd_empty = 1'b0;
-    end_pass();
-    idle(3);
-    // Step 0 stops in the wait for the reads, step 1 in the unit_clear cycle
-    // and step 2 in the cycle that shows the next pass
-    if (step > 0) begin
-      rd_idle  = 1'b1;
-      rd_empty = 1'b1;
-      if (step == 2) idle(1);
-    end
+    reach_changeover_step(step);
     if (kind == 0) begin
       apb_setup(`ASG_REG_CMD, 1'b1, 32'h2, 4'hF);
       apb_access();
@@ -2150,15 +2155,7 @@ module tb_asg_regs #(
     string  what;
     what = $sformatf("abort at changeover step %0d, error %0d cycles after", step, age);
     start_stripe_manual(what);
-    rd_idle  = 1'b0;
-    rd_empty = 1'b0;
-    end_pass();
-    idle(3);
-    if (step > 0) begin
-      rd_idle  = 1'b1;
-      rd_empty = 1'b1;
-      if (step == 2) idle(1);
-    end
+    reach_changeover_step(step);
     a = cycle + 1;
     fork
       begin
