@@ -39,6 +39,7 @@ module asg_rd_split #(
   localparam FRAME_W = BEAT_W - PAGE_W;  // page number
 
   // REQUEST STATE
+  reg                 awake_reg;  // low in reset and in the first cycle after it
   reg                 active_reg;
   reg  [  BEAT_W-1:0] next_beat_reg;
   reg  [  SPAN_W-1:0] left_reg;  // beats of the request not yet in a burst
@@ -62,7 +63,9 @@ module asg_rd_split #(
   wire [        12:0] tail;  // offset of the last requested byte from the first beat
   wire                skip_first;
 
-  assign s_req_ready = !active_reg && rst_n;
+  // The ready comes from registers only, so the rst_n port reaches no flop of
+  // a client through logic. Clients leave reset one edge after this unit.
+  assign s_req_ready = awake_reg && !active_reg;
   assign accept      = s_req_valid && s_req_ready;
   assign load        = active_reg && (!cand_valid_reg || m_burst_ready);
 
@@ -150,6 +153,10 @@ module asg_rd_split #(
   };
 
   // REQUEST REGISTERS
+  always @(posedge clk) begin
+    awake_reg <= rst_n;
+  end
+
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
       active_reg    <= 1'b0;
