@@ -213,8 +213,9 @@ module tb_asg_rd;
           default: u_client_g.check_ar(araddr, int'(arlen));
         endcase
       end
-    end else if (!rst_n_q && (arvalid !== 1'b0 || rready !== 1'b0)) begin
-      $error("AXI valid or ready high in reset");
+    end else if (!rst_n_q && (arvalid !== 1'b0 || rready !== 1'b0 || req_ready !== 3'b000)) begin
+      $error("ready or AR valid high in reset: ARVALID %b, RREADY %b, request ready %b", arvalid,
+             rready, req_ready);
       errors++;
     end
   end
@@ -273,13 +274,54 @@ module tb_asg_rd;
     u_client_g.preload = on;
   endtask
 
-  // Called at the first edge after reset: every client offers a request and
-  // every request port is ready.
-  task automatic check_first_cycle();
-    if (req_valid !== 3'b111 || req_ready !== 3'b111) begin
+  // Called in the cycle in which rst_n rises, with a request preloaded in
+  // every client. The request ports are ready from the second edge after
+  // reset, so each request must be held through the first edge and taken at
+  // the second. Every cycle is sampled at the falling edge, clear of the
+  // updates of the rising edges around it.
+  task automatic check_first_cycles();
+    logic [31:0] addr [3];
+    logic [12:0] bytes[3];
+    int          moved;
+    logic [ 2:0] active;
+
+    // first edge
+    @(negedge clk);
+    if (req_valid !== 3'b111 || req_ready !== 3'b000) begin
       $error("first edge after reset: valid %b, ready %b", req_valid, req_ready);
       errors++;
     end
+    foreach (addr[i]) begin
+      addr[i]  = req_addr[i];
+      bytes[i] = req_bytes[i];
+    end
+
+    // second edge
+    @(negedge clk);
+    moved = 0;
+    foreach (addr[i]) if (req_addr[i] !== addr[i] || req_bytes[i] !== bytes[i]) moved++;
+    if (req_valid !== 3'b111 || req_ready !== 3'b111 || moved != 0 ||
+        u_client_l.issued + u_client_r.issued + u_client_g.issued != 0) begin
+      $error("second edge after reset: valid %b, ready %b, %0d requests changed, %0d taken",
+             req_valid, req_ready, moved, u_client_l.issued + u_client_r.issued +
+             u_client_g.issued);
+      errors++;
+    end
+
+    // taken
+    @(negedge clk);
+    active = {
+      dut.g_client[2].u_split.active_reg,
+      dut.g_client[1].u_split.active_reg,
+      dut.g_client[0].u_split.active_reg
+    };
+    if (u_client_l.issued != 1 || u_client_r.issued != 1 || u_client_g.issued != 1 ||
+        active !== 3'b111) begin
+      $error("requests not taken at the second edge after reset: issued %0d/%0d/%0d, active %b",
+             u_client_l.issued, u_client_r.issued, u_client_g.issued, active);
+      errors++;
+    end
+    @(posedge clk);
   endtask
 
   // Corner requests of every client: single bytes at each offset, ends on a
@@ -510,15 +552,14 @@ module tb_asg_rd;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     u_client_g.grid_like = 1;
 
-    // Reset, then a request in the first cycle after it.
+    // Reset, then a request offered from the first cycle after it.
     set_preload(1);
     wait_cycles(4);
     rst_n <= 1'b1;
     set_clients(1, 3);
-    @(posedge clk);
+    check_first_cycles();
     set_preload(0);
-    check_first_cycle();
-    run_complete("first cycle after reset", 3);
+    run_complete("first cycles after reset", 3);
 
     add_corners();
     u_client_g.grid_like = 0;
@@ -593,7 +634,7 @@ module tb_asg_rd;
     run_stopped("clear in mid-traffic", 60, 1);
     run_complete("clean after clear", 20);
 
-    // Reset in mid-traffic, then a request in the first cycle after it.
+    // Reset in mid-traffic, then a request offered from the first cycle after it.
     set_clients(1, 60);
     wait_cycles(1500);
     u_mem.r_gap_pct = 100;
@@ -619,9 +660,8 @@ module tb_asg_rd;
     @(posedge clk);
     rst_n <= 1'b1;
     set_clients(1, 20);
-    @(posedge clk);
+    check_first_cycles();
     set_preload(0);
-    check_first_cycle();
     run_complete("after reset in mid-traffic", 20);
 
     // COVERAGE OF THE FAULT CLASSES
