@@ -86,6 +86,10 @@ module asg_rd_sva #(
   assert property (disable iff (1'b0) !rst_n |=> !m_axi_arvalid && !m_axi_rready);
   a_rready :
   assert property (disable iff (1'b0) rst_n |=> m_axi_rready);
+  // The request readies come from a register of rst_n as well, so no request
+  // is taken in the first cycle after reset.
+  a_reset_req_ready :
+  assert property (disable iff (1'b0) !rst_n |=> !s_req_l_ready && !s_req_r_ready && !s_req_g_ready);
 
   // AR HANDSHAKE
   a_ar_hold :
