@@ -130,9 +130,10 @@ flags are written to the tracker FIFO of its ID, one cycle later. A tracker is
 Responses
 ---------
 
-RREADY is ``rst_n`` itself. The R channel is registered at the input, and the
-beat is classified in the next cycle against the head of its ID's tracker.
-The first rule that matches decides, so a beat counts once:
+RREADY is a register loaded with ``rst_n``, so it rises at the first edge
+with ``rst_n`` high and stays high. The R channel is registered at the input,
+and the beat is classified in the next cycle against the head of its ID's
+tracker. The first rule that matches decides, so a beat counts once:
 
 .. list-table::
    :header-rows: 1
@@ -215,14 +216,20 @@ pulse and aligner input are registered at edge t + 1, and its word is on
 Timing
 ------
 
-The AR outputs come from registers (ARVALID gated by rst_n), RREADY is rst_n,
-and the R inputs are registered before any logic. ``rd_idle`` and the event
-pulses are registers as well, so nothing reaches asg_regs through logic.
+The AR outputs and RREADY come from registers, and the R inputs are
+registered before any logic. ``rd_idle`` and the event pulses are registers as
+well, so nothing reaches asg_regs through logic.
 ``rd_idle`` is loaded with the idle condition of the next state, so it
 equals the idle condition of the current state in every cycle, as the bound
 checker asserts. A flag that lagged by one cycle could read idle in the first
 drain cycle after a last AR load, and the job would clear with that AR still
 valid.
+
+Each request ready is the AND of two registers of its splitter, a copy of
+``rst_n`` from the edge before and the inverted busy flag. The ready must not
+be gated by the ``rst_n`` port, because the port would then reach the fill
+registers of both caches through logic of this unit. The unit layouts time
+each unit on its own, so such a path between units would be timed by none.
 
 The splitter keeps the beats left in the request and the beats left in the
 page as counts. A burst takes one of four sizes (to the end of the page, the
@@ -299,14 +306,20 @@ stays valid until it is accepted. job_clear empties the splitters, candidates,
 trackers, pad FIFOs, aligners and the AR register and restores the credits, exactly as
 reset does. The R input register and the event pulses are not cleared, so a
 beat taken in the clear cycle is still classified, as stray, and counted.
-While rst_n is low, ARVALID and RREADY are low and no request is accepted.
+ARVALID, RREADY and the request readies are low from the first edge with
+``rst_n`` low. RREADY and the request readies are loaded from ``rst_n`` and
+rise at the first edge with ``rst_n`` high, so a request offered in the first
+cycle after reset is refused at that edge and taken at the next. The clients
+take their reset from registers of asg_pwr, which release them at that same
+edge, so in the engine no request waits for the ready.
 
 Verification
 ------------
 
 The bound checker (``asg_rd_sva``) asserts AR stability until ARREADY, the
 fixed AR fields, ARLEN at most 15, aligned addresses, no 4 KiB crossing, no
-new AR under job_stop, at most 8 bursts outstanding, that a granted burst is
+new AR under job_stop, request readies low in the cycle after every reset
+cycle, at most 8 bursts outstanding, that a granted burst is
 covered by its client's credit, that no client holds more words than its
 buffer, the request rules (1 to 4096 bytes, stable until ready), at most
 one error class per beat, that a pad beat never meets a routed beat of its
@@ -335,7 +348,9 @@ are done and ``rd_empty`` is high, and start the next pass at once. With the
 wait on ``rd_idle`` instead, the second pass stalls on the credits that the
 clear lost. Jobs cover clean traffic with fast and slow
 credit, heavy back-pressure, errors, job_stop and job_clear in mid-traffic,
-reset in mid-traffic, and a request in the first cycle after reset.
+and reset in mid-traffic. After both resets every client offers a request in
+the first cycle, and the testbench requires each request to be refused and
+held at the first edge and taken at the second.
 
 Two jobs inject early RLASTs, rarely and on 40% of the bursts with no R gaps.
 The memory records every beat it did not send, and the clients expect zero
