@@ -250,11 +250,11 @@ are explained in the synthesis notes.
    * - Figure
      - Value
    * - cells
-     - 10,896, of them 1,687 registers
+     - 10,891, of them 1,688 registers
    * - setup slack, estimate
-     - +0.131 ns, from ``m_axi_arready`` through the grant to a splitter address
+     - +0.039 ns, from ``m_axi_arready`` to the empty flag (``empty_reg``)
    * - setup slack, plain netlist timing
-     - +0.172 ns, from ``job_stop`` through the grant to a splitter address
+     - +0.180 ns, from ``m_axi_arready`` to the empty flag
 
 The splitter's own paths are no longer among the worst of the unit. The pad
 FIFOs and pad registers account for about 2,400 cells and 300 flops.
