@@ -64,15 +64,25 @@ class Test:
 
 # REGISTERS
 
-def gen_registers(test, build, rng):
-    case = C.Case(test.test_id, build)
-    case.comment("reset values")
-    fixed = {C.ID: C.ID_VALUE, C.VERSION: C.VERSION_VALUE, C.BUILD: build.build_register(),
-             C.BUILD_SPK: build.spk_rows}
+def fixed_values(build):
+    return {C.ID: C.ID_VALUE, C.VERSION: C.VERSION_VALUE, C.BUILD: build.build_register(),
+            C.BUILD_SPK: build.spk_rows}
+
+
+def read_reset_values(case, build):
+    """Every mapped register, ID first, against its reset value."""
+    fixed = fixed_values(build)
     for offset in [C.ID, C.VERSION, C.BUILD, C.BUILD_SPK, C.CMD, C.SUBMIT_TAG, C.STATUS,
                    C.REFUSE, C.COMPLETION, C.IRQ_STATUS, C.IRQ_ENABLE] + sorted(FIELD_MASKS) + \
             COUNTERS:
         case.read(offset, fixed.get(offset, 0))
+
+
+def gen_registers(test, build, rng):
+    case = C.Case(test.test_id, build)
+    case.comment("reset values")
+    read_reset_values(case, build)
+    fixed = fixed_values(build)
 
     case.comment("unmapped addresses")
     for offset in UNMAPPED:
