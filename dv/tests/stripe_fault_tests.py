@@ -467,9 +467,10 @@ def gen_stripe_reset(test, build, rng):
     return case
 
 
-def gen_stripe_reset_changeover(test, build, rng, size=(1100, 16, 32)):
+def gen_stripe_reset_changeover(test, build, rng, size=(1100, 16, 32), hold=5, checks=False):
     """Reset in the changeover after the first pass, held there by its unused prefetches,
-    a read in the first cycle after it, then an exact job."""
+    a read in the first cycle after it (with checks the reads of after_reset), then an
+    exact job."""
     case = C.Case(test.test_id, build)
     first = stripe_job(rng, build, *size, rectify=1, grid="lifted", base=0x1000_0000)
     second = stripe_job(rng, build, 1025, 8, 32, base=0x3000_0000)
@@ -482,14 +483,17 @@ def gen_stripe_reset_changeover(test, build, rng, size=(1100, 16, 32)):
     case.cmd("wait", 500)
     case.cmd("check_pass", 0)
     case.cmd("check_partial")
-    case.cmd("reset", 5)
-    case.read(C.ID, C.ID_VALUE)
-    case.read(C.STATUS, 0)
-    case.read(C.IRQ_STATUS, 0)
-    case.read(C.COMPLETION, 0)
-    case.read(C.CNT_ABORTED, 0)
-    case.read(C.CNT_MISSES, 0)
-    case.cmd("check_idle")
+    case.cmd("reset", hold)
+    if checks:
+        T.after_reset(case, build, second)
+    else:
+        case.read(C.ID, C.ID_VALUE)
+        case.read(C.STATUS, 0)
+        case.read(C.IRQ_STATUS, 0)
+        case.read(C.COMPLETION, 0)
+        case.read(C.CNT_ABORTED, 0)
+        case.read(C.CNT_MISSES, 0)
+        case.cmd("check_idle")
 
     case.comment("the next stripe job is exact and gets tag 0")
     case.write(C.IRQ_ENABLE, 0x1F)
@@ -723,6 +727,8 @@ STRIPE_FAULT_TESTS = [
           tags=["reset"], seed=531),
     _test("TOP-STR-RST-02", ["REQ-STR-10", "REQ-RST-02"], gen_stripe_reset_changeover,
           tags=["reset", "rectify"], seed=532),
+    _test("TOP-STR-RST-03", ["REQ-STR-10", "REQ-RST-02"], gen_stripe_reset_changeover,
+          tags=["reset", "rectify"], seed=533, hold=2, checks=True),
     _test("TOP-STR-QUE-01", ["REQ-STR-10", "REQ-JOB-01", "REQ-JOB-02"], gen_stripe_queue,
           tags=["queue"], seed=541),
 ] + [

@@ -290,11 +290,12 @@ def gen_reset(test, build, rng):
     return case
 
 
-def gen_reset_rectify(test, build, rng):
+def gen_reset_rectify(test, build, rng, hold=5, checks=False):
     """Reset halfway through a rectified job, with strip fills and grid reads in flight.
 
-    The first access after reset is an IRQ_ENABLE write in the first cycle, and the
-    rectified job that follows must be exact with its own fills and tag 0.
+    The first access after reset is an IRQ_ENABLE write in the first cycle, or with
+    checks the reads of after_reset, and the rectified job that follows must be
+    exact with its own fills and tag 0.
     """
     case = C.Case(test.test_id, build)
     first = C.make_job(rng, build, 333, 24, 64, rectify=1, grid="radial", base=0x1000_0000)
@@ -313,10 +314,13 @@ def gen_reset_rectify(test, build, rng):
     case.cmd("submit")
     halfway = C.ideal_cycles(first.params, build) // 2
     case.comment("reset at cycle %d of the job, about half its ideal length" % halfway)
-    case.cmd("reset_at", "c", halfway, 5)
+    case.cmd("reset_at", "c", halfway, hold)
     case.cmd("wait_reset", 2_000_000)
-
-    case.comment("interrupt enable written in the first cycle after reset, then the next job")
+    if checks:
+        after_reset(case, build, second)
+        case.comment("interrupt enable written, then the next job")
+    else:
+        case.comment("interrupt enable written in the first cycle after reset, then the next job")
     case.write(C.IRQ_ENABLE, 0x1F)
     case.read(C.IRQ_ENABLE, 0x1F)
     engine = M.Engine(build)
@@ -368,7 +372,7 @@ def gen_reset_abort(test, build, rng):
     return case
 
 
-def gen_reset_writes(test, build, rng):
+def gen_reset_writes(test, build, rng, hold=4, checks=False):
     """Reset with reads and writes outstanding up to the limit, then a read in the first cycle.
 
     The memory latency is raised to 4,000 cycles while the job writes, as in
@@ -391,18 +395,230 @@ def gen_reset_writes(test, build, rng):
     case.cmd("wait", 20000)
     case.cmd("latency", 4000, 4000)
     case.cmd("wait", 3000)
-    case.cmd("reset", 4)
+    case.cmd("reset", hold)
     case.cmd(*STRESS[0])
-    case.read(C.STATUS, 0)
-    case.read(C.IRQ_STATUS, 0)
-    case.read(C.COMPLETION, 0)
-    case.cmd("check_idle")
+    if checks:
+        after_reset(case, build, second)
+    else:
+        case.read(C.STATUS, 0)
+        case.read(C.IRQ_STATUS, 0)
+        case.read(C.COMPLETION, 0)
+        case.cmd("check_idle")
 
     case.comment("the next job is exact and gets tag 0")
     case.write(C.IRQ_ENABLE, 0x1F)
     engine = M.Engine(build)
     next_job(case, engine, build, second)
     return case
+
+
+# RESETS OF TWO EDGES
+# rst_n is held low for exactly two rising edges, the shortest reset allowed, at
+# chosen points of a running job. Each reset is followed by after_reset and by a
+# full job, exact with tag 0.
+
+SHORT_HOLD = 2
+START_OFFSETS = (0, 1, 2, 3, 4, 5, 6, 8, 12, 20, 40)
+ABORT_OFFSETS = (0, 1, 2, 3, 4, 5)
+LAST_B_SWEEP = 28       # cycles after the last W beat, past the record of a done job
+LAST_B_MEMORY = [("latency", 30, 30), ("b_latency", 12, 12), ("reorder", 0)]
+
+
+def after_reset(case, build, job):
+    """Checks from the first cycle after a reset up to the next job.
+
+    The files of the next job are loaded at the reset, so that a read or write of
+    an interrupted or queued job from then on fails the scoreboard. Every register
+    reads its reset value, and after an idle gap no burst is outstanding.
+    """
+    index = case.jobs.index(job)
+    case.expect_file("expect_%d.txt" % index, [job])
+    case.reads_file("reads_%d.txt" % index, [job])
+    read_reset_values(case, build)
+    case.cmd("wait", IDLE_GAP)
+    case.cmd("check_idle")
+
+
+def rerun(case, build, job):
+    """The job after a reset: exact planes, counters from 0 and a done record with tag 0."""
+    case.write(C.IRQ_ENABLE, 0x1F)
+    next_job(case, M.Engine(build), build, job)
+    case.read(C.COMPLETION, 0)
+
+
+def start_cut(case, job, expect="partial"):
+    """Program and submit a job that a reset will cut short."""
+    if expect == "partial":
+        case.expect_file("partial.txt", [], partial=[job])
+        case.reads_file("reads_first.txt", [], partial=[job])
+    else:
+        case.expect_file("expect_first.txt", [job])
+        case.reads_file("reads_first.txt", [job])
+    case.write(C.IRQ_ENABLE, 0x1F)
+    C.program(case, job.params)
+    case.cmd("submit")
+
+
+def gen_short_reset(test, build, rng, phase):
+    """Resets of two edges at one phase of a running job, each followed by an exact job.
+
+    start: 0 to 40 cycles after the SUBMIT access phase.
+    reads: at the handshake of read burst 1, 4 and 8, which at 150 cycles of latency or
+    more is still outstanding.
+    writes: at a W beat inside a burst, with B responses 300 cycles after each burst.
+    last_b: at fixed latencies, every cycle from the last W beat to past the record. A
+    first run checks both ends of that window and resets with the record unread.
+    prefetch: a rectified job whose output is complete and acknowledged, waiting for
+    unused prefetches that the memory holds until 1,500 cycles after the last B.
+    abort: 0 to 5 cycles after the ABORT access phase, with reads and writes outstanding.
+    queue: a job running, three queued, and a record unread with its interrupt pending.
+    """
+    case = C.Case(test.test_id, build)
+    if phase == "last_b":
+        first = C.make_job(rng, build, 64, 8, 32, window=5, odd=False, base=0x1000_0000)
+    elif phase == "prefetch":
+        first = C.make_job(rng, build, 333, 24, 32, rectify=1, grid="lifted",
+                           base=0x1000_0000)
+    else:
+        first = C.make_job(rng, build, 333, 16, 32, base=0x1000_0000)
+    after = C.make_job(rng, build, 96, 8, 32, base=0x3000_0000)
+    for job in (first, after):
+        C.add_job(case, job)
+    C.compute(case, after)
+    if phase in ("last_b", "prefetch"):
+        C.compute(case, first)
+    if phase == "queue":
+        done = C.make_job(rng, build, 64, 8, 32, base=0x4000_0000)
+        queued = [C.make_job(rng, build, 64, 8, 32, base=0x5000_0000 + 0x0100_0000 * k)
+                  for k in range(3)]
+        for job in [done] + queued:
+            C.add_job(case, job)
+        C.compute(case, done)
+    left_run = None
+    if phase == "prefetch":
+        left_run = M.rcache.camera_runs(first.params, first.result.coords)[0]
+        fills = trailing_fills(left_run)
+        case.comment("fills %s of the left camera held 1500 cycles past the last B" % fills)
+    case.memory_file()
+    memory = {"reads": [("latency", 150, 200), ("reorder", 1), ("ready_low", 50)],
+              "writes": [("latency", 40, 80), ("reorder", 1), ("ready_low", 50),
+                         ("b_latency", 300, 300)],
+              "last_b": LAST_B_MEMORY,
+              "prefetch": [("latency", 40, 80), ("reorder", 1)],
+              "abort": [("latency", 300, 500), ("reorder", 1), ("b_latency", 100, 200)]}
+    for line in memory.get(phase, RANDOM_LATENCY):
+        case.cmd(*line)
+    if left_run is not None:
+        for (addr, nbytes), fill in zip(left_run.requests, left_run.request_fill):
+            if fill in fills:
+                case.cmd("hold_rd", addr + 8, addr + nbytes - 9, 1500)
+    total = 3 * first.params.width * first.params.height
+
+    if phase == "start":
+        for offset in START_OFFSETS:
+            case.comment("reset %d cycles after the SUBMIT access phase" % offset)
+            start_cut(case, first)
+            if offset:
+                case.cmd("wait", offset)
+            case.cmd("reset", SHORT_HOLD)
+            after_reset(case, build, after)
+            rerun(case, build, after)
+
+    elif phase == "reads":
+        for bursts in (1, 4, 8):
+            case.comment("reset at the handshake of read burst %d" % bursts)
+            start_cut(case, first)
+            case.cmd("reset_at", "b", bursts, SHORT_HOLD)
+            case.cmd("wait_reset", 20_000)
+            after_reset(case, build, after)
+            rerun(case, build, after)
+
+    elif phase == "writes":
+        for rows in (2, 5, 9):
+            written = 3 * first.params.width * rows + 56
+            case.comment("reset at the W beat that brings the output to %d bytes" % written)
+            start_cut(case, first)
+            case.cmd("reset_at", "w", written, SHORT_HOLD)
+            case.cmd("wait_reset", C.job_timeout(first.params, build))
+            after_reset(case, build, after)
+            rerun(case, build, after)
+
+    elif phase == "last_b":
+        case.comment("the job runs at its last W beat and has pushed its record %d cycles later"
+                     % LAST_B_SWEEP)
+        start_cut(case, first, expect="full")
+        case.cmd("wait_bytes", total, C.job_timeout(first.params, build))
+        case.read(C.STATUS, 0x001, 0xF77)
+        case.cmd("wait", LAST_B_SWEEP - 4)
+        case.read(C.STATUS, 0x100, 0xF77)
+        case.read(C.IRQ_STATUS, 0x1)
+        case.cmd("check_output")
+        case.cmd("reset", SHORT_HOLD)
+        after_reset(case, build, after)
+        rerun(case, build, after)
+        for offset in range(LAST_B_SWEEP + 1):
+            case.comment("reset %d cycles after the last W beat is seen" % offset)
+            start_cut(case, first)
+            case.cmd("wait_bytes", total, C.job_timeout(first.params, build))
+            if offset:
+                case.cmd("wait", offset)
+            case.cmd("reset", SHORT_HOLD)
+            after_reset(case, build, after)
+            rerun(case, build, after)
+
+    elif phase == "prefetch":
+        for delay in (300, 1200):
+            case.comment("reset %d cycles after the last W beat, the held reads outstanding"
+                         % delay)
+            start_cut(case, first, expect="full")
+            case.cmd("wait_bytes", total, C.job_timeout(first.params, build))
+            case.cmd("wait", delay - 2)
+            case.read(C.STATUS, 0x001, 0xF77)
+            case.cmd("check_output")
+            case.cmd("reset", SHORT_HOLD)
+            after_reset(case, build, after)
+            rerun(case, build, after)
+
+    elif phase == "abort":
+        for offset in ABORT_OFFSETS:
+            case.comment("reset %d cycles after the ABORT access phase" % offset)
+            start_cut(case, first)
+            case.cmd("wait_bytes", 6 * first.params.width, C.job_timeout(first.params, build))
+            case.cmd("abort")
+            if offset:
+                case.cmd("wait", offset)
+            case.cmd("reset", SHORT_HOLD)
+            after_reset(case, build, after)
+            rerun(case, build, after)
+
+    elif phase == "queue":
+        engine = M.Engine(build)
+        case.expect_file("expect_first.txt", [done], partial=[first] + queued)
+        case.reads_file("reads_first.txt", [done], partial=[first] + queued)
+        case.write(C.IRQ_ENABLE, 0x1F)
+        case.comment("a done job whose record stays unread")
+        C.program(case, done.params)
+        engine.submit(done.params)
+        case.cmd("submit")
+        case.cmd("wait_irq", C.job_timeout(done.params, build))
+        engine.job_end(C.DONE)
+        case.cmd("check_output")
+        case.comment("one job running and three queued")
+        for job in [first] + queued:
+            C.program(case, job.params)
+            _, tag, _ = engine.submit(job.params)
+            case.cmd("submit")
+            case.read(C.SUBMIT_TAG, 0x100 | tag)
+        case.read(C.STATUS, engine.status)
+        case.read(C.IRQ_STATUS, engine.irq_status)
+        case.read(C.CNT_DONE, engine.cnt_done)
+        case.cmd("reset", SHORT_HOLD)
+        after_reset(case, build, after)
+        rerun(case, build, after)
+    else:
+        raise ValueError(phase)
+    return case
+
 
 # QUEUE, SHADOWING AND ABORT
 
@@ -3465,6 +3681,24 @@ TESTS = [
     Test("TOP-RST-03", ["REQ-RST-02", "REQ-JOB-03"], gen_reset_abort, tags=["reset", "abort"],
          seed=27),
     Test("TOP-RST-04", ["REQ-RST-02", "REQ-MEM-02"], gen_reset_writes, tags=["reset"], seed=28),
+    Test("TOP-RST-05", ["REQ-RST-01", "REQ-RST-02"], gen_short_reset, tags=["reset"], seed=29,
+         args=dict(phase="start")),
+    Test("TOP-RST-06", ["REQ-RST-02", "REQ-MEM-04"], gen_short_reset, tags=["reset"], seed=30,
+         args=dict(phase="reads")),
+    Test("TOP-RST-07", ["REQ-RST-02", "REQ-MEM-04"], gen_short_reset, tags=["reset"], seed=31,
+         args=dict(phase="writes")),
+    Test("TOP-RST-08", ["REQ-RST-02", "REQ-MEM-02"], gen_reset_writes, tags=["reset"], seed=32,
+         args=dict(hold=2, checks=True)),
+    Test("TOP-RST-09", ["REQ-RST-02", "REQ-JOB-02"], gen_short_reset, tags=["reset"], seed=33,
+         args=dict(phase="last_b")),
+    Test("TOP-RST-10", ["REQ-RST-02", "REQ-FUN-05"], gen_short_reset, tags=["reset", "rectify"],
+         seed=34, args=dict(phase="prefetch")),
+    Test("TOP-RST-11", ["REQ-RST-02", "REQ-JOB-03"], gen_short_reset, tags=["reset", "abort"],
+         seed=35, args=dict(phase="abort")),
+    Test("TOP-RST-12", ["REQ-RST-02", "REQ-FUN-05"], gen_reset_rectify, tags=["reset", "rectify"],
+         seed=36, args=dict(hold=2, checks=True)),
+    Test("TOP-RST-13", ["REQ-RST-02", "REQ-JOB-01"], gen_short_reset, tags=["reset", "queue"],
+         seed=37, args=dict(phase="queue")),
 
     _bypass("TOP-PRF-01", 640, 480, 128, ["REQ-PERF-01"], tags=["bypass", "perf", "long"],
             seed=41, memory=THROUGHPUT, perf=8.5, odd=False, scene="terrain_640_8"),
