@@ -524,6 +524,52 @@ Tests
        at the reset, STATUS read in the first cycle after it, and the next
        job exact
      - REQ-RST-02, REQ-MEM-02
+   * - TOP-RST-05
+     - resets of two edges, the shortest allowed, from 1 to 41 edges after the
+       SUBMIT access phase of a 333x16 job, the first seven before its first
+       read burst. After each one every register reads its reset value and
+       no burst of the interrupted job follows, then a 96x8 job is exact with
+       tag 0 (see Reset tests)
+     - REQ-RST-01, REQ-RST-02
+   * - TOP-RST-06
+     - as TOP-RST-05, with the reset at the handshake of the first, fourth
+       and eighth read burst, at 150 to 200 cycles of latency and AR ready
+       low half the time
+     - REQ-RST-02, REQ-MEM-04
+   * - TOP-RST-07
+     - as TOP-RST-05, with the reset at a W beat inside a burst after 2, 5
+       and 9 output rows, W ready low half the time and B responses 300
+       cycles after the last beat of a burst
+     - REQ-RST-02, REQ-MEM-04
+   * - TOP-RST-08
+     - TOP-RST-04 with a reset of two edges and the checks of TOP-RST-05
+     - REQ-RST-02, REQ-MEM-02
+   * - TOP-RST-09
+     - a 64x8 job at fixed latencies and in order, reset once in every cycle
+       from its last W beat to 28 cycles later, which takes in its last B and
+       its record. A first run reads RUNNING high at the last W beat and the
+       record pushed at the end of the sweep, and its reset finds the record
+       unread and the interrupt pending
+     - REQ-RST-02, REQ-JOB-02
+   * - TOP-RST-10
+     - a rectified 333x24 job with its output complete and acknowledged,
+       whose unused prefetches the memory holds until 1,500 cycles after the
+       last B, reset 300 and 1,200 cycles after the last W beat, with
+       RUNNING read high just before
+     - REQ-RST-02, REQ-FUN-05
+   * - TOP-RST-11
+     - as TOP-RST-05, with the reset 1 to 6 edges after the access phase of
+       an ABORT written after two output rows, at 300 to 500 cycles of read
+       latency and 100 to 200 of B latency
+     - REQ-RST-02, REQ-JOB-03
+   * - TOP-RST-12
+     - TOP-RST-02 with a reset of two edges and the checks of TOP-RST-05
+     - REQ-RST-02, REQ-FUN-05
+   * - TOP-RST-13
+     - a done job's record unread with its interrupt pending, one job
+       running and three queued, then a reset of two edges. No queued job
+       starts after it, and the next job's record is the only one
+     - REQ-RST-02, REQ-JOB-01
    * - TOP-PRF-01, 02
      - 640x480 terrain pair, bypass, D = 128 and 32, limits 8.5 and 2.3
      - REQ-PERF-01, 02
@@ -1165,6 +1211,9 @@ Tests
        register reads from the first cycle after it, then a stripe job exact
        with tag 0
      - REQ-STR-10, REQ-RST-02
+   * - TOP-STR-RST-03
+     - TOP-STR-RST-02 with a reset of two edges and the checks of TOP-RST-05
+     - REQ-STR-10, REQ-RST-02
    * - TOP-STR-ECC-01 to 16
      - a single and a double flip in a word that the second pass writes, in
        every RAM class (cache data of a bypass job, census pixel lines,
@@ -1199,7 +1248,7 @@ Requirement coverage
    * - REQ-FUN-04
      - TOP-WIN-01 to 03
    * - REQ-FUN-05
-     - TOP-RCT-01 to 12, TOP-ABT-04, TOP-RST-02, TOP-ECC-09, 10, 16 to 19,
+     - TOP-RCT-01 to 12, TOP-ABT-04, TOP-RST-02, 10, 12, TOP-ECC-09, 10, 16 to 19,
        TOP-PRF-09, 10, TOP-RAM-01; TOP-PRF-03 to 08 and TOP-ACC-03 under
        ``make test-long``
    * - REQ-FUN-06
@@ -1220,12 +1269,12 @@ Requirement coverage
    * - REQ-REG-02
      - TOP-REF-01 to 03, TOP-QUE-01, 02, TOP-ABT-03, TOP-ERR-09, 10
    * - REQ-JOB-01
-     - TOP-QUE-01, 02, TOP-ABT-02, TOP-ERR-11, 12
+     - TOP-QUE-01, 02, TOP-ABT-02, TOP-ERR-11, 12, TOP-RST-13
    * - REQ-JOB-02
      - every job test (record, interrupt, counters), TOP-QUE-02, TOP-RCT-07,
        TOP-APB-02, TOP-CNT-01 to 03, TOP-ABT-07, TOP-ERR-15 to 18
    * - REQ-JOB-03
-     - TOP-ABT-01 to 09, TOP-QUE-02, TOP-RST-03
+     - TOP-ABT-01 to 09, TOP-QUE-02, TOP-RST-03, 11
    * - REQ-ERR-01
      - TOP-ERR-01, 02, 11, 13, 14, TOP-CNT-03, TOP-ABT-08, 09
    * - REQ-ERR-02
@@ -1233,9 +1282,9 @@ Requirement coverage
    * - REQ-ERR-03
      - TOP-ERR-09, 10, TOP-RCT-08
    * - REQ-RST-01
-     - reset checkers in every test, TOP-REG-01, TOP-RST-01
+     - reset checkers in every test, TOP-REG-01, TOP-RST-01, 05
    * - REQ-RST-02
-     - TOP-RST-01 to 04, TOP-APB-01
+     - TOP-RST-01 to 13, TOP-STR-RST-01 to 03, TOP-APB-01
    * - REQ-ECC-01, 02
      - TOP-ECC-01 to 27, TOP-CNT-02, TOP-SPK-ECC-01 to 69
    * - REQ-PERF-01, 02
@@ -1296,7 +1345,7 @@ Requirement coverage
    * - REQ-STR-08
      - TOP-STR-PRF-01 to 06 under ``make test-long``
    * - REQ-STR-10
-     - TOP-STR-ABT-01 to 03, TOP-STR-ERR-01 to 05, TOP-STR-RST-01, 02,
+     - TOP-STR-ABT-01 to 03, TOP-STR-ERR-01 to 05, TOP-STR-RST-01 to 03,
        TOP-STR-ECC-01 to 16, TOP-STR-QUE-01
 
 Negative tests
@@ -1356,6 +1405,12 @@ Negative tests
      - outstanding bursts abandoned, reset values, no record of the
        interrupted job, next job exact
      - TOP-RST-01 to 04
+   * - reset of two edges at the start of a job, with reads, writes or W
+       beats outstanding, around the last B, in a done job's wait for reads,
+       just after an ABORT, with jobs queued and a record unread
+     - every register at its reset value, no burst of an interrupted or
+       queued job, next job exact with tag 0
+     - TOP-RST-05 to 13
    * - reset while halted
      - HALTED cleared, STATUS 0 in the first cycle
      - TOP-ERR-09, 10, TOP-RCT-08
@@ -1460,7 +1515,7 @@ Negative tests
      - TOP-STR-ERR-05
    * - reset in the second pass and in a changeover
      - reset values, no record, next stripe job exact with tag 0
-     - TOP-STR-RST-01, 02
+     - TOP-STR-RST-01 to 03
    * - single and double flips in every RAM class in the second pass
      - class rule in that pass only, counts, MEMERR
      - TOP-STR-ECC-01 to 16
@@ -1474,8 +1529,9 @@ had accepted, all twelve ECC counters against the model, and CNT_CYCLES
 against the ideal W H D / LANES as a lower bound. The throughput tests
 compare CNT_CYCLES with the limits, TOP-PRF-09 and 10 in the default set and
 TOP-PRF-01 to 07 under ``make test-long``. After a reset, TOP-RST-01 reads
-CNT_DONE and TOP-RST-03 CNT_ABORTED as 0, and the job that follows checks
-every counter from 0. TOP-REG tests check every counter's
+CNT_DONE and TOP-RST-03 CNT_ABORTED as 0, TOP-RST-05 to 13 and TOP-STR-RST-03
+read every counter as 0, and the job that follows checks every counter
+from 0. TOP-REG tests check every counter's
 reset value and CMD.CLEAR_COUNTERS. CNT_MISSES is checked exactly in every
 job test that completes normally: 0 without rectify, and the strip fills of
 both cameras that the model's cache replay allocates with it. After an abort
@@ -1543,7 +1599,10 @@ applies ``rst_n`` alone. The memory model is reset with the engine, as the
 interface specification requires (Reset), because responses to abandoned
 bursts would otherwise arrive as stray responses. tb_top changes ``rst_n`` on
 a falling edge and starts the next APB setup phase on the edge where it
-rises, so that access falls in the first cycle after reset. In every test
+rises, so that access falls in the first cycle after reset. The length given
+to ``reset`` and ``reset_at`` is the number of rising edges with ``rst_n``
+low, which a copy of tb_top with a counter on ``rst_n`` confirmed for lengths
+of 1 and 2. In every test
 asg_top_sva requires PREADY, the interrupt and every AXI valid and ready
 output to be low from the second edge of reset, and tb_top requires the
 control outputs to be known whenever reset is released.
@@ -1576,12 +1635,61 @@ control outputs to be known whenever reset is released.
      - seven short resets with the engine idle
      - write to ID, misaligned read, SIZE write, ABORT, COMPLETION read and
        write, IRQ_ENABLE write
+   * - TOP-RST-05
+     - the first 41 cycles of a job
+     - ID read
+   * - TOP-RST-06
+     - a bypass job with one, five and eight reads outstanding
+     - ID read
+   * - TOP-RST-07
+     - a bypass job inside a write burst, five bursts waiting for their B
+     - ID read
+   * - TOP-RST-08
+     - as TOP-RST-04
+     - ID read
+   * - TOP-RST-09
+     - a bypass job from 11 cycles before its last B to 17 after it, and
+       with its record unread
+     - ID read
+   * - TOP-RST-10
+     - a rectified job's wait after its last B, with four read bursts of
+       unused prefetches held back
+     - ID read
+   * - TOP-RST-11
+     - an abort of a bypass job with eight reads and four or five writes
+       outstanding, 1 to 6 edges after the ABORT
+     - ID read
+   * - TOP-RST-12
+     - as TOP-RST-02
+     - ID read
+   * - TOP-RST-13
+     - a bypass job with eight reads outstanding, three jobs queued, a record
+       unread and the interrupt pending
+     - ID read
+   * - TOP-STR-RST-03
+     - as TOP-STR-RST-02
+     - ID read
+
+TOP-RST-05 to 13 and TOP-STR-RST-03 hold ``rst_n`` low for two edges, the
+minimum of the interface specification. At the reset the script loads the
+expected planes and read regions of the next job in place of the interrupted
+one's, so a burst of an interrupted or queued job after the reset fails the
+scoreboard. Every register of the map then reads its reset value, and after
+200 idle cycles no burst may be outstanding. The next job must be exact with
+a done record of tag 0, and COMPLETION must read 0 after it. With the reset
+line of TOP-RST-13 removed from its script, the run failed on the register
+values and on reads of the queued jobs outside the next job's planes. The
+bursts outstanding at each reset in the table were seen through a copy of
+tb_top with a monitor on ``rst_n``. These tests and TOP-RST-01 to 04 and
+TOP-STR-RST-01, 02 were run with ``python3 dv/run_tests.py`` on their IDs in
+the simulator, and all pass.
 
 Not tested: a reset in the middle of an APB transfer, a reset of a single
-cycle while a job runs (which the unit resets do not support, see the asg_pwr
-notes), and a reset with writes outstanding in a rectified job (TOP-RST-02
-resets with reads only outstanding, and writes are outstanding at reset only
-in TOP-RST-04 and TOP-ERR-10).
+cycle while a job runs (the interface specification requires two, because
+the unit resets are registered, see the asg_pwr notes), and a reset with
+writes outstanding in a rectified job (TOP-RST-02 and 12 reset with reads
+only outstanding, and writes are outstanding at reset only in TOP-RST-04,
+07, 08, 11 and TOP-ERR-10).
 
 Idle checker
 ------------
