@@ -160,9 +160,10 @@ Because the pipeline units see the reset one edge after the port, ``rst_n``
 must be low for at least two rising edges of ``clk`` while a job runs. With
 one, the units run one more ordinary edge while asg_regs, asg_rd and asg_wr
 are reset, and their requests, credits and events reach those units in the
-first cycle after reset. The tests that reset in mid-traffic hold ``rst_n``
-low for three to six cycles. TOP-APB-01 also resets for a single cycle, with
-the engine idle.
+first cycle after reset. TOP-RST-05 to 13 and TOP-STR-RST-03 hold ``rst_n``
+low for exactly two edges at points of a running job, and the other tests
+that reset in mid-traffic for three to six. TOP-APB-01 also resets for a
+single cycle, with the engine idle.
 
 Synthesis may join the ten registers, which are equal from reset on (see
 ``syn/README.rst``, Timing sign-off).
