@@ -138,7 +138,7 @@ requirement. The bypass figures are given for comparison only.
 | stray R beats and B responses with the engine idle before the first job | each counted once in CNT_PROT_ERR, no interrupt, next job done and bit-exact | all pass (TOP-ERR-15 to 20) | `make test` |
 | ABORT at every cycle from 6 before to 8 after a job's last B, and from 3 before to 3 after a SLVERR R beat or B | status by the order at the ports: aborted before the response, done or bus error at it and after | all pass (TOP-ABT-07 to 09) | `make test` |
 | output planes overlapping each other or an input plane, and every plane ending at 0xFFFFFFFF, bypass, rectified and stripe jobs | job ends normally, every byte written once, bit-exact where the contents are defined | all pass (TOP-BYP-10 to 15, TOP-RCT-10 to 12, TOP-STR-16, 17) | `make test` |
-| reset alone, in mid-traffic and with 8 reads and 8 writes outstanding, then an access in the first cycle | outputs low in reset, next job bit-exact | all pass (TOP-RST-01 to 04, TOP-APB-01) | `make test` |
+| reset alone, in mid-traffic and with 8 reads and 8 writes outstanding, then an access in the first cycle; `rst_n` low for exactly two edges after a SUBMIT, with reads or writes outstanding, at every cycle around a job's last B, after an ABORT, with three jobs queued, in a rectified job and at a stripe changeover | outputs low in reset, registers at their reset values, no burst of the cut job after it, next job bit-exact with tag 0 | all pass (TOP-RST-01 to 13, TOP-STR-RST-03, TOP-APB-01) | `make test` |
 | APB transfers back to back, refused descriptors, counters read right after each record | as specified | all pass (TOP-APB-01, 02, TOP-REF-01 to 03, TOP-CNT-01 to 03) | `make test` |
 | cycles per pixel, rectified 64x240 and 1024x480, D = 32, fixed 200-cycle latency (design review DR-05) | none (the test uses 2.3) | 2.627 (TOP-PRF-09, known issue), 2.194 (TOP-PRF-10) | `make test` |
 | line and branch coverage of the RTL with the speckle filter, its record pool, stripe mode, the registered unit resets and the end status by port order (Verilator points) | 90% | 100.0% lines (876/876), 99.9% branches (1708/1710) | `make coverage` |
@@ -195,9 +195,9 @@ the ports, measured on the RTL with all three:
 
 | Figure | Requirement | Result | Make target |
 |---|---|---|---|
-| synthesis, default build, slow corner, 96 MHz | no negative slack by the estimate | +0.005 ns on the final RTL (557,159 cells, 205 macros, 43.5 mm2), in the upper-right SGM path, plain -3.078 ns on the lookup loop of the caches; +0.473 ns and plain -2.090 ns on the RTL before the last two edits of the job sequencer (558,608 cells), where the ten unit reset registers are joined into one, whose worst plain path has +1.250 ns (+3.626 ns into the path-row macro addresses, where `rst_n` had -2.482 ns before); no path from `rst_n` below +0.8 ns plain but those into the clock-gate latches of asg_pwr | `make synth` |
-| layout of the changed units: asg_regs, asg_pwr | routed, no DRC, no negative slack at slow and fast, proved equal | both pass: 18,309 and 269 cells, worst setup +0.701 and +0.091 ns, hold +0.387 and +0.416 ns | `make pnr-unit UNIT=<run>` |
-| synthesized netlist, layout build, from X: TOP-GLS-01, 02 and TOP-STR-GLS-01 | pass | pass on the final RTL (578,305 cells) and on the RTL before the last two edits of the job sequencer (578,083 cells) | `make netlist-test` |
+| synthesis, default build, slow corner, 96 MHz | no negative slack by the estimate | +0.320 ns (557,716 cells, 205 macros, 43.5 mm2), from a link bank read register of the speckle filter into a link macro select; plain -2.503 ns on the lookup loop of the left cache. Paths from `rst_n` end only in asg_pwr, asg_regs, asg_rd and asg_wr (plain: 0.000 ns into the clock-gate latches of asg_pwr, which borrow, +0.297 ns into the SECDED counters of asg_regs, +1.049 and +1.356 ns into asg_rd and asg_wr); the ten unit reset registers, joined into one by synthesis, have +1.643 ns at worst, into the path-row macro addresses, where `rst_n` had -2.482 ns before they were registered | `make synth` |
+| layout of the changed units: asg_regs, asg_pwr, asg_rd | routed, no DRC, no negative slack at slow and fast, proved equal | all pass: 18,309, 269 and 10,891 cells, worst setup +0.701, +0.091 and +1.351 ns, hold +0.387, +0.416 and +0.393 ns | `make pnr-unit UNIT=<run>` |
+| synthesized netlist, layout build, from X: TOP-GLS-01, 02 and TOP-STR-GLS-01 | pass | pass (578,510 cells); no path from `rst_n` into a unit other than those four | `make netlist-test` |
 
 The accuracy figures are those of the model's output, which the engine
 matched bit for bit in the same runs. The accuracy runs use the 5x5 window.
@@ -221,12 +221,14 @@ TOP-BYP-01, 02, TOP-RCT-01, TOP-SPK-02, TOP-ABT-01 and TOP-CNT-01 were
 compared with those before stripe mode and are equal).
 
 The last change to laid-out RTL gives each pipeline unit its reset from a
-register of asg_pwr, keeps the clocks of asg_rd and asg_wr on for two cycles
-after each RVALID and BVALID, and decides a job's end status in the order in
-which the events met the ports. It has been through the CI stages, `make
-synth`, `make netlist-test` and the layouts of the two units it changed
-(asg_regs and asg_pwr). `make power` was not run again on it, so the power
-figures are those of the RTL before it. No mutant line was drawn on the
+register of asg_pwr, takes the request ready of the read splitters of asg_rd
+from a register of `rst_n`, keeps the clocks of asg_rd and asg_wr on for two
+cycles after each RVALID and BVALID, and decides a job's end status in the
+order in which the events met the ports. Every path from the `rst_n` port
+now ends in asg_pwr, asg_regs, asg_rd or asg_wr, whose own layouts time it
+(`syn/README.rst`, Timing sign-off). The change has been through the CI
+stages, `make synth`, `make netlist-test` and the layouts of the three units
+it changed (asg_regs, asg_pwr and asg_rd). No mutant line was drawn on the
 changed lines, and the rows on them (M13, M18, M30) are still killed.
 
 Stripe mode has been through the CI stages (lint, elab, the tests, coverage,
@@ -411,18 +413,9 @@ points of release 1.0 are:
   it holds for jobs from 1,800 to 345,000 cycles, not that it is exactly 2.
 - The pipeline units take their reset from registers of asg_pwr, one edge
   after the `rst_n` port, so `rst_n` must be low for at least two clock edges,
-  as the interface specification states. No test resets a running job for a
-  single cycle.
-- Reset through asg_rd. The read splitters of asg_rd drive their request
-  ready from `rst_n` through a gate, into the fill registers of the caches.
-  That path crosses two units with logic on the asg_rd side and no layout
-  times it end to end. Plain timing gives it +1.608 ns at the default build
-  and -0.105 ns at the layout build (`make synth`, `make netlist-test`).
-  Taking the ready from a register of `rst_n` moves it one cycle later,
-  against the unit contract of asg_rd (a request taken in the first cycle
-  after reset, which its testbench checks). The clients cannot request in
-  that cycle now, since their reset ends one edge later, so the contract can
-  change, but that was not done.
+  as the interface specification states. TOP-RST-05 to 13 and TOP-STR-RST-03
+  reset a running job for exactly two edges. No test resets a running job
+  for a single edge, which the specification does not allow.
 - A response whose handshake comes in the first or second cycle after a done
   job's last B response still decides that job's status (protocol error for a
   stray), as the interface specification's window allows, although the job's
