@@ -292,28 +292,41 @@ module asg_regs_sva #(
   // such end is recorded as aborted, whatever arrives later. abort_age counts
   // from the first abort written while the job is active, 0 up to its cycle.
   // Before the abort the end takes wr_idle as well, as DRAIN does.
+  //
+  // An error pulse in the first RUN cycle comes from a response taken before
+  // RUNNING rose, so it is left out. An abort in the LOAD cycle ends the job
+  // aborted whatever came before it.
   int abort_age;
   bit last_started;
   bit error_in_time;
   bit done_in_time;
+  bit error_seen;  // an error pulse that the job takes, at any age
+  bit load_abort;
   bit rd_idle_past;
+  bit active_past;
   wire in_job = job_active && !job_clear;
-  wire any_error = rd_bus_err || rd_prot_err || wr_bus_err || wr_prot_err;
+  wire first_run = job_start && !active_past;
+  wire any_error = (rd_bus_err || rd_prot_err || wr_bus_err || wr_prot_err) && !first_run;
   wire writes_done = wr_done && pass_last && last_started;
   wire end_in_time = job_stop && writes_done && ((abort_age == 0) ? (rd_idle && wr_idle) :
       ((abort_age <= 2) ? rd_idle : ((abort_age == 3) && rd_idle_past)));
 
   always @(posedge clk) begin
     rd_idle_past <= rd_idle;
+    active_past  <= job_active;
     if (!rst_n || job_clear) begin
       abort_age     <= 0;
       last_started  <= 1'b0;
       error_in_time <= 1'b0;
       done_in_time  <= 1'b0;
+      error_seen    <= 1'b0;
+      load_abort    <= 1'b0;
     end else begin
       if (abort_age > 0) abort_age <= abort_age + 1;
       else if (cmd_abort && in_job) abort_age <= 1;
+      if (cmd_abort && running && !job_active) load_abort <= 1'b1;
       if (job_start && pass_last) last_started <= 1'b1;
+      if (in_job && any_error) error_seen <= 1'b1;
       if (in_job && any_error && (abort_age <= 2)) error_in_time <= 1'b1;
       if (in_job && end_in_time) done_in_time <= 1'b1;
     end
@@ -321,13 +334,42 @@ module asg_regs_sva #(
 
   a_record_decided :
   assert property (disable iff (!rst_n) record_push && job_clear |-> record_status != 4'd0);
+  // Every end in time is seen by the third cycle of the abort, so an aborted
+  // record of a job that took the abort while active comes later, unless a
+  // drain timeout ended the job first.
   a_abort_keeps_end :
-  assert property (disable iff (!rst_n) record_push && job_clear && record_status ==
-  `ASG_JOB_ABORTED
-  |-> !error_in_time && !done_in_time);
+  assert property (disable iff (!rst_n)
+      record_push && job_clear && record_status == `ASG_JOB_ABORTED |->
+      !error_in_time && !done_in_time && (abort_age == 0 || abort_age > 3 || halted))
+  else
+    $error(
+        "aborted record %0d cycles after the abort, error in time %b, end in time %b",
+        $sampled(abort_age),
+        $sampled(error_in_time),
+        $sampled(done_in_time)
+    );
+  // The end kept is the one reached first, an error winning over an end in
+  // the same cycle, and an error status needs an error pulse that the job took.
+  a_error_kept :
+  assert property (disable iff (!rst_n) record_push && job_clear && error_in_time |->
+      record_status == `ASG_JOB_BUS_ERROR || record_status == `ASG_JOB_PROT_ERROR)
+  else $error("record status %0d after an error in time", $sampled(record_status));
+  a_done_kept :
+  assert property (disable iff (!rst_n)
+      record_push && job_clear && done_in_time && !error_in_time |->
+      record_status == `ASG_JOB_DONE)
+  else $error("record status %0d after the end in time", $sampled(record_status));
+  a_error_status :
+  assert property (disable iff (!rst_n) record_push && job_clear &&
+      (record_status == `ASG_JOB_BUS_ERROR || record_status == `ASG_JOB_PROT_ERROR) |->
+      error_seen)
+  else $error("record status %0d with no error pulse in the job", $sampled(record_status));
   a_abort_decides :
-  assert property (disable iff (!rst_n) record_push && job_clear && (abort_age > 3) &&
-      !error_in_time && !done_in_time |-> record_status == `ASG_JOB_ABORTED);
+  assert property (disable iff (!rst_n)
+      record_push && job_clear && (abort_age > 0 || load_abort) && !error_in_time &&
+      !done_in_time |-> record_status == `ASG_JOB_ABORTED)
+  else
+    $error("record status %0d after an abort with no end in time", $sampled(record_status));
 
   // ONE RECORD PER ACCEPTED JOB, IN ACCEPTANCE ORDER
   // Jobs accepted and not yet recorded are exactly the queued and the
