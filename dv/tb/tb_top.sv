@@ -1089,8 +1089,10 @@ module tb_top #(
 
   // The pipeline units take their reset from registers that hold no known
   // value before the first clock edge, so the checkers bound in the engine
-  // start after that edge.
+  // start after that edge. They are turned off only after time 0, because
+  // some checkers assert their parameters in initial blocks.
   initial begin
+    #(HALF_PERIOD / 2);
     $assertoff(0, u_dut);
     @(posedge clk);
     @(negedge clk);
