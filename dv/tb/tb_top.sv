@@ -468,6 +468,12 @@ module tb_top #(
   endtask
 
   // ANCHORED EVENTS
+  // The edge that completed the last APB transfer, numbered as the memory numbers its
+  // handshakes. A transfer returns just after that edge, which has already counted it.
+  function automatic longint access_edge();
+    return u_apb.edges - 1;
+  endfunction
+
   function automatic longint anchor_seen();
     if (anchor_kind == "last_b") return u_mem.b_count == anchor_b_count ? u_mem.last_b_cycle : -1;
     return u_mem.first_err_cycle;
@@ -475,7 +481,7 @@ module tb_top #(
 
   // The ABORT goes out so that its access phase comes at the anchor plus the offset. Called
   // just after a rising edge, a write has its setup phase at the next edge and its access
-  // phase at the one after.
+  // phase at the one after, unless PREADY is low.
   task automatic abort_on_anchor(longint offset);
     longint target;
     target = submit_edge + anchor_delta + offset;
@@ -490,7 +496,7 @@ module tb_top #(
     end
     while (cycle < target - 2) tick();
     do_abort();
-    abort_edge = u_apb.sample_edge + 1;
+    abort_edge = access_edge();
     abort_offset = offset;
     if (abort_edge != target)
       fail($sformatf("ABORT access phase at edge %0d, intended %0d", abort_edge, target));
@@ -788,7 +794,7 @@ module tb_top #(
           u_sb.forbid_after = -1;
           job_cycle = cycle;
           reg_write(`ASG_REG_CMD, 32'h1, 4'hF, 1'b0);
-          submit_edge = u_apb.sample_edge + 1;
+          submit_edge = access_edge();
         end
         "anchor": begin
           // anchor last_b | err: take the last B of the job (which must come after its last
