@@ -104,8 +104,18 @@ module tb_scoreboard #(
     if (unchecked) partial[k] = 1'b1;
   endfunction
 
+  // A run may only name bytes of the plane it follows, so that it never hides another plane.
   function automatic void expect_undefined(int plane, logic [31:0] addr, int bytes);
-    for (int i = 0; i < bytes; i++) undefined[key(plane, addr + 32'(i))] = 1'b1;
+    for (int i = 0; i < bytes; i++) begin
+      key_t k;
+      k = key(plane, addr + 32'(i));
+      if (!expected.exists(k) || (row_of[k] >> 16) != plane) begin
+        fail($sformatf("undefined run at 0x%08x of plane %0d names byte 0x%08x outside it", addr,
+                       plane, addr + 32'(i)));
+        return;
+      end
+      undefined[k] = 1'b1;
+    end
   endfunction
 
   function automatic void expect_row(int row, logic [31:0] addr, int bytes);
@@ -260,8 +270,39 @@ module tb_scoreboard #(
   endfunction
 
   // COMPARISON
+  // An undefined byte must lie in the other output plane of its job, or the job must write
+  // into a beat of its inputs, which leaves both its output planes undefined. Without the
+  // readable rows, no undefined byte is accepted.
+  function automatic int unfounded_undefined(int max_list);
+    bit hits_input[int];
+    int count = 0;
+    if (undefined.size() == 0) return 0;
+    if (check_reads)
+      foreach (expected[k]) if (read_ok.exists(k[31:3])) hits_input[(row_of[k] >> 16) >> 1] = 1'b1;
+    foreach (undefined[k]) begin
+      int plane;
+      key_t other;
+      plane = row_of[k] >> 16;
+      other = {~k[32], k[31:0]};
+      if (expected.exists(other) && (row_of[other] >> 16) == (plane ^ 1)) continue;
+      if (hits_input.exists(plane >> 1)) continue;
+      count++;
+      if (count <= max_list)
+        $display("  byte 0x%08x of plane %0d listed as undefined, but it overlaps no other plane",
+                 k[31:0], plane);
+    end
+    return count;
+  endfunction
+
+  function automatic int undefined_written();
+    int count = 0;
+    foreach (undefined[k]) if (written.exists(k)) count++;
+    return count;
+  endfunction
+
   function automatic int check_output(int max_list);
-    int mismatches = 0;
+    int mismatches;
+    mismatches = unfounded_undefined(max_list);
     foreach (expected[k]) begin
       if (partial.exists(k)) continue;
       if (!written.exists(k)) begin
@@ -287,7 +328,8 @@ module tb_scoreboard #(
 
   // Bytes written to partial planes, where a job was cut short, against the model.
   function automatic int check_partial(int max_list);
-    int mismatches = 0;
+    int mismatches;
+    mismatches = unfounded_undefined(max_list);
     foreach (partial[k]) begin
       if (!written.exists(k) || undefined.exists(k) || written[k] === expected[k]) continue;
       mismatches++;

@@ -1018,7 +1018,9 @@ module tb_top #(
             u_sb.dump({case_dir, "/seen.txt"});
             fail($sformatf("%0d output bytes differ (written bytes in seen.txt)", mismatches));
           end
-          else $display("  output: %0d bytes match", u_sb.bytes_written);
+          else
+            $display("  output: %0d bytes match, %0d more of undefined contents written once",
+                     u_sb.bytes_written - u_sb.undefined_written(), u_sb.undefined_written());
         end
         "check_partial": begin
           // check_partial: bytes written to the planes of jobs cut short match the model
