@@ -74,7 +74,7 @@ module asg_idle_sva (
 
   a_units_off_when_idle :
   assert property (idle && !reset_tail && !clear_tail |-> core_enables == 7'd0)
-  else $error("unit clock enables 0x%02x while the engine is idle", core_enables);
+  else $error("unit clock enables 0x%02x while the engine is idle", $sampled(core_enables));
   a_spk_off_when_idle :
   assert property (idle && !reset_tail && !clear_tail |-> !enable_spk)
   else $error("asg_spk clock enabled while the engine is idle");

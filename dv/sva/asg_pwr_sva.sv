@@ -124,11 +124,19 @@ module asg_unit_reset_sva (
   // Each unit takes its reset from a register, one cycle after rst_n or unit_clear
   a_unit_reset_registered :
   assert property (past_valid |-> unit_resets == {10{expected}})
-  else $error("unit resets 0x%03x, expected every bit %b", unit_resets, expected);
+  else
+    $error(
+        "unit resets 0x%03x, expected every bit %b", $sampled(unit_resets), $sampled(expected)
+    );
   // The reset edge reaches every unit
   a_unit_clock_in_reset :
   assert property ((~unit_resets & ~unit_enables) == 10'd0)
-  else $error("unit resets 0x%03x low with clock enables 0x%03x", unit_resets, unit_enables);
+  else
+    $error(
+        "unit resets 0x%03x with clock enables 0x%03x",
+        $sampled(unit_resets),
+        $sampled(unit_enables)
+    );
   // The unit reset ends before any pass starts
   a_no_reset_at_start :
   assert property (disable iff (!rst_n) job_start |-> &unit_resets);
