@@ -639,12 +639,16 @@ module asg_spk_order_sva #(
   assign held_pixels = HELD * int'(width);
 
   // BYPASS
-  // The payload is compared with ===, because the unit clock also runs in the
-  // unit reset cycle after power-up, before the median has ever loaded it.
+  // Without a valid pixel the payload is compared with ===, because the unit
+  // clock also runs in the unit reset cycle after power-up, before the median
+  // has ever loaded it.
+  wire [25:0] bypass_in = {s_in_disp, s_in_conf, s_in_eol, s_in_eof};
+  wire [25:0] bypass_out = {m_out_disp, m_out_conf, m_out_eol, m_out_eof};
+
   a_bypass_stream :
   assert property (bypass |-> m_out_valid == s_in_valid && s_in_ready == m_out_ready &&
-                   m_out_disp === s_in_disp && m_out_conf === s_in_conf &&
-                   m_out_eol === s_in_eol && m_out_eof === s_in_eof && !ram_busy);
+                   (s_in_valid ? bypass_out == bypass_in : bypass_out === bypass_in) &&
+                   !ram_busy);
 
   // BETWEEN JOBS
   // From the cycle after job_clear or a reset until job_start, the filter path
