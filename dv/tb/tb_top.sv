@@ -468,6 +468,12 @@ module tb_top #(
   endtask
 
   // ANCHORED EVENTS
+  // The edge that completed the last APB transfer, numbered as the memory numbers its
+  // handshakes. A transfer returns just after that edge, which has already counted it.
+  function automatic longint access_edge();
+    return u_apb.edges - 1;
+  endfunction
+
   function automatic longint anchor_seen();
     if (anchor_kind == "last_b") return u_mem.b_count == anchor_b_count ? u_mem.last_b_cycle : -1;
     return u_mem.first_err_cycle;
@@ -475,7 +481,7 @@ module tb_top #(
 
   // The ABORT goes out so that its access phase comes at the anchor plus the offset. Called
   // just after a rising edge, a write has its setup phase at the next edge and its access
-  // phase at the one after.
+  // phase at the one after, unless PREADY is low.
   task automatic abort_on_anchor(longint offset);
     longint target;
     target = submit_edge + anchor_delta + offset;
@@ -490,7 +496,7 @@ module tb_top #(
     end
     while (cycle < target - 2) tick();
     do_abort();
-    abort_edge = u_apb.sample_edge + 1;
+    abort_edge = access_edge();
     abort_offset = offset;
     if (abort_edge != target)
       fail($sformatf("ABORT access phase at edge %0d, intended %0d", abort_edge, target));
@@ -788,7 +794,7 @@ module tb_top #(
           u_sb.forbid_after = -1;
           job_cycle = cycle;
           reg_write(`ASG_REG_CMD, 32'h1, 4'hF, 1'b0);
-          submit_edge = u_apb.sample_edge + 1;
+          submit_edge = access_edge();
         end
         "anchor": begin
           // anchor last_b | err: take the last B of the job (which must come after its last
@@ -1012,7 +1018,9 @@ module tb_top #(
             u_sb.dump({case_dir, "/seen.txt"});
             fail($sformatf("%0d output bytes differ (written bytes in seen.txt)", mismatches));
           end
-          else $display("  output: %0d bytes match", u_sb.bytes_written);
+          else
+            $display("  output: %0d bytes match, %0d more of undefined contents written once",
+                     u_sb.bytes_written - u_sb.undefined_written(), u_sb.undefined_written());
         end
         "check_partial": begin
           // check_partial: bytes written to the planes of jobs cut short match the model
@@ -1089,8 +1097,10 @@ module tb_top #(
 
   // The pipeline units take their reset from registers that hold no known
   // value before the first clock edge, so the checkers bound in the engine
-  // start after that edge.
+  // start after that edge. They are turned off only after time 0, because
+  // some checkers assert their parameters in initial blocks.
   initial begin
+    #(HALF_PERIOD / 2);
     $assertoff(0, u_dut);
     @(posedge clk);
     @(negedge clk);
