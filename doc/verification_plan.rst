@@ -74,8 +74,10 @@ with the engine.
 
 The pipeline units take their reset from registers of asg_pwr, which hold no
 known value before the first clock edge of a run from a random start state.
-tb_top therefore turns the assertions in the engine off until that edge has
-passed, with ``rst_n`` low throughout.
+tb_top therefore turns the assertions in the engine off from a quarter
+period after time 0 until that edge has passed, with ``rst_n`` low
+throughout. The window opens after time 0 so that the checks which bound
+checkers make of their parameters in initial blocks still run.
 
 The scoreboard holds the expected bytes of each output plane row, keyed by
 the plane's side (disparity or confidence) and address, and a burst writes
@@ -138,7 +140,10 @@ runs after the rows of each output plane. Such bytes must still be written
 exactly once, but their values are not compared and they are never counted
 as removed pixels. When an output plane overlaps an input plane, every byte
 of both output planes is undefined, because the inputs can change under the
-job. When only the two output planes overlap, just their shared bytes are.
+job. When only the two output planes overlap, just their shared bytes are. The
+scoreboard accepts an undefined run only inside the plane it follows, and
+each of its bytes only where it lies in the other output plane of the job or
+where the job writes into a beat it may read.
 
 .. list-table::
    :header-rows: 1
