@@ -128,11 +128,10 @@ requirement. The bypass figures are given for comparison only.
 | terrain 320x240, 12 bits, 5x5: within 1 px, density | 95%, 90% | 99.71%, 97.90% (TOP-ACC-02) | `make test-long` |
 | radially distorted terrain 320x240, 8 bits, 5x5, rectified: within 1 px, density | 95%, 90% | 99.55%, 99.29% (TOP-ACC-03) | `make test-long` |
 | slanted plane 320x240, 5x5: subpixel RMS | at most 0.3 px | 0.111 px (TOP-ACC-04) | `make test-long` |
-| energy per frame, 128x64, D = 32 against D = 128, typical corner, bypass and rectified, on the RTL with the filter's record pool (filter off) | at most 35% | 28.0%, 28.5% | `make power`, `make power POWER_RECTIFY=1` |
-| power with the queue empty against active power, typical corner, bypass and rectified, same RTL | at most 5% | 3.5%, 3.5% | `make power`, `make power POWER_RECTIFY=1` |
-| active power, 128x64, D = 32 and 128, bypass and rectified (flop arrays clocked word by word), same RTL | none | 569, 534, 584, 548 mW (566, 533, 581, 546 mW on release 1.0, 31 to 34% below it as first built) | `make power`, `make power POWER_RECTIFY=1` |
-| with the speckle filter and the labeller's record pool in the RTL, filter off: energy per frame D = 32 against D = 128, queue empty against active power | at most 35%, at most 5% | 28.0%, 3.5% (568.6 and 534.2 mW, 18.94 mW queue empty) | `make power` |
-| with the speckle filter on (SPK_SIZE 100, SPK_DIFF 16), record pool: energy per frame D = 32 against D = 128, queue empty against active power | at most 35%, at most 5% | 29.4%, 3.1% (631.2 and 602.7 mW; asg_spk 98.0 and 87.4 mW, its labeller 33.9 and 26.8 mW) | `make power POWER_SPECKLE=1` |
+| energy per frame, 128x64, D = 32 against D = 128, typical corner, bypass and rectified, on the current RTL (filter off) | at most 35% | 27.9%, 28.5% | `make power`, `make power POWER_RECTIFY=1` |
+| power with the queue empty against active power, typical corner, bypass and rectified, same RTL | at most 5% | 4.2%, 4.1% (22.47 mW queue empty, 22.04 mW of it asg_regs on the free clock) | `make power`, `make power POWER_RECTIFY=1` |
+| active power, 128x64, D = 32 and 128, bypass and rectified (flop arrays clocked word by word), same RTL | none | 574, 539, 589, 553 mW (566, 533, 581, 546 mW on release 1.0, 31 to 34% below it as first built) | `make power`, `make power POWER_RECTIFY=1` |
+| with the speckle filter on (SPK_SIZE 100, SPK_DIFF 16), same RTL: energy per frame D = 32 against D = 128, queue empty against active power | at most 35%, at most 5% | 29.4%, 3.7% (636.3 and 607.8 mW; asg_spk 98.1 and 87.5 mW, its labeller 34.0 and 26.9 mW) | `make power POWER_SPECKLE=1` |
 | SECDED single and double flips in every RAM class and every RAM of the classes with several, mid-frame | bit-exact, exact counters, frame completes | all pass (TOP-ECC-01 to 27) | `make test` |
 | abort with reads and writes outstanding, SLVERR, DECERR and illegal responses, full queue and completion FIFO | no write after the abort acknowledge, next job bit-exact, one record per accepted job | all pass (TOP-ABT-01 to 06, TOP-ERR-01 to 14, TOP-QUE-01, 02) | `make test` |
 | stray R beats and B responses with the engine idle before the first job | each counted once in CNT_PROT_ERR, no interrupt, next job done and bit-exact | all pass (TOP-ERR-15 to 20) | `make test` |
@@ -227,8 +226,9 @@ cycles after each RVALID and BVALID, and decides a job's end status in the
 order in which the events met the ports. Every path from the `rst_n` port
 now ends in asg_pwr, asg_regs, asg_rd or asg_wr, whose own layouts time it
 (`syn/README.rst`, Timing sign-off). The change has been through the CI
-stages, `make synth`, `make netlist-test` and the layouts of the three units
-it changed (asg_regs, asg_pwr and asg_rd). No mutant line was drawn on the
+stages, `make synth`, `make netlist-test`, `make power` in its three modes
+and the layouts of the three units it changed (asg_regs, asg_pwr and
+asg_rd). No mutant line was drawn on the
 changed lines, and the rows on them (M13, M18, M30) are still killed.
 
 Stripe mode has been through the CI stages (lint, elab, the tests, coverage,
@@ -328,14 +328,13 @@ These points of it stay open:
   from the labeller's link write into the rows block's link macros, is
   -1.669 ns.
 - Power. Both ratios are met with the filter off and on (`make power`,
-  `make power POWER_SPECKLE=1`), measured on the RTL with the labeller's
-  record pool, every case in one run. The filter draws 98 mW at D = 32 with
-  the filter on (the labeller 34 mW, its pool 2.3 mW), mostly registers: the
-  marks of the held rows, kept as word-gated flop arrays at the power build,
-  and the walker's address FIFO. With the filter off it draws 1.2 mW at
-  D = 32 in the held rows' macros, whose write data follows the stream.
-  The rectified run (`make power POWER_RECTIFY=1`) meets both on this RTL
-  too (28.5%, 3.5%).
+  `make power POWER_SPECKLE=1`), measured on the current RTL. The filter
+  draws 98 mW at D = 32 with the filter on (the labeller 34 mW), mostly
+  registers: the marks of the held rows, kept as word-gated flop arrays at
+  the power build, and the walker's address FIFO. With the filter off it
+  draws 1.2 mW at D = 32 in the held rows' macros, whose write data follows
+  the stream. The rectified run (`make power POWER_RECTIFY=1`) meets both
+  too (28.5%, 4.1%).
 - SECDED. The tests inject into every RAM of the filter, the pool's free and
   pending lists and the records of regions that merge included, and all
   pass. The model now follows every point of the labeller's schedule and
@@ -401,7 +400,11 @@ points of release 1.0 are:
   clock tree. The cache address and lookup queue registers load in every
   cycle of a job and add about 35 mW in bypass jobs. The register banks of
   asg_sgm, asg_select and asg_wr, on unit clocks that run in every cycle of a
-  job, are now the largest part of active power.
+  job, are now the largest part of active power. With the queue empty,
+  asg_regs on the free clock draws 22 mW (the four queue entries with their
+  stripe fields 7.5 mW, the pass registers of stripe mode 3.0 mW), which
+  puts the queue-empty ratio at 4.2% against the 5% limit. No clock gate
+  stops those registers while the queue is empty.
 - The 1024-pixel 12-bit radial case of the design review (DR-08) needs 7.816
   cycles per pixel at D = 32, because the 16 KiB cache then refills each
   strip about 11 times. The requirements set no figure at this width.
