@@ -453,8 +453,9 @@ checks against expectations written in the testbench:
 - a changeover whose reads end late (no ``unit_clear`` before ``rd_empty``,
   ``job_start`` two cycles after it), CNT_CYCLES over the passes;
 - an abort, a bus error and a protocol error in each of SEAM, SEAM_CLEAR and
-  SEAM_LOAD, an abort in the second pass, and a job queued behind a stripe
-  job;
+  SEAM_LOAD, an abort in the second pass, a bus error pulse in the first RUN
+  cycle of the second pass (a response in SEAM_CLEAR, which ends the job),
+  and a job queued behind a stripe job;
 - an abort in each of SEAM, SEAM_CLEAR and SEAM_LOAD with an error pulse 0
   to 3 cycles after it (an error for 0 to 2, aborted for 3), and an abort in
   SEAM_LOAD of the last pass with ``wr_done`` of the pass before still high,

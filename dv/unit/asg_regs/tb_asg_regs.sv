@@ -2126,6 +2126,30 @@ module tb_asg_regs #(
     check(seen_passes.size() == 2, "abort in pass 2: passes");
     seen_passes.delete();
 
+    // An error pulse in the first RUN cycle of a later pass met the ports in
+    // SEAM_CLEAR, inside the job, so unlike one at the job's first RUN cycle
+    // it ends the job
+    wr(`ASG_REG_IRQ_STATUS, 32'h1F);
+    start_stripe_manual("error at the start of pass 2");
+    end_pass();
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!job_start);
+    check(u_dut.u_job.state_reg == 3'd2 && seen_passes.size() == 1,
+          "error at the start of pass 2: not in the first RUN cycle of pass 2");
+    rd_bus_err = 1'b1;
+    @(posedge clk);
+    #1;
+    rd_bus_err = 1'b0;
+    check(job_stop, "error at the start of pass 2: job not stopped");
+    expect_record(next_tag - 1, BUS_ERROR);
+    wait_engine_idle("error at the start of pass 2");
+    read_records("error at the start of pass 2");
+    expect_reg(`ASG_REG_IRQ_STATUS, 32'h5, "error at the start of pass 2: ERROR and COMPLETE");
+    wr(`ASG_REG_IRQ_STATUS, 32'h1F);
+    seen_passes.delete();
+
     // A job queued behind a stripe job starts after its last pass
     auto_complete = 1;
     program_stripe(1500, 32, MAX_WIDTH / 16, 4);
