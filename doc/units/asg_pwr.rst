@@ -284,3 +284,18 @@ asg_wr, for the first cycle after reset and for the cycle after
 ``job_clear``, and that every RAM wrapper has its select low, that cycle
 included. The RAM select summary of asg_spk (``ram_busy``) is checked there as
 well. The top-level verification plan describes it under Idle checker.
+
+Testbench
+---------
+
+The unit testbench (``dv/unit/asg_pwr``) drives the job control inputs the
+way asg_regs does: jobs of one to three passes with ``unit_clear`` between
+the passes and in the ``job_clear`` cycle, a clear with ``job_active`` low
+(an abort in LOAD), halts, and resets of two to four cycles in and between
+jobs. R and B valids arrive in and outside jobs, and every unit offers a
+random SECDED count in every cycle. A model written from the tables above
+gives, cycle by cycle, the ten unit resets, the enable of every gated clock
+(compared in the clock's high phase) and both increment outputs. The run
+fails unless it held census, cost, post or spk counts in at least 50 unit
+reset cycles, where no class may take them. Each seed runs about 17,000
+cycles in under a second.

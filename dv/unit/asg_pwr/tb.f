@@ -1,0 +1,1 @@
+dv/unit/asg_pwr/tb_asg_pwr.sv
