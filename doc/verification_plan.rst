@@ -2943,10 +2943,28 @@ Open points
   low for several cycles while the address changes). APB4 does not allow it
   and the interface specification defines no outcome for it.
 - ``make test-long``, ``make netlist-test``, ``make synth``, ``make pnr`` and
-  ``make power`` run outside CI. ``make pnr`` and ``make netlist-test`` were
-  last run on the RTL before the speckle filter, and the filter's layout run
-  does not pass (see the README). The long runs with the filter on and
-  ``make synth`` were run on the RTL with the filter.
+  ``make power`` run outside CI. ``make netlist-test``, ``make synth`` and
+  ``make power`` were run on the current RTL, ``make pnr-unit`` on each unit
+  that the last changes touched, and ``make test-long`` on the RTL with
+  stripe mode (the README gives each).
+- Faults planted by hand on the lines of the last change (ABORT decision,
+  response tails, unit resets and the splitter ready) showed these limits.
+  The ``regs_jobs`` proofs say nothing of the status in a record, so only
+  the asg_regs testbench and asg_regs_sva pin the abort decision, and no
+  top-level test reaches several of its terms (the LOAD-cycle abort, the
+  clear of the abort age, the read and write ends taken at the abort).
+  Three faults survived every run. A wrap of the abort age after it is due
+  was proved equal by eqy. Two are taken as equivalent by reasoning, not
+  proof: the drain timeout testing the status register (an error pulse
+  always comes with its response pulse, which restarts the quiet count) and
+  ``rcache_in_reset`` read from the left reset register alone (the ten
+  registers are always equal). The rule that an end decided in the timeout cycle
+  is kept is not reached by the engine, which gives no error without a
+  response.
+- ``a_bypass_stream`` of asg_spk_sva samples at the top level only in reset
+  and clear cycles of a bypass job, because the filter's clock is off then.
+  The asg_spk testbench checks it, and the scoreboard checks the bypassed
+  planes at the top.
 - No formal proof of the speckle filter is in ``make formal``. Its order,
   walker and labelling properties are checked by the bound checkers in
   simulation.
