@@ -2715,9 +2715,9 @@ Results
 ~~~~~~~
 
 CI runs ``make coverage`` after the unit and top-level tests. The figures below were
-measured by ``make coverage`` in a CI run on the RTL with the registered unit
-resets and the end status by port order, 347 runs merged, with the known
-issues not counted. The run took 11 minutes on 8 cores beside the proofs.
+measured by ``make coverage`` in a CI run on the current RTL, 359 runs
+merged, with the known issues not counted. The run took 13 minutes on 8
+cores beside the proofs.
 
 .. list-table::
    :header-rows: 1
@@ -2726,7 +2726,7 @@ issues not counted. The run took 11 minutes on 8 cores beside the proofs.
      - Result
      - Target
    * - lines of ``rtl/``
-     - 876/876 (100.0%)
+     - 877/877 (100.0%)
      - 90%
    * - branches of ``rtl/``
      - 1708/1710 (99.9%)
@@ -2748,10 +2748,17 @@ disparity plane: the scoreboard caught a wrong output byte and a write
 outside the planes, and the checkers caught a burst across 4 KiB and a
 missing WLAST.
 
-Against the integrated RTL, the default set of ``make test-top`` has 94
-tests, of which 93 pass and TOP-PRF-09 fails, which is listed in
+On the current RTL, one ``.ci/run`` on a clean clone passed every stage:
+lint (28 reads), elab, the model tests (195, and 3 long cases left to
+``make test-long``), 44 unit testbench runs, 316 top-level tests of which
+315 pass and TOP-PRF-09 fails as listed, coverage as above, 73 proof runs
+and 71 mutant rows and directed bugs (2 waived). The rest of this section
+records how the verification came to this point.
+
+On release 1.0, the default set of ``make test-top`` had 94
+tests, of which 93 passed and TOP-PRF-09 failed, which is listed in
 ``dv/known_issues.txt`` and described under Open points. The unit
-testbenches pass on both seeds (22 runs), and so do the model tests (76
+testbenches passed on both seeds (22 runs), and so did the model tests (76
 tests). The default set also ran in Verilator under ``make coverage`` with
 the same results: 100% of lines (690), 99.9% of branches (1121 of 1122) and
 169 of 169 cover points over 115 runs. ``make formal`` passed its 52 runs and

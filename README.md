@@ -103,10 +103,9 @@ The tools behind these targets, their versions and options are listed in
 side by side, one per core (`JOBS`), and leaves a log for each in `build/lint`.
 `.ci/run` installs what the checks need and runs `make ci`: the formal proofs
 beside lint, elab, the tests and coverage, then the mutants, with a log and a
-verdict for each stage. On a clean clone `.ci/run` took 35 minutes on an
-8-core machine that was also running a full-size synthesis and the netlist
-run: lint 1, the tests 14, coverage 11, the proofs 21 beside them and the
-mutants 8. It was not timed on a 2-core machine, which will take several
+verdict for each stage. On a clean clone `.ci/run` took 36 minutes on an
+8-core machine: lint 2, the tests 14, coverage 13, the proofs 23 beside them
+and the mutants 8. It was not timed on a 2-core machine, which will take several
 times as long. Layout, power and the
 netlist run are release gates outside CI.
 
@@ -140,7 +139,7 @@ requirement. The bypass figures are given for comparison only.
 | reset alone, in mid-traffic and with 8 reads and 8 writes outstanding, then an access in the first cycle; `rst_n` low for exactly two edges after a SUBMIT, with reads or writes outstanding, at every cycle around a job's last B, after an ABORT, with three jobs queued, in a rectified job and at a stripe changeover | outputs low in reset, registers at their reset values, no burst of the cut job after it, next job bit-exact with tag 0 | all pass (TOP-RST-01 to 13, TOP-STR-RST-03, TOP-APB-01) | `make test` |
 | APB transfers back to back, refused descriptors, counters read right after each record | as specified | all pass (TOP-APB-01, 02, TOP-REF-01 to 03, TOP-CNT-01 to 03) | `make test` |
 | cycles per pixel, rectified 64x240 and 1024x480, D = 32, fixed 200-cycle latency (design review DR-05) | none (the test uses 2.3) | 2.627 (TOP-PRF-09, known issue), 2.194 (TOP-PRF-10) | `make test` |
-| line and branch coverage of the RTL with the speckle filter, its record pool, stripe mode, the registered unit resets and the end status by port order (Verilator points) | 90% | 100.0% lines (876/876), 99.9% branches (1708/1710) | `make coverage` |
+| line and branch coverage of the current RTL (Verilator points) | 90% | 100.0% lines (877/877), 99.9% branches (1708/1710) | `make coverage` |
 | cover points of the verification plan, the four of stripe mode included (a seam inside a beat, an abort between passes, a job of three or more passes, a changeover waiting for reads) | all hit | 193 of 193 | `make coverage` |
 | mutants (deliberate test bugs on copies), 69 rows: 26 of the first draw of 30 (four lines are gone), 4 on the cache mode, 3 on the rewritten asg_sgm path units, 6 on the speckle filter (two lines are gone), 10 on the labeller's record pool, 10 on the labeller's valid-bit resets and repair search, 10 on stripe mode | killed or proved, at most 2 waived | 54 killed, 13 proved equivalent, 2 waived (M21, M23) | `make test-mutants` |
 | idle checker: deliberate RAM select, clock enable and flop-array word enable left on | fires | 4 of 4 caught | `make test-mutants` |
